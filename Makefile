@@ -1,0 +1,36 @@
+# Nucla-SLC build, lint, test, elaboration and flow targets.
+VARIANT ?= slc8
+SEED    ?= 11
+TESTS   ?=
+VARIANTS := slc8 slc2
+export TMPDIR ?= /tmp
+
+.PHONY: all lint test elab model synth pnr clean
+
+all: lint test elab
+
+lint:
+	@for v in $(VARIANTS); do \
+	  echo "lint $$v: verilator"; \
+	  verilator --lint-only -Wall rtl/lint/verilator.vlt -f rtl/$$v.f --top-module slc_top_$$v || exit 1; \
+	  echo "lint $$v: slang"; \
+	  slang -q -f rtl/$$v.f --top slc_top_$$v || exit 1; \
+	done
+
+test:
+	bash dv/run_tests.sh $(VARIANT) $(SEED) "$(TESTS)"
+
+elab:
+	@for v in $(VARIANTS); do bash syn/elab.sh $$v || exit 1; done
+
+model:
+	$(MAKE) -C dv/model
+
+synth:
+	bash syn/synth.sh $(VARIANT)
+
+pnr:
+	bash syn/pnr.sh $(VARIANT)
+
+clean:
+	rm -rf build
