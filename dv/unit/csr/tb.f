@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/pkg/slc_pkg.sv
+-F rtl/part/part.f
+-F rtl/csr/csr.f
+dv/unit/csr/tb_csr.sv

@@ -1,0 +1,2 @@
+slc_csr_pkg.sv
+slc_csr.sv

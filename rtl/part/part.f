@@ -1,0 +1,2 @@
+slc_part_counters.sv
+slc_part.sv

@@ -1,0 +1,99 @@
+// Shadow and active partition tables with the per-partition event counters.
+module slc_part
+  import slc_pkg::*;
+#(
+  parameter int unsigned NUM_SLICES = 8,
+  parameter bit          HAS_DECAY  = 1'b1
+) (
+  input  logic                            clk_i,
+  input  logic                            rst_ni,
+
+  // SHADOW TABLE
+  input  logic                            shadow_we_i,
+  input  logic [PART_W-1:0]               shadow_index_i,
+  input  part_entry_t                     shadow_i,
+  output part_entry_t [PARTS-1:0]         shadow_o,
+
+  // ACTIVE TABLES
+  input  logic                            commit_i,
+  output part_tables_t                    tables_o,
+
+  // COUNTERS
+  input  occ_evt_t [NUM_SLICES-1:0]       occ_evt_i,
+  output logic [PARTS-1:0][OCC_W-1:0]     occupancy_o,
+  output logic [PARTS-1:0][COUNT_W-1:0]   rd_hits_o,
+  output logic [PARTS-1:0][COUNT_W-1:0]   rd_misses_o,
+  output logic                            inexact_o
+);
+
+  `include "slc_assert.svh"
+
+  // Decay settings are kept at their reset values where the variant has no decay.
+  function automatic part_entry_t legalize(part_entry_t entry);
+    part_entry_t legal;
+    legal = entry;
+    if (!HAS_DECAY) begin
+      legal.decay      = PART_ENTRY_RESET.decay;
+      legal.epoch_log2 = PART_ENTRY_RESET.epoch_log2;
+    end else if (entry.epoch_log2 < EPOCH_LOG2_W'(EPOCH_LOG2_MIN)) begin
+      legal.epoch_log2 = EPOCH_LOG2_W'(EPOCH_LOG2_MIN);
+    end else if (entry.epoch_log2 > EPOCH_LOG2_W'(EPOCH_LOG2_MAX)) begin
+      legal.epoch_log2 = EPOCH_LOG2_W'(EPOCH_LOG2_MAX);
+    end
+    return legal;
+  endfunction
+
+  // SHADOW TABLE
+  part_entry_t [PARTS-1:0] shadow_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shadow_q <= {PARTS{PART_ENTRY_RESET}};
+    end else if (shadow_we_i) begin
+      shadow_q[shadow_index_i] <= legalize(shadow_i);
+    end
+  end
+
+  assign shadow_o = shadow_q;
+
+  // ACTIVE TABLES
+  part_entry_t [PARTS-1:0] active_q;
+  logic [TBL_VER_W-1:0]    version_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q  <= {PARTS{PART_ENTRY_RESET}};
+      version_q <= '0;
+    end else if (commit_i) begin
+      active_q  <= shadow_q;
+      version_q <= version_q + 1'b1;
+    end
+  end
+
+  // The epoch generators are not built yet, so every global epoch stays 0.
+  assign tables_o.entry   = active_q;
+  assign tables_o.epoch   = '0;
+  assign tables_o.version = version_q;
+
+  // COUNTERS
+  slc_part_counters #(
+    .NUM_SLICES (NUM_SLICES)
+  ) u_counters (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .occ_evt_i   (occ_evt_i),
+    .occupancy_o (occupancy_o),
+    .rd_hits_o   (rd_hits_o),
+    .rd_misses_o (rd_misses_o),
+    .inexact_o   (inexact_o)
+  );
+
+  // ASSERTIONS
+  for (genvar part = 0; part < PARTS; part++) begin : g_check
+    `SLC_ASSERT(ShadowEpochInRange,
+                shadow_q[part].epoch_log2 >= EPOCH_LOG2_W'(EPOCH_LOG2_MIN) &&
+                shadow_q[part].epoch_log2 <= EPOCH_LOG2_W'(EPOCH_LOG2_MAX))
+    `SLC_ASSERT(NoDecayWithoutStamps, HAS_DECAY || !active_q[part].decay)
+  end
+
+endmodule
