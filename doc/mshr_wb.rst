@@ -1,0 +1,213 @@
+MSHRs and write-back entries
+============================
+
+Each slice has 24 MSHRs (``slc_mshr``) and 16 write-back entries (``slc_wb``).
+Both keep their control state and the CAM in flops and their line data in
+1R1W SRAM through ``slc_ram_1r1w``. Both act on the registered commit record
+of the tag pipeline (``commit_i``), which trails the T4 decision by one cycle.
+
+MSHR entries
+------------
+
+An entry holds the line, set, allocated way, partition, the no-allocate flag,
+a target list of up to four reads and the progress of its fill and install.
+The line buffer is a 48 x 300 bit RAM with one word per entry and beat:
+
+================  =====  ====================================================
+Field             Bits   Meaning
+================  =====  ====================================================
+``data``          256    Merged beat, written bytes over fill bytes
+``written``       32     Bytes written by merged writes
+``fill_poison``   4      Poison of the fill beat, one bit per 64-bit word
+``write_poison``  4      Poison carried in by merged writes
+``covered``       4      Words written whole by a single write
+================  =====  ====================================================
+
+A per-entry flag records which beats have been written since allocation, so
+the masks of the previous owner are read as zero and the RAM never needs
+clearing.
+
+Life cycle
+~~~~~~~~~~
+
+#. **Allocate.** ``OUT_RD_MISS``, ``OUT_RD_MISS_NOALLOC`` and
+   ``OUT_WR_MISS_PARTIAL`` allocate ``commit_i.mshr``. A read becomes target 0.
+   The fill request is queued in allocation order with the critical beat of
+   the read, or beat 0 for a write miss.
+#. **Merge.** ``OUT_RD_MERGE`` appends a target. ``OUT_WR_MERGE`` marks the
+   entry dirty and adds the beats of ``commit_i.beat_mask`` to the merges owed.
+   A partial write miss owes its own beats the same way.
+#. **Fill.** Fill beats are accepted in either order, every cycle. Each beat
+   is a read-modify-write of its buffer word.
+#. **Serve.** Once both fill beats are in and no merge is owed, the targets
+   are answered in list order from the line buffer.
+#. **Install.** An allocating entry then requests an install op. Its commit
+   (``OUT_INSTALL`` or ``OUT_INSTALL_DROP``) closes the entry, and after
+   ``OUT_INSTALL`` the data array reads both beats through ``inst_rd_*``.
+#. **Retire.** The entry frees when every target beat has been read out of
+   the buffer (up to two beats may still wait in the output queue), and when the install has committed and both install reads are
+   taken (or the install was a drop). ``freed_o`` pulses in that cycle.
+
+A no-allocate entry skips the install and stays matchable until it retires.
+The write merge rule of the tag pipeline means a no-allocate entry never takes
+a write, because its primary op is a read.
+
+CAM and free index
+~~~~~~~~~~~~~~~~~~
+
+``cam_o`` looks only at open entries, so an entry leaves the CAM at its
+install commit. ``fill_pending`` has the allocated way of every open
+allocating entry whose set equals ``lookup_set_i``. The CAM sees a commit from
+the cycle after ``commit_i`` carries it.
+
+``free_index_o`` is the lowest free entry, leaving out the entry that
+``commit_i`` allocates in the same cycle. The decision in T4 therefore never
+picks an entry that is about to be taken, but ``commit_i`` must come from a
+register, or the free index and the commit form a combinational loop.
+
+Merge rules and poison
+~~~~~~~~~~~~~~~~~~~~~~
+
+Writes merge only into an entry without read targets, so every target sees
+every write merged before it and one buffer per entry is enough. Merge data
+arrives from the data array queue in commit order, one transfer per beat of
+the write's beat mask. Written bytes win over fill bytes whatever the arrival
+order.
+
+Poison is kept per 64-bit word. The fill counts as older than every merged
+write, whatever the arrival order, so the result is the same as applying the
+writes in commit order to the filled line:
+
+- A write that covers all eight bytes of a word sets its write poison to the
+  write's poison bit and marks the word covered. A write that covers part of a
+  word can only add poison.
+- A fill word keeps its poison unless one write covered it. Two partial writes
+  that together cover a poisoned word leave it poisoned, as they would on a
+  hit.
+- A beat read out carries ``write_poison | (fill_poison & ~covered)``.
+
+Error fills
+~~~~~~~~~~~
+
+The first SLVERR or DECERR on either fill beat marks the entry failed and is
+kept as its response code. One ``ERR_FILL`` event with line, set and way is
+raised in the cycle after the last fill beat.
+
+- Without merged writes the install carries ``error = 1, dirty = 0`` and the
+  tag pipeline drops the way.
+- With merged writes it carries ``error = 1, dirty = 1`` and the line stays
+  installed dirty. Every word that no single write covered is then poisoned
+  in the install data.
+- Read targets get the memory's response code, with the buffered poison bits
+  and no extra poison.
+
+A target of a good fill gets SLVERR when its beat has a poisoned word, EXOKAY
+for an exclusive read and OKAY otherwise.
+
+Responses and install reads
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A target gets only the beats in its beat mask, critical beat first, and
+``last`` on its final beat. Targets of different entries are served round
+robin, one beat at a time. The line buffer read port goes to a fill beat
+first, then a merge, then an install read, then a response. Merges and
+install reads are therefore held off (``merge_ready_o``, ``inst_rd_ready_o``)
+only in a cycle with a fill beat, or, for install reads, a merge.
+
+Install read data appears exactly two cycles after the ``inst_rd`` handshake,
+with all strobes set. The install request names the entry chosen round robin
+and holds it until taken. ``install_valid_o`` drops for a cycle or more when a
+write merges into that entry before the tag pipeline takes it, and comes back
+once the merge data has landed, with ``dirty`` set.
+
+Retirement bound
+~~~~~~~~~~~~~~~~
+
+An entry retires within 224 counted cycles after its last fill beat
+(``MSHRS * (BEATS * MSHR_TARGETS + 1) + 8``). The bound covers four targets of
+two beats for every entry in the round robin and one install grant per entry.
+A cycle is not counted while the entry waits on the outside:
+
+- merge data owed to the entry;
+- ``rsp_valid_o`` held by a low ``rsp_ready_i``;
+- the line buffer port taken by a fill beat, a merge or an install read;
+- the selected install request not taken;
+- the entry's install op in the tag pipeline, or its install reads not yet
+  asked for by the data array.
+
+``retire_bound_a`` checks this with a counter per entry. With ``rsp_ready_i``
+high, the tag pipeline taking installs at once and the data array reading
+promptly, an entry without competition retires a few cycles after the last of
+its own response beats or install reads.
+
+Timing relations the slice relies on
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+- ``freed_o[i]`` is asserted in the last cycle entry *i* is valid. It is
+  never asserted in a cycle in which ``commit_i`` names entry *i*, so a merge
+  that the tag pipeline decided while the entry was still valid is always
+  taken. The tag pipeline must treat a pulse seen between T1 and T4 as a CAM
+  miss.
+- After the install commit of an entry is accepted at T0, no op on its set
+  commits before the install (same-set interlock), so the ``dirty`` bit seen
+  at the handshake is final. ``wr_merge_no_reads_a`` fires if a write merges
+  after the install was taken.
+
+Write-back entries
+------------------
+
+An entry holds the line, the kind (dirty victim or write-around), the beats
+received, and the progress of its send, B response and forwards. The line
+buffer is a 32 x 292 bit RAM with data, strobes and poison per beat.
+
+#. **Allocate.** ``commit_i.victim`` allocates ``commit_i.wb`` for
+   ``victim_line``. ``OUT_WR_AROUND`` allocates it for ``commit_i.line``.
+#. **Fill the buffer.** The data array queue delivers both beats on ``wr_*``
+   in commit order. A victim beat has every strobe set and carries the poison
+   of the array. A write-around beat carries the write's strobes and poison,
+   and a beat outside the write's mask arrives with no strobes.
+#. **Send.** Entries whose line is complete are sent in completion order,
+   beat 0 then beat 1, with strobes and poison on ``wb_o``.
+#. **B response.** ``wb_ack_i`` marks the entry acked. SLVERR or DECERR
+   raises an ``ERR_WB_RESP`` event with the line address in the next cycle,
+   because the only copy of the line is lost.
+#. **Free.** The entry frees six cycles after its B response at the
+   earliest, and only when no forward is left for it. ``freed_o`` pulses in
+   the last valid cycle.
+
+The entry hits the CAM from allocation until it frees, so every op on its line
+parks until then and the line is never read and written, or written twice, at
+memory. ``lines_unique_a`` checks that no two valid entries hold one line.
+
+Forwarding
+~~~~~~~~~~
+
+``cam_o.full_line`` is set for a victim entry with both beats buffered and no
+B response yet. ``OUT_RD_FORWARD`` queues the read in an 8-entry forward
+queue. Forwarded beats follow the target rules of the MSHR: the beats of the
+mask, critical beat first, SLVERR with the poison bits when a word is
+poisoned, EXOKAY for an exclusive read, OKAY otherwise. The read port of the
+buffer alternates between sends and forwards when both wait.
+
+``full_line`` is withheld while the forward queue holds more than two reads,
+so the up to five reads between a T1 lookup and ``commit_i`` always fit, and
+from the B response on. A read that finds ``full_line`` low parks until the
+entry frees. The six-cycle delay before freeing covers the lookup-to-commit
+latency, so a forward decided on a lookup before the B response still finds
+the line in the buffer.
+
+Verification notes
+------------------
+
+- The MSHR unit testbench runs the MSHR against a line-level model with random
+  merges, error fills (with and without merged writes), fill beats in either
+  order, merges before and after the fill, and beat masks. It fails if any of
+  these cases is not reached.
+- The write-back testbench covers victims, write-arounds with strobes,
+  forwards committed four cycles after their lookup (some after the B
+  response), B errors and poison. A stress run with a slow response side
+  checks that committed forwards always fit the forward queue.
+- The MSHR asserts that no two open entries hold one line, that merges owed
+  never underflow or overflow, and the retirement bound. The write-back buffer
+  asserts line uniqueness, queue room and the protocol of ``wr_*`` and
+  ``wb_ack_i``.

@@ -1,0 +1,8 @@
++incdir+rtl/include
+rtl/pkg/slc_pkg.sv
+rtl/common/slc_fifo.sv
+rtl/common/slc_rr_arb.sv
+rtl/common/slc_ram_1r1w.sv
+rtl/slice/slc_mshr_buf.sv
+rtl/slice/slc_mshr.sv
+dv/unit/mshr/tb_mshr.sv

@@ -1,0 +1,677 @@
+// Random unit test of slc_mshr against a line-level model of misses, merges, fills and installs.
+module tb_mshr;
+  import slc_pkg::*;
+
+  localparam int unsigned Lines = 8;
+  localparam int unsigned Ops = 6000;
+  localparam int unsigned Watchdog = 400000;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b0;
+
+  always #5 clk_i = !clk_i;
+
+  // DUT
+  line_addr_t        lookup_line;
+  logic [SET_W-1:0]  lookup_set;
+  mshr_cam_t         cam;
+  logic              free_valid;
+  logic [MSHR_W-1:0] free_index;
+  commit_t           commit;
+  logic              install_valid;
+  logic              install_ready;
+  install_req_t      install;
+  logic [MSHRS-1:0]  freed;
+  logic              merge_valid;
+  logic              merge_ready;
+  logic [MSHR_W-1:0] merge_mshr;
+  logic              merge_beat;
+  beat_t             merge;
+  logic              inst_rd_valid;
+  logic              inst_rd_ready;
+  logic [MSHR_W-1:0] inst_rd_mshr;
+  logic              inst_rd_beat;
+  logic              inst_rd_data_valid;
+  beat_t             inst_rd_data;
+  logic              rsp_valid;
+  logic              rsp_ready;
+  rd_rsp_t           rsp;
+  logic              fill_req_valid;
+  logic              fill_req_ready;
+  fill_req_t         fill_req;
+  logic              fill_valid;
+  fill_beat_t        fill;
+  err_evt_t          err_evt;
+
+  slc_mshr #(
+    .NUM_PORTS(4)
+  ) u_dut (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .lookup_line_i       (lookup_line),
+    .lookup_set_i        (lookup_set),
+    .cam_o               (cam),
+    .free_valid_o        (free_valid),
+    .free_index_o        (free_index),
+    .commit_i            (commit),
+    .install_valid_o     (install_valid),
+    .install_ready_i     (install_ready),
+    .install_o           (install),
+    .freed_o             (freed),
+    .merge_valid_i       (merge_valid),
+    .merge_ready_o       (merge_ready),
+    .merge_mshr_i        (merge_mshr),
+    .merge_beat_i        (merge_beat),
+    .merge_i             (merge),
+    .inst_rd_valid_i     (inst_rd_valid),
+    .inst_rd_ready_o     (inst_rd_ready),
+    .inst_rd_mshr_i      (inst_rd_mshr),
+    .inst_rd_beat_i      (inst_rd_beat),
+    .inst_rd_data_valid_o(inst_rd_data_valid),
+    .inst_rd_data_o      (inst_rd_data),
+    .rsp_valid_o         (rsp_valid),
+    .rsp_ready_i         (rsp_ready),
+    .rsp_o               (rsp),
+    .fill_req_valid_o    (fill_req_valid),
+    .fill_req_ready_i    (fill_req_ready),
+    .fill_req_o          (fill_req),
+    .fill_valid_i        (fill_valid),
+    .fill_i              (fill),
+    .err_evt_o           (err_evt)
+  );
+
+  // MODEL
+  class entry_m;
+    int              index;
+    line_addr_t      line;
+    logic [SET_W-1:0] set;
+    logic [WAY_W-1:0] way;
+    logic [PART_W-1:0] part;
+    bit              noalloc;
+    bit              open = 1;
+    bit              requested;
+    bit              installing;
+    bit              installed;
+    bit              dropped;
+    bit              dirty;
+    bit              crit;
+    int              owed;
+    int              targets;
+    bit [1:0]        filled;
+    bit [1:0]        inst_read;
+    bit              error;
+    axi_resp_e       error_resp;
+    bit [511:0]      fill_data;
+    bit [7:0]        fill_poison;
+    bit [511:0]      write_data;
+    bit [63:0]       written;
+    bit [7:0]        write_poison;
+    bit [7:0]        covered;
+
+    // Writes in commit order after the fill: a word takes the poison of a write that covers it
+    // whole, and any other write that touches it can only add poison.
+    function void apply_write(bit beat, bit [255:0] data, bit [31:0] strb, bit [3:0] poison);
+      for (int b = 0; b < 32; b++) begin
+        if (strb[b]) begin
+          write_data[(beat*32+b)*8+:8] = data[b*8+:8];
+          written[beat*32+b] = 1'b1;
+        end
+      end
+      for (int w = 0; w < 4; w++) begin
+        if (&strb[w*8+:8]) begin
+          write_poison[beat*4+w] = poison[w];
+          covered[beat*4+w] = 1'b1;
+        end
+        else if (|strb[w*8+:8]) write_poison[beat*4+w] |= poison[w];
+      end
+    endfunction
+
+    function bit [255:0] beat_data(bit beat);
+      for (int b = 0; b < 32; b++) begin
+        int n = beat * 32 + b;
+        beat_data[b*8+:8] = written[n] ? write_data[n*8+:8] : fill_data[n*8+:8];
+      end
+    endfunction
+
+    function bit [3:0] beat_poison(bit beat, bit install);
+      for (int w = 0; w < 4; w++) begin
+        int n = beat * 4 + w;
+        beat_poison[w] = write_poison[n] | (!covered[n] && fill_poison[n]) |
+                         (install && error && !covered[n]);
+      end
+    endfunction
+  endclass
+
+  class target_m;
+    entry_m     entry;
+    int         key;
+    bit [1:0]   mask;
+    bit         crit;
+    bit         excl;
+    int         sent;
+  endclass
+
+  typedef struct {
+    int          due;
+    int          index;
+    bit          beat;
+    bit [255:0]  data;
+    bit [3:0]    poison;
+    axi_resp_e   resp;
+  } fill_item_t;
+
+  typedef struct {
+    int          index;
+    bit          beat;
+    bit [255:0]  data;
+    bit [31:0]   strb;
+    bit [3:0]    poison;
+  } merge_item_t;
+
+  typedef struct {
+    int          due;
+    int          index;
+    bit          beat;
+    bit [255:0]  data;
+    bit [3:0]    poison;
+  } inst_item_t;
+
+  entry_m      entries [MSHRS];
+  target_m     targets [int];
+  line_addr_t  pool [Lines];
+  fill_item_t  fills [$];
+  merge_item_t merges [$];
+  inst_item_t  inst_reads [$];
+  inst_item_t  inst_expect [$];
+  int          install_due [$];
+  int          install_index [$];
+  entry_m      err_expect [$];
+
+  int cycle;
+  int errors;
+  int seed;
+  int committed;
+  int error_pct;
+
+  // coverage of the cases the brief names
+  int cov_rd_merge, cov_wr_merge, cov_targets_full, cov_noalloc, cov_single_beat;
+  int cov_merge_before_fill, cov_merge_after_fill, cov_reverse_fill;
+  int cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw;
+
+  function automatic void fail(string msg);
+    errors++;
+    $display("%%Error: cycle %0d: %s", cycle, msg);
+    if (errors > 20) $fatal(1, "too many errors");
+  endfunction
+
+  function automatic entry_m open_entry(line_addr_t line);
+    foreach (entries[i]) begin
+      if (entries[i] != null && entries[i].open && entries[i].line == line) return entries[i];
+    end
+    return null;
+  endfunction
+
+  function automatic int busy_entries();
+    int busy = 0;
+    foreach (entries[i]) if (entries[i] != null) busy++;
+    return busy;
+  endfunction
+
+  function automatic int lowest_free();
+    foreach (entries[i]) if (entries[i] == null) return i;
+    return -1;
+  endfunction
+
+  function automatic bit [WAYS-1:0] pending_ways(logic [SET_W-1:0] set);
+    bit [WAYS-1:0] ways = '0;
+    foreach (entries[i]) begin
+      if (entries[i] != null && entries[i].open && !entries[i].noalloc && entries[i].set == set) begin
+        ways[entries[i].way] = 1'b1;
+      end
+    end
+    return ways;
+  endfunction
+
+  function automatic int free_key();
+    int key;
+    do key = $urandom_range(0, 255); while (targets.exists(key));
+    return key;
+  endfunction
+
+  // STIMULUS HELPERS
+  function automatic void add_target(entry_m entry, commit_t c);
+    target_m t = new();
+    t.entry = entry;
+    t.key   = {c.port, c.rb_slot};
+    t.mask  = c.beat_mask;
+    t.crit  = c.crit_beat;
+    t.excl  = c.excl;
+    targets[t.key] = t;
+    entry.targets++;
+    if (c.beat_mask != 2'b11) cov_single_beat++;
+  endfunction
+
+  function automatic commit_t read_fields(commit_t c);
+    int key = free_key();
+    c.beat_mask = 2'($urandom_range(1, 3));
+    c.crit_beat = (c.beat_mask == 2'b11) ? 1'($urandom) : c.beat_mask[1];
+    c.port      = key[7:6];
+    c.rb_slot   = key[5:0];
+    c.excl      = $urandom_range(0, 9) == 0;
+    return c;
+  endfunction
+
+  function automatic void write_fields(commit_t c, entry_m entry);
+    for (int beat = 0; beat < 2; beat++) begin
+      if (c.beat_mask[beat]) begin
+        merge_item_t m;
+        m.index = entry.index;
+        m.beat  = 1'(beat);
+        m.data  = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        case ($urandom_range(0, 3))
+          0: m.strb = 32'hFF << (8 * $urandom_range(0, 3));
+          1: m.strb = 32'h0F << (4 * $urandom_range(0, 7));
+          2: m.strb = 32'hFFFF_FFFF;
+          default: m.strb = $urandom;
+        endcase
+        if (m.strb == '0) m.strb = 32'h1;
+        for (int w = 0; w < 4; w++) m.poison[w] = $urandom_range(0, 9) == 0;
+        merges.push_back(m);
+        entry.apply_write(m.beat, m.data, m.strb, m.poison);
+        entry.owed++;
+      end
+    end
+    entry.dirty = 1'b1;
+  endfunction
+
+  // One op per cycle as the tag pipeline would commit it; ops that would park are dropped.
+  function automatic commit_t pick_op(line_addr_t line);
+    commit_t c = '0;
+    entry_m  entry = open_entry(line);
+    bit      write = $urandom_range(0, 9) < 4;
+    c.line = line;
+    c.set  = line[SET_W-1:0];
+    c.part = 4'($urandom);
+    c.op   = write ? OP_WRITE : OP_READ;
+    if (entry != null) begin
+      if (entry.installing) return '0;
+      c.mshr = MSHR_W'(entry.index);
+      if (!write) begin
+        if (entry.targets == MSHR_TARGETS) begin
+          cov_targets_full++;
+          return '0;
+        end
+        c = read_fields(c);
+        c.valid   = 1'b1;
+        c.outcome = OUT_RD_MERGE;
+      end else begin
+        if (entry.targets != 0 || entry.noalloc) return '0;
+        c.valid     = 1'b1;
+        c.outcome   = OUT_WR_MERGE;
+        c.beat_mask = 2'($urandom_range(1, 3));
+      end
+      return c;
+    end
+    if (!free_valid) return '0;
+    c.valid = 1'b1;
+    c.mshr  = free_index;
+    if (!write) begin
+      c = read_fields(c);
+      c.outcome = ($urandom_range(0, 3) == 0) ? OUT_RD_MISS_NOALLOC : OUT_RD_MISS;
+    end else begin
+      c.outcome   = OUT_WR_MISS_PARTIAL;
+      c.beat_mask = 2'($urandom_range(1, 3));
+    end
+    if (c.outcome != OUT_RD_MISS_NOALLOC) begin
+      bit [WAYS-1:0] busy = pending_ways(c.set);
+      if (&busy) return '0;
+      do c.way = 4'($urandom); while (busy[c.way]);
+    end
+    return c;
+  endfunction
+
+  function automatic void take_commit(commit_t c);
+    entry_m entry;
+    if (!c.valid) return;
+    committed++;
+    case (c.outcome)
+      OUT_RD_MISS, OUT_RD_MISS_NOALLOC, OUT_WR_MISS_PARTIAL: begin
+        foreach (entries[i]) begin
+          if (entries[i] != null && !entries[i].open && entries[i].line == c.line) cov_closed_realloc++;
+        end
+        entry = new();
+        entry.index   = c.mshr;
+        entry.line    = c.line;
+        entry.set     = c.set;
+        entry.way     = c.way;
+        entry.part    = c.part;
+        entry.noalloc = c.outcome == OUT_RD_MISS_NOALLOC;
+        entry.crit    = (c.outcome == OUT_WR_MISS_PARTIAL) ? 1'b0 : c.crit_beat;
+        entries[c.mshr] = entry;
+        if (entry.noalloc) cov_noalloc++;
+        if (c.outcome == OUT_WR_MISS_PARTIAL) write_fields(c, entry);
+        else add_target(entry, c);
+      end
+      OUT_RD_MERGE: begin
+        cov_rd_merge++;
+        add_target(entries[c.mshr], c);
+      end
+      OUT_WR_MERGE: begin
+        cov_wr_merge++;
+        if (entries[c.mshr].filled == 2'b11 && entries[c.mshr].owed == 0) cov_merge_withdraw++;
+        write_fields(c, entries[c.mshr]);
+      end
+      OUT_INSTALL, OUT_INSTALL_DROP: begin
+        entry = entries[c.mshr];
+        entry.open      = 1'b0;
+        entry.installed = 1'b1;
+        entry.dropped   = c.outcome == OUT_INSTALL_DROP;
+        if (!entry.dropped) begin
+          bit first = 1'($urandom);
+          for (int k = 0; k < 2; k++) begin
+            inst_item_t item;
+            item.index = entry.index;
+            item.beat  = first ^ 1'(k);
+            inst_reads.push_back(item);
+          end
+        end
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic void schedule_fill(int index);
+    entry_m entry = entries[index];
+    bit     first = ($urandom_range(0, 3) == 0) ? !entry.crit : entry.crit;
+    int     due = cycle + $urandom_range(2, 40);
+    bit     failing = $urandom_range(0, 99) < error_pct;
+    if (first != entry.crit) cov_reverse_fill++;
+    for (int k = 0; k < 2; k++) begin
+      fill_item_t item;
+      item.due   = due + k * $urandom_range(0, 4);
+      item.index = index;
+      item.beat  = first ^ 1'(k);
+      item.data  = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      for (int w = 0; w < 4; w++) item.poison[w] = $urandom_range(0, 19) == 0;
+      item.resp  = RESP_OKAY;
+      if (failing && (k == 1 || $urandom_range(0, 1) == 0)) begin
+        item.resp = $urandom_range(0, 1) ? RESP_SLVERR : RESP_DECERR;
+      end
+      fills.push_back(item);
+    end
+  endfunction
+
+  // CHECKS
+  task automatic check_cam();
+    entry_m entry = open_entry(lookup_line);
+    if (cam.hit != (entry != null)) begin
+      fail($sformatf("cam hit %0b for line %h", cam.hit, lookup_line));
+    end else if (entry != null) begin
+      if (cam.index != MSHR_W'(entry.index)) fail("cam index");
+      if (cam.has_reads != (entry.targets != 0)) fail("cam has_reads");
+      if (cam.targets_full != (entry.targets == MSHR_TARGETS)) fail("cam targets_full");
+      if (cam.noalloc != entry.noalloc) fail("cam noalloc");
+    end
+    if (cam.fill_pending != pending_ways(lookup_set)) fail("cam fill_pending");
+    if (free_valid != (lowest_free() >= 0)) fail("free_valid");
+    if (free_valid && int'(free_index) != lowest_free()) fail("free_index not the lowest free");
+  endtask
+
+  task automatic check_response();
+    target_m   t;
+    entry_m    entry;
+    bit        first;
+    bit        beat;
+    bit [3:0]  poison;
+    axi_resp_e resp;
+    int        key = {rsp.port, rsp.slot};
+    if (!targets.exists(key)) begin
+      fail($sformatf("response for unknown target %0d", key));
+      return;
+    end
+    t     = targets[key];
+    entry = t.entry;
+    first = t.mask[t.crit] ? t.crit : !t.crit;
+    beat  = (t.sent == 0) ? first : !first;
+    if (entry.filled != 2'b11 || entry.owed != 0) fail("response before fill and merges");
+    if (rsp.beat != beat) fail($sformatf("target %0d beat %0d, expected %0d", key, rsp.beat, beat));
+    if (rsp.last != (t.sent == 1 || t.mask != 2'b11)) fail("response last");
+    if (rsp.data != entry.beat_data(beat)) fail($sformatf("target %0d data beat %0d", key, beat));
+    poison = entry.beat_poison(beat, 1'b0);
+    if (rsp.poison != poison) fail($sformatf("target %0d poison %b, expected %b", key, rsp.poison, poison));
+    if (entry.error) resp = entry.error_resp;
+    else if (poison != 0) resp = RESP_SLVERR;
+    else if (t.excl) resp = RESP_EXOKAY;
+    else resp = RESP_OKAY;
+    if (poison != 0 && !entry.error) cov_poison_rsp++;
+    if (rsp.resp != resp) fail($sformatf("target %0d resp %0d, expected %0d", key, rsp.resp, resp));
+    t.sent++;
+    if (rsp.last) targets.delete(key);
+  endtask
+
+  task automatic check_retire(int index);
+    entry_m entry = entries[index];
+    if (entry == null) begin
+      fail($sformatf("entry %0d freed while free", index));
+      return;
+    end
+    if (entry.filled != 2'b11 || entry.owed != 0) fail("retired before fill and merges");
+    if (!entry.noalloc && !entry.installed) fail("retired before install");
+    if (entry.installed && !entry.dropped && entry.inst_read != 2'b11) fail("retired before install reads");
+    entries[index] = null;
+  endtask
+
+  // MAIN LOOP
+  commit_t     op;
+  line_addr_t  candidate;
+  bit          merge_on, inst_on;
+
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("error_pct=%d", error_pct)) error_pct = 20;
+    void'($urandom(seed));
+    // two tags in each of four sets, so lines share sets and fill-pending ways matter
+    for (int i = 0; i < Lines; i++) pool[i] = {22'($urandom), 2'(i / 4), 10'(i % 4)};
+
+    commit        = '0;
+    lookup_line   = '0;
+    lookup_set    = '0;
+    install_ready = 1'b0;
+    merge_valid   = 1'b0;
+    merge_mshr    = '0;
+    merge_beat    = 1'b0;
+    merge         = '0;
+    inst_rd_valid = 1'b0;
+    inst_rd_mshr  = '0;
+    inst_rd_beat  = 1'b0;
+    rsp_ready     = 1'b0;
+    fill_req_ready = 1'b0;
+    fill_valid    = 1'b0;
+    fill          = '0;
+    repeat (3) @(negedge clk_i);
+    rst_ni = 1'b1;
+
+    for (cycle = 0; cycle < Watchdog; cycle++) begin
+      automatic bit draining = committed >= Ops;
+      @(negedge clk_i);
+
+      // inputs of this cycle
+      commit = '0;
+      candidate = pool[$urandom_range(0, Lines - 1)];
+      lookup_line = candidate;
+      lookup_set  = candidate[SET_W-1:0];
+      rsp_ready      = draining || $urandom_range(0, 9) < 8;
+      install_ready  = draining || $urandom_range(0, 9) < 7;
+      fill_req_ready = $urandom_range(0, 9) < 8;
+
+      fill_valid = 1'b0;
+      foreach (fills[i]) begin
+        if (fills[i].due <= cycle) begin
+          fill_valid  = 1'b1;
+          fill.mshr   = MSHR_W'(fills[i].index);
+          fill.beat   = fills[i].beat;
+          fill.last   = entries[fills[i].index].filled != 2'b00;
+          fill.resp   = fills[i].resp;
+          fill.data   = fills[i].data;
+          fill.poison = fills[i].poison;
+          break;
+        end
+      end
+
+      if (!merge_valid) merge_on = merges.size() != 0 && $urandom_range(0, 9) < 6;
+      merge_valid = merge_on;
+      if (merge_on) begin
+        merge_mshr  = MSHR_W'(merges[0].index);
+        merge_beat  = merges[0].beat;
+        merge.data  = merges[0].data;
+        merge.strb  = merges[0].strb;
+        merge.poison = merges[0].poison;
+      end
+      if (!inst_rd_valid) inst_on = inst_reads.size() != 0 && $urandom_range(0, 9) < 7;
+      inst_rd_valid = inst_on;
+      if (inst_on) begin
+        inst_rd_mshr = MSHR_W'(inst_reads[0].index);
+        inst_rd_beat = inst_reads[0].beat;
+      end
+
+      #1;
+      check_cam();
+
+      // commit of this cycle: a due install first, else a request op
+      if (install_due.size() != 0 && install_due[0] <= cycle) begin
+        automatic entry_m entry = entries[install_index[0]];
+        commit.valid   = 1'b1;
+        commit.op      = OP_INSTALL;
+        commit.mshr    = MSHR_W'(entry.index);
+        commit.line    = entry.line;
+        commit.set     = entry.set;
+        commit.way     = entry.way;
+        commit.outcome = (entry.error && !entry.dirty) ? OUT_INSTALL_DROP : OUT_INSTALL;
+        if (entry.error && !entry.dirty) cov_error_drop++;
+        if (entry.error && entry.dirty) cov_error_dirty++;
+        void'(install_due.pop_front());
+        void'(install_index.pop_front());
+      end else if (!draining && $urandom_range(0, 9) < 6) begin
+        commit = pick_op(candidate);
+      end
+      #1;
+      take_commit(commit);
+
+      // handshakes at the coming edge
+      if (fill_valid) begin
+        foreach (fills[i]) begin
+          if (fills[i].due <= cycle) begin
+            automatic entry_m entry = entries[fills[i].index];
+            entry.filled[fills[i].beat] = 1'b1;
+            entry.fill_data[fills[i].beat*256+:256] = fills[i].data;
+            entry.fill_poison[fills[i].beat*4+:4] = fills[i].poison;
+            if (fills[i].resp[1] && !entry.error) begin
+              entry.error = 1'b1;
+              entry.error_resp = fills[i].resp;
+            end
+            if (entry.filled == 2'b11 && entry.error) err_expect.push_back(entry);
+            fills.delete(i);
+            break;
+          end
+        end
+      end
+
+      if (merge_valid && merge_ready) begin
+        automatic entry_m entry = entries[merges[0].index];
+        if (entry.filled != 0) cov_merge_after_fill++;
+        else cov_merge_before_fill++;
+        entry.owed--;
+        void'(merges.pop_front());
+        merge_on = 1'b0;
+      end
+
+      if (inst_rd_valid && inst_rd_ready) begin
+        automatic entry_m     entry = entries[inst_reads[0].index];
+        automatic inst_item_t item = inst_reads.pop_front();
+        item.due    = cycle + 2;
+        item.data   = entry.beat_data(item.beat);
+        item.poison = entry.beat_poison(item.beat, 1'b1);
+        entry.inst_read[item.beat] = 1'b1;
+        inst_expect.push_back(item);
+        inst_on = 1'b0;
+      end
+
+      if (inst_rd_data_valid) begin
+        if (inst_expect.size() == 0 || inst_expect[0].due != cycle) begin
+          fail("install read data out of time");
+        end else begin
+          automatic inst_item_t item = inst_expect.pop_front();
+          if (inst_rd_data.data != item.data) fail($sformatf("install data entry %0d beat %0d", item.index, item.beat));
+          if (inst_rd_data.poison != item.poison) fail($sformatf("install poison %b, expected %b", inst_rd_data.poison, item.poison));
+          if (inst_rd_data.strb != '1) fail("install strobes");
+        end
+      end
+      if (inst_expect.size() != 0 && inst_expect[0].due < cycle) fail("install read data missing");
+
+      if (rsp_valid && rsp_ready) check_response();
+
+      if (install_valid && install_ready) begin
+        automatic entry_m entry = entries[install.mshr];
+        if (entry == null || entry.noalloc || entry.installing || entry.filled != 2'b11 || entry.owed != 0) begin
+          fail("install request from an entry not ready");
+        end else begin
+          if (install.line != entry.line || install.set != entry.set || install.way != entry.way ||
+              install.part != entry.part) fail("install fields");
+          if (install.dirty != entry.dirty) fail("install dirty");
+          if (install.error != entry.error) fail("install error");
+          entry.installing = 1'b1;
+          install_due.push_back(cycle + $urandom_range(1, 8));
+          install_index.push_back(entry.index);
+        end
+      end
+
+      if (fill_req_valid && fill_req_ready) begin
+        automatic entry_m entry = entries[fill_req.mshr];
+        if (entry == null || entry.requested) fail($sformatf("fill request from entry %0d not waiting (%0d)", fill_req.mshr, entry == null));
+        else begin
+          if (fill_req.line != entry.line) fail("fill request line");
+          if (fill_req.crit_beat != entry.crit) fail("fill request critical beat");
+          entry.requested = 1'b1;
+          schedule_fill(entry.index);
+        end
+      end
+
+      if (err_evt.valid) begin
+        if (err_expect.size() == 0) fail("unexpected error event");
+        else begin
+          automatic entry_m entry = err_expect.pop_front();
+          if (err_evt.kind != ERR_FILL || err_evt.line != entry.line || err_evt.set != entry.set ||
+              err_evt.way != entry.way) fail("error event fields");
+        end
+      end
+
+      for (int i = 0; i < MSHRS; i++) begin
+        if (freed[i]) check_retire(i);
+      end
+
+      if (draining && busy_entries() == 0 && targets.num() == 0 && inst_expect.size() == 0) break;
+    end
+
+    // final accounting
+    if (cycle >= Watchdog) fail("watchdog: entries still busy");
+    if (targets.num() != 0) fail($sformatf("%0d targets never answered", targets.num()));
+    if (err_expect.size() != 0) fail("missing error events");
+    $display("ops %0d, cycles %0d", committed, cycle);
+    $display("coverage: rd_merge %0d wr_merge %0d targets_full %0d noalloc %0d single_beat %0d",
+             cov_rd_merge, cov_wr_merge, cov_targets_full, cov_noalloc, cov_single_beat);
+    $display("coverage: merge_before_fill %0d merge_after_fill %0d reverse_fill %0d",
+             cov_merge_before_fill, cov_merge_after_fill, cov_reverse_fill);
+    $display("coverage: error_drop %0d error_dirty %0d closed_realloc %0d poison_rsp %0d withdraw %0d",
+             cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw);
+    if (cov_rd_merge == 0 || cov_wr_merge == 0 || cov_targets_full == 0 || cov_noalloc == 0 ||
+        cov_single_beat == 0 || cov_merge_before_fill == 0 || cov_merge_after_fill == 0 ||
+        cov_reverse_fill == 0 || cov_error_drop == 0 || cov_error_dirty == 0 ||
+        cov_closed_realloc == 0 || cov_poison_rsp == 0) begin
+      fail("a required case was not reached");
+    end
+    if (errors == 0) $display("RESULT: PASS");
+    else $display("RESULT: FAIL (%0d errors)", errors);
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,624 @@
+// Miss status holding registers of one slice: primary and secondary misses, fills and installs.
+module slc_mshr
+  import slc_pkg::*;
+#(
+  parameter int unsigned NUM_PORTS = 4
+) (
+  input  logic              clk_i,
+  input  logic              rst_ni,
+
+  // LOOKUP AT T1
+  input  line_addr_t        lookup_line_i,
+  input  logic [SET_W-1:0]  lookup_set_i,
+  output mshr_cam_t         cam_o,
+  output logic              free_valid_o,
+  output logic [MSHR_W-1:0] free_index_o,
+
+  // COMMIT
+  // verilator lint_off UNUSEDSIGNAL
+  input  commit_t           commit_i,   // fields for other units pass by
+  // verilator lint_on UNUSEDSIGNAL
+
+  // INSTALL
+  output logic              install_valid_o,
+  input  logic              install_ready_i,
+  output install_req_t      install_o,
+  output logic [MSHRS-1:0]  freed_o,
+
+  // WRITE MERGE FROM THE DATA ARRAY QUEUE
+  input  logic              merge_valid_i,
+  output logic              merge_ready_o,
+  input  logic [MSHR_W-1:0] merge_mshr_i,
+  input  logic              merge_beat_i,
+  input  beat_t             merge_i,
+
+  // INSTALL READ BY THE DATA ARRAY
+  input  logic              inst_rd_valid_i,
+  output logic              inst_rd_ready_o,
+  input  logic [MSHR_W-1:0] inst_rd_mshr_i,
+  input  logic              inst_rd_beat_i,
+  output logic              inst_rd_data_valid_o,
+  output beat_t             inst_rd_data_o,
+
+  // READ TARGET RESPONSES
+  output logic              rsp_valid_o,
+  input  logic              rsp_ready_i,
+  output rd_rsp_t           rsp_o,
+
+  // MEMORY
+  output logic              fill_req_valid_o,
+  input  logic              fill_req_ready_i,
+  output fill_req_t         fill_req_o,
+  input  logic              fill_valid_i,
+  // verilator lint_off UNUSEDSIGNAL
+  input  fill_beat_t        fill_i,     // beats are counted, last is not needed
+  // verilator lint_on UNUSEDSIGNAL
+
+  output err_evt_t          err_evt_o
+);
+
+  `include "slc_assert.svh"
+
+  localparam int unsigned CountW = $clog2(MSHR_TARGETS + 1);
+  localparam int unsigned TargetW = $clog2(MSHR_TARGETS);
+  localparam int unsigned OwedW = 6;  // merge beats owed, bounded by the write data buffer
+
+  // Counted cycles from the last fill beat to retirement; see the retirement bound notes.
+  localparam int unsigned RetireBound = MSHRS * (BEATS * MSHR_TARGETS + 1) + 8;
+
+  typedef struct packed {
+    logic [PORT_W-1:0]    port;
+    logic [RB_SLOT_W-1:0] slot;
+    logic [BEATS-1:0]     beat_mask;
+    logic                 crit_beat;
+    logic                 excl;
+  } target_t;
+
+  // ENTRY STATE
+  logic       [MSHRS-1:0]              valid_q;
+  logic       [MSHRS-1:0]              open_q;         // matchable by the CAM
+  logic       [MSHRS-1:0]              noalloc_q;
+  logic       [MSHRS-1:0]              dirty_q;        // writes merged
+  logic       [MSHRS-1:0]              error_q;        // fill answered with an error
+  axi_resp_e  [MSHRS-1:0]              error_resp_q;
+  logic       [MSHRS-1:0][BEATS-1:0]   filled_q;
+  logic       [MSHRS-1:0][BEATS-1:0]   touched_q;      // line buffer beat written since allocation
+  logic       [MSHRS-1:0][OwedW-1:0]   owed_q;
+  logic       [MSHRS-1:0][CountW-1:0]  count_q;        // read targets
+  logic       [MSHRS-1:0][CountW-1:0]  served_q;       // read targets answered
+  logic       [MSHRS-1:0]              second_q;       // next response beat is the second of its target
+  logic       [MSHRS-1:0]              sent_q;         // install op taken by the tag pipeline
+  logic       [MSHRS-1:0]              installed_q;    // install committed
+  logic       [MSHRS-1:0]              dropped_q;      // install committed as a drop
+  logic       [MSHRS-1:0][BEATS-1:0]   inst_read_q;
+
+  line_addr_t [MSHRS-1:0]              line_q;
+  logic       [MSHRS-1:0][SET_W-1:0]   set_q;
+  logic       [MSHRS-1:0][WAY_W-1:0]   way_q;
+  logic       [MSHRS-1:0][PART_W-1:0]  part_q;
+  logic       [MSHRS-1:0]              crit_q;
+  target_t    [MSHRS-1:0][MSHR_TARGETS-1:0] targets_q;
+
+  // COMMIT DECODE
+  logic             commit_alloc;
+  logic             commit_rd_merge;
+  logic             commit_wr_merge;
+  logic             commit_install;
+  logic             commit_write;
+  logic [OwedW-1:0] commit_beats;
+  target_t          commit_target;
+
+  always_comb begin
+    commit_alloc    = 1'b0;
+    commit_rd_merge = 1'b0;
+    commit_wr_merge = 1'b0;
+    commit_install  = 1'b0;
+    commit_write    = 1'b0;
+    if (commit_i.valid) begin
+      unique case (commit_i.outcome)
+        OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b1;
+        OUT_WR_MISS_PARTIAL: begin
+          commit_alloc = 1'b1;
+          commit_write = 1'b1;
+        end
+        OUT_RD_MERGE: commit_rd_merge = 1'b1;
+        OUT_WR_MERGE: begin
+          commit_wr_merge = 1'b1;
+          commit_write    = 1'b1;
+        end
+        OUT_INSTALL, OUT_INSTALL_DROP: commit_install = 1'b1;
+        default: ;
+      endcase
+    end
+  end
+
+  assign commit_beats  = OwedW'(commit_i.beat_mask[0]) + OwedW'(commit_i.beat_mask[1]);
+  assign commit_target = '{
+    port:      commit_i.port,
+    slot:      commit_i.rb_slot,
+    beat_mask: commit_i.beat_mask,
+    crit_beat: commit_i.crit_beat,
+    excl:      commit_i.excl
+  };
+
+  // CAM
+  logic [MSHRS-1:0] line_match;
+  logic [MSHRS-1:0] has_reads;
+  logic [MSHRS-1:0] targets_full;
+
+  always_comb begin
+    cam_o = '0;
+    for (int unsigned entry = 0; entry < MSHRS; entry++) begin
+      has_reads[entry]    = count_q[entry] != '0;
+      targets_full[entry] = count_q[entry] == CountW'(MSHR_TARGETS);
+      line_match[entry]   = valid_q[entry] && open_q[entry] && line_q[entry] == lookup_line_i;
+      if (line_match[entry]) begin
+        cam_o.index = MSHR_W'(entry);
+      end
+      if (valid_q[entry] && open_q[entry] && !noalloc_q[entry] && set_q[entry] == lookup_set_i) begin
+        cam_o.fill_pending[way_q[entry]] = 1'b1;
+      end
+    end
+    cam_o.hit          = |line_match;
+    cam_o.has_reads    = |(line_match & has_reads);
+    cam_o.targets_full = |(line_match & targets_full);
+    cam_o.noalloc      = |(line_match & noalloc_q);
+  end
+
+  // FREE ENTRY
+  // The entry named by this cycle's allocation is already taken, because commit_i trails the
+  // T4 decision by a cycle and the next decision reads the free index now.
+  logic [MSHRS-1:0] free_vector;
+
+  always_comb begin
+    free_vector = ~valid_q;
+    if (commit_alloc) free_vector[commit_i.mshr] = 1'b0;
+    free_valid_o = |free_vector;
+    free_index_o = '0;
+    for (int entry = MSHRS - 1; entry >= 0; entry--) begin
+      if (free_vector[entry]) free_index_o = MSHR_W'(entry);
+    end
+  end
+
+  // LINE BUFFER PORT ARBITRATION
+  // Fills are always accepted, so they take the read port first; merges and install reads come
+  // from the in-order data queue and go ahead of target responses.
+  logic                rsp_request_valid;
+  logic [MSHRS-1:0]    rsp_requests;
+  logic [MSHRS-1:0]    rsp_grant;
+  logic [MSHR_W-1:0]   rsp_entry;
+  logic                rsp_room;
+  logic                fill_go;
+  logic                merge_go;
+  logic                inst_go;
+  logic                rsp_go;
+  target_t             rsp_target;
+  logic                rsp_first_beat;
+  logic                rsp_beat;
+  logic                rsp_last;
+
+  assign merge_ready_o   = !fill_valid_i;
+  assign inst_rd_ready_o = !fill_valid_i && !merge_valid_i;
+
+  assign fill_go  = fill_valid_i;
+  assign merge_go = merge_valid_i && merge_ready_o;
+  assign inst_go  = inst_rd_valid_i && inst_rd_ready_o;
+  assign rsp_go   = rsp_request_valid && rsp_room && !fill_valid_i && !merge_valid_i &&
+                    !inst_rd_valid_i;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < MSHRS; entry++) begin
+      rsp_requests[entry] = valid_q[entry] && (&filled_q[entry]) && owed_q[entry] == '0 &&
+                            served_q[entry] != count_q[entry];
+    end
+  end
+
+  slc_rr_arb #(
+    .N(MSHRS)
+  ) u_rsp_arb (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (rsp_requests),
+    .advance_i  (rsp_go),
+    .gnt_o      (rsp_grant),
+    .gnt_idx_o  (rsp_entry),
+    .gnt_valid_o(rsp_request_valid)
+  );
+
+  // Critical beat first, then the other beat if the target asked for it
+  assign rsp_target     = targets_q[rsp_entry][served_q[rsp_entry][TargetW-1:0]];
+  assign rsp_first_beat = rsp_target.beat_mask[rsp_target.crit_beat] ? rsp_target.crit_beat :
+                                                                      !rsp_target.crit_beat;
+  assign rsp_beat       = second_q[rsp_entry] ? !rsp_first_beat : rsp_first_beat;
+  assign rsp_last       = second_q[rsp_entry] || !(&rsp_target.beat_mask);
+
+  // INSTALL SELECTION
+  // The selected entry is held in a register until the tag pipeline takes it, so the request
+  // stays stable while the set interlock holds it at T0.
+  logic [MSHRS-1:0]  install_requests;
+  logic [MSHRS-1:0]  install_grant;
+  logic              install_select_valid;
+  logic [MSHR_W-1:0] install_select;
+  logic              select_valid_q;
+  logic [MSHR_W-1:0] select_index_q;
+  logic              select_load;
+  logic              install_fire;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < MSHRS; entry++) begin
+      install_requests[entry] = valid_q[entry] && !noalloc_q[entry] && (&filled_q[entry]) &&
+                                owed_q[entry] == '0 && !sent_q[entry] &&
+                                !(select_valid_q && select_index_q == MSHR_W'(entry));
+    end
+  end
+
+  slc_rr_arb #(
+    .N(MSHRS)
+  ) u_install_arb (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .req_i      (install_requests),
+    .advance_i  (select_load && install_select_valid),
+    .gnt_o      (install_grant),
+    .gnt_idx_o  (install_select),
+    .gnt_valid_o(install_select_valid)
+  );
+
+  // A write merge committed into the selected entry withdraws the request until its data lands
+  assign install_valid_o = select_valid_q && owed_q[select_index_q] == '0 &&
+                           !(commit_write && commit_i.mshr == select_index_q);
+  assign install_fire    = install_valid_o && install_ready_i;
+  assign select_load     = !select_valid_q || install_fire;
+
+  always_comb begin
+    install_o.mshr  = select_index_q;
+    install_o.line  = line_q[select_index_q];
+    install_o.set   = set_q[select_index_q];
+    install_o.way   = way_q[select_index_q];
+    install_o.part  = part_q[select_index_q];
+    install_o.dirty = dirty_q[select_index_q];
+    install_o.error = error_q[select_index_q];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_valid_q <= 1'b0;
+      select_index_q <= '0;
+    end else if (select_load) begin
+      select_valid_q <= install_select_valid;
+      select_index_q <= install_select;
+    end
+  end
+
+  // RETIREMENT
+  logic [MSHRS-1:0] retire;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < MSHRS; entry++) begin
+      retire[entry] = valid_q[entry] && (&filled_q[entry]) && owed_q[entry] == '0 &&
+                      served_q[entry] == count_q[entry] &&
+                      (noalloc_q[entry] ||
+                       (installed_q[entry] && (dropped_q[entry] || (&inst_read_q[entry])))) &&
+                      !(commit_i.valid && commit_i.mshr == MSHR_W'(entry));
+    end
+  end
+
+  assign freed_o = retire;
+
+  // ENTRY UPDATE
+  for (genvar entry = 0; entry < MSHRS; entry++) begin : gen_entry
+    logic             mine;
+    logic             alloc;
+    logic             fill_here;
+    logic             merge_here;
+    logic             inst_here;
+    logic             rsp_here;
+    logic [OwedW-1:0] owed_add;
+    logic [BEATS-1:0] fill_onehot;
+
+    assign mine        = commit_i.mshr == MSHR_W'(entry);
+    assign alloc       = commit_alloc && mine;
+    assign fill_here   = fill_go && fill_i.mshr == MSHR_W'(entry);
+    assign merge_here  = merge_go && merge_mshr_i == MSHR_W'(entry);
+    assign inst_here   = inst_go && inst_rd_mshr_i == MSHR_W'(entry);
+    assign rsp_here    = rsp_go && rsp_grant[entry];
+    assign owed_add    = (commit_write && mine) ? commit_beats : '0;
+    assign fill_onehot = BEATS'(1) << fill_i.beat;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        valid_q[entry]      <= 1'b0;
+        open_q[entry]       <= 1'b0;
+        noalloc_q[entry]    <= 1'b0;
+        dirty_q[entry]      <= 1'b0;
+        error_q[entry]      <= 1'b0;
+        error_resp_q[entry] <= RESP_OKAY;
+        filled_q[entry]     <= '0;
+        touched_q[entry]    <= '0;
+        owed_q[entry]       <= '0;
+        count_q[entry]      <= '0;
+        served_q[entry]     <= '0;
+        second_q[entry]     <= 1'b0;
+        sent_q[entry]       <= 1'b0;
+        installed_q[entry]  <= 1'b0;
+        dropped_q[entry]    <= 1'b0;
+        inst_read_q[entry]  <= '0;
+      end else begin
+        // Allocation
+        if (alloc) begin
+          valid_q[entry]      <= 1'b1;
+          open_q[entry]       <= 1'b1;
+          noalloc_q[entry]    <= commit_i.outcome == OUT_RD_MISS_NOALLOC;
+          dirty_q[entry]      <= commit_write;
+          error_q[entry]      <= 1'b0;
+          error_resp_q[entry] <= RESP_OKAY;
+          filled_q[entry]     <= '0;
+          touched_q[entry]    <= '0;
+          count_q[entry]      <= CountW'(!commit_write);
+          served_q[entry]     <= '0;
+          second_q[entry]     <= 1'b0;
+          sent_q[entry]       <= 1'b0;
+          installed_q[entry]  <= 1'b0;
+          dropped_q[entry]    <= 1'b0;
+          inst_read_q[entry]  <= '0;
+        end else if (retire[entry]) begin
+          valid_q[entry] <= 1'b0;
+          open_q[entry]  <= 1'b0;
+        end
+
+        // Secondary misses and install commit
+        if (commit_rd_merge && mine) begin
+          count_q[entry] <= count_q[entry] + 1'b1;
+        end
+        if (commit_wr_merge && mine) begin
+          dirty_q[entry] <= 1'b1;
+        end
+        if (commit_install && mine) begin
+          open_q[entry]      <= 1'b0;
+          installed_q[entry] <= 1'b1;
+          dropped_q[entry]   <= commit_i.outcome == OUT_INSTALL_DROP;
+        end
+
+        // Merge beats owed
+        owed_q[entry] <= owed_q[entry] + owed_add - OwedW'(merge_here);
+
+        // Fill beats
+        if (fill_here) begin
+          filled_q[entry] <= filled_q[entry] | fill_onehot;
+          if (fill_i.resp[1] && !error_q[entry]) begin
+            error_q[entry]      <= 1'b1;
+            error_resp_q[entry] <= fill_i.resp;
+          end
+        end
+
+        // Line buffer beats holding data of this allocation
+        if (fill_here) touched_q[entry][fill_i.beat] <= 1'b1;
+        if (merge_here) touched_q[entry][merge_beat_i] <= 1'b1;
+
+        // Target responses
+        if (rsp_here) begin
+          if (rsp_last) begin
+            served_q[entry] <= served_q[entry] + 1'b1;
+            second_q[entry] <= 1'b0;
+          end else begin
+            second_q[entry] <= 1'b1;
+          end
+        end
+
+        // Install path
+        if (install_fire && select_index_q == MSHR_W'(entry)) begin
+          sent_q[entry] <= 1'b1;
+        end
+        if (inst_here) begin
+          inst_read_q[entry][inst_rd_beat_i] <= 1'b1;
+        end
+      end
+    end
+
+    // Payload
+    always_ff @(posedge clk_i) begin
+      if (alloc) begin
+        line_q[entry] <= commit_i.line;
+        set_q[entry]  <= commit_i.set;
+        way_q[entry]  <= commit_i.way;
+        part_q[entry] <= commit_i.part;
+        crit_q[entry] <= commit_write ? 1'b0 : commit_i.crit_beat;
+        targets_q[entry][0] <= commit_target;
+      end
+      if (commit_rd_merge && mine) begin
+        targets_q[entry][count_q[entry][TargetW-1:0]] <= commit_target;
+      end
+    end
+  end
+
+  // FILL REQUESTS
+  logic              fill_fifo_ready;
+  logic [MSHR_W-1:0] fill_head;
+  logic [MSHR_W-1:0] fill_count;   // at most one request per entry
+
+  slc_fifo #(
+    .T    (logic [MSHR_W-1:0]),
+    .DEPTH(MSHRS)
+  ) u_fill_fifo (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .push_valid_i(commit_alloc),
+    .push_ready_o(fill_fifo_ready),
+    .push_data_i (commit_i.mshr),
+    .pop_valid_o (fill_req_valid_o),
+    .pop_ready_i (fill_req_ready_i),
+    .pop_data_o  (fill_head),
+    .count_o     (fill_count)
+  );
+
+  assign fill_req_o = '{
+    line:      line_q[fill_head],
+    crit_beat: crit_q[fill_head],
+    mshr:      fill_head
+  };
+
+  // FILL ERROR EVENT
+  logic     fill_complete;
+  logic     fill_failed;
+  err_evt_t err_evt_q;
+
+  assign fill_complete = &(filled_q[fill_i.mshr] | (BEATS'(1) << fill_i.beat));
+  assign fill_failed   = error_q[fill_i.mshr] || fill_i.resp[1];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_evt_q <= '0;
+    end else begin
+      err_evt_q       <= '0;
+      err_evt_q.valid <= fill_valid_i && fill_complete && fill_failed;
+      err_evt_q.kind  <= ERR_FILL;
+      err_evt_q.set   <= set_q[fill_i.mshr];
+      err_evt_q.way   <= way_q[fill_i.mshr];
+      err_evt_q.line  <= line_q[fill_i.mshr];
+    end
+  end
+
+  assign err_evt_o = err_evt_q;
+
+  // LINE BUFFER ACCESS
+  logic [MSHR_W-1:0]         access_entry;
+  logic                      access_beat;
+  logic [BEAT_W-1:0]         access_data;
+  logic [WORDS_PER_BEAT-1:0] access_poison;
+
+  always_comb begin
+    access_entry  = rsp_entry;
+    access_beat   = rsp_beat;
+    access_data   = fill_i.data;
+    access_poison = fill_i.poison;
+    if (fill_go) begin
+      access_entry = fill_i.mshr;
+      access_beat  = fill_i.beat;
+    end else if (merge_go) begin
+      access_entry  = merge_mshr_i;
+      access_beat   = merge_beat_i;
+      access_data   = merge_i.data;
+      access_poison = merge_i.poison;
+    end else if (inst_go) begin
+      access_entry = inst_rd_mshr_i;
+      access_beat  = inst_rd_beat_i;
+    end
+  end
+
+  slc_mshr_buf u_buf (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .valid_i         (fill_go || merge_go || inst_go || rsp_go),
+    .fill_i          (fill_go),
+    .merge_i         (merge_go),
+    .install_i       (inst_go),
+    .addr_i          ({access_entry, access_beat}),
+    .touched_i       (touched_q[access_entry][access_beat]),
+    .error_i         (error_q[access_entry]),
+    .error_resp_i    (error_resp_q[access_entry]),
+    .port_i          (rsp_target.port),
+    .slot_i          (rsp_target.slot),
+    .excl_i          (rsp_target.excl),
+    .last_i          (rsp_last),
+    .data_i          (access_data),
+    .strb_i          (merge_i.strb),
+    .poison_i        (access_poison),
+    .rsp_room_o      (rsp_room),
+    .rsp_valid_o     (rsp_valid_o),
+    .rsp_ready_i     (rsp_ready_i),
+    .rsp_o           (rsp_o),
+    .inst_valid_o    (inst_rd_data_valid_o),
+    .inst_o          (inst_rd_data_o)
+  );
+
+  // ASSERTIONS
+`ifndef SYNTHESIS
+  function automatic logic open_line_shared();
+    for (int unsigned first = 0; first < MSHRS; first++) begin
+      for (int unsigned second = first + 1; second < MSHRS; second++) begin
+        if (valid_q[first] && open_q[first] && valid_q[second] && open_q[second] &&
+            line_q[first] == line_q[second]) begin
+          return 1'b1;
+        end
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  logic [MSHRS-1:0] owed_any;
+  logic             rsp_held;
+  logic             port_taken;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < MSHRS; entry++) begin
+      owed_any[entry] = owed_q[entry] != '0;
+    end
+  end
+
+  assign rsp_held   = rsp_valid_o && !rsp_ready_i;
+  assign port_taken = fill_valid_i || merge_valid_i || inst_rd_valid_i;
+
+  `SLC_ASSERT(open_lines_unique_a, !open_line_shared())
+  `SLC_ASSERT(alloc_free_entry_a, commit_alloc |-> !valid_q[commit_i.mshr])
+  `SLC_ASSERT(alloc_unique_line_a, commit_alloc |-> !cam_line_open(commit_i.line))
+  `SLC_ASSERT(rd_merge_open_a,
+              commit_rd_merge |-> valid_q[commit_i.mshr] && open_q[commit_i.mshr] &&
+                                  count_q[commit_i.mshr] < CountW'(MSHR_TARGETS))
+  `SLC_ASSERT(wr_merge_no_reads_a,
+              commit_wr_merge |-> valid_q[commit_i.mshr] && open_q[commit_i.mshr] &&
+                                  count_q[commit_i.mshr] == '0 && !sent_q[commit_i.mshr])
+  `SLC_ASSERT(install_commit_sent_a,
+              commit_install |-> valid_q[commit_i.mshr] && sent_q[commit_i.mshr] &&
+                                 !installed_q[commit_i.mshr])
+  `SLC_ASSERT(merge_owed_a, merge_go |-> owed_q[merge_mshr_i] != '0)
+  `SLC_ASSERT(owed_no_overflow_a,
+              commit_write |-> owed_q[commit_i.mshr] <= OwedW'((1 << OwedW) - 1 - BEATS))
+  `SLC_ASSERT(fill_expected_a,
+              fill_valid_i |-> valid_q[fill_i.mshr] && !filled_q[fill_i.mshr][fill_i.beat])
+  `SLC_ASSERT(inst_read_expected_a,
+              inst_go |-> valid_q[inst_rd_mshr_i] && installed_q[inst_rd_mshr_i] &&
+                          !dropped_q[inst_rd_mshr_i] &&
+                          !inst_read_q[inst_rd_mshr_i][inst_rd_beat_i])
+  `SLC_ASSERT(fill_fifo_room_a, commit_alloc |-> fill_fifo_ready)
+  `SLC_ASSERT(fill_count_a, 32'(fill_count) <= $countones(valid_q))
+  `SLC_ASSERT(install_grant_a, (install_grant & ~install_requests) == '0)
+  `SLC_ASSERT(install_stable_a,
+              install_valid_o && !install_ready_i |=> select_valid_q &&
+                                                       $stable(select_index_q))
+  `SLC_ASSERT(target_port_a, commit_rd_merge |-> 32'(commit_i.port) < NUM_PORTS)
+
+  function automatic logic cam_line_open(line_addr_t line);
+    for (int unsigned entry = 0; entry < MSHRS; entry++) begin
+      if (valid_q[entry] && open_q[entry] && line_q[entry] == line) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Retirement bound. Cycles are counted from the last fill beat, leaving out those in which the
+  // entry waits on the outside: merge data owed, the response output held, the line buffer port
+  // taken by a fill, merge or install read, the selected install request held, and the install
+  // op in the tag pipeline or awaiting its reads by the data array.
+  for (genvar entry = 0; entry < MSHRS; entry++) begin : gen_bound
+    logic [15:0] age_q;
+    logic        waiting;
+
+    assign waiting = owed_any[entry] || rsp_held || port_taken ||
+                     (select_valid_q && !install_fire) ||
+                     (sent_q[entry] && !installed_q[entry]) ||
+                     (installed_q[entry] && !dropped_q[entry] && !(&inst_read_q[entry]));
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        age_q <= '0;
+      end else if (!valid_q[entry] || !(&filled_q[entry])) begin
+        age_q <= '0;
+      end else if (!waiting && age_q != '1) begin
+        age_q <= age_q + 1'b1;
+      end
+    end
+
+    `SLC_ASSERT(retire_bound_a, age_q <= 16'(RetireBound))
+  end
+`endif
+
+endmodule
