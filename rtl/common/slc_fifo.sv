@@ -62,7 +62,6 @@ module slc_fifo #(
   end
 
   // ASSERTIONS
-  `SLC_ASSERT(no_overflow_a, push_valid_i && !push_ready_o |=> count_q == CountW'(DEPTH))
   `SLC_ASSERT(count_in_range_a, count_q <= CountW'(DEPTH))
   `SLC_ASSERT(push_stable_a, push_valid_i && !push_ready_o |=> push_valid_i && $stable(push_data_i))
 

@@ -1,0 +1,209 @@
+Crossbar and memory ports
+=========================
+
+Crossbar
+--------
+
+``slc_xbar`` connects the request ports to the slices with four independent
+channels: read requests, write beats, read responses and write acks. Every
+channel crosses the die through two register stages, because ports and slices
+sit about 2 mm apart. The same RTL serves slc8 (4 ports, 8 slices) and slc2
+(2 ports, 2 slices) through ``NUM_PORTS`` and ``NUM_SLICES``.
+
+Request channels
+~~~~~~~~~~~~~~~~
+
+The request side is arbitrated at the port end, before the wire stages. Each
+slice has one round-robin arbiter per request channel over the ports. A port
+gets ``ready`` only when it wins the arbiter of the slice it addresses, so at
+most one read request and one write beat per slice enter the stages each
+cycle and no queue is needed in the crossbar.
+
+We hold one credit counter per (port, slice) and channel at the port end:
+
+- ``RD_CREDITS`` (8) for read requests. The slice pulses ``rd_credit_o[port]``
+  when it removes a request of that port from its input FIFO.
+- ``WR_CREDITS`` (4) for write line ops. The slice pulses ``wr_credit_o[port]``
+  when it frees the write data buffer line. Only the first beat of an op takes
+  a credit.
+
+A read request, or the first beat of a write op, is eligible only while its
+counter is non-zero. The counters are reset to their full value and asserted
+never to go below zero or above that value. A credit pulse also crosses two
+stages, so it is usable from the third cycle after the pulse.
+
+Once a write op has its first beat accepted, the slice is locked to that port
+until the beat marked ``last``. The lock is granted without a credit and
+without arbitration, so beats of two ops never interleave at a slice. The port
+must present the beats of one op on consecutive cycles, which is asserted.
+
+Response channels
+~~~~~~~~~~~~~~~~~
+
+Each slice keeps one read response queue and one write ack queue per port.
+For every port and channel a round-robin arbiter over the slices takes one
+beat per cycle (valid/ready at the slice boundary) and sends it through the
+two stages. The port always accepts, since its read return slot or write slot
+was reserved before the request left, so the response channels carry no
+credits. The arbiter advances per beat, and a slice that has nothing for one
+port never holds up beats for another. The arbiters are placed with the
+slices, so ``slice_rsp_ready_o`` is a short combinational path from the
+valids of the same port's queues, which should come straight from flops.
+
+Latency and fairness
+~~~~~~~~~~~~~~~~~~~~
+
+Cycles are counted from the handshake at the sending side (cycle 0).
+
+===============================  ========================================
+Transfer                         Seen at the receiving side
+===============================  ========================================
+read request, port to slice      ``slice_rd_valid_o`` in cycle 2
+write beat, port to slice        ``slice_wr_valid_o`` in cycle 2
+read response, slice to port     ``port_rsp_valid_o`` in cycle 2
+write ack, slice to port         ``port_ack_valid_o`` in cycle 2
+credit pulse, slice to port      usable by a request in cycle 3
+===============================  ========================================
+
+In the read-hit budget the port issues in cycle 1, the slice sees the request
+in cycle 3 and takes it into T0 in cycle 4. A response beat handed over in
+cycle 10 reaches the port in cycle 12, in time for the R bypass in cycle 13.
+
+The bounds below hold as long as the waiting source keeps its request up and,
+on the request side, holds a credit:
+
+- a read request waits for at most ``NUM_PORTS - 1`` requests of other ports
+  at its slice,
+- a write op waits for at most ``NUM_PORTS - 1`` op starts of other ports,
+  plus the remaining beat of the op that holds the lock,
+- a response beat or ack waits for at most ``NUM_SLICES - 1`` beats of other
+  slices at its port.
+
+Order is kept per (port, slice) on every channel. Nothing is ordered across
+slices.
+
+Reset
+~~~~~
+
+Every ``ready`` output is low in reset and in the first cycle after it, so a
+transfer presented in that cycle is taken one cycle later. Stage valids, locks
+and arbiter pointers are reset, and credit counters return to their full
+value. The payload flops are not reset.
+
+Memory ports
+------------
+
+One ``slc_mem`` serves each memory port: slices 0-3 on port 0 and 4-7 on
+port 1 in slc8, and both slices on the single port in slc2. Fills and
+write-backs have separate paths, so reads and writes proceed independently.
+Each path moves one memory beat per cycle.
+
+IDs
+~~~
+
+IDs are taken straight from the entry that owns the transfer, so they can
+never run out and no free list is kept. Each MSHR has at most one fill and
+each write-back entry at most one write outstanding, so no two outstanding
+transfers share an ID.
+
+=========  ===============================================  ======  ======
+ID         Fields, most significant first                   slc8    slc2
+=========  ===============================================  ======  ======
+ARID       critical beat, slice within the port, MSHR       8 bits  7 bits
+AWID       slice within the port, write-back entry          6 bits  5 bits
+=========  ===============================================  ======  ======
+
+Unused upper ID bits are zero. The critical beat rides in ARID, so R beats are
+placed without a table lookup. Memory may return fills and B responses in any
+order across IDs, and R beats of different IDs may interleave. Beats of one ID
+must arrive in order.
+
+Bursts
+~~~~~~
+
+============  ====================  ====================
+Field         slc8 (256 bit)        slc2 (128 bit)
+============  ====================  ====================
+ARLEN         1                     3
+ARSIZE        5 (32 B)              4 (16 B)
+ARBURST       WRAP                  WRAP
+ARADDR        line + 32 x crit      line + 32 x crit
+AWLEN         1                     3
+AWSIZE        5                     4
+AWBURST       INCR                  INCR
+AWADDR        line aligned          line aligned
+============  ====================  ====================
+
+The slice sends every write-back as both 32 B beats, beat 0 first, with byte
+strobes and one poison bit per 64-bit word. WSTRB carries the strobes as they
+are (full-line or strobed writes) and WUSER the poison bits. RUSER returns
+the poison bits of each lane with the fill. In slc2 each 32 B slice beat is
+two memory beats, lower half first.
+
+Fill path
+~~~~~~~~~
+
+Each slice has a two-entry fill request queue. A round-robin arbiter over the
+queue heads loads the AR register, one AR per cycle. RREADY is held high from
+the second cycle after reset. R beats are registered at the port, counted per
+{slice, MSHR} to find their place in the line, and sent to the slice as
+``fill_beat_t`` with ``last`` on the final beat. In slc2 the lower half of a
+slice beat waits in a 64 x 132 bit 1R1W RAM indexed by {slice, MSHR} until
+its upper half arrives, which allows interleaving across IDs.
+
+RRESP goes out with each beat in ``fill_beat_t.resp``. In slc2 the worse of
+the two halves is reported, DECERR ahead of SLVERR ahead of OKAY.
+
+Write-back path
+~~~~~~~~~~~~~~~
+
+Each slice has a beat queue of four beats (two lines) and a line queue of two
+entries. A line enters AW arbitration only when its last beat is queued, so W
+never waits for a slice once its burst has started. The round-robin winner
+loads the AW register and its slice index goes into a four-entry W order
+queue, so W bursts follow AW order. WVALID for a line is first raised at
+least one cycle after its AWVALID. BREADY is held high from the second cycle
+after reset, and BRESP goes back in ``wb_ack_t.resp``.
+
+Latency
+~~~~~~~
+
+Cycles are counted from the handshake named in the first column (cycle 0).
+
+=============================================  =========================
+Event                                          Result
+=============================================  =========================
+fill request taken from the slice              ARVALID in cycle 2
+R beat (slc8)                                  ``fill_valid_o`` in cycle 2
+upper R half of a slice beat (slc2)            ``fill_valid_o`` in cycle 3
+last write-back beat taken from the slice      AWVALID in cycle 2, first WVALID in cycle 3
+B                                              ``wb_ack_valid_o`` in cycle 2
+=============================================  =========================
+
+Line order check
+~~~~~~~~~~~~~~~~
+
+The block never has a read and a write, or two writes, to one line
+outstanding on a memory port, because AXI orders neither. ``slc_mem`` carries
+a simulation checker of this rule (``slc_mem_order_check``, left out under
+``SYNTHESIS``). It keeps the line of every outstanding ID, opened at the AR or
+AW handshake and closed at the last R beat or at B. It also flags an ID that
+is reused while outstanding and an R or B for an ID that is not outstanding.
+The slices keep the rule, so a failure points at the tag pipeline or the
+write-back unit.
+
+Verification notes
+------------------
+
+- The unit testbenches (``xbar_random`` and ``mem_random``) run in both
+  variants with random traffic, random backpressure and a reset in
+  mid-traffic.
+- The crossbar test checks delivery exactly once and in order per
+  (port, slice), the write lock, slice FIFO occupancy against the credits,
+  the credit latency above, the fairness bounds, and that every port takes a
+  response beat per cycle when all queues are full.
+- The memory port test runs an AXI memory model with random latency,
+  reordering and R interleaving across IDs, backpressure on AR, AW and W, and
+  injected SLVERR and DECERR on R beats and B. Fill data, poison, beat order
+  and response codes are checked against a reference image written in
+  write-back issue order.

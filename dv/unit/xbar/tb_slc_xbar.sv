@@ -1,0 +1,594 @@
+// Random-traffic testbench for the crossbar with slice and port models.
+module tb_slc_xbar;
+  import slc_pkg::*;
+
+`ifdef SLC_VARIANT_SLC2
+  localparam variant_e Variant = VARIANT_SLC2;
+`else
+  localparam variant_e Variant = VARIANT_SLC8;
+`endif
+  localparam int P = num_ports(Variant);
+  localparam int S = num_slices(Variant);
+  localparam int CreditDelay = 3;     // cycles from a credit pulse to its use at the port
+  localparam int TrafficCycles = 12000;
+  localparam int ResetCycle = 5000;
+  localparam int SaturateCycles = 1500;
+  localparam int Watchdog = 60000;
+
+  // CLOCK, RESET, DUT
+  logic clk = 1'b0;
+  logic rst_n = 1'b1;
+
+  always #1 clk = ~clk;
+
+  logic     [P-1:0]              port_rd_valid;
+  logic     [P-1:0]              port_rd_ready;
+  rd_req_t  [P-1:0]              port_rd;
+  logic     [P-1:0][SLICE_W-1:0] port_rd_slice;
+  logic     [P-1:0]              port_wr_valid;
+  logic     [P-1:0]              port_wr_ready;
+  wr_beat_t [P-1:0]              port_wr;
+  logic     [P-1:0][SLICE_W-1:0] port_wr_slice;
+  logic     [P-1:0]              port_rsp_valid;
+  rd_rsp_t  [P-1:0]              port_rsp;
+  logic     [P-1:0]              port_ack_valid;
+  wr_ack_t  [P-1:0]              port_ack;
+  logic     [S-1:0]              slice_rd_valid;
+  rd_req_t  [S-1:0]              slice_rd;
+  logic     [S-1:0][P-1:0]       slice_rd_credit;
+  logic     [S-1:0]              slice_wr_valid;
+  wr_beat_t [S-1:0]              slice_wr;
+  logic     [S-1:0][P-1:0]       slice_wr_credit;
+  logic     [S-1:0][P-1:0]       slice_rsp_valid;
+  rd_rsp_t  [S-1:0][P-1:0]       slice_rsp;
+  logic     [S-1:0][P-1:0]       slice_rsp_ready;
+  logic     [S-1:0][P-1:0]       slice_ack_valid;
+  wr_ack_t  [S-1:0][P-1:0]       slice_ack;
+  logic     [S-1:0][P-1:0]       slice_ack_ready;
+
+  slc_xbar #(
+    .NUM_PORTS  (P),
+    .NUM_SLICES (S)
+  ) dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .port_rd_valid_i   (port_rd_valid),
+    .port_rd_ready_o   (port_rd_ready),
+    .port_rd_i         (port_rd),
+    .port_rd_slice_i   (port_rd_slice),
+    .port_wr_valid_i   (port_wr_valid),
+    .port_wr_ready_o   (port_wr_ready),
+    .port_wr_i         (port_wr),
+    .port_wr_slice_i   (port_wr_slice),
+    .port_rsp_valid_o  (port_rsp_valid),
+    .port_rsp_o        (port_rsp),
+    .port_ack_valid_o  (port_ack_valid),
+    .port_ack_o        (port_ack),
+    .slice_rd_valid_o  (slice_rd_valid),
+    .slice_rd_o        (slice_rd),
+    .slice_rd_credit_i (slice_rd_credit),
+    .slice_wr_valid_o  (slice_wr_valid),
+    .slice_wr_o        (slice_wr),
+    .slice_wr_credit_i (slice_wr_credit),
+    .slice_rsp_valid_i (slice_rsp_valid),
+    .slice_rsp_i       (slice_rsp),
+    .slice_rsp_ready_o (slice_rsp_ready),
+    .slice_ack_valid_i (slice_ack_valid),
+    .slice_ack_i       (slice_ack),
+    .slice_ack_ready_o (slice_ack_ready)
+  );
+
+  // MODEL STATE
+  int          cycle;
+  int          errors;
+  bit          traffic;       // ports and slices generate new work
+  bit          saturate;      // every response queue presents a beat each cycle
+  int unsigned rd_rate;       // percent per cycle
+  int unsigned wr_rate;
+  int unsigned rsp_rate;
+  int unsigned credit_rate;
+
+  rd_req_t  exp_rd  [P][S][$];
+  wr_beat_t exp_wr  [P][S][$];
+  rd_rsp_t  exp_rsp [P][S][$];
+  wr_ack_t  exp_ack [P][S][$];
+  rd_req_t  slice_fifo [S][P][$];   // slice read input FIFOs
+  int       wdb_ops [S][P];          // write ops holding a buffer line
+  int       wdb_done [S][P];         // of those, complete and releasable
+  bit       wr_open [S];
+  int       wr_open_port [S];
+  int       rd_sure [P][S];          // credits the port surely holds
+  int       wr_sure [P][S];
+  int       rd_ret_stamp [P][S][$]; // cycles of credit pulses not yet usable
+  int       wr_ret_stamp [P][S][$];
+  int       rd_wait [P];             // starts by others at the target slice while waiting
+  int       wr_wait [P];
+  int       rsp_wait [S][P];
+  int       ack_wait [S][P];
+  int       port_wr_beats_left [P];
+  int       rsp_seq [S][P];
+  int       ack_seq [S][P];
+  int       rd_seq [P];
+  longint   rd_sent, wr_sent, rsp_sent, ack_sent;
+  longint   rd_got, wr_got, rsp_got, ack_got;
+  int       max_rd_wait, max_wr_wait, max_rsp_wait;
+  int       sat_busy [P];
+
+  function automatic bit chance(int unsigned percent);
+    return ($urandom_range(99) < percent);
+  endfunction
+
+  task automatic fail(string text);
+    errors++;
+    $display("%%Error: cycle %0d: %s", cycle, text);
+  endtask
+
+  function automatic void model_reset();
+    for (int p = 0; p < P; p++) begin
+      for (int s = 0; s < S; s++) begin
+        exp_rd[p][s].delete();
+        exp_wr[p][s].delete();
+        exp_rsp[p][s].delete();
+        exp_ack[p][s].delete();
+        slice_fifo[s][p].delete();
+        wdb_ops[s][p]  = 0;
+        wdb_done[s][p] = 0;
+        rd_sure[p][s]  = RD_CREDITS;
+        wr_sure[p][s]  = WR_CREDITS;
+        rd_ret_stamp[p][s].delete();
+        wr_ret_stamp[p][s].delete();
+        rsp_wait[s][p] = 0;
+        ack_wait[s][p] = 0;
+      end
+      rd_wait[p] = 0;
+      wr_wait[p] = 0;
+      port_wr_beats_left[p] = 0;
+    end
+    for (int s = 0; s < S; s++) wr_open[s] = 1'b0;
+  endfunction
+
+  function automatic rd_req_t random_rd(int p);
+    rd_req_t req;
+    req.line      = {$urandom, $urandom};
+    req.beat_mask = BEATS'($urandom_range(1, 3));
+    req.crit_beat = 1'($urandom);
+    req.part      = PART_W'($urandom);
+    req.hint      = hint_e'($urandom_range(3));
+    req.excl      = 1'($urandom);
+    req.port      = PORT_W'(p);
+    req.id        = S_ID_W'($urandom);
+    req.slot      = RB_SLOT_W'(rd_seq[p]);
+    rd_seq[p]++;
+    return req;
+  endfunction
+
+  function automatic wr_beat_t random_wr_first(int p, bit two_beats);
+    wr_beat_t beat;
+    beat.hdr.line      = {$urandom, $urandom};
+    beat.hdr.beat_mask = two_beats ? 2'b11 : BEATS'($urandom_range(1, 2));
+    beat.hdr.part      = PART_W'($urandom);
+    beat.hdr.hint      = hint_e'($urandom_range(3));
+    beat.hdr.excl      = 1'($urandom);
+    beat.hdr.port      = PORT_W'(p);
+    beat.hdr.id        = S_ID_W'($urandom);
+    beat.hdr.slot      = WR_SLOT_W'($urandom);
+    beat.beat          = two_beats ? 1'b0 : beat.hdr.beat_mask[1];
+    beat.last          = !two_beats;
+    beat.data          = {8{$urandom}};
+    beat.strb          = $urandom;
+    beat.poison        = WORDS_PER_BEAT'($urandom);
+    return beat;
+  endfunction
+
+  // PORT DRIVERS
+  always @(posedge clk) begin
+    for (int p = 0; p < P; p++) begin
+      int s;
+
+      // read requests
+      if (rst_n && port_rd_valid[p] && port_rd_ready[p]) begin
+        s = int'(port_rd_slice[p]);
+        exp_rd[p][s].push_back(port_rd[p]);
+        rd_sent++;
+        rd_sure[p][s]--;
+        if (rd_sure[p][s] < 0) fail($sformatf("port %0d took a read credit for slice %0d it cannot hold", p, s));
+        port_rd_valid[p] <= 1'b0;
+        if (traffic && chance(rd_rate)) begin
+          port_rd[p]       <= random_rd(p);
+          port_rd_slice[p] <= SLICE_W'($urandom_range(S - 1));
+          port_rd_valid[p] <= 1'b1;
+        end
+      end else if (!port_rd_valid[p] && traffic && chance(rd_rate)) begin
+        port_rd[p]       <= random_rd(p);
+        port_rd_slice[p] <= SLICE_W'($urandom_range(S - 1));
+        port_rd_valid[p] <= 1'b1;
+      end
+
+      // write beats, both beats of a line op on consecutive cycles
+      if (rst_n && port_wr_valid[p] && port_wr_ready[p]) begin
+        s = int'(port_wr_slice[p]);
+        exp_wr[p][s].push_back(port_wr[p]);
+        wr_sent++;
+        if (port_wr_beats_left[p] == 0) begin
+          wr_sure[p][s]--;
+          if (wr_sure[p][s] < 0) fail($sformatf("port %0d took a write credit for slice %0d it cannot hold", p, s));
+        end
+        port_wr_valid[p] <= 1'b0;
+        if (!port_wr[p].last) begin
+          wr_beat_t next;
+          next        = port_wr[p];
+          next.beat   = 1'b1;
+          next.last   = 1'b1;
+          next.data   = {8{$urandom}};
+          next.strb   = $urandom;
+          port_wr[p]       <= next;
+          port_wr_valid[p] <= 1'b1;
+          port_wr_beats_left[p] = 1;
+        end else begin
+          port_wr_beats_left[p] = 0;
+          if (traffic && chance(wr_rate)) begin
+            port_wr[p]       <= random_wr_first(p, chance(70));
+            port_wr_slice[p] <= SLICE_W'($urandom_range(S - 1));
+            port_wr_valid[p] <= 1'b1;
+          end
+        end
+      end else if (!port_wr_valid[p] && traffic && chance(wr_rate)) begin
+        port_wr[p]       <= random_wr_first(p, chance(70));
+        port_wr_slice[p] <= SLICE_W'($urandom_range(S - 1));
+        port_wr_valid[p] <= 1'b1;
+        port_wr_beats_left[p] = 0;
+      end
+    end
+  end
+
+  // REQUEST FAIRNESS AND CREDIT TIMING
+  // A pulse driven in cycle k is usable by a request in cycle k + CreditDelay, which this block
+  // samples at the edge where cycle reads k + CreditDelay + 1.
+  always @(posedge clk) begin
+    for (int p = 0; p < P; p++) begin
+      for (int s = 0; s < S; s++) begin
+        while (rd_ret_stamp[p][s].size() > 0 && rd_ret_stamp[p][s][0] + CreditDelay + 1 <= cycle) begin
+          void'(rd_ret_stamp[p][s].pop_front());
+          rd_sure[p][s]++;
+        end
+        while (wr_ret_stamp[p][s].size() > 0 && wr_ret_stamp[p][s][0] + CreditDelay + 1 <= cycle) begin
+          void'(wr_ret_stamp[p][s].pop_front());
+          wr_sure[p][s]++;
+        end
+      end
+    end
+    if (rst_n) begin
+      for (int p = 0; p < P; p++) begin
+        int s;
+        bool_others: begin
+          bit others;
+
+          // reads
+          s = int'(port_rd_slice[p]);
+          others = 1'b0;
+          for (int q = 0; q < P; q++) begin
+            if (q != p && port_rd_valid[q] && int'(port_rd_slice[q]) == s) others = 1'b1;
+          end
+          if (port_rd_valid[p] && rd_sure[p][s] > 0 && !others && !port_rd_ready[p] && dut.active_q)
+            fail($sformatf("port %0d read to slice %0d refused with a credit and no contender", p, s));
+          if (port_rd_valid[p] && !port_rd_ready[p] && rd_sure[p][s] > 0) begin
+            for (int q = 0; q < P; q++) begin
+              if (q != p && port_rd_valid[q] && port_rd_ready[q] && int'(port_rd_slice[q]) == s) rd_wait[p]++;
+            end
+            if (rd_wait[p] > max_rd_wait) max_rd_wait = rd_wait[p];
+            if (rd_wait[p] > P - 1) fail($sformatf("port %0d read passed over %0d times", p, rd_wait[p]));
+          end else begin
+            rd_wait[p] = 0;
+          end
+
+          // write op starts
+          s = int'(port_wr_slice[p]);
+          if (port_wr_valid[p] && !port_wr_ready[p] && port_wr_beats_left[p] == 0 && wr_sure[p][s] > 0) begin
+            for (int q = 0; q < P; q++) begin
+              if (q != p && port_wr_valid[q] && port_wr_ready[q] && port_wr_beats_left[q] == 0 &&
+                  int'(port_wr_slice[q]) == s) wr_wait[p]++;
+            end
+            if (wr_wait[p] > max_wr_wait) max_wr_wait = wr_wait[p];
+            if (wr_wait[p] > P - 1) fail($sformatf("port %0d write passed over %0d times", p, wr_wait[p]));
+          end else begin
+            wr_wait[p] = 0;
+          end
+        end
+      end
+    end
+  end
+
+  // SLICE MODELS: REQUEST SIDE
+  always @(posedge clk) begin
+    for (int s = 0; s < S; s++) begin
+      for (int p = 0; p < P; p++) begin
+        slice_rd_credit[s][p] <= 1'b0;
+        slice_wr_credit[s][p] <= 1'b0;
+      end
+
+      if (rst_n && slice_rd_valid[s]) begin
+        rd_req_t req;
+        int      p;
+        req = slice_rd[s];
+        p   = int'(req.port);
+        rd_got++;
+        if (exp_rd[p][s].size() == 0) begin
+          fail($sformatf("slice %0d got an unexpected read from port %0d", s, p));
+        end else begin
+          if (exp_rd[p][s][0] != req) fail($sformatf("slice %0d read from port %0d out of order or corrupted", s, p));
+          void'(exp_rd[p][s].pop_front());
+        end
+        slice_fifo[s][p].push_back(req);
+        if (slice_fifo[s][p].size() > RD_CREDITS) fail($sformatf("slice %0d read FIFO of port %0d overflows", s, p));
+      end
+
+      if (rst_n && slice_wr_valid[s]) begin
+        wr_beat_t beat;
+        int       p;
+        beat = slice_wr[s];
+        p    = int'(beat.hdr.port);
+        wr_got++;
+        if (exp_wr[p][s].size() == 0) begin
+          fail($sformatf("slice %0d got an unexpected write beat from port %0d", s, p));
+        end else begin
+          if (exp_wr[p][s][0] != beat) fail($sformatf("slice %0d write beat from port %0d out of order or corrupted", s, p));
+          void'(exp_wr[p][s].pop_front());
+        end
+        if (wr_open[s] && wr_open_port[s] != p) fail($sformatf("slice %0d write ops of ports %0d and %0d interleave", s, wr_open_port[s], p));
+        if (!wr_open[s]) begin
+          wdb_ops[s][p]++;
+          if (wdb_ops[s][p] > WR_CREDITS) fail($sformatf("slice %0d write buffer of port %0d overflows", s, p));
+        end
+        wr_open[s]      = !beat.last;
+        wr_open_port[s] = p;
+        if (beat.last) wdb_done[s][p]++;
+      end
+
+      if (rst_n) begin
+        for (int p = 0; p < P; p++) begin
+          if (slice_fifo[s][p].size() > 0 && chance(credit_rate)) begin
+            void'(slice_fifo[s][p].pop_front());
+            slice_rd_credit[s][p] <= 1'b1;
+            rd_ret_stamp[p][s].push_back(cycle);
+          end
+          if (wdb_done[s][p] > 0 && chance(credit_rate / 2)) begin
+            wdb_done[s][p]--;
+            wdb_ops[s][p]--;
+            slice_wr_credit[s][p] <= 1'b1;
+            wr_ret_stamp[p][s].push_back(cycle);
+          end
+        end
+      end
+    end
+  end
+
+  // SLICE MODELS: RESPONSE QUEUES
+  function automatic rd_rsp_t make_rsp(int s, int p);
+    rd_rsp_t rsp;
+    rsp.port   = PORT_W'(p);
+    rsp.slot   = RB_SLOT_W'($urandom);
+    rsp.beat   = 1'($urandom);
+    rsp.last   = 1'($urandom);
+    rsp.resp   = axi_resp_e'($urandom_range(3));
+    rsp.data   = {{6{$urandom}}, 8'(s), 24'($urandom), 32'(rsp_seq[s][p])};
+    rsp.poison = WORDS_PER_BEAT'($urandom);
+    rsp_seq[s][p]++;
+    return rsp;
+  endfunction
+
+  function automatic wr_ack_t make_ack(int s, int p);
+    wr_ack_t ack;
+    ack.port = PORT_W'(p);
+    ack.slot = {2'(ack_seq[s][p]), 3'(s)};
+    ack.resp = axi_resp_e'(ack_seq[s][p] >> 2);
+    ack_seq[s][p]++;
+    return ack;
+  endfunction
+
+  always @(posedge clk) begin
+    for (int s = 0; s < S; s++) begin
+      for (int p = 0; p < P; p++) begin
+        bit rsp_free;
+        bit ack_free;
+        rsp_free = !slice_rsp_valid[s][p];
+        ack_free = !slice_ack_valid[s][p];
+        if (rst_n && slice_rsp_valid[s][p] && slice_rsp_ready[s][p]) begin
+          exp_rsp[p][s].push_back(slice_rsp[s][p]);
+          rsp_sent++;
+          rsp_free = 1'b1;
+          slice_rsp_valid[s][p] <= 1'b0;
+        end
+        if (rst_n && slice_ack_valid[s][p] && slice_ack_ready[s][p]) begin
+          exp_ack[p][s].push_back(slice_ack[s][p]);
+          ack_sent++;
+          ack_free = 1'b1;
+          slice_ack_valid[s][p] <= 1'b0;
+        end
+        if (rsp_free && traffic && (saturate || chance(rsp_rate))) begin
+          slice_rsp[s][p]       <= make_rsp(s, p);
+          slice_rsp_valid[s][p] <= 1'b1;
+        end
+        if (ack_free && traffic && (saturate || chance(rsp_rate / 2))) begin
+          slice_ack[s][p]       <= make_ack(s, p);
+          slice_ack_valid[s][p] <= 1'b1;
+        end
+
+        // response fairness at the port
+        if (rst_n && slice_rsp_valid[s][p] && !slice_rsp_ready[s][p] && dut.active_q) begin
+          for (int t = 0; t < S; t++) begin
+            if (t != s && slice_rsp_valid[t][p] && slice_rsp_ready[t][p]) rsp_wait[s][p]++;
+          end
+          if (rsp_wait[s][p] > max_rsp_wait) max_rsp_wait = rsp_wait[s][p];
+          if (rsp_wait[s][p] > S - 1) fail($sformatf("slice %0d response to port %0d passed over %0d times", s, p, rsp_wait[s][p]));
+        end else begin
+          rsp_wait[s][p] = 0;
+        end
+        if (rst_n && slice_ack_valid[s][p] && !slice_ack_ready[s][p] && dut.active_q) begin
+          for (int t = 0; t < S; t++) begin
+            if (t != s && slice_ack_valid[t][p] && slice_ack_ready[t][p]) ack_wait[s][p]++;
+          end
+          if (ack_wait[s][p] > S - 1) fail($sformatf("slice %0d ack to port %0d passed over %0d times", s, p, ack_wait[s][p]));
+        end else begin
+          ack_wait[s][p] = 0;
+        end
+      end
+    end
+  end
+
+  // PORT RECEIVERS
+  always @(posedge clk) begin
+    for (int p = 0; p < P; p++) begin
+      if (rst_n && port_rsp_valid[p]) begin
+        rd_rsp_t rsp;
+        int      s;
+        rsp = port_rsp[p];
+        s   = int'(rsp.data[63:56]);
+        rsp_got++;
+        if (saturate) sat_busy[p]++;
+        if (rsp.port != PORT_W'(p) || s >= S) begin
+          fail($sformatf("port %0d got a response for port %0d from slice %0d", p, rsp.port, s));
+        end else if (exp_rsp[p][s].size() == 0) begin
+          fail($sformatf("port %0d got an unexpected response from slice %0d", p, s));
+        end else begin
+          if (exp_rsp[p][s][0] != rsp) fail($sformatf("port %0d response from slice %0d out of order or corrupted", p, s));
+          void'(exp_rsp[p][s].pop_front());
+        end
+      end
+      if (rst_n && port_ack_valid[p]) begin
+        wr_ack_t ack;
+        int      s;
+        ack = port_ack[p];
+        s   = int'(ack.slot[2:0]);
+        ack_got++;
+        if (ack.port != PORT_W'(p) || s >= S) begin
+          fail($sformatf("port %0d got an ack for port %0d from slice %0d", p, ack.port, s));
+        end else if (exp_ack[p][s].size() == 0) begin
+          fail($sformatf("port %0d got an unexpected ack from slice %0d", p, s));
+        end else begin
+          if (exp_ack[p][s][0] != ack) fail($sformatf("port %0d ack from slice %0d out of order", p, s));
+          void'(exp_ack[p][s].pop_front());
+        end
+      end
+    end
+  end
+
+  // RESET CHECK
+  always @(posedge clk) begin
+    if (!rst_n || !dut.active_q) begin
+      if (port_rd_ready != '0 || port_wr_ready != '0 || slice_rsp_ready != '0 || slice_ack_ready != '0)
+        fail("a transfer was taken during or right after reset");
+    end
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  function automatic int pending();
+    int count;
+    count = 0;
+    for (int p = 0; p < P; p++) begin
+      for (int s = 0; s < S; s++) begin
+        count += exp_rd[p][s].size() + exp_wr[p][s].size() + exp_rsp[p][s].size() +
+                 exp_ack[p][s].size();
+      end
+      count += int'(port_rd_valid[p]) + int'(port_wr_valid[p]);
+    end
+    for (int s = 0; s < S; s++) begin
+      for (int p = 0; p < P; p++) count += int'(slice_rsp_valid[s][p]) + int'(slice_ack_valid[s][p]);
+    end
+    return count;
+  endfunction
+
+  // SEQUENCE
+  initial begin
+    int seed;
+    // a falling edge at time zero resets the flops before the first clock
+    rst_n = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    traffic = 1'b0;
+    saturate = 1'b0;
+    rd_rate = 60;
+    wr_rate = 50;
+    rsp_rate = 50;
+    credit_rate = 40;
+    for (int p = 0; p < P; p++) rd_seq[p] = 0;
+    for (int s = 0; s < S; s++) begin
+      for (int p = 0; p < P; p++) begin
+        rsp_seq[s][p] = 0;
+        ack_seq[s][p] = 0;
+      end
+    end
+    port_rd_valid   = '0;
+    port_wr_valid   = '0;
+    port_rd         = '0;
+    port_wr         = '0;
+    port_rd_slice   = '0;
+    port_wr_slice   = '0;
+    slice_rsp_valid = '0;
+    slice_ack_valid = '0;
+    for (int s = 0; s < S; s++) begin
+      for (int p = 0; p < P; p++) begin
+        slice_rsp[s][p] = '0;
+        slice_ack[s][p] = '0;
+      end
+    end
+    slice_rd_credit = '0;
+    slice_wr_credit = '0;
+    model_reset();
+
+    // requests presented during reset must wait for it to end
+    traffic = 1'b1;
+    repeat (5) @(posedge clk);
+    rst_n = 1'b1;
+
+    // random traffic with a reset in the middle
+    repeat (ResetCycle) @(posedge clk);
+    rd_rate = $urandom_range(30, 90);
+    wr_rate = $urandom_range(30, 90);
+    credit_rate = $urandom_range(10, 60);
+    @(negedge clk);
+    rst_n = 1'b0;
+    model_reset();
+    repeat (3) @(posedge clk);
+    @(negedge clk);
+    rst_n = 1'b1;
+    repeat (TrafficCycles - ResetCycle) @(posedge clk);
+
+    // saturated responses: every port must take a beat every cycle
+    for (int p = 0; p < P; p++) sat_busy[p] = 0;
+    saturate = 1'b1;
+    repeat (20) @(posedge clk);
+    for (int p = 0; p < P; p++) sat_busy[p] = 0;
+    repeat (SaturateCycles) @(posedge clk);
+    saturate = 1'b0;
+    for (int p = 0; p < P; p++) begin
+      if (sat_busy[p] < SaturateCycles - 2) fail($sformatf("port %0d took %0d response beats in %0d saturated cycles", p, sat_busy[p], SaturateCycles));
+    end
+
+    // drain
+    traffic = 1'b0;
+    credit_rate = 50;
+    while (pending() != 0 && cycle < Watchdog) @(posedge clk);
+    repeat (20) @(posedge clk);
+    if (cycle >= Watchdog) fail("watchdog expired with work outstanding");
+    if (pending() != 0) fail($sformatf("%0d transfers never arrived", pending()));
+
+    $display("reads %0d/%0d, write beats %0d/%0d, responses %0d/%0d, acks %0d/%0d",
+             rd_got, rd_sent, wr_got, wr_sent, rsp_got, rsp_sent, ack_got, ack_sent);
+    $display("worst waits: read %0d, write %0d, response %0d grants", max_rd_wait, max_wr_wait, max_rsp_wait);
+    if (rd_got == 0 || wr_got == 0 || rsp_got == 0 || ack_got == 0) fail("a channel carried no traffic");
+    if (errors == 0) $display("RESULT: PASS");
+    else $display("RESULT: FAIL (%0d errors)", errors);
+    $finish;
+  end
+
+  initial begin
+    #(4 * Watchdog);
+    $display("%%Error: cycle watchdog");
+    $display("RESULT: FAIL");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,4 @@
+slc_xbar_pipe.sv
+slc_xbar_credit.sv
+slc_xbar_merge.sv
+slc_xbar.sv
