@@ -1,0 +1,334 @@
+Tag pipeline
+============
+
+The tag pipeline (``slc_tagpipe``) is where every line operation of a slice
+is decided. It reads the tags and PLRU bits of one set, checks the line
+against the MSHRs, the write-back entries and the replay queue, and commits
+exactly one decision per op at stage T4. It contains the victim choice
+(``slc_repl``), the replay queue (``slc_replay``), the exclusive monitor
+(``slc_excl``) and the commit decision (``slc_tagpipe_decide``). The
+maintenance unit (``slc_maint``) feeds it initialization steps after reset.
+
+The rules of order and replay that this pipeline implements are those of the
+Slice ordering, merging and replay notes. This document describes the
+pipeline as built and gives what a reference model needs to reproduce every
+decision.
+
+Arrays
+------
+
+=====  ================  ================================================
+Array  Organization      Wrapper
+=====  ================  ================================================
+Tag    1024 x 576 bits   ``slc_ram_sp``, one read or one set write a cycle
+PLRU   1024 x 15 bits    ``slc_ram_1r1w``, read at T1, written at commit
+=====  ================  ================================================
+
+Way *w* of a tag word occupies bits ``[36w+35:36w]`` and holds a
+``tag_word_t``: seven SECDED check bits above the 29-bit ``tag_entry_t``
+(valid, dirty, partition, key). The key is ``{tag, stamp}`` in slc8 and the
+23-bit tag in slc2. Stamps are written as zero everywhere, because the epoch
+logic is not built yet, and the compare ignores them.
+
+Pipeline
+--------
+
+========  ====================================================================
+Stage     Work
+========  ====================================================================
+T0        Pick one op: install, replay, correctable-data rewrite, maintenance, new request
+T1        Tag and PLRU read, MSHR and write-back CAMs (``lookup_*_o``), replay-queue CAM
+T2        SECDED decode and correction of the 16 ways (16 ``slc_ecc_tag_dec``)
+T3        Tag compare, victim choice, partition tables, exclusive lookup, youngest parked op
+T4        Decision, replay queue and exclusive monitor update, PLRU write, set write scheduled
+========  ====================================================================
+
+Each stage holds one op and moves when the next stage is free. T4 commits
+when ``data_ready_i`` is high, and a held T4 holds everything behind it
+without losing state. The commit record (``commit_o``), the write ack, the
+events and the trace are registered, so they appear one cycle after the
+commit cycle. ``data_ready_i`` therefore promises room for a commit that
+``slc_data`` will see in the next cycle.
+
+The tag port is shared as follows, in priority order:
+
+- the set write scheduled by the previous commit, always performed in the
+  cycle after that commit;
+- a re-read for the op in T2 (see below);
+- the read of the op in T1, which moves to T2 in the same cycle.
+
+An op in T1 waits while a set write uses the port. T0 may still issue in
+that cycle, because the op reads only when it leaves T1, after the write.
+Initialization steps do not read the tags, so one set is initialized every
+cycle.
+
+The read data of the tag and PLRU arrays are not copied into flops at T2.
+They are decoded from the RAM outputs, which hold while the RAM is idle. A
+set write can replace the output word of some macros, so an op held in T2
+across a set write reads its set again before it moves on. The set cannot
+have changed in between, because of the hold below.
+
+Hazards and holds
+-----------------
+
+We do not forward T4 results. T0 holds an op whose set equals the set of
+any op in T1, T2, T3 or T4, and it passes over a held op to the next
+source. A set write is always performed in the cycle right after its
+commit, before any younger op can read, so the compare against T4 also
+covers a scheduled write. Every T4 decision on a set (set write, PLRU write,
+MSHR or write-back allocation, park, MSHR close) is therefore seen by the
+T1 read of the next op on that set. Back-to-back ops on one set issue five
+cycles apart, and ops on different sets issue every cycle, so read hits
+spread over many sets run at one per cycle.
+
+The MSHR and write-back CAMs must reflect a commit from the cycle after it
+is presented on ``commit_o``, and the write-back CAM must never report
+``full_line`` for a write-around entry. Releases that do not pass through the pipe are
+tracked from T1 to T4:
+
+- an MSHR match is dropped when that MSHR retires (``mshr_freed_i``), and
+  the op is then decided as if the CAM had missed;
+- a write-back match whose entry is released (``wb_freed_i``) parks the op
+  already woken;
+- free MSHRs and free write-back entries are taken live at T4.
+
+The free lists may learn an allocation one cycle after the commit that made
+it. A request in T4 waits a cycle when the offered MSHR or write-back entry
+is the one allocated by the commit presented in that cycle.
+
+Issue order at T0
+-----------------
+
+Installs come first, then the oldest woken replay, then correctable-data
+rewrites, then maintenance steps, then new requests. New requests are
+accepted only after ``init_done_i`` and only while the park credit allows:
+the allocated replay entries plus the new requests in T1-T4 must be fewer
+than 16. A full replay queue therefore stops only new requests, while
+installs, replays and maintenance continue. If the oldest woken replay is
+held by its set, no younger replay passes it.
+
+Commit decisions
+----------------
+
+Reads and writes are decided by the first row that applies.
+
+==  =========================================  =======================================================
+#   Case                                       Outcome
+==  =========================================  =======================================================
+1   Older parked op on the line                ``OUT_PARK``, waits for the youngest such op to commit
+2   Read, line in an open MSHR                 ``OUT_RD_MERGE``, or ``OUT_PARK`` on that MSHR with 4 targets
+3   Write, line in an open MSHR                ``OUT_WR_MERGE`` if the MSHR has no read targets and is not no-allocate, else ``OUT_PARK`` on it
+4   Read, line in a write-back entry           ``OUT_RD_FORWARD`` if the whole line is buffered, else ``OUT_PARK`` on the entry
+5   Write, line in a write-back entry          ``OUT_PARK`` on the entry
+6   Read hit                                   ``OUT_RD_HIT``
+7   Write hit                                  ``OUT_WR_HIT``, dirty set in a set write if the line was clean
+8   Read miss, allocating                      ``OUT_RD_MISS``
+9   Read miss, not allocating                  ``OUT_RD_MISS_NOALLOC``
+10  Full-line write miss, allocating           ``OUT_WR_MISS_FULL``
+11  Partial write miss, allocating             ``OUT_WR_MISS_PARTIAL``
+12  Write miss, not allocating                 ``OUT_WR_AROUND``
+==  =========================================  =======================================================
+
+An op allocates when its hint is not no-allocate and its partition's mask
+is not empty. The stash hint on a read, the reserved hint and the stash hint
+on a partial write all behave as normal. ``OUT_WR_MERGE`` sets the dirty bit
+of the fill-pending way in its own set write.
+
+An allocating miss takes all its resources in one commit or parks:
+
+=======================================================  ==================  ============================
+Condition, checked in this order                         Wait                Woken by
+=======================================================  ==================  ============================
+No way in the mask that is not fill-pending              ``WAIT_SET``        any MSHR freed
+No free MSHR (rows 8, 9, 11)                             ``WAIT_ANY_MSHR``   any MSHR or write-back entry freed
+Dirty victim and no free write-back entry                ``WAIT_ANY_MSHR``   as above
+No free write-back entry (row 12)                        ``WAIT_ANY_MSHR``   as above
+=======================================================  ==================  ============================
+
+The ordering rules name a narrower event for the last three rows (the lowest
+open MSHR on a way of the mask, or the lowest busy write-back entry). We wake
+on any release instead, because the CAMs do not name those entries. Every
+event the rules name is among ours, and a wake-up that comes too early costs
+one replay and never an error. An op that parks on ``WAIT_ANY_MSHR`` is woken at once if an entry
+was freed in the cycle before, which covers a free list that lags by one
+cycle.
+
+Exclusive writes are checked where they would write. An exclusive write
+that reaches rows 3, 7 or 10-12 without a live reservation for its port, ID
+and line commits ``OUT_EXCL_FAIL`` before any resource check, writes
+nothing, allocates nothing and is acknowledged OKAY. Its write data buffer
+line is released by the data path through the commit. Parks in rows 1-5 come
+first.
+
+Installs, initialization steps and rewrites never park.
+
+==========================  ===========================================================
+Op                          Outcome
+==========================  ===========================================================
+Install, fill error, clean  ``OUT_INSTALL_DROP``, way invalidated if it still holds the line
+Install, otherwise          ``OUT_INSTALL``, tags rewritten only if the way no longer holds the line or must turn dirty
+Initialization step         ``OUT_INIT``, set written invalid, PLRU cleared
+Rewrite (``rcw_i``)         ``OUT_RCW`` if the way still holds the line, else ``OUT_SKIP``
+Walker or flush step        ``OUT_SKIP`` (not built yet)
+==========================  ===========================================================
+
+Write acks and events
+---------------------
+
+Every write outcome except ``OUT_PARK`` is acknowledged at commit on
+``ack_o``: EXOKAY for a successful exclusive write, OKAY otherwise
+(``OUT_EXCL_FAIL`` included). ``commit_o.ack_resp`` carries the same code.
+
+One commit sends at most one install and one removal on ``occ_evt_o``.
+
+- Install: ``OUT_RD_MISS``, ``OUT_WR_MISS_FULL``, ``OUT_WR_MISS_PARTIAL``,
+  for the requester's partition.
+- Removal: the valid victim of those outcomes, for the victim's partition,
+  and ``OUT_INSTALL_DROP`` of a line still held.
+- Read hit: ``OUT_RD_HIT``.
+- Read miss: ``OUT_RD_MISS``, ``OUT_RD_MISS_NOALLOC``, ``OUT_RD_MERGE`` and
+  ``OUT_RD_FORWARD``. A park counts nothing, and the commit of its replay
+  counts once.
+- Hit and miss events carry the requester's partition.
+
+Victim choice
+-------------
+
+The candidates are the ways of the requester's mask that are not
+fill-pending. The lowest invalid candidate is taken if there is one.
+Otherwise a masked walk of the PLRU tree picks the victim. Hits ignore the
+mask and never change the owner of a line.
+
+The 15 PLRU bits of a set form a heap. Node 0 is the root, node *n* has
+children 2n+1 (the lower half of its ways) and 2n+2 (the upper half), and
+nodes 7-14 each cover two ways. Bit *n* is node *n*.
+
+- Walk: start at the root. At each node, if only one child subtree holds
+  candidates, go there. Otherwise go to the upper child if the bit is 1 and
+  to the lower child if it is 0. After four levels the leaf is the way.
+- Update: for way *w*, the node at each level on the path to *w* is set to
+  point away from *w*, to 1 if *w* lies in its lower half and to 0 if it
+  lies in the upper half.
+
+The PLRU is updated at commit for ``OUT_RD_HIT`` and ``OUT_WR_HIT`` (hit
+way) and for ``OUT_RD_MISS``, ``OUT_WR_MISS_FULL`` and
+``OUT_WR_MISS_PARTIAL`` (allocated way). Nothing else changes it except
+initialization, which clears it. After reset the first victim of a full mask
+with no invalid way is therefore way 0.
+
+Replay queue
+------------
+
+The queue has 16 entries and an age matrix. A new request that parks takes
+the lowest free entry and becomes the youngest. A replaying op keeps its
+entry and age until it commits and, if it parks again, waits in the same
+entry for its new event. Each entry waits for one event:
+
+============  ========================================
+Wait          Event
+============  ========================================
+WAIT_MSHR     that MSHR retires
+WAIT_WB       that write-back entry is released
+WAIT_LINE     that replay entry commits
+WAIT_SET      any MSHR retires
+WAIT_ANY_MSHR any MSHR or write-back entry is released
+============  ========================================
+
+Of the woken entries, the oldest is offered to T0. The replay CAM at T1
+matches valid entries on the same line that are older than the op (every
+entry for a new request), and T3 picks the youngest match for ``WAIT_LINE``.
+
+Exclusive monitor
+-----------------
+
+``slc_excl`` holds eight reservations of port, ID and line. It is looked up
+at T3, and an entry changed by the commit in the same cycle is removed from
+the op's match, so the check at T4 is exact.
+
+- An exclusive read (any read outcome other than a park) sets the entry of
+  its port and ID, or a free entry, or replaces the oldest entry when all
+  eight are in use. The entry set becomes the youngest.
+- Every write outcome that writes (``OUT_WR_HIT``, ``OUT_WR_MERGE``,
+  ``OUT_WR_MISS_FULL``, ``OUT_WR_MISS_PARTIAL``, ``OUT_WR_AROUND``) clears
+  every reservation on its line, from any port.
+- An exclusive write succeeds only with a live entry for its port, ID and
+  line. ``OUT_EXCL_FAIL`` leaves the table unchanged.
+- Evictions do not touch the table.
+
+``commit_o.excl`` is set for every exclusive op, so the data path answers an
+exclusive read EXOKAY.
+
+Tag errors
+----------
+
+A correctable entry is corrected at T2 and the whole set is rewritten by the
+op's own set write, whatever its outcome. An uncorrectable entry is treated
+as invalid and written back invalid in the same way. It sends no removal,
+pulses ``occ_evt_o.inexact`` and is reported as ``ERR_TAG_UE``. One error
+event is sent per op, for the lowest uncorrectable way or else the lowest
+corrected way, with the set, way and 7-bit syndrome. The line field of a tag
+error event is zero. Initialization steps read nothing and report nothing.
+
+Initialization
+--------------
+
+After reset ``slc_maint`` issues one ``OP_INIT`` step per set, 1024 in
+all, which commit ``OUT_INIT`` and write the set as 16 zero entries (a valid
+SECDED code word) and the PLRU as zero. ``init_done_o`` rises eight cycles
+after the last step is accepted. The flush engine and the walker are not
+built yet: ``flush_i`` is ignored and ``flush_busy_o`` is 0.
+
+Commit trace
+------------
+
+``trace_o`` has one record per commit, parks, installs and initialization
+steps included.
+
+============  ==========================================================
+Field         Value
+============  ==========================================================
+cycle         ``cycle_i`` in the commit cycle
+slice         ``SLICE_INDEX``
+op, outcome   as on ``commit_o``
+line, set     line of the op (zero for initialization steps) and its set
+way           hit, allocated, merged or installed way (zero where none)
+part          requester's partition, or the installing MSHR's partition
+victim_valid  a valid line was evicted
+victim_dirty  the victim went to a write-back entry
+victim_line   line of the victim
+victim_part   partition of the victim
+tbl_version   version of the partition tables read at T3
+============  ==========================================================
+
+Testbench
+---------
+
+The unit testbench (``dv/unit/tagpipe``) drives the pipeline with
+``slc_maint`` and models the MSHRs, write-back entries and free lists. Its
+reference model applies the outcome table, the victim order and the PLRU
+encoding above to every commit and checks outcome, way, MSHR and write-back
+index, victim, events, acks and per-line commit order. The CAM models see a
+commit one cycle late, as the real units do.
+
+==================  ============================================================
+Test                Covers
+==================  ============================================================
+random_set          one set, 24 lines, disjoint masks and an empty mask, 4 MSHRs
+random_sets         four sets, table changes, lagging free lists, 20% data stalls
+o1                  read of a dirty victim right behind its eviction
+o2                  write stream on a line across its fetch-and-merge install
+o3                  partial write parked on full MSHRs, full-line write behind it
+l2                  replay queue filled with new requests still arriving
+l8                  partition masks changing every cycle during a miss stream
+excl                exclusive pairs against plain writes, table replacement
+ecc                 injected correctable and uncorrectable tag entries
+bandwidth           read hits over 64 sets, rate must reach 0.25 per cycle
+ord_o1              ORD-O1 stimulus: read behind a no-allocate write of its line
+ord_o2              ORD-O2 stimulus: partial write swept over 32 cycles around an install
+ord_o3              ORD-O3 stimulus: read issued behind a write parked on a no-allocate MSHR
+ord_l2              ORD-L2 stimulus: fifteen parked ops, then two reads in consecutive cycles
+==================  ============================================================
+
+The ``ord_*`` tests replay, at the unit level, the counterexamples of the
+Murphi models given in the Slice ordering, merging and replay notes. The
+bandwidth test measures about one read hit per cycle.

@@ -1,0 +1,13 @@
++incdir+rtl/include
++incdir+dv/unit/tagpipe
+rtl/pkg/slc_pkg.sv
+rtl/pkg/slc_ecc_pkg.sv
+-F rtl/common/common.f
+rtl/slice/slc_tagpipe_pkg.sv
+rtl/slice/slc_repl.sv
+rtl/slice/slc_excl.sv
+rtl/slice/slc_replay.sv
+rtl/slice/slc_tagpipe_decide.sv
+rtl/slice/slc_tagpipe.sv
+rtl/slice/slc_maint.sv
+dv/unit/tagpipe/tb_tagpipe.sv

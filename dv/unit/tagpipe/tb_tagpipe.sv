@@ -1,0 +1,1011 @@
+// Unit testbench of the tag pipeline against a reference model of the commit decisions.
+module tb_tagpipe;
+  import slc_pkg::*;
+
+`ifdef SLC_VARIANT_SLC2
+  localparam int unsigned SliceBits = 1;
+  localparam bit          HasStamp  = 1'b0;
+  localparam int unsigned NumPorts  = 2;
+`else
+  localparam int unsigned SliceBits = 3;
+  localparam bit          HasStamp  = 1'b1;
+  localparam int unsigned NumPorts  = 4;
+`endif
+  localparam int unsigned SliceIndex = 1;
+  localparam int unsigned Watchdog   = 400_000;
+
+  // DUT CONNECTIONS
+  logic               clk;
+  logic               rst_n;
+  logic               req_valid;
+  logic               req_ready;
+  req_t               req;
+  logic               install_valid;
+  logic               install_ready;
+  install_req_t       install;
+  logic               rcw_valid;
+  logic               rcw_ready;
+  rcw_req_t           rcw;
+  logic               maint_valid;
+  logic               maint_ready;
+  maint_op_t          maint;
+  line_addr_t         lookup_line;
+  logic [SET_W-1:0]   lookup_set;
+  logic               lookup_valid;
+  mshr_cam_t          mshr_cam;
+  wb_cam_t            wb_cam;
+  logic               mshr_free_valid;
+  logic [MSHR_W-1:0]  mshr_free_index;
+  logic               wb_free_valid;
+  logic [WB_W-1:0]    wb_free_index;
+  logic [MSHRS-1:0]   mshr_freed;
+  logic [WBS-1:0]     wb_freed;
+  commit_t            commit;
+  logic               ack_valid;
+  wr_ack_t            ack;
+  part_tables_t       tables;
+  occ_evt_t           occ_evt;
+  err_evt_t           err_evt;
+  logic [CYCLE_W-1:0] cycle;
+  trace_t             trace;
+  logic               data_ready;
+  logic               init_done;
+  logic               flush_busy;
+
+  slc_tagpipe #(
+    .NUM_PORTS   (NumPorts),
+    .SLICE_INDEX (SliceIndex),
+    .SLICE_BITS  (SliceBits),
+    .HAS_STAMP   (HasStamp)
+  ) dut (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .req_valid_i       (req_valid),
+    .req_ready_o       (req_ready),
+    .req_i             (req),
+    .install_valid_i   (install_valid),
+    .install_ready_o   (install_ready),
+    .install_i         (install),
+    .rcw_valid_i       (rcw_valid),
+    .rcw_ready_o       (rcw_ready),
+    .rcw_i             (rcw),
+    .maint_valid_i     (maint_valid),
+    .maint_ready_o     (maint_ready),
+    .maint_i           (maint),
+    .lookup_line_o     (lookup_line),
+    .lookup_set_o      (lookup_set),
+    .lookup_valid_o    (lookup_valid),
+    .mshr_cam_i        (mshr_cam),
+    .wb_cam_i          (wb_cam),
+    .mshr_free_valid_i (mshr_free_valid),
+    .mshr_free_index_i (mshr_free_index),
+    .wb_free_valid_i   (wb_free_valid),
+    .wb_free_index_i   (wb_free_index),
+    .mshr_freed_i      (mshr_freed),
+    .wb_freed_i        (wb_freed),
+    .commit_o          (commit),
+    .ack_valid_o       (ack_valid),
+    .ack_o             (ack),
+    .tables_i          (tables),
+    .occ_evt_o         (occ_evt),
+    .err_evt_o         (err_evt),
+    .cycle_i           (cycle),
+    .trace_o           (trace),
+    .data_ready_i      (data_ready),
+    .init_done_i       (init_done)
+  );
+
+  slc_maint #(
+    .HAS_STAMP (HasStamp)
+  ) u_maint (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .maint_valid_o (maint_valid),
+    .maint_ready_i (maint_ready),
+    .maint_o       (maint),
+    .init_done_o   (init_done),
+    .flush_i       ('0),
+    .flush_busy_o  (flush_busy)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  // KNOBS
+  string test_name;
+  int    seed;
+  int    mshr_limit;       // MSHRs the model offers
+  int    wb_limit;
+  int    fill_min, fill_max;
+  int    retire_min, retire_max;
+  int    wb_full_min, wb_full_max;
+  int    wb_free_min, wb_free_max;
+  int    stall_percent;    // data_ready low
+  int    gap_percent;      // idle cycles between requests
+  int    error_percent;    // fill errors
+  bit    free_lag;         // free lists learn allocations a cycle late
+  bit    mshr_hold;        // no MSHR retires until released by the test
+  bit    wb_hold;          // no write-back entry is released
+
+  // REFERENCE MODEL STATE
+  typedef struct {
+    bit         valid;
+    bit         dirty;
+    bit [3:0]   part;
+    line_addr_t line;
+  } model_tag_t;
+
+  typedef struct {
+    bit         busy;
+    bit         closed;
+    bit         allocating;
+    bit         noalloc;
+    line_addr_t line;
+    int         set;
+    int         way;
+    int         reads;
+    bit         dirty;
+    bit         error;
+    int         fill_at;
+    int         retire_at;
+    bit         install_sent;
+  } model_mshr_t;
+
+  typedef struct {
+    bit         busy;
+    bit         full;
+    bit         victim;
+    line_addr_t line;
+    int         full_at;
+    int         free_at;
+  } model_wb_t;
+
+  typedef struct {
+    int   seq;
+    req_t req;
+    bit   parked;
+    int   last_issue;   // cycle of acceptance or of the last park
+  } model_op_t;
+
+  model_tag_t  model_tags [SETS][WAYS];
+  bit [14:0]   model_plru [SETS];
+  model_mshr_t model_mshr [MSHRS];
+  model_wb_t   model_wb [WBS];
+  model_op_t   model_ops [int];
+  int          line_last_seq [line_addr_t];
+  int          wb_freed_at [line_addr_t];
+  int          wb_full_cycle [WBS];
+  bit [15:0]   mask_history [int][PARTS];
+
+  typedef struct {
+    bit         valid;
+    bit [1:0]   port;
+    bit [5:0]   id;
+    line_addr_t line;
+    int         stamp;
+  } model_resv_t;
+  model_resv_t model_resv [8];
+  int          resv_clock;
+
+  // Drive values of the cycle being decided, and of the cycle before
+  bit          drive_mshr_free_valid, decide_mshr_free_valid;
+  int          drive_mshr_free_index, decide_mshr_free_index;
+  bit          drive_wb_free_valid, decide_wb_free_valid;
+  int          drive_wb_free_index, decide_wb_free_index;
+  bit [MSHRS-1:0] lag_mshr_busy;
+  bit [WBS-1:0]   lag_wb_busy;
+
+  // Stimulus
+  req_t        pending [$];
+  int          seq_next;
+  int          outstanding;
+  int          cycle_count;
+  int          errors;
+  int          commits;
+  int          parks;
+  int          outcome_count [outcome_e];
+  install_req_t install_payload;
+  bit          injected_ue;
+  int          expect_err_set;
+  int          expect_err_way;
+  err_kind_e   expect_err_kind;
+  int          err_seen;
+
+  // Directed-test observations
+  int          hit_commits_window;
+  int          window_start;
+  int          window_end;
+
+  function automatic void fail(string text);
+    errors++;
+    $display("%0d: ERROR %s", cycle_count, text);
+  endfunction
+
+  function automatic int key_of(req_t request);
+    return int'({request.rb_slot, request.wr_slot});
+  endfunction
+
+  function automatic int set_index(line_addr_t line);
+    return int'(set_of(line, SliceBits));
+  endfunction
+
+  function automatic line_addr_t make_line(int set, int tag);
+    return line_of(SLICE_W'(SliceIndex), SET_W'(set), MAX_TAG_W'(tag), SliceBits);
+  endfunction
+
+  function automatic int rand_range(int low, int high);
+    if (high <= low) return low;
+    return low + int'($urandom % (high - low + 1));
+  endfunction
+
+  // PLRU, written as a walk over way ranges
+  function automatic int model_plru_victim(bit [15:0] candidates, bit [14:0] bits);
+    int low, high, node, middle;
+    bit lower_any, upper_any, go_upper;
+    low = 0;
+    high = 16;
+    node = 0;
+    while (high - low > 1) begin
+      middle = (low + high) / 2;
+      lower_any = 1'b0;
+      upper_any = 1'b0;
+      for (int way = low; way < middle; way++) lower_any |= candidates[way];
+      for (int way = middle; way < high; way++) upper_any |= candidates[way];
+      if (!lower_any) go_upper = 1'b1;
+      else if (!upper_any) go_upper = 1'b0;
+      else go_upper = bits[node];
+      if (go_upper) begin
+        low = middle;
+        node = 2 * node + 2;
+      end else begin
+        high = middle;
+        node = 2 * node + 1;
+      end
+    end
+    return low;
+  endfunction
+
+  function automatic bit [14:0] model_plru_touch(bit [14:0] bits, int way);
+    int low, high, node, middle;
+    low = 0;
+    high = 16;
+    node = 0;
+    while (high - low > 1) begin
+      middle = (low + high) / 2;
+      if (way >= middle) begin
+        bits[node] = 1'b0;
+        low = middle;
+        node = 2 * node + 2;
+      end else begin
+        bits[node] = 1'b1;
+        high = middle;
+        node = 2 * node + 1;
+      end
+    end
+    return bits;
+  endfunction
+
+  function automatic bit [15:0] fill_pending_of(int set);
+    bit [15:0] ways;
+    ways = '0;
+    for (int index = 0; index < MSHRS; index++) begin
+      if (model_mshr[index].busy && !model_mshr[index].closed && model_mshr[index].allocating &&
+          model_mshr[index].set == set) begin
+        ways[model_mshr[index].way] = 1'b1;
+      end
+    end
+    return ways;
+  endfunction
+
+  function automatic int open_mshr(line_addr_t line);
+    for (int index = 0; index < MSHRS; index++) begin
+      if (model_mshr[index].busy && !model_mshr[index].closed && model_mshr[index].line == line) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int busy_wb(line_addr_t line);
+    for (int index = 0; index < WBS; index++) begin
+      if (model_wb[index].busy && model_wb[index].line == line) return index;
+    end
+    return -1;
+  endfunction
+
+  function automatic int hit_way(line_addr_t line);
+    int set;
+    set = set_index(line);
+    for (int way = 0; way < WAYS; way++) begin
+      if (model_tags[set][way].valid && model_tags[set][way].line == line) return way;
+    end
+    return -1;
+  endfunction
+
+  function automatic bit older_parked(model_op_t op);
+    foreach (model_ops[key]) begin
+      if (model_ops[key].parked && model_ops[key].seq < op.seq &&
+          model_ops[key].req.line == op.req.line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit reservation_live(req_t request);
+    foreach (model_resv[index]) begin
+      if (model_resv[index].valid && model_resv[index].port == request.port &&
+          model_resv[index].id == request.id && model_resv[index].line == request.line) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // EXPECTED DECISION
+  typedef struct {
+    outcome_e outcome;
+    int       way;
+    bit       evict;
+    bit       dirty_victim;
+    line_addr_t victim_line;
+    int       victim_part;
+    int       mshr;
+    int       wb;
+  } expect_t;
+
+  function automatic expect_t expected(model_op_t op, int version);
+    expect_t    result;
+    int         set;
+    int         mshr;
+    int         wb;
+    int         way;
+    bit [15:0]  mask;
+    bit [15:0]  candidates;
+    bit [15:0]  invalid;
+    bit         allocate;
+    bit         is_read;
+    bit         excl_fail;
+    result = '{outcome: OUT_PARK, way: -1, evict: 0, dirty_victim: 0, victim_line: '0,
+               victim_part: 0, mshr: -1, wb: -1};
+    set = set_index(op.req.line);
+    is_read = !op.req.write;
+    excl_fail = op.req.write && op.req.excl && !reservation_live(op.req);
+    mshr = open_mshr(op.req.line);
+    wb = busy_wb(op.req.line);
+    way = hit_way(op.req.line);
+
+    if (older_parked(op)) return result;
+    if (mshr >= 0) begin
+      result.mshr = mshr;
+      if (is_read) begin
+        if (model_mshr[mshr].reads >= MSHR_TARGETS) return result;
+        result.outcome = OUT_RD_MERGE;
+        return result;
+      end
+      if (model_mshr[mshr].reads > 0 || model_mshr[mshr].noalloc) return result;
+      result.outcome = excl_fail ? OUT_EXCL_FAIL : OUT_WR_MERGE;
+      if (excl_fail) result.mshr = -1;
+      return result;
+    end
+    if (wb >= 0) begin
+      result.wb = wb;
+      if (is_read && model_wb[wb].full) result.outcome = OUT_RD_FORWARD;
+      return result;
+    end
+    if (way >= 0) begin
+      result.way = way;
+      if (is_read) result.outcome = OUT_RD_HIT;
+      else result.outcome = excl_fail ? OUT_EXCL_FAIL : OUT_WR_HIT;
+      if (result.outcome == OUT_EXCL_FAIL) result.way = -1;
+      return result;
+    end
+
+    // Miss
+    if (!mask_history.exists(version)) begin
+      fail($sformatf("table version %0d was never driven", version));
+      return result;
+    end
+    mask = mask_history[version][op.req.part];
+    allocate = (op.req.hint != HINT_NOALLOC) && (mask != 0);
+    if (!is_read && excl_fail) begin
+      result.outcome = OUT_EXCL_FAIL;
+      return result;
+    end
+    if (!allocate) begin
+      if (is_read && decide_mshr_free_valid) begin
+        result.outcome = OUT_RD_MISS_NOALLOC;
+        result.mshr = decide_mshr_free_index;
+      end else if (!is_read && decide_wb_free_valid) begin
+        result.outcome = OUT_WR_AROUND;
+        result.wb = decide_wb_free_index;
+      end
+      return result;
+    end
+    candidates = mask & ~fill_pending_of(set);
+    if (candidates == 0) return result;
+    invalid = '0;
+    for (int index = 0; index < WAYS; index++) begin
+      invalid[index] = candidates[index] && !model_tags[set][index].valid;
+    end
+    result.way = -1;
+    for (int index = WAYS - 1; index >= 0; index--) begin
+      if (invalid[index]) result.way = index;
+    end
+    if (result.way < 0) result.way = model_plru_victim(candidates, model_plru[set]);
+    if ((is_read || !op.req.full_line) && !decide_mshr_free_valid) begin
+      result.way = -1;
+      return result;
+    end
+    if (model_tags[set][result.way].valid && model_tags[set][result.way].dirty &&
+        !decide_wb_free_valid) begin
+      result.way = -1;
+      return result;
+    end
+    result.evict = model_tags[set][result.way].valid;
+    result.dirty_victim = result.evict && model_tags[set][result.way].dirty;
+    result.victim_line = model_tags[set][result.way].line;
+    result.victim_part = model_tags[set][result.way].part;
+    if (result.dirty_victim) result.wb = decide_wb_free_index;
+    if (is_read) begin
+      result.outcome = OUT_RD_MISS;
+      result.mshr = decide_mshr_free_index;
+    end else if (op.req.full_line) begin
+      result.outcome = OUT_WR_MISS_FULL;
+    end else begin
+      result.outcome = OUT_WR_MISS_PARTIAL;
+      result.mshr = decide_mshr_free_index;
+    end
+    return result;
+  endfunction
+
+  // MODEL UPDATES
+  function automatic void allocate_mshr(int index, line_addr_t line, int way, bit noalloc,
+                                        int reads, bit dirty);
+    if (model_mshr[index].busy) fail($sformatf("MSHR %0d allocated while busy", index));
+    model_mshr[index] = '{busy: 1, closed: 0, allocating: !noalloc, noalloc: noalloc, line: line,
+                          set: set_index(line), way: way, reads: reads, dirty: dirty,
+                          error: ($urandom % 100) < error_percent,
+                          fill_at: cycle_count + rand_range(fill_min, fill_max),
+                          retire_at: 0, install_sent: 0};
+  endfunction
+
+  function automatic void allocate_wb(int index, line_addr_t line, bit victim);
+    if (model_wb[index].busy) fail($sformatf("write-back entry %0d allocated while busy", index));
+    model_wb[index] = '{busy: 1, full: 0, victim: victim, line: line,
+                        full_at: cycle_count + rand_range(wb_full_min, wb_full_max),
+                        free_at: cycle_count + wb_full_max + rand_range(wb_free_min, wb_free_max)};
+  endfunction
+
+  function automatic void reserve(req_t request);
+    int target;
+    int oldest;
+    target = -1;
+    foreach (model_resv[index]) begin
+      if (model_resv[index].valid && model_resv[index].port == request.port &&
+          model_resv[index].id == request.id) target = index;
+    end
+    if (target < 0) begin
+      foreach (model_resv[index]) if (!model_resv[index].valid && target < 0) target = index;
+    end
+    if (target < 0) begin
+      oldest = 0;
+      foreach (model_resv[index]) begin
+        if (model_resv[index].stamp < model_resv[oldest].stamp) oldest = index;
+      end
+      target = oldest;
+    end
+    resv_clock++;
+    model_resv[target] = '{valid: 1, port: request.port, id: request.id, line: request.line,
+                           stamp: resv_clock};
+  endfunction
+
+  function automatic void clear_reservations(line_addr_t line);
+    foreach (model_resv[index]) if (model_resv[index].line == line) model_resv[index].valid = 0;
+  endfunction
+
+  function automatic void check_events(commit_t observed, bit install_event, bit remove_event,
+                                       int remove_part, bit hit_event, bit miss_event);
+    if (occ_evt.install !== install_event || occ_evt.remove !== remove_event ||
+        occ_evt.rd_hit !== hit_event || occ_evt.rd_miss !== miss_event) begin
+      fail($sformatf("events %b%b%b%b, expected %b%b%b%b for %s", occ_evt.install, occ_evt.remove,
+                     occ_evt.rd_hit, occ_evt.rd_miss, install_event, remove_event, hit_event,
+                     miss_event, observed.outcome.name()));
+    end
+    if (install_event && occ_evt.install_part != observed.part) fail("install event partition");
+    if (remove_event && int'(occ_evt.remove_part) != remove_part) fail("removal event partition");
+    if (hit_event && occ_evt.rd_hit_part != observed.part) fail("hit event partition");
+    if (miss_event && occ_evt.rd_miss_part != observed.part) fail("miss event partition");
+  endfunction
+
+  function automatic void check_request(commit_t observed);
+    int        key;
+    model_op_t op;
+    expect_t   want;
+    bit        write_outcome;
+    bit        excl_ok;
+    int        set;
+    key = int'({observed.rb_slot, observed.wr_slot});
+    if (!model_ops.exists(key)) begin
+      fail($sformatf("commit of unknown op key %0d", key));
+      return;
+    end
+    op = model_ops[key];
+    if (observed.line != op.req.line || observed.port != op.req.port || observed.id != op.req.id ||
+        (observed.op == OP_WRITE) != op.req.write) begin
+      fail($sformatf("commit fields differ from request seq %0d", op.seq));
+    end
+    want = expected(op, int'(trace.tbl_version));
+    set = set_index(op.req.line);
+
+    // A write-back released or completed after the lookup still parks the op.
+    if (observed.outcome == OUT_PARK && want.outcome != OUT_PARK &&
+        wb_freed_at.exists(op.req.line) && wb_freed_at[op.req.line] >= op.last_issue) begin
+      want = '{outcome: OUT_PARK, way: -1, evict: 0, dirty_victim: 0, victim_line: '0,
+               victim_part: 0, mshr: -1, wb: -1};
+    end
+    if (observed.outcome == OUT_PARK && want.outcome == OUT_RD_FORWARD &&
+        wb_full_cycle[want.wb] >= op.last_issue) begin
+      want.outcome = OUT_PARK;
+    end
+
+    if (observed.outcome != want.outcome) begin
+      fail($sformatf("seq %0d line %h set %0d: outcome %s, model %s", op.seq, op.req.line, set,
+                     observed.outcome.name(), want.outcome.name()));
+      return;
+    end
+    if (want.way >= 0 && int'(observed.way) != want.way) begin
+      fail($sformatf("seq %0d %s: way %0d, model %0d", op.seq, want.outcome.name(), observed.way,
+                     want.way));
+    end
+    if (want.mshr >= 0 && want.outcome != OUT_PARK && int'(observed.mshr) != want.mshr) begin
+      fail($sformatf("seq %0d %s: MSHR %0d, model %0d", op.seq, want.outcome.name(), observed.mshr,
+                     want.mshr));
+    end
+    if (want.wb >= 0 && want.outcome != OUT_PARK && int'(observed.wb) != want.wb) begin
+      fail($sformatf("seq %0d %s: write-back %0d, model %0d", op.seq, want.outcome.name(),
+                     observed.wb, want.wb));
+    end
+    if (observed.victim != want.dirty_victim || trace.victim_valid != want.evict) begin
+      fail($sformatf("seq %0d %s: victim flags %b%b, model %b%b", op.seq, want.outcome.name(),
+                     trace.victim_valid, observed.victim, want.evict, want.dirty_victim));
+    end
+    if (want.dirty_victim && observed.victim_line != want.victim_line) begin
+      fail($sformatf("seq %0d: victim line %h, model %h", op.seq, observed.victim_line,
+                     want.victim_line));
+    end
+    if (want.evict && int'(trace.victim_part) != want.victim_part) fail("trace victim partition");
+
+    // Order on a line and acknowledgements
+    write_outcome = observed.outcome inside {OUT_WR_HIT, OUT_WR_MERGE, OUT_WR_MISS_FULL,
+                                              OUT_WR_MISS_PARTIAL, OUT_WR_AROUND};
+    excl_ok = op.req.excl && write_outcome;
+    if (observed.outcome != OUT_PARK) begin
+      if (line_last_seq.exists(op.req.line) && line_last_seq[op.req.line] > op.seq) begin
+        fail($sformatf("seq %0d committed after seq %0d on line %h", op.seq,
+                       line_last_seq[op.req.line], op.req.line));
+      end
+      line_last_seq[op.req.line] = op.seq;
+    end
+    if (op.req.write && observed.outcome != OUT_PARK) begin
+      if (!ack_valid || ack.slot != op.req.wr_slot || ack.port != op.req.port ||
+          ack.resp != (excl_ok ? RESP_EXOKAY : RESP_OKAY)) begin
+        fail($sformatf("seq %0d: write ack missing or wrong", op.seq));
+      end
+    end else if (ack_valid) begin
+      fail($sformatf("seq %0d: ack without a committed write", op.seq));
+    end
+
+    check_events(observed, want.outcome inside {OUT_RD_MISS, OUT_WR_MISS_FULL, OUT_WR_MISS_PARTIAL},
+                 want.evict, want.victim_part, want.outcome == OUT_RD_HIT,
+                 want.outcome inside {OUT_RD_MISS, OUT_RD_MISS_NOALLOC, OUT_RD_MERGE, OUT_RD_FORWARD});
+
+    // Apply
+    case (want.outcome)
+      OUT_RD_HIT, OUT_WR_HIT: begin
+        if (want.outcome == OUT_WR_HIT) model_tags[set][want.way].dirty = 1'b1;
+        model_plru[set] = model_plru_touch(model_plru[set], want.way);
+      end
+      OUT_RD_MISS, OUT_WR_MISS_FULL, OUT_WR_MISS_PARTIAL: begin
+        if (want.dirty_victim) allocate_wb(want.wb, want.victim_line, 1'b1);
+        model_tags[set][want.way] = '{valid: 1, dirty: want.outcome != OUT_RD_MISS,
+                                      part: op.req.part, line: op.req.line};
+        model_plru[set] = model_plru_touch(model_plru[set], want.way);
+        if (want.outcome == OUT_RD_MISS) allocate_mshr(want.mshr, op.req.line, want.way, 0, 1, 0);
+        if (want.outcome == OUT_WR_MISS_PARTIAL) begin
+          allocate_mshr(want.mshr, op.req.line, want.way, 0, 0, 1);
+        end
+      end
+      OUT_RD_MISS_NOALLOC: allocate_mshr(want.mshr, op.req.line, 0, 1, 1, 0);
+      OUT_WR_AROUND: allocate_wb(want.wb, op.req.line, 1'b0);
+      OUT_RD_MERGE: model_mshr[want.mshr].reads++;
+      OUT_WR_MERGE: begin
+        model_mshr[want.mshr].dirty = 1'b1;
+        model_tags[set][model_mshr[want.mshr].way].dirty = 1'b1;
+      end
+      default: ;
+    endcase
+    if (observed.outcome != OUT_PARK && op.req.excl && !op.req.write) reserve(op.req);
+    if (write_outcome) clear_reservations(op.req.line);
+
+    if (observed.outcome == OUT_PARK) begin
+      parks++;
+      model_ops[key].parked = 1'b1;
+      model_ops[key].last_issue = cycle_count;
+    end else begin
+      model_ops.delete(key);
+      outstanding--;
+    end
+  endfunction
+
+  function automatic void check_install(commit_t observed);
+    int  index;
+    int  set;
+    bit  holds;
+    index = int'(observed.mshr);
+    set = int'(observed.set);
+    if (!model_mshr[index].busy || model_mshr[index].closed || !model_mshr[index].install_sent) begin
+      fail($sformatf("install commit for MSHR %0d that is not installing", index));
+      return;
+    end
+    holds = model_tags[set][model_mshr[index].way].valid &&
+            model_tags[set][model_mshr[index].way].line == model_mshr[index].line;
+    if (model_mshr[index].error && !model_mshr[index].dirty) begin
+      if (observed.outcome != OUT_INSTALL_DROP) fail("error fill was not dropped");
+      check_events(observed, 0, holds, model_tags[set][model_mshr[index].way].part, 0, 0);
+      model_tags[set][model_mshr[index].way].valid = 1'b0;
+    end else begin
+      if (observed.outcome != OUT_INSTALL) fail($sformatf("install outcome %s", observed.outcome.name()));
+      check_events(observed, 0, 0, 0, 0, 0);
+      model_tags[set][model_mshr[index].way] = '{valid: 1, dirty: model_mshr[index].dirty ||
+                                                 model_tags[set][model_mshr[index].way].dirty,
+                                                 part: model_tags[set][model_mshr[index].way].part,
+                                                 line: model_mshr[index].line};
+    end
+    if (int'(observed.way) != model_mshr[index].way) fail("install way");
+    model_mshr[index].closed = 1'b1;
+    model_mshr[index].retire_at = cycle_count + rand_range(retire_min, retire_max);
+  endfunction
+
+  // COMMIT CHECK
+  function automatic void check_commit();
+    if (trace.valid !== commit.valid) fail("trace and commit disagree");
+    if (!commit.valid) begin
+      if (ack_valid) fail("ack without commit");
+      return;
+    end
+    commits++;
+    outcome_count[commit.outcome]++;
+    if (trace.outcome != commit.outcome || trace.line != commit.line || trace.way != commit.way ||
+        trace.op != commit.op || trace.slice != SLICE_W'(SliceIndex)) begin
+      fail("trace fields differ from commit");
+    end
+    if (trace.cycle >= CYCLE_W'(cycle_count) || trace.cycle + 64 < CYCLE_W'(cycle_count)) begin
+      fail("trace cycle stamp out of range");
+    end
+    if (err_evt.valid) begin
+      err_seen++;
+      $display("%0d: tag error %s set %0d way %0d syndrome %h", cycle_count, err_evt.kind.name(),
+               err_evt.set, err_evt.way, err_evt.syndrome);
+      if (!injected_ue && err_evt.kind != ERR_TAG_CE) fail("unexpected tag error event");
+      if (int'(err_evt.set) != expect_err_set || int'(err_evt.way) != expect_err_way ||
+          err_evt.kind != expect_err_kind) begin
+        fail($sformatf("error event set %0d way %0d kind %s", err_evt.set, err_evt.way,
+                       err_evt.kind.name()));
+      end
+      if (occ_evt.inexact != (err_evt.kind == ERR_TAG_UE)) fail("inexact pulse");
+    end else if (occ_evt.inexact) begin
+      fail("inexact pulse without an error");
+    end
+    case (commit.op)
+      OP_READ, OP_WRITE: check_request(commit);
+      OP_INSTALL: check_install(commit);
+      OP_INIT: begin
+        if (commit.outcome != OUT_INIT) fail("init outcome");
+      end
+      default: fail($sformatf("unexpected op %s", commit.op.name()));
+    endcase
+  endfunction
+
+  // AGENTS
+  function automatic void release_entries();
+    mshr_freed = '0;
+    wb_freed = '0;
+    for (int index = 0; index < MSHRS; index++) begin
+      if (!model_mshr[index].busy || mshr_hold) continue;
+      if ((model_mshr[index].closed || model_mshr[index].noalloc) &&
+          model_mshr[index].retire_at != 0 && cycle_count >= model_mshr[index].retire_at) begin
+        model_mshr[index].busy = 1'b0;
+        mshr_freed[index] = 1'b1;
+      end
+    end
+    for (int index = 0; index < MSHRS; index++) begin
+      if (model_mshr[index].busy && model_mshr[index].noalloc && model_mshr[index].retire_at == 0 &&
+          cycle_count >= model_mshr[index].fill_at) begin
+        model_mshr[index].retire_at = cycle_count + rand_range(retire_min, retire_max);
+      end
+    end
+    for (int index = 0; index < WBS; index++) begin
+      if (!model_wb[index].busy) continue;
+      if (model_wb[index].victim && !model_wb[index].full && cycle_count >= model_wb[index].full_at) begin
+        model_wb[index].full = 1'b1;
+        wb_full_cycle[index] = cycle_count;
+      end
+      if (cycle_count >= model_wb[index].free_at && !wb_hold) begin
+        model_wb[index].busy = 1'b0;
+        wb_freed[index] = 1'b1;
+        wb_freed_at[model_wb[index].line] = cycle_count;
+      end
+    end
+  endfunction
+
+  function automatic void drive_free_lists();
+    drive_mshr_free_valid = 1'b0;
+    drive_mshr_free_index = 0;
+    drive_wb_free_valid = 1'b0;
+    drive_wb_free_index = 0;
+    for (int index = mshr_limit - 1; index >= 0; index--) begin
+      if (free_lag ? !lag_mshr_busy[index] : !model_mshr[index].busy) begin
+        drive_mshr_free_valid = 1'b1;
+        drive_mshr_free_index = index;
+      end
+    end
+    for (int index = wb_limit - 1; index >= 0; index--) begin
+      if (free_lag ? !lag_wb_busy[index] : !model_wb[index].busy) begin
+        drive_wb_free_valid = 1'b1;
+        drive_wb_free_index = index;
+      end
+    end
+    mshr_free_valid = drive_mshr_free_valid;
+    mshr_free_index = MSHR_W'(drive_mshr_free_index);
+    wb_free_valid = drive_wb_free_valid;
+    wb_free_index = WB_W'(drive_wb_free_index);
+  endfunction
+
+  // With a lagging free list an entry reads free for one more cycle after it is taken.
+  function automatic void snapshot_busy();
+    for (int index = 0; index < MSHRS; index++) lag_mshr_busy[index] = model_mshr[index].busy;
+    for (int index = 0; index < WBS; index++) lag_wb_busy[index] = model_wb[index].busy;
+  endfunction
+
+  function automatic void drive_cams();
+    int mshr;
+    int wb;
+    mshr = open_mshr(lookup_line);
+    wb = busy_wb(lookup_line);
+    mshr_cam = '0;
+    wb_cam = '0;
+    if (mshr >= 0) begin
+      mshr_cam.hit = 1'b1;
+      mshr_cam.index = MSHR_W'(mshr);
+      mshr_cam.has_reads = model_mshr[mshr].reads > 0;
+      mshr_cam.targets_full = model_mshr[mshr].reads >= MSHR_TARGETS;
+      mshr_cam.noalloc = model_mshr[mshr].noalloc;
+    end
+    mshr_cam.fill_pending = WAYS'(fill_pending_of(int'(lookup_set)));
+    if (wb >= 0) begin
+      wb_cam.hit = 1'b1;
+      wb_cam.index = WB_W'(wb);
+      wb_cam.full_line = model_wb[wb].full;
+    end
+  endfunction
+
+  function automatic void drive_install();
+    install_valid = 1'b0;
+    install = '0;
+    for (int index = 0; index < MSHRS; index++) begin
+      if (model_mshr[index].busy && model_mshr[index].allocating && !model_mshr[index].closed &&
+          !model_mshr[index].install_sent && cycle_count >= model_mshr[index].fill_at) begin
+        install_valid = 1'b1;
+        install = '{mshr: MSHR_W'(index), line: model_mshr[index].line,
+                    set: SET_W'(model_mshr[index].set), way: WAY_W'(model_mshr[index].way),
+                    part: model_tags[model_mshr[index].set][model_mshr[index].way].part,
+                    dirty: model_mshr[index].dirty, error: model_mshr[index].error};
+        break;
+      end
+    end
+  endfunction
+
+  function automatic void drive_request();
+    if (pending.size() > 0 && ($urandom % 100) >= gap_percent) begin
+      req_valid = 1'b1;
+      req = pending[0];
+    end else begin
+      req_valid = 1'b0;
+    end
+  endfunction
+
+  // One cycle of the testbench, run at the falling edge
+  // Every cycle of the testbench runs here, at the falling edge, and tests wait for it.
+  bit   running;
+  event cycle_done;
+
+  always @(negedge clk) begin
+    if (running) begin
+      cycle_count++;
+      cycle = CYCLE_W'(cycle_count);
+      decide_mshr_free_valid = drive_mshr_free_valid;
+      decide_mshr_free_index = drive_mshr_free_index;
+      decide_wb_free_valid = drive_wb_free_valid;
+      decide_wb_free_index = drive_wb_free_index;
+      // The CAMs see a commit one cycle after it is presented, as the MSHRs and write-back
+      // entries register it.
+      drive_cams();
+      if (rst_n) check_commit();
+      release_entries();
+      drive_free_lists();
+      snapshot_busy();
+      drive_install();
+      drive_request();
+      data_ready = ($urandom % 100) >= stall_percent;
+      #1;
+      if (req_valid && req_ready) begin
+        model_op_t op;
+        op.seq = seq_next++;
+        op.req = req;
+        op.parked = 1'b0;
+        op.last_issue = cycle_count;
+        model_ops[key_of(req)] = op;
+        void'(pending.pop_front());
+      end
+      if (install_valid && install_ready) begin
+        model_mshr[int'(install.mshr)].install_sent = 1'b1;
+      end
+      if (cycle_count > Watchdog) begin
+        fail("watchdog expired");
+        finish();
+      end
+      ->cycle_done;
+    end
+  end
+
+  task automatic step();
+    @(cycle_done);
+  endtask
+
+  // STIMULUS HELPERS
+  function automatic req_t make_request(line_addr_t line, bit write, bit full, hint_e hint,
+                                        int part, bit excl, int port, int id);
+    req_t request;
+    int   key;
+    request = '0;
+    key = seq_next + pending.size();
+    request.write = write;
+    request.full_line = write && full;
+    request.line = line;
+    request.beat_mask = (write && !full) ? BEATS'(1 + $urandom % 3) : '1;
+    request.crit_beat = 1'($urandom);
+    request.part = PART_W'(part);
+    request.hint = hint;
+    request.excl = excl;
+    request.port = PORT_W'(port);
+    request.id = S_ID_W'(id);
+    {request.rb_slot, request.wr_slot} = 11'(key);
+    request.wdb_slot = WDB_W'(key);
+    return request;
+  endfunction
+
+  function automatic void push(line_addr_t line, bit write, bit full, hint_e hint, int part,
+                               bit excl = 0, int port = 0, int id = 0);
+    pending.push_back(make_request(line, write, full, hint, part, excl, port, id));
+    outstanding++;
+  endfunction
+
+  function automatic void push_random(line_addr_t lines [$], int parts);
+    int     choice;
+    bit     write;
+    bit     full;
+    hint_e  hint;
+    bit     excl;
+    int     port;
+    choice = $urandom % 100;
+    write = choice < 45;
+    full = write && ($urandom % 2);
+    hint = hint_e'($urandom % 4);
+    port = int'($urandom % NumPorts);
+    excl = ($urandom % 100) < 10;
+    push(lines[$urandom % lines.size()], write, full, hint, int'($urandom % parts), excl, port,
+         int'($urandom % 4));
+  endfunction
+
+  task automatic set_masks(bit [15:0] masks [PARTS]);
+    tables.version = tables.version + 1'b1;
+    for (int part = 0; part < PARTS; part++) begin
+      tables.entry[part].ways = masks[part];
+      mask_history[int'(tables.version)][part] = masks[part];
+    end
+  endtask
+
+  task automatic wait_idle(int limit = 20000);
+    int start;
+    start = cycle_count;
+    while (outstanding > 0 || pending.size() > 0) begin
+      step();
+      if (cycle_count - start > limit) begin
+        fail($sformatf("%0d ops still outstanding", outstanding));
+        return;
+      end
+    end
+  endtask
+
+  task automatic drain_resources();
+    int start;
+    bit busy;
+    start = cycle_count;
+    do begin
+      step();
+      busy = 1'b0;
+      foreach (model_mshr[index]) busy |= model_mshr[index].busy;
+      foreach (model_wb[index]) busy |= model_wb[index].busy;
+    end while (busy && cycle_count - start < 20000);
+    if (busy) fail("MSHRs or write-back entries never released");
+  endtask
+
+  task automatic finish();
+    if (outcome_count[OUT_INIT] != SETS) fail($sformatf("%0d init steps", outcome_count[OUT_INIT]));
+    foreach (outcome_count[outcome]) $display("  %-22s %0d", outcome.name(), outcome_count[outcome]);
+    $display("commits %0d, parks %0d, cycles %0d", commits, parks, cycle_count);
+    if (errors == 0) $display("RESULT: PASS %s", test_name);
+    else $display("RESULT: FAIL %s with %0d errors", test_name, errors);
+    $finish;
+  endtask
+
+  // TESTS
+  `include "tb_tagpipe_tests.svh"
+
+  initial begin
+    bit [15:0] masks [PARTS];
+    if (!$value$plusargs("test=%s", test_name)) test_name = "random_set";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    mshr_limit = MSHRS;
+    wb_limit = WBS;
+    fill_min = 4;
+    fill_max = 40;
+    retire_min = 1;
+    retire_max = 12;
+    wb_full_min = 2;
+    wb_full_max = 12;
+    wb_free_min = 5;
+    wb_free_max = 60;
+    stall_percent = 10;
+    gap_percent = 10;
+    error_percent = 5;
+    free_lag = 1'b0;
+    mshr_hold = 1'b0;
+    wb_hold = 1'b0;
+    foreach (model_mshr[index]) model_mshr[index].busy = 1'b0;
+    foreach (model_wb[index]) model_wb[index].busy = 1'b0;
+    foreach (model_resv[index]) model_resv[index].valid = 1'b0;
+    for (int set = 0; set < SETS; set++) begin
+      model_plru[set] = '0;
+      for (int way = 0; way < WAYS; way++) model_tags[set][way] = '{0, 0, 0, '0};
+    end
+
+    rst_n = 1'b0;
+    running = 1'b0;
+    req_valid = 1'b0;
+    req = '0;
+    install_valid = 1'b0;
+    install = '0;
+    rcw_valid = 1'b0;
+    rcw = '0;
+    mshr_freed = '0;
+    wb_freed = '0;
+    mshr_cam = '0;
+    wb_cam = '0;
+    data_ready = 1'b1;
+    tables = '0;
+    tables.version = '1;
+    foreach (masks[part]) masks[part] = 16'hFFFF;
+    set_masks(masks);
+    drive_free_lists();
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    running = 1'b1;
+    while (!init_done) step();
+    run_test();
+    finish();
+  end
+
+endmodule

@@ -1,0 +1,734 @@
+// Slice tag pipeline: issue, tag and PLRU read, tag SECDED, lookup and hazards, commit.
+module slc_tagpipe
+  import slc_pkg::*;
+  import slc_tagpipe_pkg::*;
+#(
+  parameter int unsigned NUM_PORTS   = 4,
+  parameter int unsigned SLICE_INDEX = 0,
+  parameter int unsigned SLICE_BITS  = 3,
+  parameter bit          HAS_STAMP   = 1'b1
+) (
+  input  logic                clk_i,
+  input  logic                rst_ni,
+
+  // Issue sources
+  input  logic                req_valid_i,
+  output logic                req_ready_o,
+  input  req_t                req_i,
+  input  logic                install_valid_i,
+  output logic                install_ready_o,
+  input  install_req_t        install_i,
+  input  logic                rcw_valid_i,
+  output logic                rcw_ready_o,
+  input  rcw_req_t            rcw_i,
+  input  logic                maint_valid_i,
+  output logic                maint_ready_o,
+  input  maint_op_t           maint_i,
+
+  // Hazard lookup at T1
+  output line_addr_t          lookup_line_o,
+  output logic [SET_W-1:0]    lookup_set_o,
+  output logic                lookup_valid_o,
+  input  mshr_cam_t           mshr_cam_i,
+  input  wb_cam_t             wb_cam_i,
+
+  // Resources at T4
+  input  logic                mshr_free_valid_i,
+  input  logic [MSHR_W-1:0]   mshr_free_index_i,
+  input  logic                wb_free_valid_i,
+  input  logic [WB_W-1:0]     wb_free_index_i,
+  input  logic [MSHRS-1:0]    mshr_freed_i,
+  input  logic [WBS-1:0]      wb_freed_i,
+
+  // Commit
+  output commit_t             commit_o,
+  output logic                ack_valid_o,
+  output wr_ack_t             ack_o,
+  // Decay enables and epochs are read by the decay logic, which is not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  part_tables_t        tables_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output occ_evt_t            occ_evt_o,
+  output err_evt_t            err_evt_o,
+  input  logic [CYCLE_W-1:0]  cycle_i,
+  output trace_t              trace_o,
+  input  logic                data_ready_i,
+  input  logic                init_done_i
+);
+
+  `include "slc_assert.svh"
+
+  localparam int unsigned SetWordW = WAYS * TAG_ENTRY_W;
+  localparam int unsigned InflightW = 3;
+
+  // STAGE REGISTERS
+  logic            t1_valid_q;
+  pipe_op_t        t1_op_q;
+
+  logic            t2_valid_q;
+  pipe_op_t        t2_op_q;
+  hazard_t         t2_hazard_q;
+  logic            t2_fresh_q;  // tag and PLRU read data on the RAM outputs belong to T2
+
+  logic            t3_valid_q;
+  pipe_op_t        t3_op_q;
+  hazard_t         t3_hazard_q;
+  tag_set_t        t3_entries_q;
+  logic [PLRU_W-1:0] t3_plru_q;
+  tag_err_t        t3_err_q;
+
+  logic            t4_valid_q;
+  pipe_op_t        t4_op_q;
+  hazard_t         t4_hazard_q;
+  tag_set_t        t4_entries_q;
+  lookup_t         t4_lookup_q;
+  tag_err_t        t4_err_q;
+  logic [EXCL_ENTRIES-1:0] t4_excl_q;
+
+  logic            sw_valid_q;
+  logic [SET_W-1:0] sw_set_q;
+  tag_set_t        sw_entries_q;
+
+  logic            mshr_alloc_valid_q;
+  logic [MSHR_W-1:0] mshr_alloc_q;
+  logic            wb_alloc_valid_q;
+  logic [WB_W-1:0] wb_alloc_q;
+  logic            mshr_freed_recent_q;
+  logic            any_freed_recent_q;
+
+  logic            commit_valid_q;
+  commit_t         commit_q;
+  logic            ack_valid_q;
+  wr_ack_t         ack_q;
+  occ_evt_t        occ_evt_q;
+  logic            err_valid_q;
+  err_evt_t        err_evt_q;
+  logic            trace_valid_q;
+  trace_t          trace_q;
+
+  // PIPE FLOW
+  logic t1_move;
+  logic t1_free;
+  logic t2_move;
+  logic t2_free;
+  logic t3_move;
+  logic t3_free;
+  logic t4_free;
+  logic commit_fire;
+  logic t1_reads;
+  logic t2_needs_data;
+  logic t2_reread;
+  logic t4_stall;
+
+  // Releases, widened so that any index can select them
+  logic [(1 << MSHR_W)-1:0] mshr_freed_ext;
+  logic [(1 << WB_W)-1:0]   wb_freed_ext;
+
+  assign mshr_freed_ext = {{((1 << MSHR_W) - MSHRS){1'b0}}, mshr_freed_i};
+  assign wb_freed_ext   = {{((1 << WB_W) - WBS){1'b0}}, wb_freed_i};
+
+  function automatic hazard_t track(hazard_t hazard);
+    hazard_t result;
+    result = hazard;
+    if (mshr_freed_ext[hazard.mshr_index]) result.mshr_hit = 1'b0;
+    if (hazard.wb_hit && wb_freed_ext[hazard.wb_index]) result.wb_freed = 1'b1;
+    return result;
+  endfunction
+
+  assign t4_free = !t4_valid_q || commit_fire;
+  assign t3_move = t3_valid_q && t4_free;
+  assign t3_free = !t3_valid_q || t3_move;
+
+  assign t2_needs_data = op_reads_tags(t2_op_q.op);
+  assign t2_move       = t2_valid_q && (!t2_needs_data || t2_fresh_q) && t3_free;
+  assign t2_free       = !t2_valid_q || t2_move;
+  assign t2_reread     = t2_valid_q && t2_needs_data && !t2_fresh_q && !sw_valid_q;
+
+  assign t1_reads = op_reads_tags(t1_op_q.op);
+  assign t1_move  = t1_valid_q && t2_free && (!t1_reads || !sw_valid_q);
+  assign t1_free  = !t1_valid_q || t1_move;
+
+  // T0 ISSUE
+  // An op is held while any op of its set is in T1-T4. A set write scheduled at T4 is
+  // performed in the next cycle, before any younger op can read, so the T4 compare covers it.
+  logic             replay_valid;
+  logic [REPLAY_W-1:0] replay_entry;
+  req_t             replay_req;
+  logic [SET_W-1:0] replay_set;
+  logic [REPLAY_W:0] replay_count;
+  logic [SET_W-1:0] req_set;
+  logic             install_go;
+  logic             replay_go;
+  logic             rcw_go;
+  logic             maint_go;
+  logic             new_go;
+  logic             credit_ok;
+  logic [InflightW-1:0] new_inflight;
+  pipe_op_t         issue_op;
+  logic             issue_valid;
+  logic             issue_replay;
+
+  function automatic logic held(logic [SET_W-1:0] set);
+    return (t1_valid_q && t1_op_q.set == set) || (t2_valid_q && t2_op_q.set == set) ||
+           (t3_valid_q && t3_op_q.set == set) || (t4_valid_q && t4_op_q.set == set);
+  endfunction
+
+  function automatic logic new_request(logic valid, op_e op, logic replay);
+    return valid && op_is_request(op) && !replay;
+  endfunction
+
+  assign req_set = set_of(req_i.line, SLICE_BITS);
+
+  // Park credit: every new request in T1-T4 may still need a replay entry.
+  assign new_inflight = InflightW'(new_request(t1_valid_q, t1_op_q.op, t1_op_q.replay)) +
+                        InflightW'(new_request(t2_valid_q, t2_op_q.op, t2_op_q.replay)) +
+                        InflightW'(new_request(t3_valid_q, t3_op_q.op, t3_op_q.replay)) +
+                        InflightW'(new_request(t4_valid_q, t4_op_q.op, t4_op_q.replay));
+  assign credit_ok = (REPLAY_W + 2)'(replay_count) + (REPLAY_W + 2)'(new_inflight) <
+                     (REPLAY_W + 2)'(REPLAYS);
+
+  assign install_go = install_valid_i && !held(install_i.set);
+  assign replay_go  = replay_valid && !held(replay_set);
+  assign rcw_go     = rcw_valid_i && !held(rcw_i.set);
+  assign maint_go   = maint_valid_i && !held(maint_i.set);
+  assign new_go     = req_valid_i && init_done_i && credit_ok && !held(req_set);
+
+  assign install_ready_o = t1_free && install_go;
+  assign issue_replay    = t1_free && !install_go && replay_go;
+  assign rcw_ready_o     = t1_free && !install_go && !replay_go && rcw_go;
+  assign maint_ready_o   = t1_free && !install_go && !replay_go && !rcw_go && maint_go;
+  assign req_ready_o     = t1_free && !install_go && !replay_go && !rcw_go && !maint_go && new_go;
+  assign issue_valid     = install_ready_o || issue_replay || rcw_ready_o || maint_ready_o ||
+                           req_ready_o;
+
+  always_comb begin
+    issue_op = '0;
+    if (install_go) begin
+      issue_op.op         = OP_INSTALL;
+      issue_op.set        = install_i.set;
+      issue_op.way        = install_i.way;
+      issue_op.mshr       = install_i.mshr;
+      issue_op.fill_dirty = install_i.dirty;
+      issue_op.fill_error = install_i.error;
+      issue_op.req.line   = install_i.line;
+      issue_op.req.part   = install_i.part;
+    end else if (replay_go) begin
+      issue_op.op     = replay_req.write ? OP_WRITE : OP_READ;
+      issue_op.replay = 1'b1;
+      issue_op.entry  = replay_entry;
+      issue_op.set    = replay_set;
+      issue_op.req    = replay_req;
+    end else if (rcw_go) begin
+      issue_op.op       = OP_RCW;
+      issue_op.set      = rcw_i.set;
+      issue_op.way      = rcw_i.way;
+      issue_op.req.line = rcw_i.line;
+    end else if (maint_go) begin
+      issue_op.op  = maint_i.op;
+      issue_op.set = maint_i.set;
+    end else begin
+      issue_op.op  = req_i.write ? OP_WRITE : OP_READ;
+      issue_op.set = req_set;
+      issue_op.req = req_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t1_valid_q <= 1'b0;
+    end else if (t1_free) begin
+      t1_valid_q <= issue_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t1_free && issue_valid) t1_op_q <= issue_op;
+  end
+
+  // T1 TAG AND PLRU READ, HAZARD LOOKUP
+  logic                tag_req;
+  logic [SET_W-1:0]    tag_addr;
+  logic [SetWordW-1:0] tag_wdata;
+  logic [SetWordW-1:0] tag_rdata;
+  logic                plru_re;
+  logic [SET_W-1:0]    plru_raddr;
+  logic [PLRU_W-1:0]   plru_rdata;
+  logic                plru_we;
+  logic [PLRU_W-1:0]   plru_wdata;
+  logic [REPLAYS-1:0]  replay_match;
+  logic [REPLAYS-1:0][REPLAYS-1:0] replay_older;
+  hazard_t             t1_hazard;
+
+  // The scheduled set write takes the port first, then a T2 re-read, then the T1 read.
+  assign plru_re    = t2_reread || (t1_move && t1_reads);
+  assign plru_raddr = t2_reread ? t2_op_q.set : t1_op_q.set;
+  assign tag_req    = sw_valid_q || plru_re;
+  assign tag_addr   = sw_valid_q ? sw_set_q : plru_raddr;
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_encode
+    slc_ecc_tag_enc u_enc (
+      .data_i (sw_entries_q[way]),
+      .word_o (tag_wdata[way*TAG_ENTRY_W+:TAG_ENTRY_W])
+    );
+  end
+
+  slc_ram_sp #(
+    .WIDTH (SetWordW),
+    .DEPTH (SETS)
+  ) u_tag_ram (
+    .clk_i   (clk_i),
+    .req_i   (tag_req),
+    .we_i    (sw_valid_q),
+    .addr_i  (tag_addr),
+    .wdata_i (tag_wdata),
+    .rdata_o (tag_rdata)
+  );
+
+  slc_ram_1r1w #(
+    .WIDTH (PLRU_W),
+    .DEPTH (SETS)
+  ) u_plru_ram (
+    .clk_i   (clk_i),
+    .we_i    (plru_we),
+    .waddr_i (t4_op_q.set),
+    .wdata_i (plru_wdata),
+    .re_i    (plru_re),
+    .raddr_i (plru_raddr),
+    .rdata_o (plru_rdata)
+  );
+
+  assign lookup_valid_o = t1_valid_q && op_is_request(t1_op_q.op);
+  assign lookup_line_o  = t1_op_q.req.line;
+  assign lookup_set_o   = t1_op_q.set;
+
+  always_comb begin
+    t1_hazard = '0;
+    if (op_is_request(t1_op_q.op)) begin
+      t1_hazard.mshr_hit          = mshr_cam_i.hit;
+      t1_hazard.mshr_index        = mshr_cam_i.index;
+      t1_hazard.mshr_has_reads    = mshr_cam_i.has_reads;
+      t1_hazard.mshr_targets_full = mshr_cam_i.targets_full;
+      t1_hazard.mshr_noalloc      = mshr_cam_i.noalloc;
+      t1_hazard.fill_pending      = mshr_cam_i.fill_pending;
+      t1_hazard.wb_hit            = wb_cam_i.hit;
+      t1_hazard.wb_index          = wb_cam_i.index;
+      t1_hazard.wb_full_line      = wb_cam_i.full_line;
+      t1_hazard.parked            = replay_match;
+    end
+    t1_hazard = track(t1_hazard);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t2_valid_q <= 1'b0;
+      t2_fresh_q <= 1'b0;
+    end else begin
+      if (t2_free) t2_valid_q <= t1_move;
+      if (t1_move) begin
+        t2_fresh_q <= 1'b1;
+      end else if (sw_valid_q) begin
+        t2_fresh_q <= 1'b0;
+      end else if (t2_reread) begin
+        t2_fresh_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t1_move) begin
+      t2_op_q     <= t1_op_q;
+      t2_hazard_q <= t1_hazard;
+    end else begin
+      t2_hazard_q <= track(t2_hazard_q);
+    end
+  end
+
+  // T2 TAG SECDED
+  tag_set_t                          t2_entries;
+  logic [WAYS-1:0]                   t2_ce;
+  logic [WAYS-1:0]                   t2_ue;
+  logic [WAYS-1:0][TAG_CHECK_W-1:0]  t2_syndrome;
+  tag_err_t                          t2_err;
+
+  for (genvar way = 0; way < WAYS; way++) begin : g_decode
+    tag_entry_t corrected;
+
+    slc_ecc_tag_dec u_dec (
+      .word_i     (tag_rdata[way*TAG_ENTRY_W+:TAG_ENTRY_W]),
+      .data_o     (corrected),
+      .syndrome_o (t2_syndrome[way]),
+      .ce_o       (t2_ce[way]),
+      .ue_o       (t2_ue[way])
+    );
+
+    // An uncorrectable entry is dropped: its fields can't be trusted.
+    always_comb begin
+      t2_entries[way]       = corrected;
+      t2_entries[way].valid = corrected.valid && !t2_ue[way];
+    end
+  end
+
+  always_comb begin
+    logic [WAYS-1:0] report;
+    t2_err     = '0;
+    t2_err.ce  = |t2_ce;
+    t2_err.ue  = |t2_ue;
+    report     = (|t2_ue) ? t2_ue : t2_ce;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (report[way]) begin
+        t2_err.way      = WAY_W'(way);
+        t2_err.syndrome = t2_syndrome[way];
+      end
+    end
+    if (!t2_needs_data) t2_err = '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t3_valid_q <= 1'b0;
+    end else if (t3_free) begin
+      t3_valid_q <= t2_move;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (t2_move) begin
+      t3_op_q      <= t2_op_q;
+      t3_hazard_q  <= track(t2_hazard_q);
+      t3_entries_q <= t2_entries;
+      t3_plru_q    <= plru_rdata;
+      t3_err_q     <= t2_err;
+    end else begin
+      t3_hazard_q <= track(t3_hazard_q);
+    end
+  end
+
+  // T3 COMPARE, VICTIM, TABLES
+  logic [WAYS-1:0]         t3_valid_ways;
+  logic [WAYS-1:0]         t3_hit_ways;
+  logic [MAX_TAG_W-1:0]    t3_tag;
+  lookup_t                 t3_lookup;
+  logic                    victim_found;
+  logic [WAY_W-1:0]        victim_way;
+  logic [EXCL_ENTRIES-1:0] t3_excl_match;
+  logic [EXCL_ENTRIES-1:0] excl_changed;
+  logic [REPLAYS-1:0]      youngest_parked;
+
+  assign t3_tag = tag_of(t3_op_q.req.line, SLICE_BITS);
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      t3_valid_ways[way] = t3_entries_q[way].valid;
+      t3_hit_ways[way]   = t3_entries_q[way].valid &&
+                           (key_tag(t3_entries_q[way].key, HAS_STAMP) == t3_tag);
+    end
+  end
+
+  slc_repl u_repl (
+    .valid_i        (t3_valid_ways),
+    .fill_pending_i (t3_hazard_q.fill_pending),
+    .mask_i         (tables_i.entry[t3_op_q.req.part].ways),
+    .plru_i         (t3_plru_q),
+    .found_o        (victim_found),
+    .way_o          (victim_way)
+  );
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
+      youngest_parked[entry] = t3_hazard_q.parked[entry];
+      for (int unsigned other = 0; other < REPLAYS; other++) begin
+        if (other != entry && t3_hazard_q.parked[other] && replay_older[entry][other]) begin
+          youngest_parked[entry] = 1'b0;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    tag_entry_t victim;
+    t3_lookup         = '0;
+    t3_lookup.hit     = |t3_hit_ways;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (t3_hit_ways[way]) t3_lookup.hit_way = WAY_W'(way);
+    end
+    t3_lookup.hit_dirty    = t3_entries_q[t3_lookup.hit_way].dirty;
+    t3_lookup.hit_part     = t3_entries_q[t3_lookup.hit_way].part;
+    t3_lookup.mask         = tables_i.entry[t3_op_q.req.part].ways;
+    t3_lookup.can_alloc    = (t3_op_q.req.hint != HINT_NOALLOC) && (|t3_lookup.mask);
+    t3_lookup.victim_found = victim_found;
+    t3_lookup.victim_way   = victim_way;
+    victim                 = t3_entries_q[victim_way];
+    t3_lookup.victim_valid = victim.valid;
+    t3_lookup.victim_dirty = victim.dirty;
+    t3_lookup.victim_part  = victim.part;
+    t3_lookup.victim_line  = line_of(SLICE_W'(SLICE_INDEX), t3_op_q.set,
+                                     key_tag(victim.key, HAS_STAMP), SLICE_BITS);
+    t3_lookup.line_wait    = |t3_hazard_q.parked;
+    for (int entry = REPLAYS - 1; entry >= 0; entry--) begin
+      if (youngest_parked[entry]) t3_lookup.line_entry = REPLAY_W'(entry);
+    end
+    t3_lookup.version      = tables_i.version;
+    t3_lookup.plru         = t3_plru_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      t4_valid_q <= 1'b0;
+    end else if (t4_free) begin
+      t4_valid_q <= t3_move;
+    end
+  end
+
+  // Reservations changed by the commit in this cycle no longer count for the op behind it.
+  always_ff @(posedge clk_i) begin
+    if (t3_move) begin
+      t4_op_q      <= t3_op_q;
+      t4_hazard_q  <= track(t3_hazard_q);
+      t4_entries_q <= t3_entries_q;
+      t4_lookup_q  <= t3_lookup;
+      t4_err_q     <= t3_err_q;
+      t4_excl_q    <= t3_excl_match & ~excl_changed;
+    end else begin
+      t4_hazard_q <= track(t4_hazard_q);
+      t4_excl_q   <= t4_excl_q & ~excl_changed;
+    end
+  end
+
+  // T4 COMMIT
+  hazard_t   t4_hazard;
+  decision_t decision;
+  logic      t4_request;
+  logic      mshr_conflict;
+  logic      wb_conflict;
+
+  assign t4_hazard  = track(t4_hazard_q);
+  assign t4_request = op_is_request(t4_op_q.op);
+
+  slc_tagpipe_decide #(
+    .SLICE_BITS (SLICE_BITS),
+    .HAS_STAMP  (HAS_STAMP)
+  ) u_decide (
+    .op_i                (t4_op_q),
+    .hazard_i            (t4_hazard),
+    .lookup_i            (t4_lookup_q),
+    .tag_err_i           (t4_err_q),
+    .mshr_free_valid_i   (mshr_free_valid_i),
+    .mshr_free_index_i   (mshr_free_index_i),
+    .wb_free_valid_i     (wb_free_valid_i),
+    .wb_free_index_i     (wb_free_index_i),
+    .excl_live_i         (|t4_excl_q),
+    .mshr_freed_recent_i (mshr_freed_recent_q),
+    .any_freed_recent_i  (any_freed_recent_q),
+    .decision_o          (decision)
+  );
+
+  // The free lists see an allocation one cycle after its commit. A request behind it
+  // waits a cycle when the offered entry is the one just taken.
+  assign mshr_conflict = mshr_alloc_valid_q && mshr_free_valid_i &&
+                         (mshr_free_index_i == mshr_alloc_q);
+  assign wb_conflict   = wb_alloc_valid_q && wb_free_valid_i && (wb_free_index_i == wb_alloc_q);
+  assign t4_stall      = t4_request && (mshr_conflict || wb_conflict);
+  assign commit_fire   = t4_valid_q && data_ready_i && !t4_stall;
+
+  // Set write and PLRU write
+  tag_set_t new_entries;
+
+  always_comb begin
+    new_entries = t4_entries_q;
+    if (decision.entry_write) new_entries[decision.way] = decision.new_entry;
+    if (decision.clear_set) new_entries = '0;
+  end
+
+  assign plru_we    = commit_fire && decision.plru_write;
+  assign plru_wdata = decision.plru_touch ? plru_update(t4_lookup_q.plru, decision.way) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sw_valid_q <= 1'b0;
+    end else begin
+      sw_valid_q <= commit_fire && decision.set_write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_fire && decision.set_write) begin
+      sw_set_q     <= t4_op_q.set;
+      sw_entries_q <= new_entries;
+    end
+  end
+
+  // REPLAY QUEUE
+  slc_replay #(
+    .SLICE_BITS (SLICE_BITS)
+  ) u_replay (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .park_valid_i    (commit_fire && decision.park),
+    .park_new_i      (!t4_op_q.replay),
+    .park_entry_i    (t4_op_q.entry),
+    .park_req_i      (t4_op_q.req),
+    .park_wait_i     (decision.wait_kind),
+    .park_index_i    (decision.wait_index),
+    .park_woken_i    (decision.woken),
+    .release_valid_i (commit_fire && t4_op_q.replay && !decision.park),
+    .release_entry_i (t4_op_q.entry),
+    .issue_valid_o   (replay_valid),
+    .issue_entry_o   (replay_entry),
+    .issue_req_o     (replay_req),
+    .issue_set_o     (replay_set),
+    .issue_ready_i   (issue_replay),
+    .cam_line_i      (t1_op_q.req.line),
+    .cam_replay_i    (t1_op_q.replay),
+    .cam_entry_i     (t1_op_q.entry),
+    .cam_match_o     (replay_match),
+    .older_o         (replay_older),
+    .mshr_freed_i    (mshr_freed_i),
+    .wb_freed_i      (wb_freed_i),
+    .count_o         (replay_count)
+  );
+
+  // EXCLUSIVE MONITOR
+  slc_excl #(
+    .ENTRIES (EXCL_ENTRIES)
+  ) u_excl (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .lookup_port_i  (t3_op_q.req.port),
+    .lookup_id_i    (t3_op_q.req.id),
+    .lookup_line_i  (t3_op_q.req.line),
+    .lookup_match_o (t3_excl_match),
+    .set_valid_i    (commit_fire && decision.excl_set),
+    .clear_valid_i  (commit_fire && decision.excl_clear),
+    .port_i         (t4_op_q.req.port),
+    .id_i           (t4_op_q.req.id),
+    .line_i         (t4_op_q.req.line),
+    .changed_o      (excl_changed)
+  );
+
+  // COMMIT OUTPUTS
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      commit_valid_q      <= 1'b0;
+      ack_valid_q         <= 1'b0;
+      occ_evt_q           <= '0;
+      err_valid_q         <= 1'b0;
+      trace_valid_q       <= 1'b0;
+      mshr_alloc_valid_q  <= 1'b0;
+      wb_alloc_valid_q    <= 1'b0;
+      mshr_freed_recent_q <= 1'b0;
+      any_freed_recent_q  <= 1'b0;
+    end else begin
+      commit_valid_q      <= commit_fire;
+      ack_valid_q         <= commit_fire && decision.ack;
+      err_valid_q         <= commit_fire && (t4_err_q.ce || t4_err_q.ue);
+      trace_valid_q       <= commit_fire;
+      mshr_alloc_valid_q  <= commit_fire && decision.alloc_mshr;
+      wb_alloc_valid_q    <= commit_fire && decision.alloc_wb;
+      mshr_freed_recent_q <= |mshr_freed_i;
+      any_freed_recent_q  <= (|mshr_freed_i) || (|wb_freed_i);
+
+      occ_evt_q.install      <= commit_fire && decision.ev_install;
+      occ_evt_q.install_part <= t4_op_q.req.part;
+      occ_evt_q.remove       <= commit_fire && decision.ev_remove;
+      occ_evt_q.remove_part  <= decision.remove_part;
+      occ_evt_q.rd_hit       <= commit_fire && decision.ev_rd_hit;
+      occ_evt_q.rd_hit_part  <= t4_op_q.req.part;
+      occ_evt_q.rd_miss      <= commit_fire && decision.ev_rd_miss;
+      occ_evt_q.rd_miss_part <= t4_op_q.req.part;
+      occ_evt_q.inexact      <= commit_fire && t4_err_q.ue;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (commit_fire) begin
+      mshr_alloc_q <= decision.mshr;
+      wb_alloc_q   <= decision.wb;
+
+      commit_q.valid       <= 1'b1;
+      commit_q.op          <= t4_op_q.op;
+      commit_q.outcome     <= decision.outcome;
+      commit_q.line        <= t4_op_q.req.line;
+      commit_q.set         <= t4_op_q.set;
+      commit_q.way         <= decision.way;
+      commit_q.part        <= t4_op_q.req.part;
+      commit_q.hint        <= t4_op_q.req.hint;
+      commit_q.excl        <= t4_op_q.req.excl;
+      commit_q.beat_mask   <= t4_op_q.req.beat_mask;
+      commit_q.crit_beat   <= t4_op_q.req.crit_beat;
+      commit_q.port        <= t4_op_q.req.port;
+      commit_q.id          <= t4_op_q.req.id;
+      commit_q.rb_slot     <= t4_op_q.req.rb_slot;
+      commit_q.wr_slot     <= t4_op_q.req.wr_slot;
+      commit_q.wdb_slot    <= t4_op_q.req.wdb_slot;
+      commit_q.mshr        <= decision.mshr;
+      commit_q.victim      <= decision.victim;
+      commit_q.victim_line <= t4_lookup_q.victim_line;
+      commit_q.wb          <= decision.wb;
+      commit_q.ack_resp    <= decision.ack_resp;
+
+      ack_q.port <= t4_op_q.req.port;
+      ack_q.slot <= t4_op_q.req.wr_slot;
+      ack_q.resp <= decision.ack_resp;
+
+      err_evt_q.valid    <= 1'b1;
+      err_evt_q.kind     <= t4_err_q.ue ? ERR_TAG_UE : ERR_TAG_CE;
+      err_evt_q.set      <= t4_op_q.set;
+      err_evt_q.way      <= t4_err_q.way;
+      err_evt_q.line     <= '0;
+      err_evt_q.syndrome <= 8'(t4_err_q.syndrome);
+
+      trace_q.valid        <= 1'b1;
+      trace_q.cycle        <= cycle_i;
+      trace_q.slice        <= SLICE_W'(SLICE_INDEX);
+      trace_q.op           <= t4_op_q.op;
+      trace_q.outcome      <= decision.outcome;
+      trace_q.line         <= t4_op_q.req.line;
+      trace_q.set          <= t4_op_q.set;
+      trace_q.way          <= decision.way;
+      trace_q.part         <= t4_op_q.req.part;
+      trace_q.hint         <= t4_op_q.req.hint;
+      trace_q.excl         <= t4_op_q.req.excl;
+      trace_q.port         <= t4_op_q.req.port;
+      trace_q.id           <= t4_op_q.req.id;
+      trace_q.victim_valid <= decision.evict;
+      trace_q.victim_dirty <= decision.victim;
+      trace_q.victim_line  <= t4_lookup_q.victim_line;
+      trace_q.victim_part  <= t4_lookup_q.victim_part;
+      trace_q.tbl_version  <= t4_lookup_q.version;
+    end
+  end
+
+  always_comb begin
+    commit_o        = commit_q;
+    commit_o.valid  = commit_valid_q;
+    err_evt_o       = err_evt_q;
+    err_evt_o.valid = err_valid_q;
+    trace_o         = trace_q;
+    trace_o.valid   = trace_valid_q;
+  end
+
+  assign ack_valid_o = ack_valid_q;
+  assign ack_o       = ack_q;
+  assign occ_evt_o   = occ_evt_q;
+
+  // ASSERTIONS
+  logic [WAYS-1:0] t4_victim_ways;
+
+  assign t4_victim_ways = WAYS'(1) << decision.way;
+
+  `SLC_ASSERT(one_way_per_line_a, t3_valid_q && op_reads_tags(t3_op_q.op) |-> $onehot0(t3_hit_ways))
+  `SLC_ASSERT(victim_not_fill_pending_a,
+              commit_fire && decision.ev_install |->
+              (t4_victim_ways & t4_hazard_q.fill_pending) == '0)
+  `SLC_ASSERT(victim_in_mask_a,
+              commit_fire && decision.ev_install |-> (t4_victim_ways & t4_lookup_q.mask) != '0)
+  `SLC_ASSERT(commit_needs_data_ready_a, commit_fire |-> data_ready_i)
+  `SLC_ASSERT(one_issue_a,
+              $onehot0({install_ready_o, issue_replay, rcw_ready_o, maint_ready_o, req_ready_o}))
+  `SLC_ASSERT(no_read_during_set_write_a, sw_valid_q |-> !plru_re)
+  `SLC_ASSERT(request_port_in_range_a, req_valid_i |-> 32'(req_i.port) < NUM_PORTS)
+  `SLC_ASSERT(new_park_has_entry_a,
+              commit_fire && decision.park && !t4_op_q.replay |-> replay_count < (REPLAY_W + 1)'(REPLAYS))
+  `SLC_ASSERT(no_request_before_init_a, !init_done_i |-> !req_ready_o)
+
+endmodule

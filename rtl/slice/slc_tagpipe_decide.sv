@@ -1,0 +1,234 @@
+// Commit decision of the tag pipeline for the op in T4.
+module slc_tagpipe_decide
+  import slc_pkg::*;
+  import slc_tagpipe_pkg::*;
+#(
+  parameter int unsigned SLICE_BITS = 3,
+  parameter bit          HAS_STAMP  = 1'b1
+) (
+  // Stage records are shared with the pipe, and a decision reads only some fields.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  pipe_op_t            op_i,
+  input  hazard_t             hazard_i,        // already current against releases
+  input  lookup_t             lookup_i,
+  input  tag_err_t            tag_err_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic                mshr_free_valid_i,
+  input  logic [MSHR_W-1:0]   mshr_free_index_i,
+  input  logic                wb_free_valid_i,
+  input  logic [WB_W-1:0]     wb_free_index_i,
+  input  logic                excl_live_i,     // reservation of the op's port, ID and line
+  input  logic                mshr_freed_recent_i,
+  input  logic                any_freed_recent_i,
+  output decision_t           decision_o
+);
+
+  logic       is_read;
+  logic       is_write;
+  logic       full_line;
+  logic       excl_fail;
+  tag_entry_t fresh_entry;
+
+  assign is_read   = op_i.op == OP_READ;
+  assign is_write  = op_i.op == OP_WRITE;
+  assign full_line = op_i.req.full_line;
+  assign excl_fail = is_write && op_i.req.excl && !excl_live_i;
+
+  always_comb begin
+    fresh_entry       = '0;
+    fresh_entry.valid = 1'b1;
+    fresh_entry.dirty = is_write || op_i.fill_dirty;
+    fresh_entry.part  = op_i.req.part;
+    fresh_entry.key   = make_key(tag_of(op_i.req.line, SLICE_BITS), '0, HAS_STAMP);
+  end
+
+  function automatic decision_t park(decision_t base, wait_e kind, logic [WAIT_INDEX_W-1:0] index,
+                                     logic woken);
+    decision_t result;
+    result            = base;
+    result.outcome    = OUT_PARK;
+    result.park       = 1'b1;
+    result.wait_kind  = kind;
+    result.wait_index = index;
+    result.woken      = woken;
+    return result;
+  endfunction
+
+  // Allocating miss: victim way, MSHR when fetching, write-back entry for a dirty victim
+  function automatic decision_t allocate(decision_t base, outcome_e outcome, logic fetch);
+    decision_t result;
+    result = base;
+    if (!lookup_i.victim_found) begin
+      result = park(base, WAIT_SET, '0, mshr_freed_recent_i);
+    end else if (fetch && !mshr_free_valid_i) begin
+      result = park(base, WAIT_ANY_MSHR, '0, any_freed_recent_i);
+    end else if (lookup_i.victim_valid && lookup_i.victim_dirty && !wb_free_valid_i) begin
+      result = park(base, WAIT_ANY_MSHR, '0, any_freed_recent_i);
+    end else begin
+      result.outcome     = outcome;
+      result.way         = lookup_i.victim_way;
+      result.entry_write = 1'b1;
+      result.new_entry   = fresh_entry;
+      result.plru_write  = 1'b1;
+      result.plru_touch  = 1'b1;
+      result.alloc_mshr  = fetch;
+      result.mshr        = mshr_free_index_i;
+      result.evict       = lookup_i.victim_valid;
+      result.victim      = lookup_i.victim_valid && lookup_i.victim_dirty;
+      result.alloc_wb    = lookup_i.victim_valid && lookup_i.victim_dirty;
+      result.wb          = wb_free_index_i;
+      result.ev_install  = 1'b1;
+      result.ev_remove   = lookup_i.victim_valid;
+      result.remove_part = lookup_i.victim_part;
+    end
+    return result;
+  endfunction
+
+  // REQUESTS
+  function automatic decision_t decide_request();
+    decision_t result;
+    result = '0;
+    result.outcome   = OUT_SKIP;
+    result.wait_kind = WAIT_NONE;
+    result.ack_resp  = RESP_OKAY;
+
+    if (lookup_i.line_wait) begin
+      result = park(result, WAIT_LINE, WAIT_INDEX_W'(lookup_i.line_entry), 1'b0);
+    end else if (hazard_i.mshr_hit && is_read) begin
+      if (hazard_i.mshr_targets_full) begin
+        result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);
+      end else begin
+        result.outcome = OUT_RD_MERGE;
+        result.mshr    = hazard_i.mshr_index;
+        result.way     = lookup_i.hit_way;
+      end
+    end else if (hazard_i.mshr_hit) begin
+      if (hazard_i.mshr_has_reads || hazard_i.mshr_noalloc) begin
+        result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);
+      end else if (!excl_fail) begin
+        // The merge marks the fill-pending way dirty in its own set write.
+        result.outcome     = OUT_WR_MERGE;
+        result.mshr        = hazard_i.mshr_index;
+        result.way         = lookup_i.hit_way;
+        result.entry_write = lookup_i.hit && !lookup_i.hit_dirty;
+        result.new_entry   = '{valid: 1'b1, dirty: 1'b1, part: lookup_i.hit_part,
+                               key: fresh_entry.key};
+      end
+    end else if (hazard_i.wb_hit) begin
+      if (is_read && hazard_i.wb_full_line && !hazard_i.wb_freed) begin
+        result.outcome = OUT_RD_FORWARD;
+        result.wb      = hazard_i.wb_index;
+      end else begin
+        result = park(result, WAIT_WB, WAIT_INDEX_W'(hazard_i.wb_index), hazard_i.wb_freed);
+      end
+    end else if (lookup_i.hit) begin
+      result.way        = lookup_i.hit_way;
+      result.plru_write = !excl_fail;
+      result.plru_touch = !excl_fail;
+      if (is_read) begin
+        result.outcome = OUT_RD_HIT;
+      end else if (!excl_fail) begin
+        result.outcome     = OUT_WR_HIT;
+        result.entry_write = !lookup_i.hit_dirty;
+        result.new_entry   = '{valid: 1'b1, dirty: 1'b1, part: lookup_i.hit_part,
+                               key: fresh_entry.key};
+      end
+    end else if (is_read) begin
+      if (lookup_i.can_alloc) begin
+        result = allocate(result, OUT_RD_MISS, 1'b1);
+      end else if (!mshr_free_valid_i) begin
+        result = park(result, WAIT_ANY_MSHR, '0, any_freed_recent_i);
+      end else begin
+        result.outcome    = OUT_RD_MISS_NOALLOC;
+        result.alloc_mshr = 1'b1;
+        result.mshr       = mshr_free_index_i;
+      end
+    end else if (!excl_fail) begin
+      if (lookup_i.can_alloc && full_line) begin
+        result = allocate(result, OUT_WR_MISS_FULL, 1'b0);
+      end else if (lookup_i.can_alloc) begin
+        result = allocate(result, OUT_WR_MISS_PARTIAL, 1'b1);
+      end else if (!wb_free_valid_i) begin
+        result = park(result, WAIT_ANY_MSHR, '0, any_freed_recent_i);
+      end else begin
+        result.outcome  = OUT_WR_AROUND;
+        result.alloc_wb = 1'b1;
+        result.wb       = wb_free_index_i;
+      end
+    end
+
+    // An exclusive write without its reservation writes nothing unless it had to park first.
+    if (excl_fail && !result.park) begin
+      result            = '0;
+      result.outcome    = OUT_EXCL_FAIL;
+      result.wait_kind  = WAIT_NONE;
+      result.ack_resp   = RESP_OKAY;
+    end
+
+    if (!result.park) begin
+      result.ack        = is_write;
+      result.ack_resp   = (is_write && op_i.req.excl && !excl_fail) ? RESP_EXOKAY : RESP_OKAY;
+      result.excl_set   = is_read && op_i.req.excl;
+      result.excl_clear = is_write && !excl_fail;
+      result.ev_rd_hit  = result.outcome == OUT_RD_HIT;
+      result.ev_rd_miss = (result.outcome == OUT_RD_MISS) ||
+                          (result.outcome == OUT_RD_MISS_NOALLOC) ||
+                          (result.outcome == OUT_RD_MERGE) ||
+                          (result.outcome == OUT_RD_FORWARD);
+    end
+    return result;
+  endfunction
+
+  // INSTALL, INITIALIZATION AND REWRITE
+  function automatic decision_t decide_other();
+    decision_t result;
+    logic      holds;
+    result = '0;
+    result.outcome   = OUT_SKIP;
+    result.wait_kind = WAIT_NONE;
+    result.ack_resp  = RESP_OKAY;
+    result.way       = op_i.way;
+    holds = lookup_i.hit && (lookup_i.hit_way == op_i.way);
+
+    case (op_i.op)
+      OP_INSTALL: begin
+        result.mshr = op_i.mshr;
+        if (op_i.fill_error && !op_i.fill_dirty) begin
+          result.outcome     = OUT_INSTALL_DROP;
+          result.entry_write = holds;
+          result.new_entry   = '0;
+          result.ev_remove   = holds;
+          result.remove_part = lookup_i.hit_part;
+        end else begin
+          // The tag was written at miss commit; rewrite it only if an error removed it.
+          result.outcome     = OUT_INSTALL;
+          result.entry_write = !holds || (op_i.fill_dirty && !lookup_i.hit_dirty);
+          result.new_entry   = fresh_entry;
+        end
+      end
+      OP_INIT: begin
+        result.outcome    = OUT_INIT;
+        result.clear_set  = 1'b1;
+        result.plru_write = 1'b1;
+      end
+      OP_RCW: begin
+        result.outcome = holds ? OUT_RCW : OUT_SKIP;
+      end
+      default: begin
+        result.outcome = OUT_SKIP;
+      end
+    endcase
+    return result;
+  endfunction
+
+  always_comb begin
+    if (op_is_request(op_i.op)) begin
+      decision_o = decide_request();
+    end else begin
+      decision_o = decide_other();
+    end
+    decision_o.set_write = decision_o.entry_write || decision_o.clear_set || tag_err_i.ce ||
+                           tag_err_i.ue;
+  end
+
+endmodule

@@ -1,0 +1,121 @@
+// Stage records and helper functions of the slice tag pipeline.
+package slc_tagpipe_pkg;
+  import slc_pkg::*;
+
+  localparam int unsigned EXCL_ENTRIES = 8;
+  localparam int unsigned WAIT_INDEX_W = 5;  // widest of MSHR, write-back and replay indices
+  localparam int unsigned PLRU_LEVELS = 4;
+
+  typedef tag_entry_t [WAYS-1:0] tag_set_t;
+
+  // Op carried from T1 to T4
+  typedef struct packed {
+    op_e                  op;
+    logic                 replay;      // issued from the replay queue
+    logic [REPLAY_W-1:0]  entry;       // its replay entry
+    logic [SET_W-1:0]     set;
+    logic [WAY_W-1:0]     way;         // install or rewrite way
+    logic [MSHR_W-1:0]    mshr;        // installing entry
+    logic                 fill_dirty;
+    logic                 fill_error;
+    req_t                 req;         // line and part are used by every op
+  } pipe_op_t;
+
+  // Hazard answers captured at T1, kept current against releases until T4
+  typedef struct packed {
+    logic                 mshr_hit;
+    logic [MSHR_W-1:0]    mshr_index;
+    logic                 mshr_has_reads;
+    logic                 mshr_targets_full;
+    logic                 mshr_noalloc;
+    logic [WAYS-1:0]      fill_pending;
+    logic                 wb_hit;
+    logic [WB_W-1:0]      wb_index;
+    logic                 wb_full_line;
+    logic                 wb_freed;    // entry released after the lookup
+    logic [REPLAYS-1:0]   parked;      // older parked ops on the line
+  } hazard_t;
+
+  // Tag error found at T2
+  typedef struct packed {
+    logic                 ce;
+    logic                 ue;
+    logic [WAY_W-1:0]     way;         // reported way, uncorrectable first
+    logic [TAG_CHECK_W-1:0] syndrome;
+  } tag_err_t;
+
+  // Lookup results produced at T3
+  typedef struct packed {
+    logic                 hit;
+    logic [WAY_W-1:0]     hit_way;
+    logic                 hit_dirty;
+    logic [PART_W-1:0]    hit_part;
+    logic [WAYS-1:0]      mask;          // requester's ways in the tables read at T3
+    logic                 can_alloc;     // hint and mask allow allocation
+    logic                 victim_found;  // a way of the mask that is not fill-pending
+    logic [WAY_W-1:0]     victim_way;
+    logic                 victim_valid;
+    logic                 victim_dirty;
+    logic [PART_W-1:0]    victim_part;
+    line_addr_t           victim_line;
+    logic                 line_wait;     // an older parked op holds the line
+    logic [REPLAY_W-1:0]  line_entry;    // youngest such op
+    logic [TBL_VER_W-1:0] version;
+    logic [PLRU_W-1:0]    plru;
+  } lookup_t;
+
+  // T4 decision
+  typedef struct packed {
+    outcome_e             outcome;
+    logic [WAY_W-1:0]     way;
+    logic                 set_write;
+    logic                 entry_write;   // new_entry replaces way
+    tag_entry_t           new_entry;
+    logic                 clear_set;     // initialization
+    logic                 plru_write;
+    logic                 plru_touch;    // otherwise cleared
+    logic                 alloc_mshr;
+    logic                 alloc_wb;
+    logic                 victim;        // dirty victim into write-back entry
+    logic                 evict;         // valid victim removed
+    logic [MSHR_W-1:0]    mshr;
+    logic [WB_W-1:0]      wb;
+    logic                 park;
+    wait_e                wait_kind;
+    logic [WAIT_INDEX_W-1:0] wait_index;
+    logic                 woken;
+    logic                 excl_set;
+    logic                 excl_clear;
+    logic                 ack;
+    axi_resp_e            ack_resp;
+    logic                 ev_install;
+    logic                 ev_remove;
+    logic [PART_W-1:0]    remove_part;
+    logic                 ev_rd_hit;
+    logic                 ev_rd_miss;
+  } decision_t;
+
+  function automatic logic op_reads_tags(op_e op);
+    return op != OP_INIT;
+  endfunction
+
+  function automatic logic op_is_request(op_e op);
+    return (op == OP_READ) || (op == OP_WRITE);
+  endfunction
+
+  // PLRU
+  // Heap order: node n has children 2n+1 (lower ways) and 2n+2 (upper ways).
+  // A bit of 0 sends the victim walk to the lower half.
+  function automatic logic [PLRU_W-1:0] plru_update(logic [PLRU_W-1:0] bits, logic [WAY_W-1:0] way);
+    logic [PLRU_W-1:0] next;
+    int unsigned node;
+    next = bits;
+    node = 0;
+    for (int unsigned level = 0; level < PLRU_LEVELS; level++) begin
+      next[node] = !way[WAY_W-1-level];
+      node = 2 * node + 1 + int'(way[WAY_W-1-level]);
+    end
+    return next;
+  endfunction
+
+endpackage
