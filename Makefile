@@ -1,4 +1,3 @@
-# Nucla-SLC build, lint, test, elaboration and flow targets.
 VARIANT ?= slc8
 SEED    ?= 11
 TESTS   ?=

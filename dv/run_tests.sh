@@ -1,5 +1,4 @@
 #!/usr/bin/env bash
-# Builds and runs every registered test of one variant, then prints "N passed, N failed".
 set -u
 variant=${1:?variant}
 seed=${2:-11}

@@ -1,0 +1,154 @@
+Design review record
+====================
+
+The plan was reviewed before any RTL by reviewers who had only the
+requirements and the plan. They worked concrete cases through it and reported
+the faults they could show. A second review of the plan later added two cases
+(R1 and R2). Every fix below is in the design. The last column names the test
+or run that covers the case. Where that test does not exist yet, the column
+says so, and the case is in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 12 30 18
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covering test or run
+   * - P1
+     - slc2 tag entry of 34 bits can't hold a 23-bit tag with valid, dirty,
+       partition and check bits
+     - requirement conflict
+     - 36-bit entries in both variants: slc8 has a 21-bit tag and a 2-bit
+       stamp, slc2 a 23-bit tag and no stamp
+     - ``make lint`` and ``make elab`` elaborate both variants; slc2 tests
+       with full 40-bit addresses: not yet written
+   * - P2
+     - an exclusive monitor in the port lets an exclusive write pass while a
+       write from another port to the same line is still in the crossbar, so
+       both succeed
+     - data corruption
+     - reservations are kept at each slice's commit point, where writes to a
+       line are serialized
+     - two-port exclusive race and eviction between the halves: not yet
+       written
+   * - O1
+     - a write-back allocated at T4 is invisible to a younger op on the same
+       line in T1-T3, which fetches stale data
+     - data corruption
+     - same-set hold at T0 makes every T4 decision visible to younger ops;
+       the memory port asserts that no read and write to one line are
+       outstanding together
+     - Murphi model 2 (``make model``), case ORD-O1; top-level test: not yet
+       written
+   * - O2
+     - an MSHR takes a write merge after its install has committed, and the
+       write is lost
+     - data corruption
+     - the install closes the MSHR to new matches at its commit
+     - Murphi model 1 (``make model``), case ORD-O2; top-level test: not yet
+       written
+   * - O3
+     - a park at T4 is not seen by a younger write to the same line, which
+       commits first and is later overwritten
+     - data corruption
+     - parks are T4 decisions covered by the same-set hold
+     - Murphi model 2 (``make model``), case ORD-O3; top-level test: not yet
+       written
+   * - L1
+     - a correctable-error rewrite puts an old word back over a younger write
+     - data corruption
+     - rewrites and scrubs are read-correct-write ops in the in-order data
+       queue, queued only for a valid way
+     - data unit test with a write behind a corrected read: not yet written
+   * - L2
+     - ops already in T1-T4 overflow the replay queue and the pipe freezes
+     - hang
+     - parking admitted by credit at T0; a replaying op keeps its entry
+     - Murphi model 2 (``make model``), case ORD-L2; replay-queue overflow
+       assertion in the tag pipeline; top-level fill-up test: not yet written
+   * - L3
+     - a fill error leaves partly written words unpoisoned
+     - data corruption
+     - a word loses poison only when all eight bytes are written
+     - MSHR unit test with error fills and partial merges: not yet written
+   * - L4
+     - a fixed check pattern can't mark every data value as poisoned
+     - data corruption
+     - check bits XORed with a fixed poison mask, so the syndrome equals the
+       mask for every value
+     - ECC unit test over random and corner values: not yet written
+   * - L5
+     - a delayed walker pass lets two epoch steps fall inside one pass, so
+       stamps alias
+     - requirement missed
+     - an epoch step is held until every slice has started a new pass
+     - decay and walker are not built yet
+   * - L6
+     - one set write can remove several lines, and a tag UE has no
+       trustworthy partition
+     - requirement missed
+     - at most one removal per set write; a tag UE sends no event and sets a
+       sticky inexact status
+     - occupancy check with tag UE injection: not yet written
+   * - L7
+     - a write-back error drops the only copy of dirty data silently
+     - requirement missed
+     - logged as fatal with the line address; the line is undefined from
+       then on
+     - memory write error injection test: not yet written
+   * - L8
+     - a partition commit between T3 and T4 makes an op commit a way outside
+       the mask it read
+     - requirement missed
+     - tables read once at T3; the trace records the version
+     - commits during a miss stream: not yet written
+   * - B1
+     - head-of-line blocking at the slices caps read-hit bandwidth near
+       105 B per cycle
+     - requirement missed
+     - per-port output queues at each slice and per-beat arbitration at the
+       port
+     - read-hit bandwidth measurement in ``make test``: not yet written
+   * - B2
+     - every line op returns two beats, so slc2 reaches 25 of 29 B per cycle
+     - requirement missed
+     - line ops carry a beat mask and only those beats move
+     - slc2 bandwidth run with 32 B bursts: not yet written
+   * - B3
+     - 32 return lines per port cap reads in flight at 128 lines
+     - budget missed
+     - 48 return lines per port
+     - miss-stream memory bandwidth run: not yet written
+   * - B4
+     - a miss costs four tag accesses, so misses at memory rate and a
+       restamping walker need 1.125 accesses per cycle
+     - budget broken
+     - new tag written at miss commit, installs touch tags only when they
+       change
+     - walker deadline run: decay and walker are not built yet
+   * - B5
+     - the latency budget left out the return buffer and wire delay
+     - requirement at risk
+     - bypass for the next beat in order, two stages per crossbar hop, data
+       address issued at T4
+     - unloaded latency measurement in ``make test``: not yet written
+   * - R1
+     - a flush reports done while a selected line's ordinary victim
+       write-back (or a no-allocate write-around) is still unacknowledged,
+       so software sees stale memory
+     - data corruption
+     - the flush also waits for the B response of every write-back entry
+       that was pending at flush start or allocated before the walk and the
+       marked MSHRs finished
+     - flush is not built yet; the rule is in the maintenance notes and the
+       case in the test plan
+   * - R2
+     - a weight-2 poison mask plus one bit flip gives the syndrome of a
+       single-bit error, so poisoned data is "corrected" into clean data
+     - data corruption
+     - the poison mask has odd weight and is no column of the code, so one
+       further flip gives an even, uncorrectable syndrome
+     - ECC unit test of poison plus every single flip: not yet written

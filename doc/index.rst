@@ -1,0 +1,19 @@
+Nucla-SLC
+=========
+
+.. toctree::
+   :maxdepth: 1
+
+   interface
+   registers
+   ordering
+   port
+   xbar_mem
+   tagpipe
+   mshr_wb
+   data
+   maintenance
+   synthesis
+   testplan
+   design_review
+   known_issues
