@@ -1,0 +1,224 @@
+Data array and slice assembly
+=============================
+
+Each slice keeps its 1 MiB of line data in four single-port banks
+(``slc_data_array``) behind one in-order data op queue (``slc_data``). The
+tag pipeline decides every operation at T4 and hands the data work over as the
+registered commit record. ``slc_data`` performs it one 32 B beat at a time,
+so a slice reads at most one beat and writes at most one beat per cycle.
+
+``slc_slice`` assembles the slice around it: the read request queues, the
+write ingress and write data buffer, the request arbiter, the tag pipeline,
+``slc_maint``, ``slc_mshr``, ``slc_wb``, the per-port response and write ack
+queues, and the merge of error events.
+
+Array organization
+------------------
+
+The bank is selected by ``set[1:0]``. Each bank is an 8192 x 288 bit
+``slc_ram_sp``, one row per beat.
+
+==========  ======================================================
+Field       Value
+==========  ======================================================
+bank        ``set[1:0]``
+row         ``{set[9:2], way, beat}``, 13 bits
+row word    four 72-bit codewords, word *i* in bits ``72i`` to ``72i+71``
+codeword    ``{check[7:0], data[63:0]}`` from ``slc_ecc_data_enc``
+word *i*    bytes ``8i`` to ``8i+7`` of the beat
+==========  ======================================================
+
+The macros have no write mask, so every partial beat is written as a
+read-modify-write of the whole row.
+
+Write data buffer
+-----------------
+
+Write data waits in the slice's write data buffer until its op has been
+performed. The buffer holds ``NUM_PORTS x WR_CREDITS`` lines (16 in slc8, 8 in
+slc2) in one ``slc_ram_1r1w`` of 292-bit words (data, strobes and poison per
+beat), addressed by ``{slot, beat}``.
+
+- The ingress takes the lowest free line from a free-line vector when the
+  first beat of a line op arrives. Beats of one op arrive back to back, so
+  the later beat goes to the same line.
+- A flag per line and beat records whether all 32 strobes were set. It lets
+  the data op pick a plain write or a read-modify-write before the data is
+  read.
+- When the last beat is in, the header is written to a header RAM with one
+  entry per line, and the slot joins the write queue of its port.
+- A line is freed when the data op that uses it has read its last beat, or
+  at once for a failed exclusive write. ``wr_credit_o[port]`` pulses in the
+  cycle after.
+
+Request arbiter
+---------------
+
+Read requests wait in per-port queues of ``RD_CREDITS`` entries kept in one
+``slc_ram_1r1w``, since the crossbar delivers at most one per cycle. The
+arbiter is round robin over ``2 x NUM_PORTS`` requesters, the read queue and
+the write queue of every port, so no port and no kind waits behind a busy
+one. The winner
+is read from its RAM into the output stage and presented to the tag pipeline
+as ``req_t`` in the next cycle. A read that arrives when nothing is queued is
+written straight into the output stage. ``rd_credit_o[port]`` pulses in the
+cycle after a request leaves its queue.
+
+Data op queue
+-------------
+
+``slc_data`` decodes every commit into an op record and queues those that
+need data work, four deep. Ops are performed in commit order, one beat access
+per cycle.
+
+=========================================  ==================================================
+Commit outcome                             Data work
+=========================================  ==================================================
+``OUT_RD_HIT``                             read the beats in ``beat_mask``, critical beat first, to the port response queue
+``OUT_WR_HIT``                             write the beats in ``beat_mask`` from the buffer line
+``OUT_WR_MISS_FULL``                       victim read if ``victim``, then the full-line write
+``OUT_WR_MISS_PARTIAL``                    victim read if ``victim``, then the buffer beats to ``slc_mshr`` (merge)
+``OUT_WR_MERGE``                           buffer beats in ``beat_mask`` to ``slc_mshr`` (merge)
+``OUT_WR_AROUND``                          both beats to ``slc_wb``, a beat outside ``beat_mask`` with no strobes
+``OUT_RD_MISS``, ``OUT_FLUSH_CLEAN/INV``   victim read if ``victim``
+``OUT_INSTALL``                            MSHR line buffer to both beats of ``way``
+``OUT_RCW``                                read-correct-write of both beats of ``way``
+``OUT_EXCL_FAIL``                          buffer line freed, nothing written
+others                                     nothing
+=========================================  ==================================================
+
+A victim read covers both beats of the victim way, which is ``commit.way``,
+and always comes before any write of the same commit to that way. Victim
+beats carry full strobes and one poison bit per word to ``slc_wb``.
+
+One exception to commit order is allowed. When the oldest op is a hit read
+that has not started and its port queue is full, the next op may go ahead of
+it if it is also a hit read and its own port has room. Two reads can trade
+places without changing what either returns, and they go to different ports,
+so every port still sees its responses in commit order.
+
+Pipeline
+--------
+
+==========  ================================================================
+Stage       Work
+==========  ================================================================
+S0          pick the next beat of the oldest op, issue the bank read and the buffer read
+S1          bank data out, SECDED correction, push to the response queue, ``slc_wb`` or ``slc_mshr``, byte merge
+W           encode and write the merged beat back to its row
+==========  ================================================================
+
+A commit that arrives with the queue empty is issued at S0 in its own cycle.
+A hit read therefore reaches its port queue one cycle after the commit and
+leaves the slice two cycles after it. From a request at the slice input, an
+unloaded read hit returns its first beat after 8 cycles: output stage 1,
+T0 to T4 in cycles 1 to 5, commit 6, ECC and queue push 7, response 8.
+
+We hold S0 in these cases:
+
+- The next beat reads the row that a beat in S1 will write, or the bank that
+  the write stage writes in this cycle.
+- The next beat is a hit read and its port queue has no room, or the
+  response side asks for a free cycle (``rsp_hold_i``).
+- S1 holds a beat for ``slc_wb`` or ``slc_mshr`` that is not taken. S1 and S0
+  then stand still together. The bank and buffer RAMs keep their read words
+  because nothing reads them meanwhile.
+
+``data_ready_o`` is low while three or more ops are queued. It depends only
+on registered state, so the tag pipeline's hold is not timed through this
+cycle's commit.
+
+Installs
+--------
+
+An install reads the MSHR line buffer through ``inst_rd_*`` and writes both
+beats. The first read is issued from the cycle after the install commit, when
+the MSHR has registered the close, and only with S1 and the write stage
+empty. Nothing else issues until both beats are written, which happens in the
+cycle their data returns. The data therefore never waits and never meets
+another bank access. The MSHR's fixed read latency is two cycles, and an
+install then occupies the data path for about five cycles.
+
+ECC and poison
+--------------
+
+Every bank read is decoded word by word. A poisoned word is stored with its
+check bits XORed with ``DATA_POISON_MASK`` (``slc_ecc_data_enc``), so a
+further single bit flip still decodes as uncorrectable.
+
+===============================  ============================================================
+Case                             Result
+===============================  ============================================================
+single-bit error                 corrected in flight, ``ERR_DATA_CE`` event
+uncorrectable word               treated as poisoned, ``ERR_DATA_UE`` event
+poisoned word                    poison bit set, no event
+hit read with a poisoned word    ``SLVERR`` with the poison bits of the beat
+hit read, clean, exclusive       ``EXOKAY``
+word written with all 8 bytes    takes the poison of the write data
+word written in part             poisoned if it was poisoned or the write data is
+word not written by a RMW        rewritten corrected, uncorrectable words as poison
+install                          poison of the MSHR line buffer word
+===============================  ============================================================
+
+An event carries the set, way, line and the syndrome of the first failing
+word. The line is the victim line for a victim read. A rewrite does not log
+again the correctable error that requested it.
+
+Correctable error rewrite
+-------------------------
+
+A hit read that corrects a word requests a rewrite of its line through
+``rcw_o``. The tag pipeline checks that the way still holds the line and
+commits ``OUT_RCW``, which comes back through the same queue. The rewrite
+reads both beats and writes back only a beat that still has a correctable
+error, so a write that landed in between is never undone. Requests wait in a
+two-entry queue. A request that finds it full is dropped, because the error
+stays corrected on every read and is logged again, and only the early repair
+is lost.
+
+Response queues and acks
+------------------------
+
+Each port has a two-entry read response queue at the slice. Three sources
+feed the queues, at most one beat per cycle in total.
+
+- Hit read beats have room reserved when their bank read is issued, so they
+  are always taken. The reservation counts the beats pushed and popped in the
+  same cycle.
+- MSHR target beats and write-back forwards take the cycles without a hit
+  beat and alternate between themselves.
+- When one of them had room in its port queue and lost the cycle only to a
+  hit beat, the next hit read is held for a cycle to leave it a gap.
+
+Write acks come from the tag pipeline at commit, at most one per cycle, into
+per-port queues of ``WR_SLOTS`` entries. The queues share one
+``slc_ram_1r1w`` with a head register per port. A port whose head is taken
+gets its next ack from the RAM in the following cycle. When two ports are
+refilled in the same cycle the higher port waits one cycle.
+
+Error events
+------------
+
+The tag pipeline, ``slc_data``, ``slc_mshr`` and ``slc_wb`` each report at most
+one event per cycle. Each source has a two-entry queue, and a round-robin
+arbiter moves one event per cycle to the registered ``err_evt_o``. An event
+that finds its queue full is counted in a saturating counter, and an
+assertion flags the first loss in simulation. The counter has no register yet.
+
+Verification
+------------
+
+=========================  =========================================================================
+Test                       What it checks
+=========================  =========================================================================
+``ecc_data_secded``        every single flip corrected and every double flip detected over corner, random and near-mask values, poison recognized, and poison plus any single flip never clean or correctable
+``data_random``            40,000 random commits against a word-level model of the array with backpressure on every output, and bank reads counted against the beats the model needs
+``data_install_latency2``  the same with a two-cycle install read
+``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests
+``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
+=========================  =========================================================================
+
+Every test passes in slc8 and slc2 (two ports, eight buffer lines) on seeds
+11, 1 and 2. ``data_errors`` and ``slice_smoke`` also passed on 60 further seeds
+in each variant. The slice test has no error injection and no exclusive
+accesses, and the walker and flush are not exercised here.

@@ -1,0 +1,711 @@
+// Data array of one slice: four banks, write data buffer and the in-order data op queue.
+module slc_data
+  import slc_pkg::*;
+#(
+  parameter int unsigned NUM_PORTS = 4,
+  parameter int unsigned OPQ_DEPTH = 4,
+  parameter int unsigned WDB_LINES = WDB_SLOTS
+) (
+  input  logic                   clk_i,
+  input  logic                   rst_ni,
+
+  // COMMITS
+  input  commit_t                commit_i,
+  output logic                   data_ready_o,
+
+  // WRITE DATA BUFFER
+  input  logic                   wdb_we_i,
+  input  logic [WDB_W-1:0]       wdb_slot_i,
+  input  logic                   wdb_beat_i,
+  input  beat_t                  wdb_i,
+  output logic                   release_valid_o,
+  output logic [WDB_W-1:0]       release_slot_o,
+  output logic [PORT_W-1:0]      release_port_o,
+
+  // HIT RESPONSES
+  input  logic [NUM_PORTS-1:0]   rsp_room_i,
+  input  logic                   rsp_hold_i,
+  output logic                   rsp_valid_o,
+  output rd_rsp_t                rsp_o,
+
+  // MSHR LINE BUFFERS
+  output logic                   merge_valid_o,
+  input  logic                   merge_ready_i,
+  output logic [MSHR_W-1:0]      merge_mshr_o,
+  output logic                   merge_beat_o,
+  output beat_t                  merge_o,
+  output logic                   inst_rd_valid_o,
+  input  logic                   inst_rd_ready_i,
+  output logic [MSHR_W-1:0]      inst_rd_mshr_o,
+  output logic                   inst_rd_beat_o,
+  input  logic                   inst_rd_data_valid_i,
+  // verilator lint_off UNUSEDSIGNAL
+  // An installed line is always whole, so its strobes are not looked at.
+  input  beat_t                  inst_rd_data_i,
+  // verilator lint_on UNUSEDSIGNAL
+
+  // WRITE-BACK BUFFERS
+  output logic                   wr_valid_o,
+  input  logic                   wr_ready_i,
+  output logic [WB_W-1:0]        wr_wb_o,
+  output logic                   wr_beat_o,
+  output beat_t                  wr_o,
+
+  // ERRORS
+  output logic                   rcw_valid_o,
+  input  logic                   rcw_ready_i,
+  output rcw_req_t               rcw_o,
+  output err_evt_t               err_evt_o,
+  output logic                   idle_o
+);
+
+  `include "slc_assert.svh"
+
+  localparam int unsigned BankW = 2;
+  localparam int unsigned RowW = SET_W - BankW + WAY_W + BEAT_IDX_W;
+  localparam int unsigned WordStrbW = BEAT_STRB_W / WORDS_PER_BEAT;
+  localparam int unsigned WdbEntries = WDB_LINES * BEATS;
+  localparam int unsigned WdbAddrW = $clog2(WdbEntries);
+  localparam int unsigned WdbLineW = (WDB_LINES > 1) ? $clog2(WDB_LINES) : 1;
+  localparam int unsigned OpqPtrW = (OPQ_DEPTH > 1) ? $clog2(OPQ_DEPTH) : 1;
+  localparam int unsigned OpqCountW = $clog2(OPQ_DEPTH + 1);
+
+  // OP RECORD
+  typedef enum logic [2:0] {
+    DOP_NONE    = 3'd0,  // victim read only
+    DOP_READ    = 3'd1,
+    DOP_WRITE   = 3'd2,
+    DOP_MERGE   = 3'd3,
+    DOP_AROUND  = 3'd4,
+    DOP_INSTALL = 3'd5,
+    DOP_RCW     = 3'd6,
+    DOP_RELEASE = 3'd7
+  } dop_e;
+
+  typedef struct packed {
+    dop_e                  kind;
+    logic                  victim;
+    logic                  frees_wdb;
+    logic [SET_W-1:0]      set;
+    logic [WAY_W-1:0]      way;
+    logic [BEATS-1:0]      beat_mask;
+    logic                  crit_beat;
+    logic                  excl;
+    logic [PORT_W-1:0]     port;
+    logic [RB_SLOT_W-1:0]  rb_slot;
+    logic [WDB_W-1:0]      wdb_slot;
+    logic [MSHR_W-1:0]     mshr;
+    logic [WB_W-1:0]       wb;
+    line_addr_t            line;       // line held in the array: the victim's when there is one
+  } data_op_t;
+
+  typedef enum logic [2:0] {
+    UOP_READ   = 3'd0,
+    UOP_VICTIM = 3'd1,
+    UOP_RMW    = 3'd2,
+    UOP_WRITE  = 3'd3,
+    UOP_MERGE  = 3'd4,
+    UOP_AROUND = 3'd5,
+    UOP_RCW    = 3'd6
+  } uop_e;
+
+  // verilator lint_off UNUSEDSIGNAL
+  // Tag-side fields of the commit are not needed here.
+  function automatic data_op_t decode_commit(commit_t commit);
+    data_op_t op;
+    op           = '0;
+    op.kind      = DOP_NONE;
+    op.set       = commit.set;
+    op.way       = commit.way;
+    op.beat_mask = commit.beat_mask;
+    op.crit_beat = commit.crit_beat;
+    op.excl      = commit.excl;
+    op.port      = commit.port;
+    op.rb_slot   = commit.rb_slot;
+    op.wdb_slot  = commit.wdb_slot;
+    op.mshr      = commit.mshr;
+    op.wb        = commit.wb;
+    op.line      = commit.line;
+    unique case (commit.outcome)
+      OUT_RD_HIT: op.kind = DOP_READ;
+      OUT_WR_HIT: begin
+        op.kind    = DOP_WRITE;
+        op.frees_wdb = 1'b1;
+      end
+      OUT_WR_MISS_FULL: begin
+        op.kind    = DOP_WRITE;
+        op.frees_wdb = 1'b1;
+        op.victim  = commit.victim;
+      end
+      OUT_WR_MISS_PARTIAL: begin
+        op.kind    = DOP_MERGE;
+        op.frees_wdb = 1'b1;
+        op.victim  = commit.victim;
+      end
+      OUT_WR_MERGE: begin
+        op.kind    = DOP_MERGE;
+        op.frees_wdb = 1'b1;
+      end
+      OUT_WR_AROUND: begin
+        op.kind    = DOP_AROUND;
+        op.frees_wdb = 1'b1;
+      end
+      OUT_EXCL_FAIL: begin
+        op.kind    = DOP_RELEASE;
+        op.frees_wdb = 1'b1;
+      end
+      OUT_RD_MISS, OUT_FLUSH_CLEAN, OUT_FLUSH_INV: op.victim = commit.victim;
+      OUT_INSTALL: op.kind = DOP_INSTALL;
+      OUT_RCW: op.kind = DOP_RCW;
+      default: ;
+    endcase
+    if (op.victim) op.line = commit.victim_line;
+    if (!commit.valid) begin
+      op.kind    = DOP_NONE;
+      op.victim  = 1'b0;
+      op.frees_wdb = 1'b0;
+    end
+    return op;
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  // SEQUENCER STATE
+  logic       victim_done_q;  // victim beats of the head op have issued
+  logic       step_q;         // second beat of the current phase
+  logic [1:0] inst_sent_q;    // install beats requested from the MSHR
+  logic [1:0] inst_got_q;     // install beats written
+
+  // OP QUEUE
+  data_op_t             opq_q [OPQ_DEPTH];
+  logic [OpqPtrW-1:0]   opq_head_q;
+  logic [OpqPtrW-1:0]   opq_tail_q;
+  logic [OpqCountW-1:0] opq_count_q;
+  data_op_t             incoming;
+  logic                 incoming_valid;
+  logic                 opq_push;
+  logic                 opq_pop;
+  data_op_t             front;
+  logic                 front_valid;
+  data_op_t             second;
+  logic                 front_room;
+  logic                 second_room;
+  logic                 skip_now;
+  logic                 use_second;
+  logic                 alt_q;       // the second op is being worked on ahead of the first
+  data_op_t             head;
+  logic                 head_valid;
+  logic                 op_done;
+  logic                 uop_go;
+
+  assign incoming       = decode_commit(commit_i);
+  assign incoming_valid = (incoming.kind != DOP_NONE) || incoming.victim;
+
+  // A commit arriving on an empty queue is worked on in the same cycle, and is only
+  // stored when it needs more than that cycle.
+  assign front       = (opq_count_q != '0) ? opq_q[opq_head_q] : incoming;
+  assign front_valid = (opq_count_q != '0) || incoming_valid;
+  assign second      = opq_q[opq_next(opq_head_q)];
+
+  // A hit read waiting for room in its port queue lets a hit read for another port pass.
+  // Two reads can swap without changing what either returns.
+  always_comb begin
+    front_room  = 1'b0;
+    second_room = 1'b0;
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (front.port == PORT_W'(port)) front_room = rsp_room_i[port];
+      if (second.port == PORT_W'(port)) second_room = rsp_room_i[port];
+    end
+  end
+
+  assign skip_now   = !alt_q && (opq_count_q >= OpqCountW'(2)) && !step_q && !rsp_hold_i &&
+                      (front.kind == DOP_READ) && !front.victim && !front_room &&
+                      (second.kind == DOP_READ) && !second.victim && second_room;
+  assign use_second = alt_q || skip_now;
+  assign head       = use_second ? second : front;
+  assign head_valid = use_second || front_valid;
+  assign opq_push   = incoming_valid && !((opq_count_q == '0) && op_done);
+  assign opq_pop    = (opq_count_q != '0) && op_done;
+
+  // Registered so the tag pipeline's hold does not depend on this cycle's commit.
+  assign data_ready_o = (opq_count_q < OpqCountW'(OPQ_DEPTH - 1));
+
+  function automatic logic [OpqPtrW-1:0] opq_next(logic [OpqPtrW-1:0] ptr);
+    return (ptr == OpqPtrW'(OPQ_DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alt_q       <= 1'b0;
+      opq_head_q  <= '0;
+      opq_tail_q  <= '0;
+      opq_count_q <= '0;
+    end else begin
+      if (op_done) begin
+        alt_q <= 1'b0;
+      end else if (use_second && uop_go) begin
+        alt_q <= 1'b1;
+      end
+      if (opq_push) opq_tail_q <= opq_next(opq_tail_q);
+      if (opq_pop) opq_head_q <= opq_next(opq_head_q);
+      opq_count_q <= opq_count_q + OpqCountW'(opq_push) - OpqCountW'(opq_pop);
+    end
+  end
+
+  // The second op leaves from the middle: the first moves up into its place.
+  always_ff @(posedge clk_i) begin
+    if (opq_push) opq_q[opq_tail_q] <= incoming;
+    if (opq_pop && use_second) opq_q[opq_next(opq_head_q)] <= opq_q[opq_head_q];
+  end
+
+  // PIPELINE STATE
+  logic                  freeze;
+  logic                  s1_valid_q;
+  uop_e                  s1_uop_q;
+  logic [BankW-1:0]      s1_bank_q;
+  logic [RowW-1:0]       s1_row_q;
+  logic                  s1_beat_q;
+  logic                  s1_last_q;
+  logic                  s1_blank_q;
+  logic                  s1_excl_q;
+  logic [PORT_W-1:0]     s1_port_q;
+  logic [RB_SLOT_W-1:0]  s1_rb_slot_q;
+  logic [MSHR_W-1:0]     s1_mshr_q;
+  logic [WB_W-1:0]       s1_wb_q;
+  logic [SET_W-1:0]      s1_set_q;
+  logic [WAY_W-1:0]      s1_way_q;
+  line_addr_t            s1_line_q;
+  logic                  s1_writes;
+
+  logic                  w_valid_q;
+  logic [BankW-1:0]      w_bank_q;
+  logic [RowW-1:0]       w_row_q;
+  logic [BEAT_W-1:0]     w_data_q;
+  logic [WORDS_PER_BEAT-1:0] w_poison_q;
+
+  // UOP SELECTION
+  logic             in_victim;
+  logic             both_beats;
+  logic             main_beat;
+  logic             main_last;
+  logic             null_step;
+  uop_e             uop;
+  logic             uop_beat;
+  logic             uop_valid;
+  logic             uop_bank_read;
+  logic             uop_wdb_read;
+  logic             uop_blank;
+  logic             uop_last_beat;
+  logic             uop_done;
+  logic [BankW-1:0] head_bank;
+  logic [RowW-1:0]  uop_row;
+  logic             bank_free;
+  logic             port_room;
+  logic [WDB_LINES-1:0][BEATS-1:0] wdb_full_q;
+
+  assign in_victim  = head.victim && !victim_done_q;
+  assign both_beats = &head.beat_mask;
+  assign head_bank  = head.set[BankW-1:0];
+
+  always_comb begin
+    main_beat = step_q;
+    main_last = step_q;
+    null_step = 1'b0;
+    unique case (head.kind)
+      DOP_READ: begin
+        main_beat = both_beats ? (head.crit_beat ^ step_q) : head.beat_mask[1];
+        main_last = step_q || !both_beats;
+        null_step = (head.beat_mask == '0);
+      end
+      DOP_WRITE, DOP_MERGE: begin
+        main_beat = both_beats ? step_q : head.beat_mask[1];
+        main_last = step_q || !both_beats;
+        null_step = (head.beat_mask == '0);
+      end
+      DOP_RELEASE: begin
+        main_last = 1'b1;
+        null_step = 1'b1;
+      end
+      default: ;
+    endcase
+  end
+
+  always_comb begin
+    uop           = UOP_READ;
+    uop_beat      = main_beat;
+    uop_valid     = 1'b0;
+    uop_bank_read = 1'b0;
+    uop_wdb_read  = 1'b0;
+    uop_blank     = 1'b0;
+    uop_last_beat = main_last;
+    uop_done      = main_last;
+    if (in_victim) begin
+      uop           = UOP_VICTIM;
+      uop_beat      = step_q;
+      uop_valid     = 1'b1;
+      uop_bank_read = 1'b1;
+      uop_last_beat = step_q;
+      uop_done      = step_q && (head.kind == DOP_NONE);
+    end else if (!null_step) begin
+      unique case (head.kind)
+        DOP_READ: begin
+          uop           = UOP_READ;
+          uop_valid     = 1'b1;
+          uop_bank_read = 1'b1;
+        end
+        DOP_WRITE: begin
+          uop           = wdb_full_q[WdbLineW'(head.wdb_slot)][main_beat] ? UOP_WRITE : UOP_RMW;
+          uop_valid     = 1'b1;
+          uop_bank_read = (uop == UOP_RMW);
+          uop_wdb_read  = 1'b1;
+        end
+        DOP_MERGE: begin
+          uop          = UOP_MERGE;
+          uop_valid    = 1'b1;
+          uop_wdb_read = 1'b1;
+        end
+        DOP_AROUND: begin
+          uop          = UOP_AROUND;
+          uop_valid    = 1'b1;
+          uop_blank    = !head.beat_mask[step_q];
+          uop_wdb_read = head.beat_mask[step_q];
+        end
+        DOP_RCW: begin
+          uop           = UOP_RCW;
+          uop_valid     = 1'b1;
+          uop_bank_read = 1'b1;
+        end
+        default: uop_done = 1'b0;
+      endcase
+    end
+  end
+
+  assign uop_row = {head.set[SET_W-1:BankW], head.way, uop_beat};
+
+  // Hold a bank access behind a pending write to the same row, and give the bank to
+  // the write stage when both want it in one cycle.
+  assign s1_writes = s1_valid_q && (s1_uop_q inside {UOP_RMW, UOP_WRITE, UOP_RCW});
+  assign bank_free = !(w_valid_q && (w_bank_q == head_bank)) &&
+                     !(s1_writes && (s1_bank_q == head_bank) && (s1_row_q == uop_row));
+
+  assign port_room = use_second ? second_room : front_room;
+
+  always_comb begin
+    uop_go = head_valid && !freeze && (head.kind != DOP_INSTALL || in_victim);
+    if (uop_valid) begin
+      if (uop_bank_read && !bank_free) uop_go = 1'b0;
+      if (uop == UOP_READ && (!port_room || rsp_hold_i)) uop_go = 1'b0;
+    end
+  end
+
+  // INSTALL
+  logic inst_write;
+  logic inst_done;
+
+  // The line buffer is read from the cycle after the install commit, when the MSHR has
+  // registered the close.
+  assign inst_rd_valid_o = (opq_count_q != '0) && (head.kind == DOP_INSTALL) && !in_victim &&
+                           (inst_sent_q < 2'd2) &&
+                           ((inst_sent_q != '0) || (!s1_valid_q && !w_valid_q));
+  assign inst_rd_mshr_o  = head.mshr;
+  assign inst_rd_beat_o  = inst_sent_q[0];
+  assign inst_write      = inst_rd_data_valid_i;
+  assign inst_done       = inst_write && (inst_got_q == 2'd1);
+
+  // OP COMPLETION
+  always_comb begin
+    if (head.kind == DOP_INSTALL && !in_victim) begin
+      op_done = head_valid && inst_done;
+    end else begin
+      op_done = uop_go && uop_done;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      victim_done_q <= 1'b0;
+      step_q        <= 1'b0;
+      inst_sent_q   <= '0;
+      inst_got_q    <= '0;
+    end else if (op_done) begin
+      victim_done_q <= 1'b0;
+      step_q        <= 1'b0;
+      inst_sent_q   <= '0;
+      inst_got_q    <= '0;
+    end else begin
+      if (uop_go) begin
+        if (in_victim && step_q) begin
+          victim_done_q <= 1'b1;
+          step_q        <= 1'b0;
+        end else begin
+          step_q <= 1'b1;
+        end
+      end
+      if (inst_rd_valid_o && inst_rd_ready_i) inst_sent_q <= inst_sent_q + 1'b1;
+      if (inst_write) inst_got_q <= inst_got_q + 1'b1;
+    end
+  end
+
+  // WRITE DATA BUFFER
+  beat_t wdb_rdata;
+
+  slc_ram_1r1w #(
+    .WIDTH ($bits(beat_t)),
+    .DEPTH (WdbEntries)
+  ) u_wdb (
+    .clk_i   (clk_i),
+    .we_i    (wdb_we_i),
+    .waddr_i (WdbAddrW'({wdb_slot_i, wdb_beat_i})),
+    .wdata_i (wdb_i),
+    .re_i    (uop_go && uop_wdb_read),
+    .raddr_i (WdbAddrW'({head.wdb_slot, uop_beat})),
+    .rdata_o (wdb_rdata)
+  );
+
+  // Full-beat flags pick a plain write over a read-modify-write before the data is read.
+  always_ff @(posedge clk_i) begin
+    if (wdb_we_i) wdb_full_q[WdbLineW'(wdb_slot_i)][wdb_beat_i] <= &wdb_i.strb;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_valid_o <= 1'b0;
+      release_slot_o  <= '0;
+      release_port_o  <= '0;
+    end else begin
+      release_valid_o <= op_done && head.frees_wdb;
+      release_slot_o  <= head.wdb_slot;
+      release_port_o  <= head.port;
+    end
+  end
+
+  // BANKS
+  logic                      bank_read;
+  logic [RowW-1:0]           inst_row;
+  logic [BEAT_W-1:0]         read_data;
+  logic [WORDS_PER_BEAT-1:0][DATA_CHECK_W-1:0] read_syndrome;
+  logic [WORDS_PER_BEAT-1:0] read_ce;
+  logic [WORDS_PER_BEAT-1:0] read_ue;
+  logic [WORDS_PER_BEAT-1:0] read_poison;
+
+  assign bank_read = uop_go && uop_bank_read;
+  assign inst_row  = {head.set[SET_W-1:BankW], head.way, inst_got_q[0]};
+
+  // The write stage and install writes never meet, and a read never goes to the bank
+  // the write stage holds.
+  slc_data_array u_array (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .read_i         (bank_read),
+    .read_bank_i    (head_bank),
+    .read_row_i     (uop_row),
+    .write_i        (w_valid_q || inst_write),
+    .write_bank_i   (w_valid_q ? w_bank_q : head_bank),
+    .write_row_i    (w_valid_q ? w_row_q : inst_row),
+    .write_data_i   (w_valid_q ? w_data_q : inst_rd_data_i.data),
+    .write_poison_i (w_valid_q ? w_poison_q : inst_rd_data_i.poison),
+    .data_o         (read_data),
+    .syndrome_o     (read_syndrome),
+    .ce_o           (read_ce),
+    .ue_o           (read_ue),
+    .poison_o       (read_poison)
+  );
+
+  // STAGE 1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s1_valid_q <= 1'b0;
+    end else if (!freeze) begin
+      s1_valid_q <= uop_go && uop_valid;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!freeze && uop_go && uop_valid) begin
+      s1_uop_q     <= uop;
+      s1_bank_q    <= head_bank;
+      s1_row_q     <= uop_row;
+      s1_beat_q    <= uop_beat;
+      s1_last_q    <= uop_last_beat;
+      s1_blank_q   <= uop_blank;
+      s1_excl_q    <= head.excl;
+      s1_port_q    <= head.port;
+      s1_rb_slot_q <= head.rb_slot;
+      s1_mshr_q    <= head.mshr;
+      s1_wb_q      <= head.wb;
+      s1_set_q     <= head.set;
+      s1_way_q     <= head.way;
+      s1_line_q    <= head.line;
+    end
+  end
+
+  // STAGE 1 OUTPUTS
+  logic s1_reads_bank;
+  logic s1_fire;
+  logic s1_any_ce;
+  logic s1_any_ue;
+
+  assign s1_reads_bank = s1_uop_q inside {UOP_READ, UOP_VICTIM, UOP_RMW, UOP_RCW};
+  assign s1_any_ce     = s1_reads_bank && (|read_ce);
+  assign s1_any_ue     = s1_reads_bank && (|read_ue);
+
+  assign wr_valid_o    = s1_valid_q && (s1_uop_q inside {UOP_VICTIM, UOP_AROUND});
+  assign merge_valid_o = s1_valid_q && (s1_uop_q == UOP_MERGE);
+  assign freeze        = (wr_valid_o && !wr_ready_i) || (merge_valid_o && !merge_ready_i);
+  assign s1_fire       = s1_valid_q && !freeze;
+
+  always_comb begin
+    rsp_valid_o = s1_valid_q && (s1_uop_q == UOP_READ);
+    rsp_o.port   = s1_port_q;
+    rsp_o.slot   = s1_rb_slot_q;
+    rsp_o.beat   = s1_beat_q;
+    rsp_o.last   = s1_last_q;
+    rsp_o.data   = read_data;
+    rsp_o.poison = read_poison;
+    if (|read_poison) begin
+      rsp_o.resp = RESP_SLVERR;
+    end else if (s1_excl_q) begin
+      rsp_o.resp = RESP_EXOKAY;
+    end else begin
+      rsp_o.resp = RESP_OKAY;
+    end
+  end
+
+  always_comb begin
+    wr_wb_o   = s1_wb_q;
+    wr_beat_o = s1_beat_q;
+    wr_o      = wdb_rdata;
+    if (s1_uop_q == UOP_VICTIM) begin
+      wr_o.data   = read_data;
+      wr_o.strb   = '1;
+      wr_o.poison = read_poison;
+    end else if (s1_blank_q) begin
+      wr_o = '0;
+    end
+  end
+
+  assign merge_mshr_o = s1_mshr_q;
+  assign merge_beat_o = s1_beat_q;
+  assign merge_o      = wdb_rdata;
+
+  // Byte merge for writes and rewrites. A word keeps its poison unless all eight of
+  // its bytes are written.
+  logic [BEAT_W-1:0]         merged_data;
+  logic [WORDS_PER_BEAT-1:0] merged_poison;
+  logic                      s1_to_w;
+
+  always_comb begin
+    merged_data   = read_data;
+    merged_poison = read_poison;
+    if (s1_uop_q == UOP_WRITE) begin
+      merged_data   = wdb_rdata.data;
+      merged_poison = wdb_rdata.poison;
+    end else if (s1_uop_q == UOP_RMW) begin
+      for (int unsigned byte_index = 0; byte_index < BEAT_STRB_W; byte_index++) begin
+        if (wdb_rdata.strb[byte_index]) begin
+          merged_data[byte_index*8+:8] = wdb_rdata.data[byte_index*8+:8];
+        end
+      end
+      for (int unsigned word = 0; word < WORDS_PER_BEAT; word++) begin
+        if (&wdb_rdata.strb[word*WordStrbW+:WordStrbW]) begin
+          merged_poison[word] = wdb_rdata.poison[word];
+        end else if (|wdb_rdata.strb[word*WordStrbW+:WordStrbW]) begin
+          merged_poison[word] = read_poison[word] || wdb_rdata.poison[word];
+        end
+      end
+    end
+  end
+
+  // A rewrite finding the beat clean writes nothing.
+  assign s1_to_w = s1_fire && ((s1_uop_q inside {UOP_RMW, UOP_WRITE}) ||
+                               ((s1_uop_q == UOP_RCW) && (|read_ce)));
+
+  // WRITE STAGE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+    end else begin
+      w_valid_q <= s1_to_w;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_to_w) begin
+      w_bank_q   <= s1_bank_q;
+      w_row_q    <= s1_row_q;
+      w_data_q   <= merged_data;
+      w_poison_q <= merged_poison;
+    end
+  end
+
+  // ERROR EVENTS
+  logic [DATA_CHECK_W-1:0] first_ue_syndrome;
+  logic [DATA_CHECK_W-1:0] first_ce_syndrome;
+
+  always_comb begin
+    first_ue_syndrome = '0;
+    first_ce_syndrome = '0;
+    for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
+      if (read_ue[word]) first_ue_syndrome = read_syndrome[word];
+      if (read_ce[word]) first_ce_syndrome = read_syndrome[word];
+    end
+  end
+
+  // A rewrite does not log again the error that requested it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_evt_o <= '0;
+    end else begin
+      err_evt_o.valid    <= s1_fire && (s1_any_ue || (s1_any_ce && (s1_uop_q != UOP_RCW)));
+      err_evt_o.kind     <= s1_any_ue ? ERR_DATA_UE : ERR_DATA_CE;
+      err_evt_o.set      <= s1_set_q;
+      err_evt_o.way      <= s1_way_q;
+      err_evt_o.line     <= s1_line_q;
+      err_evt_o.syndrome <= s1_any_ue ? first_ue_syndrome : first_ce_syndrome;
+    end
+  end
+
+  // Rewrite requests are dropped while two are waiting. The error stays corrected on
+  // every read and is logged again, so nothing is lost but the early repair.
+  rcw_req_t rcw_push_data;
+  logic     rcw_push;
+  logic     rcw_push_ready;
+
+  assign rcw_push           = s1_fire && (s1_uop_q == UOP_READ) && s1_any_ce;
+  assign rcw_push_data.set  = s1_set_q;
+  assign rcw_push_data.way  = s1_way_q;
+  assign rcw_push_data.line = s1_line_q;
+
+  slc_fifo #(
+    .T     (rcw_req_t),
+    .DEPTH (2)
+  ) u_rcw_fifo (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_valid_i (rcw_push && rcw_push_ready),
+    .push_ready_o (rcw_push_ready),
+    .push_data_i  (rcw_push_data),
+    .pop_valid_o  (rcw_valid_o),
+    .pop_ready_i  (rcw_ready_i),
+    .pop_data_o   (rcw_o),
+    // verilator lint_off PINCONNECTEMPTY
+    // Only the full flag of the rewrite FIFO matters.
+    .count_o      ()
+    // verilator lint_on PINCONNECTEMPTY
+  );
+
+  assign idle_o = !head_valid && !s1_valid_q && !w_valid_q;
+
+  // ASSERTIONS
+  `SLC_ASSERT(opq_overflow_a, opq_push |-> (opq_count_q < OpqCountW'(OPQ_DEPTH)))
+  `SLC_ASSERT(inst_data_expected_a,
+              inst_rd_data_valid_i |-> head_valid && (head.kind == DOP_INSTALL) &&
+                                       (inst_got_q < inst_sent_q))
+  `SLC_ASSERT(inst_write_alone_a, inst_rd_data_valid_i |-> !w_valid_q && !s1_valid_q)
+  `SLC_ASSERT(read_has_room_a, uop_go && uop_valid && (uop == UOP_READ) |-> port_room)
+  `SLC_ASSERT(read_never_frozen_a, rsp_valid_o |-> !freeze)
+  `SLC_ASSERT(pass_reads_only_a, use_second |-> (front.kind == DOP_READ) && (second.kind == DOP_READ))
+  `SLC_ASSERT(read_mask_set_a, head_valid && (head.kind == DOP_READ) |-> head.beat_mask != '0)
+  `SLC_ASSERT(wr_stable_a, wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(wr_o))
+  `SLC_ASSERT(merge_stable_a, merge_valid_o && !merge_ready_i |=> merge_valid_o && $stable(merge_o))
+
+endmodule

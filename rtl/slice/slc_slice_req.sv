@@ -1,0 +1,312 @@
+// Slice request side: read request queues, write ingress and the arbiter in front of the tag pipeline.
+module slc_slice_req
+  import slc_pkg::*;
+#(
+  parameter int unsigned NUM_PORTS = 4,
+  localparam int unsigned WdbLines = NUM_PORTS * WR_CREDITS
+) (
+  input  logic                  clk_i,
+  input  logic                  rst_ni,
+
+  // FROM THE CROSSBAR
+  input  logic                  rd_req_valid_i,
+  input  rd_req_t               rd_req_i,
+  output logic [NUM_PORTS-1:0]  rd_credit_o,
+  input  logic                  wr_valid_i,
+  input  wr_beat_t              wr_i,
+
+  // WRITE DATA BUFFER
+  output logic                  wdb_we_o,
+  output logic [WDB_W-1:0]      wdb_slot_o,
+  output logic                  wdb_beat_o,
+  output beat_t                 wdb_o,
+  input  logic                  release_valid_i,
+  input  logic [WDB_W-1:0]      release_slot_i,
+
+  // TO THE TAG PIPELINE
+  output logic                  req_valid_o,
+  input  logic                  req_ready_i,
+  output req_t                  req_o
+);
+
+  `include "slc_assert.svh"
+
+  localparam int unsigned RdEntries = NUM_PORTS * RD_CREDITS;
+  localparam int unsigned RdPtrW = $clog2(RD_CREDITS);
+  localparam int unsigned RdCountW = $clog2(RD_CREDITS + 1);
+  localparam int unsigned PortIdxW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned RdAddrW = $clog2(RdEntries);
+  localparam int unsigned Requesters = 2 * NUM_PORTS;
+  localparam int unsigned ReqIdxW = $clog2(Requesters);
+  localparam int unsigned WdbIdxW = (WdbLines > 1) ? $clog2(WdbLines) : 1;
+
+  typedef struct packed {
+    wr_hdr_t hdr;
+    logic    full_line;
+  } wr_entry_t;
+
+  typedef enum logic [1:0] {
+    SRC_READ   = 2'd0,
+    SRC_WRITE  = 2'd1,
+    SRC_BYPASS = 2'd2
+  } source_e;
+
+  // READ REQUEST QUEUES
+  // One RAM holds the queues of all ports, as the crossbar delivers at most one request
+  // per cycle.
+  logic [NUM_PORTS-1:0][RdPtrW-1:0]   rd_head_q;
+  logic [NUM_PORTS-1:0][RdPtrW-1:0]   rd_tail_q;
+  logic [NUM_PORTS-1:0][RdCountW-1:0] rd_count_q;
+  logic [NUM_PORTS-1:0]               rd_push;
+  logic [NUM_PORTS-1:0]               rd_pop;
+  logic                               rd_ram_re;
+  logic [RdAddrW-1:0]                 rd_ram_raddr;
+  rd_req_t                            rd_ram_rdata;
+  logic                               bypass;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      rd_push[port] = rd_req_valid_i && !bypass && (rd_req_i.port == PORT_W'(port));
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_head_q  <= '0;
+      rd_tail_q  <= '0;
+      rd_count_q <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (rd_push[port]) rd_tail_q[port] <= rd_tail_q[port] + 1'b1;
+        if (rd_pop[port]) rd_head_q[port] <= rd_head_q[port] + 1'b1;
+        rd_count_q[port] <= rd_count_q[port] + RdCountW'(rd_push[port]) - RdCountW'(rd_pop[port]);
+      end
+    end
+  end
+
+  slc_ram_1r1w #(
+    .WIDTH ($bits(rd_req_t)),
+    .DEPTH (RdEntries)
+  ) u_rd_ram (
+    .clk_i   (clk_i),
+    .we_i    (rd_req_valid_i && !bypass),
+    .waddr_i (RdAddrW'({rd_req_i.port, rd_tail_q[PortIdxW'(rd_req_i.port)]})),
+    .wdata_i (rd_req_i),
+    .re_i    (rd_ram_re),
+    .raddr_i (rd_ram_raddr),
+    .rdata_o (rd_ram_rdata)
+  );
+
+  // WRITE INGRESS
+  // Beats of one line op arrive back to back, so one open slot is enough.
+  logic [WdbLines-1:0]  free_q;
+  logic                 open_q;
+  logic [WDB_W-1:0]     open_slot_q;
+  logic                 open_full_q;
+  logic [WDB_W-1:0]     alloc_slot;
+  logic [WDB_W-1:0]     beat_slot;
+  logic                 beat_full;
+  logic                 line_done;
+  wr_entry_t            line_entry;
+
+  always_comb begin
+    alloc_slot = '0;
+    for (int slot = WdbLines - 1; slot >= 0; slot--) begin
+      if (free_q[slot]) alloc_slot = WDB_W'(slot);
+    end
+  end
+
+  assign beat_slot = open_q ? open_slot_q : alloc_slot;
+  assign beat_full = (&wr_i.strb) && (!open_q || open_full_q);
+  assign line_done = wr_valid_i && wr_i.last;
+
+  assign wdb_we_o    = wr_valid_i;
+  assign wdb_slot_o  = beat_slot;
+  assign wdb_beat_o  = wr_i.beat;
+  assign wdb_o.data   = wr_i.data;
+  assign wdb_o.strb   = wr_i.strb;
+  assign wdb_o.poison = wr_i.poison;
+
+  assign line_entry.hdr       = wr_i.hdr;
+  assign line_entry.full_line = beat_full && (wr_i.hdr.beat_mask == '1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q      <= '1;
+      open_q      <= 1'b0;
+      open_slot_q <= '0;
+      open_full_q <= 1'b0;
+    end else begin
+      if (wr_valid_i) begin
+        open_q      <= !wr_i.last;
+        open_slot_q <= beat_slot;
+        open_full_q <= beat_full;
+      end
+      for (int unsigned slot = 0; slot < WdbLines; slot++) begin
+        if (wr_valid_i && !open_q && alloc_slot == WDB_W'(slot)) free_q[slot] <= 1'b0;
+        if (release_valid_i && release_slot_i == WDB_W'(slot)) free_q[slot] <= 1'b1;
+      end
+    end
+  end
+
+  // Headers are kept per buffer line, and each port queues its complete lines in order.
+  logic [NUM_PORTS-1:0]                wq_push;
+  logic [NUM_PORTS-1:0]                wq_push_ready;
+  logic [NUM_PORTS-1:0]                wq_pop;
+  logic [NUM_PORTS-1:0]                wq_valid;
+  logic [NUM_PORTS-1:0][WDB_W-1:0]     wq_slot;
+  logic                                hdr_re;
+  logic [WDB_W-1:0]                    hdr_raddr;
+  wr_entry_t                           hdr_rdata;
+
+  slc_ram_1r1w #(
+    .WIDTH ($bits(wr_entry_t)),
+    .DEPTH (WdbLines)
+  ) u_hdr_ram (
+    .clk_i   (clk_i),
+    .we_i    (line_done),
+    .waddr_i (WdbIdxW'(beat_slot)),
+    .wdata_i (line_entry),
+    .re_i    (hdr_re),
+    .raddr_i (WdbIdxW'(hdr_raddr)),
+    .rdata_o (hdr_rdata)
+  );
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_wq
+    assign wq_push[port] = line_done && (wr_i.hdr.port == PORT_W'(port));
+
+    slc_fifo #(
+      .T     (logic [WDB_W-1:0]),
+      .DEPTH (WR_CREDITS)
+    ) u_fifo (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .push_valid_i (wq_push[port]),
+      .push_ready_o (wq_push_ready[port]),
+      .push_data_i  (beat_slot),
+      .pop_valid_o  (wq_valid[port]),
+      .pop_ready_i  (wq_pop[port]),
+      .pop_data_o   (wq_slot[port]),
+      // verilator lint_off PINCONNECTEMPTY
+      // Write credits bound the queue, so its count is not needed.
+      .count_o      ()
+      // verilator lint_on PINCONNECTEMPTY
+    );
+
+    `SLC_ASSERT(wq_room_a, wq_push[port] |-> wq_push_ready[port])
+  end
+
+  // ARBITER
+  // Requesters 0 to NUM_PORTS-1 are reads, the rest writes, so the pointer alternates
+  // between ports and kinds.
+  logic [Requesters-1:0] arb_req;
+  logic [Requesters-1:0] arb_gnt;
+  logic [ReqIdxW-1:0]    arb_idx;
+  logic                  arb_valid;
+  logic                  load;
+  logic                  out_valid_q;
+  source_e               out_source_q;
+  logic [WDB_W-1:0]      out_slot_q;
+  rd_req_t               bypass_q;
+  logic [PortIdxW-1:0]   gnt_port;
+  logic                  gnt_write;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_arb_req
+    assign arb_req[port]             = (rd_count_q[port] != '0);
+    assign arb_req[NUM_PORTS + port] = wq_valid[port];
+  end
+
+  assign load      = !out_valid_q || req_ready_i;
+  assign gnt_write = (arb_idx >= ReqIdxW'(NUM_PORTS));
+  assign gnt_port  = PortIdxW'(gnt_write ? arb_idx - ReqIdxW'(NUM_PORTS) : arb_idx);
+
+  // A read arriving when nothing is queued goes straight to the output register.
+  assign bypass = rd_req_valid_i && load && !arb_valid;
+
+  slc_rr_arb #(
+    .N (Requesters)
+  ) u_arb (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .req_i       (arb_req),
+    .advance_i   (load && arb_valid),
+    .gnt_o       (arb_gnt),
+    .gnt_idx_o   (arb_idx),
+    .gnt_valid_o (arb_valid)
+  );
+
+  assign rd_pop = load ? arb_gnt[NUM_PORTS-1:0] : '0;
+  assign wq_pop = load ? arb_gnt[Requesters-1:NUM_PORTS] : '0;
+
+  assign rd_ram_re    = |rd_pop;
+  assign rd_ram_raddr = RdAddrW'({gnt_port, rd_head_q[gnt_port]});
+  assign hdr_re       = |wq_pop;
+  assign hdr_raddr    = wq_slot[gnt_port];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      out_source_q <= SRC_READ;
+      rd_credit_o  <= '0;
+    end else begin
+      if (load) begin
+        out_valid_q <= arb_valid || bypass;
+        if (arb_valid) out_source_q <= gnt_write ? SRC_WRITE : SRC_READ;
+        else if (bypass) out_source_q <= SRC_BYPASS;
+      end
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        rd_credit_o[port] <= rd_pop[port] || (bypass && (rd_req_i.port == PORT_W'(port)));
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (bypass) bypass_q <= rd_req_i;
+    if (hdr_re) out_slot_q <= hdr_raddr;
+  end
+
+  // REQUEST TO THE TAG PIPELINE
+  rd_req_t read_source;
+
+  assign read_source = (out_source_q == SRC_BYPASS) ? bypass_q : rd_ram_rdata;
+  assign req_valid_o = out_valid_q;
+
+  always_comb begin
+    req_o = '0;
+    if (out_source_q == SRC_WRITE) begin
+      req_o.write     = 1'b1;
+      req_o.full_line = hdr_rdata.full_line;
+      req_o.line      = hdr_rdata.hdr.line;
+      req_o.beat_mask = hdr_rdata.hdr.beat_mask;
+      req_o.part      = hdr_rdata.hdr.part;
+      req_o.hint      = hdr_rdata.hdr.hint;
+      req_o.excl      = hdr_rdata.hdr.excl;
+      req_o.port      = hdr_rdata.hdr.port;
+      req_o.id        = hdr_rdata.hdr.id;
+      req_o.wr_slot   = hdr_rdata.hdr.slot;
+      req_o.wdb_slot  = out_slot_q;
+    end else begin
+      req_o.line      = read_source.line;
+      req_o.beat_mask = read_source.beat_mask;
+      req_o.crit_beat = read_source.crit_beat;
+      req_o.part      = read_source.part;
+      req_o.hint      = read_source.hint;
+      req_o.excl      = read_source.excl;
+      req_o.port      = read_source.port;
+      req_o.id        = read_source.id;
+      req_o.rb_slot   = read_source.slot;
+    end
+  end
+
+  // ASSERTIONS
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_assert
+    `SLC_ASSERT(rd_credit_overflow_a,
+                rd_push[port] |-> rd_count_q[port] < RdCountW'(RD_CREDITS))
+  end
+  `SLC_ASSERT(wdb_line_free_a, wr_valid_i && !open_q |-> free_q != '0)
+  `SLC_ASSERT(wr_port_steady_a, wr_valid_i && open_q |-> wr_i.beat != 1'b0)
+  `SLC_ASSERT(release_of_used_a,
+              release_valid_i |-> !free_q[WdbIdxW'(release_slot_i)])
+  `SLC_ASSERT(req_stable_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
+
+endmodule

@@ -1,0 +1,17 @@
+slc_tagpipe_pkg.sv
+slc_repl.sv
+slc_excl.sv
+slc_replay.sv
+slc_tagpipe_decide.sv
+slc_tagpipe.sv
+slc_maint.sv
+slc_mshr_buf.sv
+slc_mshr.sv
+slc_wb.sv
+slc_data_array.sv
+slc_data.sv
+slc_slice_req.sv
+slc_slice_rsp.sv
+slc_slice_ack.sv
+slc_slice_err.sv
+slc_slice.sv
