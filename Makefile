@@ -1,10 +1,11 @@
 VARIANT ?= slc8
 SEED    ?= 11
 TESTS   ?=
+UNITS   ?=
 VARIANTS := slc8 slc2
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model synth pnr clean
+.PHONY: all lint test elab model mutants synth pnr clean
 
 all: lint test elab
 
@@ -24,6 +25,9 @@ elab:
 
 model:
 	$(MAKE) -C dv/model
+
+mutants:
+	bash dv/mutants/run.sh $(VARIANT) $(SEED) "$(UNITS)"
 
 synth:
 	bash syn/synth.sh $(VARIANT)

@@ -15,5 +15,6 @@ Nucla-SLC
    maintenance
    synthesis
    testplan
+   mutants
    design_review
    known_issues

@@ -1,0 +1,503 @@
+Mutation testing
+================
+
+We measure how well the unit tests catch real faults by breaking the RTL on
+purpose. Each mutant is a deliberate test bug: one line of RTL changed by one
+operator. It is applied only to a copy of the design under
+``build/mutants/<id>/`` and run against the unit test that should catch it.
+Mutants are never applied to ``rtl/`` and are not switches, options or modes
+of the product.
+
+The set has 30 mutants, 15 in control logic and 15 in datapath logic, on
+lines drawn once across every unit. The table in ``dv/mutants/mutants.tsv``
+holds each mutant's line, old text, new text and test. It was committed
+before any mutant was run.
+
+Drawing the lines
+-----------------
+
+``dv/mutants/draw.py`` collects the drawable lines and draws them with
+``shuf -n 15 --random-source=dv/mutants/random_source.bin``, once for the
+control pool and once for the datapath pool. The random source is a fixed,
+committed file, so the draw can be repeated and checked.
+
+A line is drawable when it is logic of a unit that ships:
+
+- it is in a ``.sv`` file of ``rtl/common``, ``rtl/port``, ``rtl/xbar``,
+  ``rtl/slice``, ``rtl/mem``, ``rtl/part`` or ``rtl/csr`` that the slc8 or
+  slc2 file list reads;
+- the file is not a package, a behavioral RAM model (``slc_ram_sp``,
+  ``slc_ram_1r1w``) or a simulation checker (``*_check.sv``);
+- the line is not under ``ifndef SYNTHESIS``, and is not a declaration, an
+  assertion or cover macro, a loop header, a reset branch header
+  (``if (!rst_ni)``) or a line with a system task or a string;
+- one operator of the fixed list below applies to it.
+
+A line is control logic when it holds a branch condition (``if`` or ``case``)
+or when the signal it drives is named as control: valid, ready, state, count,
+credit, pointer, grant, request, hit, park, wake, free, done, select, enable,
+push, pop and similar words, also at either end of a name part (``wready``,
+``awvalid``). Every other line is datapath logic.
+
+Operators
+---------
+
+A drawn line takes the first operator of the list that matches its code, at
+the first match. Arithmetic and bitwise operators inside square brackets are
+skipped, so that index and width expressions keep their meaning and the
+mutant builds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Operator
+     - Old
+     - New
+   * - eq-to-ne
+     - ``==``
+     - ``!=``
+   * - ne-to-eq
+     - ``!=``
+     - ``==``
+   * - and-to-or
+     - ``&&``
+     - ``||``
+   * - or-to-and
+     - ``||``
+     - ``&&``
+   * - lt-to-le
+     - ``<``
+     - ``<=``
+   * - gt-to-ge
+     - ``>``
+     - ``>=``
+   * - drop-not
+     - ``!``
+     - (removed)
+   * - one-to-zero
+     - ``1'b1``
+     - ``1'b0``
+   * - zero-to-one
+     - ``1'b0``
+     - ``1'b1``
+   * - plus-to-minus
+     - ``+``
+     - ``-``
+   * - minus-to-plus
+     - ``-``
+     - ``+``
+   * - bitand-to-bitor
+     - ``&``
+     - ``|``
+   * - bitor-to-bitand
+     - ``|``
+     - ``&``
+   * - drop-invert
+     - ``~``
+     - (removed)
+   * - fill-zero-to-one
+     - ``'0``
+     - ``'1``
+   * - fill-one-to-zero
+     - ``'1``
+     - ``'0``
+   * - xor-to-or
+     - ``^``
+     - ``|``
+
+Choosing the test
+-----------------
+
+Each row names the tests that must catch it, as a pattern for the test
+runner. These are the tests of the line's own unit whose testbench
+elaborates the mutated module. A unit without a testbench of its own (for
+example ``slc_repl``, tested inside the tag pipeline testbench) takes the
+tests of the smallest unit testbench, counted in modules, that elaborates
+the module. A line that no unit testbench reaches names the top-level suite
+(``top_*``) and waits for it.
+
+Rules of the table
+------------------
+
+- The table is committed before any mutant is run.
+- A row leaves the table only when its mutant does not build or its line is
+  gone.
+- A line that has moved is found again by its exact old text. The table
+  records the line's place among the lines of the same text in its file
+  (``2/2`` is the second of two), and the run takes that place as long as
+  the file still holds the same number of such lines. The run then reports
+  the new line number.
+- Units whose RTL lands after the draw get rows from a later draw over those
+  units only. Later draws only add rows and never draw a unit again.
+
+Running
+-------
+
+``make mutants`` runs every row whose test exists. ``make mutants
+UNITS="port xbar"`` runs the rows of the named units, which is how a unit's
+share joins CI in the landing where its own tests first pass.
+
+For each row, ``dv/mutants/run.sh`` copies ``rtl/`` and ``dv/`` to
+``build/mutants/<id>/``, finds the old text on the recorded line or at its
+recorded place, replaces it with the new text and runs the named tests there with the test
+runner, at the same variant, seed and flags as ``make test``. The same tests
+must first pass on an unchanged copy (``build/mutants/base/``).
+
+A mutant is killed only when a test fails with a verdict of its own: a
+failed check, a failed assertion, ``$fatal`` or the testbench's cycle
+watchdog. A build error, a wall-clock time-out or a simulator crash is no
+kill. The run fails unless every selected row is killed or accounted for.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Meaning
+   * - pending
+     - Drawn, not yet run
+   * - waits
+     - No test matches the row's pattern yet
+   * - killed by
+     - The listed tests failed with their own verdict
+   * - survived
+     - Every named test passed with the mutant applied
+   * - build-error
+     - The mutant does not build, so the row leaves the table
+   * - line-gone
+     - The old text is no longer in the file, so the row leaves the table
+   * - no-verdict
+     - Time-out or crash, which is no kill
+   * - no-baseline
+     - The named tests fail on the unchanged design
+
+Survivors
+---------
+
+A survivor gets a new test, or it is proved equivalent to the design with
+``eqy`` or ``mcy``. At most two survivors are waived. A proof or a waiver is
+written in the row's note column, starting with ``equivalent:`` or
+``waived:`` and giving the reason.
+
+Results
+-------
+
+The table below is rewritten from the mutant table after every run.
+
+.. mutant rows begin
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 6 7 18 9 20 20 10 12 12
+
+   * - Id
+     - Unit
+     - Kind
+     - Line
+     - Operator
+     - Old text
+     - New text
+     - Test
+     - Result
+     - Measured by
+   * - m01
+     - tagpipe
+     - control
+     - ``rtl/slice/slc_tagpipe.sv:554``
+     - and-to-or
+     - ``if (commit_fire && decision.set_write) begin``
+     - ``if (commit_fire || decision.set_write) begin``
+     - ``tagpipe_*``
+     - pending
+     -
+   * - m02
+     - slice
+     - control
+     - ``rtl/slice/slc_slice_req.sv:121``
+     - and-to-or
+     - ``assign line_done = wr_valid_i && wr_i.last;``
+     - ``assign line_done = wr_valid_i || wr_i.last;``
+     - ``slice_*``
+     - pending
+     -
+   * - m03
+     - slice
+     - control
+     - ``rtl/slice/slc_slice_req.sv:250``
+     - fill-zero-to-one
+     - ``rd_credit_o  <= '0;``
+     - ``rd_credit_o  <= '1;``
+     - ``slice_*``
+     - pending
+     -
+   * - m04
+     - part
+     - control
+     - ``rtl/part/slc_part.sv:38``
+     - lt-to-le
+     - ``end else if (entry.epoch_log2 < EPOCH_LOG2_W'(EPOCH_LOG2_MIN)) begin``
+     - ``end else if (entry.epoch_log2 <= EPOCH_LOG2_W'(EPOCH_LOG2_MIN)) begin``
+     - ``csr_*``
+     - pending
+     -
+   * - m05
+     - port
+     - control
+     - ``rtl/port/slc_port_bresp.sv:78``
+     - and-to-or
+     - ``assign b_fire   = bvalid_o && bready_i;``
+     - ``assign b_fire   = bvalid_o || bready_i;``
+     - ``port_*``
+     - pending
+     -
+   * - m06
+     - mshr
+     - control
+     - ``rtl/slice/slc_mshr.sv:409``
+     - eq-to-ne
+     - ``if (install_fire && select_index_q == MSHR_W'(entry)) begin``
+     - ``if (install_fire && select_index_q != MSHR_W'(entry)) begin``
+     - ``@(mshr_random|mshr_fill_errors)``
+     - pending
+     -
+   * - m07
+     - replay
+     - control
+     - ``rtl/slice/slc_replay.sv:155``
+     - zero-to-one
+     - ``busy_q[park_index]  <= 1'b0;``
+     - ``busy_q[park_index]  <= 1'b1;``
+     - ``tagpipe_*``
+     - pending
+     -
+   * - m08
+     - data
+     - control
+     - ``rtl/slice/slc_data.sv:241``
+     - fill-zero-to-one
+     - ``opq_count_q <= '0;``
+     - ``opq_count_q <= '1;``
+     - ``data_*``
+     - pending
+     -
+   * - m09
+     - mshr
+     - control
+     - ``rtl/slice/slc_mshr.sv:377``
+     - zero-to-one
+     - ``open_q[entry]      <= 1'b0;``
+     - ``open_q[entry]      <= 1'b1;``
+     - ``@(mshr_random|mshr_fill_errors)``
+     - pending
+     -
+   * - m10
+     - slice
+     - control
+     - ``rtl/slice/slc_slice_rsp.sv:68``
+     - drop-not
+     - ``if (other_go) prefer_wb_q <= !other_wb;``
+     - ``if (other_go) prefer_wb_q <= other_wb;``
+     - ``slice_*``
+     - pending
+     -
+   * - m11
+     - mshr
+     - control
+     - ``rtl/slice/slc_mshr_buf.sv:205``
+     - and-to-or
+     - ``assign rsp_push   = valid_q && !fill_q && !merge_q && !install_q;``
+     - ``assign rsp_push   = valid_q || !fill_q && !merge_q && !install_q;``
+     - ``@(mshr_random|mshr_fill_errors)``
+     - pending
+     -
+   * - m12
+     - tagpipe
+     - control
+     - ``rtl/slice/slc_tagpipe.sv:200``
+     - and-to-or
+     - ``assign req_ready_o     = t1_free && !install_go && !replay_go && !rcw_go && !maint_go && new_go;``
+     - ``assign req_ready_o     = t1_free || !install_go && !replay_go && !rcw_go && !maint_go && new_go;``
+     - ``tagpipe_*``
+     - pending
+     -
+   * - m13
+     - mshr
+     - control
+     - ``rtl/slice/slc_mshr_buf.sv:229``
+     - zero-to-one
+     - ``inst_valid_q <= 1'b0;``
+     - ``inst_valid_q <= 1'b1;``
+     - ``@(mshr_random|mshr_fill_errors)``
+     - pending
+     -
+   * - m14
+     - tagpipe
+     - control
+     - ``rtl/slice/slc_tagpipe.sv:388``
+     - zero-to-one
+     - ``t3_valid_q <= 1'b0;``
+     - ``t3_valid_q <= 1'b1;``
+     - ``tagpipe_*``
+     - pending
+     -
+   * - m15
+     - data
+     - control
+     - ``rtl/slice/slc_data.sv:425``
+     - zero-to-one
+     - ``victim_done_q <= 1'b0;``
+     - ``victim_done_q <= 1'b1;``
+     - ``data_*``
+     - pending
+     -
+   * - m16
+     - tagpipe
+     - datapath
+     - ``rtl/slice/slc_tagpipe_decide.sv:127``
+     - drop-not
+     - ``result.plru_touch = !excl_fail;``
+     - ``result.plru_touch = excl_fail;``
+     - ``tagpipe_*``
+     - pending
+     -
+   * - m17
+     - wb
+     - datapath
+     - ``rtl/slice/slc_wb.sv:270``
+     - one-to-zero
+     - ``sent_q[entry] <= 1'b1;``
+     - ``sent_q[entry] <= 1'b0;``
+     - ``mshr_wb_*``
+     - pending
+     -
+   * - m18
+     - csr
+     - datapath
+     - ``rtl/csr/slc_csr.sv:164``
+     - fill-zero-to-one
+     - ``prdata_q <= '0;``
+     - ``prdata_q <= '1;``
+     - ``csr_*``
+     - pending
+     -
+   * - m19
+     - common
+     - datapath
+     - ``rtl/common/slc_rr_arb.sv:49``
+     - fill-one-to-zero
+     - ``mask_q <= '1;``
+     - ``mask_q <= '0;``
+     - ``@(mshr_random|mshr_fill_errors)``
+     - pending
+     -
+   * - m20
+     - tagpipe
+     - datapath
+     - ``rtl/slice/slc_tagpipe.sv:528``
+     - eq-to-ne
+     - ``(mshr_free_index_i == mshr_alloc_q);``
+     - ``(mshr_free_index_i != mshr_alloc_q);``
+     - ``tagpipe_*``
+     - pending
+     -
+   * - m21
+     - mshr
+     - datapath
+     - ``rtl/slice/slc_mshr.sv:358``
+     - fill-zero-to-one
+     - ``served_q[entry]     <= '0;``
+     - ``served_q[entry]     <= '1;``
+     - ``@(mshr_random|mshr_fill_errors)``
+     - pending
+     -
+   * - m22
+     - tagpipe
+     - datapath
+     - ``rtl/slice/slc_tagpipe_decide.sv:211``
+     - one-to-zero
+     - ``result.clear_set  = 1'b1;``
+     - ``result.clear_set  = 1'b0;``
+     - ``tagpipe_*``
+     - pending
+     -
+   * - m23
+     - part
+     - datapath
+     - ``rtl/part/slc_part_counters.sv:47``
+     - and-to-or
+     - ``installs_d[part] += SumW'(events_q[slice].install &&``
+     - ``installs_d[part] += SumW'(events_q[slice].install ||``
+     - ``csr_*``
+     - pending
+     -
+   * - m24
+     - excl
+     - datapath
+     - ``rtl/slice/slc_excl.sv:110``
+     - one-to-zero
+     - ``older_q[entry][target_index] <= 1'b1;``
+     - ``older_q[entry][target_index] <= 1'b0;``
+     - ``tagpipe_*``
+     - pending
+     -
+   * - m25
+     - mshr
+     - datapath
+     - ``rtl/slice/slc_mshr.sv:119``
+     - one-to-zero
+     - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b1;``
+     - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b0;``
+     - ``@(mshr_random|mshr_fill_errors)``
+     - pending
+     -
+   * - m26
+     - tagpipe
+     - datapath
+     - ``rtl/slice/slc_tagpipe.sv:173``
+     - eq-to-ne
+     - ``(t3_valid_q && t3_op_q.set == set) || (t4_valid_q && t4_op_q.set == set);``
+     - ``(t3_valid_q && t3_op_q.set != set) || (t4_valid_q && t4_op_q.set == set);``
+     - ``tagpipe_*``
+     - pending
+     -
+   * - m27
+     - tagpipe
+     - datapath
+     - ``rtl/slice/slc_tagpipe_decide.sv:99``
+     - zero-to-one
+     - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
+     - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
+     - ``tagpipe_*``
+     - pending
+     -
+   * - m28
+     - tagpipe
+     - datapath
+     - ``rtl/slice/slc_tagpipe_decide.sv:212``
+     - one-to-zero
+     - ``result.plru_write = 1'b1;``
+     - ``result.plru_write = 1'b0;``
+     - ``tagpipe_*``
+     - pending
+     -
+   * - m29
+     - port
+     - datapath
+     - ``rtl/port/slc_port.sv:165``
+     - plus-to-minus
+     - ``bytes   = (13'(len) + 13'd1) << size;``
+     - ``bytes   = (13'(len) - 13'd1) << size;``
+     - ``port_*``
+     - pending
+     -
+   * - m30
+     - tagpipe
+     - datapath
+     - ``rtl/slice/slc_tagpipe_decide.sv:107``
+     - zero-to-one
+     - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
+     - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
+     - ``tagpipe_*``
+     - pending
+     -
+
+.. mutant rows end
