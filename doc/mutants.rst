@@ -207,8 +207,8 @@ The table below is rewritten from the mutant table after every run.
      - ``if (commit_fire && decision.set_write) begin``
      - ``if (commit_fire || decision.set_write) begin``
      - ``tagpipe_*``
-     - pending
-     -
+     - survived
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m02
      - slice
      - control
@@ -217,8 +217,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign line_done = wr_valid_i && wr_i.last;``
      - ``assign line_done = wr_valid_i || wr_i.last;``
      - ``slice_*``
-     - pending
-     -
+     - killed by slice_smoke
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m03
      - slice
      - control
@@ -227,8 +227,8 @@ The table below is rewritten from the mutant table after every run.
      - ``rd_credit_o  <= '0;``
      - ``rd_credit_o  <= '1;``
      - ``slice_*``
-     - pending
-     -
+     - killed by slice_smoke
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m04
      - part
      - control
@@ -237,8 +237,8 @@ The table below is rewritten from the mutant table after every run.
      - ``end else if (entry.epoch_log2 < EPOCH_LOG2_W'(EPOCH_LOG2_MIN)) begin``
      - ``end else if (entry.epoch_log2 <= EPOCH_LOG2_W'(EPOCH_LOG2_MIN)) begin``
      - ``csr_*``
-     - pending
-     -
+     - survived
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m05
      - port
      - control
@@ -247,8 +247,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign b_fire   = bvalid_o && bready_i;``
      - ``assign b_fire   = bvalid_o || bready_i;``
      - ``port_*``
-     - pending
-     -
+     - killed by port_random port_same_id port_backpressure port_reset
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m06
      - mshr
      - control
@@ -257,8 +257,8 @@ The table below is rewritten from the mutant table after every run.
      - ``if (install_fire && select_index_q == MSHR_W'(entry)) begin``
      - ``if (install_fire && select_index_q != MSHR_W'(entry)) begin``
      - ``@(mshr_random|mshr_fill_errors)``
-     - pending
-     -
+     - killed by mshr_random mshr_fill_errors
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m07
      - replay
      - control
@@ -267,8 +267,8 @@ The table below is rewritten from the mutant table after every run.
      - ``busy_q[park_index]  <= 1'b0;``
      - ``busy_q[park_index]  <= 1'b1;``
      - ``tagpipe_*``
-     - pending
-     -
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m08
      - data
      - control
@@ -277,8 +277,8 @@ The table below is rewritten from the mutant table after every run.
      - ``opq_count_q <= '0;``
      - ``opq_count_q <= '1;``
      - ``data_*``
-     - pending
-     -
+     - killed by data_random data_install_latency2 data_errors
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m09
      - mshr
      - control
@@ -287,8 +287,8 @@ The table below is rewritten from the mutant table after every run.
      - ``open_q[entry]      <= 1'b0;``
      - ``open_q[entry]      <= 1'b1;``
      - ``@(mshr_random|mshr_fill_errors)``
-     - pending
-     -
+     - killed by mshr_random mshr_fill_errors
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m10
      - slice
      - control
@@ -297,8 +297,8 @@ The table below is rewritten from the mutant table after every run.
      - ``if (other_go) prefer_wb_q <= !other_wb;``
      - ``if (other_go) prefer_wb_q <= other_wb;``
      - ``slice_*``
-     - pending
-     -
+     - survived
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m11
      - mshr
      - control
@@ -307,8 +307,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign rsp_push   = valid_q && !fill_q && !merge_q && !install_q;``
      - ``assign rsp_push   = valid_q || !fill_q && !merge_q && !install_q;``
      - ``@(mshr_random|mshr_fill_errors)``
-     - pending
-     -
+     - killed by mshr_random mshr_fill_errors
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m12
      - tagpipe
      - control
@@ -317,8 +317,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign req_ready_o     = t1_free && !install_go && !replay_go && !rcw_go && !maint_go && new_go;``
      - ``assign req_ready_o     = t1_free || !install_go && !replay_go && !rcw_go && !maint_go && new_go;``
      - ``tagpipe_*``
-     - pending
-     -
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_bandwidth tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m13
      - mshr
      - control
@@ -327,8 +327,8 @@ The table below is rewritten from the mutant table after every run.
      - ``inst_valid_q <= 1'b0;``
      - ``inst_valid_q <= 1'b1;``
      - ``@(mshr_random|mshr_fill_errors)``
-     - pending
-     -
+     - survived
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m14
      - tagpipe
      - control
@@ -337,8 +337,8 @@ The table below is rewritten from the mutant table after every run.
      - ``t3_valid_q <= 1'b0;``
      - ``t3_valid_q <= 1'b1;``
      - ``tagpipe_*``
-     - pending
-     -
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_bandwidth tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m15
      - data
      - control
@@ -347,8 +347,8 @@ The table below is rewritten from the mutant table after every run.
      - ``victim_done_q <= 1'b0;``
      - ``victim_done_q <= 1'b1;``
      - ``data_*``
-     - pending
-     -
+     - survived
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m16
      - tagpipe
      - datapath
@@ -357,8 +357,8 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_touch = !excl_fail;``
      - ``result.plru_touch = excl_fail;``
      - ``tagpipe_*``
-     - pending
-     -
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_l8
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m17
      - wb
      - datapath
@@ -367,8 +367,8 @@ The table below is rewritten from the mutant table after every run.
      - ``sent_q[entry] <= 1'b1;``
      - ``sent_q[entry] <= 1'b0;``
      - ``mshr_wb_*``
-     - pending
-     -
+     - killed by mshr_wb_random mshr_wb_forward_stress
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m18
      - csr
      - datapath
@@ -377,8 +377,8 @@ The table below is rewritten from the mutant table after every run.
      - ``prdata_q <= '0;``
      - ``prdata_q <= '1;``
      - ``csr_*``
-     - pending
-     -
+     - survived
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m19
      - common
      - datapath
@@ -387,8 +387,8 @@ The table below is rewritten from the mutant table after every run.
      - ``mask_q <= '1;``
      - ``mask_q <= '0;``
      - ``@(mshr_random|mshr_fill_errors)``
-     - pending
-     -
+     - survived
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m20
      - tagpipe
      - datapath
@@ -397,8 +397,8 @@ The table below is rewritten from the mutant table after every run.
      - ``(mshr_free_index_i == mshr_alloc_q);``
      - ``(mshr_free_index_i != mshr_alloc_q);``
      - ``tagpipe_*``
-     - pending
-     -
+     - killed by tagpipe_random_sets
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m21
      - mshr
      - datapath
@@ -407,8 +407,8 @@ The table below is rewritten from the mutant table after every run.
      - ``served_q[entry]     <= '0;``
      - ``served_q[entry]     <= '1;``
      - ``@(mshr_random|mshr_fill_errors)``
-     - pending
-     -
+     - killed by mshr_random mshr_fill_errors
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m22
      - tagpipe
      - datapath
@@ -417,8 +417,8 @@ The table below is rewritten from the mutant table after every run.
      - ``result.clear_set  = 1'b1;``
      - ``result.clear_set  = 1'b0;``
      - ``tagpipe_*``
-     - pending
-     -
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_bandwidth tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m23
      - part
      - datapath
@@ -427,8 +427,8 @@ The table below is rewritten from the mutant table after every run.
      - ``installs_d[part] += SumW'(events_q[slice].install &&``
      - ``installs_d[part] += SumW'(events_q[slice].install ||``
      - ``csr_*``
-     - pending
-     -
+     - killed by csr_regs csr_counters csr_reset
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m24
      - excl
      - datapath
@@ -437,8 +437,8 @@ The table below is rewritten from the mutant table after every run.
      - ``older_q[entry][target_index] <= 1'b1;``
      - ``older_q[entry][target_index] <= 1'b0;``
      - ``tagpipe_*``
-     - pending
-     -
+     - killed by tagpipe_excl
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m25
      - mshr
      - datapath
@@ -447,8 +447,8 @@ The table below is rewritten from the mutant table after every run.
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b1;``
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b0;``
      - ``@(mshr_random|mshr_fill_errors)``
-     - pending
-     -
+     - killed by mshr_random mshr_fill_errors
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m26
      - tagpipe
      - datapath
@@ -457,8 +457,8 @@ The table below is rewritten from the mutant table after every run.
      - ``(t3_valid_q && t3_op_q.set == set) || (t4_valid_q && t4_op_q.set == set);``
      - ``(t3_valid_q && t3_op_q.set != set) || (t4_valid_q && t4_op_q.set == set);``
      - ``tagpipe_*``
-     - pending
-     -
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m27
      - tagpipe
      - datapath
@@ -467,8 +467,8 @@ The table below is rewritten from the mutant table after every run.
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
      - ``tagpipe_*``
-     - pending
-     -
+     - survived
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m28
      - tagpipe
      - datapath
@@ -477,8 +477,8 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_write = 1'b1;``
      - ``result.plru_write = 1'b0;``
      - ``tagpipe_*``
-     - pending
-     -
+     - survived
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m29
      - port
      - datapath
@@ -487,8 +487,8 @@ The table below is rewritten from the mutant table after every run.
      - ``bytes   = (13'(len) + 13'd1) << size;``
      - ``bytes   = (13'(len) - 13'd1) << size;``
      - ``port_*``
-     - pending
-     -
+     - killed by port_random port_same_id port_backpressure port_reset
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m30
      - tagpipe
      - datapath
@@ -497,7 +497,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
      - ``tagpipe_*``
-     - pending
-     -
+     - killed by tagpipe_ord_o3
+     - ``make mutants VARIANT=slc8 SEED=11``
 
 .. mutant rows end
