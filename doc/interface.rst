@@ -432,6 +432,7 @@ Performance
    * - Unloaded read-hit latency, AR handshake to first R beat
      - at most 16 cycles
    * - Memory bandwidth
-     - one 32 B beat per cycle per memory port each way
+     - one data beat per cycle per memory port each way (32 B in slc8, 16 B
+       in slc2)
 
 Measured figures are in the README with the make target that measured them.

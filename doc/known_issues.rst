@@ -9,7 +9,10 @@ failures.
 Failing tests
 -------------
 
-None at present.
+- ``perf_read_bw_offset``: slc8 64 B reads that start 32 B into a line reach
+  114.2 of the 115 B per cycle target. Each such read is two line ops of one
+  beat, and a port splits one line op per cycle, so the pattern has no slack
+  left for slice conflicts between ports.
 
 Features not yet built
 ----------------------

@@ -1,0 +1,2 @@
+-f rtl/slc8.f
+dv/perf/tb_perf.sv
