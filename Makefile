@@ -5,7 +5,7 @@ UNITS   ?=
 VARIANTS := slc8 slc2
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model mutants synth pnr clean
+.PHONY: all lint test elab model mutants synth synth-slice pnr clean
 
 all: lint test elab
 
@@ -31,6 +31,9 @@ mutants:
 
 synth:
 	bash syn/synth.sh $(VARIANT)
+
+synth-slice:
+	bash syn/synth.sh $(VARIANT) slc_slice syn/slice.f
 
 pnr:
 	bash syn/pnr.sh $(VARIANT)

@@ -27,4 +27,19 @@ Features not yet built
 Missed targets
 --------------
 
-None measured yet.
+- Slice area: ``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to
+  135,428 cells, of which 191 are macros, against the target of 60,000
+  cells of logic. The largest parts are the MSHR control (25,652 cells), the
+  tag pipeline (16,861, plus 9,514 in the replay queue), the write-back
+  control (12,543) and the per-port response queues (10,948). No reduction
+  has been attempted yet.
+- Read-hit bandwidth at a 32 B offset, see ``perf_read_bw_offset`` above.
+
+Flow
+----
+
+- ``make synth`` on a whole variant stops in Yosys, because the kept
+  hierarchy names do not match the parameterized module names. The slice is
+  synthesized alone by ``make synth-slice``.
+- ``make pnr`` has no script yet, so nothing has been placed, routed or
+  timed.

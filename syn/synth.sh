@@ -53,7 +53,7 @@ if ! make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$build"
   fail "flow synthesis failed, see $build/synth.log"
 fi
 
-report=$(find "$build/reports" -name synth_stat.txt | head -1)
+report=$(find "$build/reports" -path "*/$top/*" -name synth_stat.txt | head -1)
 [ -n "$report" ] || fail "no synthesis report"
 echo "synth $variant ($top): PASS, report $report"
 grep -E "Chip area|cells$" "$report" | head -5

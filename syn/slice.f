@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/pkg/slc_pkg.sv
+rtl/pkg/slc_ecc_pkg.sv
+-F rtl/common/common.f
+-F rtl/slice/slice.f
