@@ -207,8 +207,8 @@ The table below is rewritten from the mutant table after every run.
      - ``if (commit_fire && decision.set_write) begin``
      - ``if (commit_fire || decision.set_write) begin``
      - ``tagpipe_*``
-     - survived
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - survived (waived: the set-write address and entries are read only in the cycle after a commit that writes the set, and both designs load them on that commit, so the extra loads are never seen. An eqy proof over the tag pipeline with its RAMs did not finish.)
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
    * - m02
      - slice
      - control
@@ -218,7 +218,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign line_done = wr_valid_i || wr_i.last;``
      - ``slice_*``
      - killed by slice_smoke
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
    * - m03
      - slice
      - control
@@ -228,7 +228,7 @@ The table below is rewritten from the mutant table after every run.
      - ``rd_credit_o  <= '1;``
      - ``slice_*``
      - killed by slice_smoke
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
    * - m04
      - part
      - control
@@ -237,8 +237,8 @@ The table below is rewritten from the mutant table after every run.
      - ``end else if (entry.epoch_log2 < EPOCH_LOG2_W'(EPOCH_LOG2_MIN)) begin``
      - ``end else if (entry.epoch_log2 <= EPOCH_LOG2_W'(EPOCH_LOG2_MIN)) begin``
      - ``csr_*``
-     - survived
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - survived (equivalent: an epoch at the minimum is legal and keeps the same value on either branch, proved by dv/mutants/eqy/m04.eqy)
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="part csr common"``
    * - m05
      - port
      - control
@@ -257,8 +257,8 @@ The table below is rewritten from the mutant table after every run.
      - ``if (install_fire && select_index_q == MSHR_W'(entry)) begin``
      - ``if (install_fire && select_index_q != MSHR_W'(entry)) begin``
      - ``@(mshr_random|mshr_fill_errors)``
-     - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by mshr_random mshr_fill_errors, line moved to 412
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
    * - m07
      - replay
      - control
@@ -278,7 +278,7 @@ The table below is rewritten from the mutant table after every run.
      - ``opq_count_q <= '1;``
      - ``data_*``
      - killed by data_random data_install_latency2 data_errors
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
    * - m09
      - mshr
      - control
@@ -287,8 +287,8 @@ The table below is rewritten from the mutant table after every run.
      - ``open_q[entry]      <= 1'b0;``
      - ``open_q[entry]      <= 1'b1;``
      - ``@(mshr_random|mshr_fill_errors)``
-     - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by mshr_random mshr_fill_errors, line moved to 380
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
    * - m10
      - slice
      - control
@@ -297,8 +297,8 @@ The table below is rewritten from the mutant table after every run.
      - ``if (other_go) prefer_wb_q <= !other_wb;``
      - ``if (other_go) prefer_wb_q <= other_wb;``
      - ``slice_*``
-     - survived
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by slice_smoke
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
    * - m11
      - mshr
      - control
@@ -308,7 +308,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign rsp_push   = valid_q || !fill_q && !merge_q && !install_q;``
      - ``@(mshr_random|mshr_fill_errors)``
      - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
    * - m12
      - tagpipe
      - control
@@ -317,8 +317,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign req_ready_o     = t1_free && !install_go && !replay_go && !rcw_go && !maint_go && new_go;``
      - ``assign req_ready_o     = t1_free || !install_go && !replay_go && !rcw_go && !maint_go && new_go;``
      - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_bandwidth tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_bandwidth tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
    * - m13
      - mshr
      - control
@@ -327,8 +327,8 @@ The table below is rewritten from the mutant table after every run.
      - ``inst_valid_q <= 1'b0;``
      - ``inst_valid_q <= 1'b1;``
      - ``@(mshr_random|mshr_fill_errors)``
-     - survived
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by mshr_random mshr_fill_errors
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
    * - m14
      - tagpipe
      - control
@@ -337,8 +337,8 @@ The table below is rewritten from the mutant table after every run.
      - ``t3_valid_q <= 1'b0;``
      - ``t3_valid_q <= 1'b1;``
      - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_bandwidth tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_bandwidth tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
    * - m15
      - data
      - control
@@ -347,8 +347,8 @@ The table below is rewritten from the mutant table after every run.
      - ``victim_done_q <= 1'b0;``
      - ``victim_done_q <= 1'b1;``
      - ``data_*``
-     - survived
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by data_random data_install_latency2 data_errors
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
    * - m16
      - tagpipe
      - datapath
@@ -358,7 +358,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_touch = excl_fail;``
      - ``tagpipe_*``
      - killed by tagpipe_random_set tagpipe_random_sets tagpipe_l8
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
    * - m17
      - wb
      - datapath
@@ -377,8 +377,8 @@ The table below is rewritten from the mutant table after every run.
      - ``prdata_q <= '0;``
      - ``prdata_q <= '1;``
      - ``csr_*``
-     - survived
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - survived (equivalent: every APB access follows a setup phase that loads PRDATA, so the reset value is never sampled, proved by dv/mutants/eqy/m18.eqy)
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="part csr common"``
    * - m19
      - common
      - datapath
@@ -387,8 +387,8 @@ The table below is rewritten from the mutant table after every run.
      - ``mask_q <= '1;``
      - ``mask_q <= '0;``
      - ``@(mshr_random|mshr_fill_errors)``
-     - survived
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - survived (equivalent: an all-zero and an all-one mask both grant the lowest request, and the first advance rebuilds the mask from the grant, proved by dv/mutants/eqy/m19.eqy)
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="part csr common"``
    * - m20
      - tagpipe
      - datapath
@@ -398,7 +398,7 @@ The table below is rewritten from the mutant table after every run.
      - ``(mshr_free_index_i != mshr_alloc_q);``
      - ``tagpipe_*``
      - killed by tagpipe_random_sets
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
    * - m21
      - mshr
      - datapath
@@ -407,8 +407,8 @@ The table below is rewritten from the mutant table after every run.
      - ``served_q[entry]     <= '0;``
      - ``served_q[entry]     <= '1;``
      - ``@(mshr_random|mshr_fill_errors)``
-     - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by mshr_random mshr_fill_errors, line moved to 361
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
    * - m22
      - tagpipe
      - datapath
@@ -417,8 +417,8 @@ The table below is rewritten from the mutant table after every run.
      - ``result.clear_set  = 1'b1;``
      - ``result.clear_set  = 1'b0;``
      - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_bandwidth tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_bandwidth tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
    * - m23
      - part
      - datapath
@@ -428,7 +428,7 @@ The table below is rewritten from the mutant table after every run.
      - ``installs_d[part] += SumW'(events_q[slice].install ||``
      - ``csr_*``
      - killed by csr_regs csr_counters csr_reset
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="part csr common"``
    * - m24
      - excl
      - datapath
@@ -448,7 +448,7 @@ The table below is rewritten from the mutant table after every run.
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b0;``
      - ``@(mshr_random|mshr_fill_errors)``
      - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
    * - m26
      - tagpipe
      - datapath
@@ -457,8 +457,8 @@ The table below is rewritten from the mutant table after every run.
      - ``(t3_valid_q && t3_op_q.set == set) || (t4_valid_q && t4_op_q.set == set);``
      - ``(t3_valid_q && t3_op_q.set != set) || (t4_valid_q && t4_op_q.set == set);``
      - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
    * - m27
      - tagpipe
      - datapath
@@ -467,8 +467,8 @@ The table below is rewritten from the mutant table after every run.
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
      - ``tagpipe_*``
-     - survived
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by tagpipe_targets_full
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
    * - m28
      - tagpipe
      - datapath
@@ -477,8 +477,8 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_write = 1'b1;``
      - ``result.plru_write = 1'b0;``
      - ``tagpipe_*``
-     - survived
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - survived (waived: the masked PLRU walk reads a node only where both subtrees hold candidates, and a victim is chosen by PLRU only when every candidate way was installed, and so touched, since init. The bits left from before init are never read. A proof needs an invariant over the PLRU RAM and was not finished.)
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
    * - m29
      - port
      - datapath
@@ -498,6 +498,6 @@ The table below is rewritten from the mutant table after every run.
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
      - ``tagpipe_*``
      - killed by tagpipe_ord_o3
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
 
 .. mutant rows end

@@ -784,6 +784,16 @@ module tb_data;
     busy_percent = 0;
     drain();
 
+    // RESET BETWEEN OPS
+    // The array keeps its contents over a reset, so the model carries on. The
+    // first op after the reset has a victim, which must still read its beats.
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    do_victim_only(OUT_RD_MISS, 1, 1);
+    do_read(1, 1);
+    drain();
+
     // LEFTOVERS
     for (int port = 0; port < NumPorts; port++) begin
       if (exp_rsp[port].size() != 0) fail($sformatf("%0d responses missing on port %0d", exp_rsp[port].size(), port));

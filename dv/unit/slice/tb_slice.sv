@@ -156,6 +156,28 @@ module tb_slice;
 
   assign cycle = CYCLE_W'(cycles);
 
+  // RESPONSE SOURCE ORDER
+  // MSHR target beats and write-back forwards alternate when both wait. The
+  // winner of the first tie after reset is left open.
+  bit last_was_wb;
+  bit source_seen;
+  int source_ties;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      source_seen <= 1'b0;
+    end else if (dut.u_rsp.mshr_ready_o || dut.u_rsp.wb_ready_o) begin
+      if (dut.u_rsp.mshr_valid_i && dut.u_rsp.wb_valid_i) begin
+        source_ties++;
+        if (source_seen && dut.u_rsp.wb_ready_o == last_was_wb) begin
+          fail("MSHR and write-back responses did not alternate");
+        end
+      end
+      last_was_wb <= dut.u_rsp.wb_ready_o;
+      source_seen <= 1'b1;
+    end
+  end
+
   always_comb begin
     tables = '0;
     for (int part = 0; part < PARTS; part++) tables.entry[part] = PART_ENTRY_RESET;
@@ -591,6 +613,8 @@ module tb_slice;
       if (wr_credits[port] != WR_CREDITS) fail($sformatf("port %0d write credits %0d", port, wr_credits[port]));
     end
     if (writebacks == 0) fail("no write-back was seen");
+    $display("%0d ties between MSHR and write-back responses", source_ties);
+    if (source_ties < 2) fail("MSHR and write-back responses never waited together");
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL");
     $finish;

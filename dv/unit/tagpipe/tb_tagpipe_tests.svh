@@ -373,6 +373,33 @@ task automatic test_ord_l2();
   drain_resources();
 endtask
 
+// A read behind a full target list parks once and sleeps until its MSHR frees.
+task automatic test_targets_full();
+  line_addr_t line;
+  int         parks;
+  gap_percent = 0;
+  stall_percent = 0;
+  error_percent = 0;
+  for (int round = 0; round < 4; round++) begin
+    line = make_line(40 + round, 1);
+    fill_min = 200;
+    fill_max = 200;
+    for (int index = 0; index < MSHR_TARGETS; index++) push(line, 0, 0, HINT_NORMAL, 0);
+    run_cycles(20);
+    parks = outcome_count[OUT_PARK];
+    push(line, 0, 0, HINT_NORMAL, 0, 0, 1, 1);
+    run_cycles(60);
+    if (parked_count() != 1) fail("the read behind a full target list did not park");
+    if (outcome_count[OUT_PARK] != parks + 1) begin
+      fail($sformatf("%0d parks before the MSHR freed, expected 1", outcome_count[OUT_PARK] - parks));
+    end
+    fill_min = 4;
+    fill_max = 40;
+    wait_idle();
+    drain_resources();
+  end
+endtask
+
 task automatic run_test();
   case (test_name)
     "random_set":  test_random_set();
@@ -389,6 +416,7 @@ task automatic run_test();
     "ord_o2":      test_ord_o2();
     "ord_o3":      test_ord_o3();
     "ord_l2":      test_ord_l2();
+    "targets_full": test_targets_full();
     default:       fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
