@@ -193,6 +193,15 @@ line of the first beat for WRAP, and one per beat for FIXED. Each line op asks
 only for the 32 B beats it needs and names the one that holds the first
 requested byte as its critical beat, which is returned first.
 
+A WRAP burst that starts part-way into its container enters the line of its
+first beat twice, once at the start and once after the wrap. A read is one
+line op per line all the same. A write is cut where its address wraps back to
+the container base, so that line gets two write line ops with disjoint
+strobes, the one before the wrap first. Each is decided on its own, which
+means that a full-line WRAP write starting mid-line is seen as two partial
+writes (a miss then fetches the line from memory). The poison rule below
+applies to each line op separately.
+
 Outcomes on hit and miss
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -291,9 +300,11 @@ word is treated as poisoned.
 
 Poison enters on WUSER or on memory RUSER and travels with the data through
 every buffer. It leaves on RUSER with SLVERR, and on memory WUSER when a
-poisoned line is written back. A word loses its poison only when all eight of
-its bytes are written. A partial write into a poisoned word leaves it
-poisoned.
+poisoned line is written back. A word loses its poison only when one line op
+writes all eight of its bytes. The transfers of one burst that fall into one
+line op count together, but two line ops that each write part of a word leave
+it poisoned, as does any partial write into a poisoned word. A written word
+carries the poison of its WUSER lanes.
 
 A fill answered with SLVERR or DECERR is not allocated and its readers get that
 code. If writes merged into it, the line is allocated dirty, the written bytes
