@@ -41,7 +41,11 @@ Life cycle
    is a read-modify-write of its buffer word.
 #. **Serve.** Once both fill beats are in and no merge is owed, the targets
    are answered in list order from the line buffer.
-#. **Install.** An allocating entry then requests an install op. Its commit
+#. **Install.** An allocating entry requests an install op once both fill
+   beats are in, whether or not merges are still owed. The data array performs
+   owed merges ahead of the install reads because its op queue is in commit
+   order, and waiting for them would let a stream of write merges hold the
+   install back for as long as the stream lasts. Its commit
    (``OUT_INSTALL`` or ``OUT_INSTALL_DROP``) closes the entry, and after
    ``OUT_INSTALL`` the data array reads both beats through ``inst_rd_*``.
 #. **Retire.** The entry frees when every target beat has been read out of
@@ -116,9 +120,9 @@ only in a cycle with a fill beat, or, for install reads, a merge.
 
 Install read data appears exactly two cycles after the ``inst_rd`` handshake,
 with all strobes set. The install request names the entry chosen round robin
-and holds it until taken. ``install_valid_o`` drops for a cycle or more when a
-write merges into that entry before the tag pipeline takes it, and comes back
-once the merge data has landed, with ``dirty`` set.
+and holds it until taken. A write merge that commits into that entry while
+the request waits sets ``dirty`` on the request in the same cycle, and the
+request stays up.
 
 Retirement bound
 ~~~~~~~~~~~~~~~~

@@ -244,10 +244,13 @@ module slc_mshr
   logic              select_load;
   logic              install_fire;
 
+  // Merges still owed do not hold the install back. The data array performs them ahead of the
+  // install reads because its op queue is in commit order, and waiting for them would let a
+  // stream of write merges starve the install.
   always_comb begin
     for (int unsigned entry = 0; entry < MSHRS; entry++) begin
       install_requests[entry] = valid_q[entry] && !noalloc_q[entry] && (&filled_q[entry]) &&
-                                owed_q[entry] == '0 && !sent_q[entry] &&
+                                !sent_q[entry] &&
                                 !(select_valid_q && select_index_q == MSHR_W'(entry));
     end
   end
@@ -264,9 +267,7 @@ module slc_mshr
     .gnt_valid_o(install_select_valid)
   );
 
-  // A write merge committed into the selected entry withdraws the request until its data lands
-  assign install_valid_o = select_valid_q && owed_q[select_index_q] == '0 &&
-                           !(commit_write && commit_i.mshr == select_index_q);
+  assign install_valid_o = select_valid_q;
   assign install_fire    = install_valid_o && install_ready_i;
   assign select_load     = !select_valid_q || install_fire;
 
@@ -276,7 +277,9 @@ module slc_mshr
     install_o.set   = set_q[select_index_q];
     install_o.way   = way_q[select_index_q];
     install_o.part  = part_q[select_index_q];
-    install_o.dirty = dirty_q[select_index_q];
+    // A write merge committed in this cycle is not yet in the dirty flag. Withdrawing the
+    // request instead would lose the one cycle in which a stream of merges leaves T0 free.
+    install_o.dirty = dirty_q[select_index_q] || (commit_write && commit_i.mshr == select_index_q);
     install_o.error = error_q[select_index_q];
   end
 

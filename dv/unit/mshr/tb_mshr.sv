@@ -491,6 +491,14 @@ module tb_mshr;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
 
+    // No install read was issued, so the first edge out of reset sees no install data
+    fork
+      begin
+        @(posedge clk_i);
+        if (inst_rd_data_valid) fail("install read data right after reset");
+      end
+    join_none
+
     for (cycle = 0; cycle < Watchdog; cycle++) begin
       automatic bit draining = committed >= Ops;
       @(negedge clk_i);
@@ -527,7 +535,11 @@ module tb_mshr;
         merge.strb  = merges[0].strb;
         merge.poison = merges[0].poison;
       end
-      if (!inst_rd_valid) inst_on = inst_reads.size() != 0 && $urandom_range(0, 9) < 7;
+      // The data array reads an install only after the merges committed ahead of it
+      if (!inst_rd_valid) begin
+        inst_on = inst_reads.size() != 0 && entries[inst_reads[0].index].owed == 0 &&
+                  $urandom_range(0, 9) < 7;
+      end
       inst_rd_valid = inst_on;
       if (inst_on) begin
         inst_rd_mshr = MSHR_W'(inst_reads[0].index);
@@ -612,7 +624,7 @@ module tb_mshr;
 
       if (install_valid && install_ready) begin
         automatic entry_m entry = entries[install.mshr];
-        if (entry == null || entry.noalloc || entry.installing || entry.filled != 2'b11 || entry.owed != 0) begin
+        if (entry == null || entry.noalloc || entry.installing || entry.filled != 2'b11) begin
           fail("install request from an entry not ready");
         end else begin
           if (install.line != entry.line || install.set != entry.set || install.way != entry.way ||
