@@ -63,6 +63,13 @@ with `read_slang`); a missing tool fails the run.
 
 | item | target | measured | make target |
 |---|---|---|---|
-| read-hit bandwidth, slc8 | at least 115 B/cycle | not yet measured | `make test VARIANT=slc8 SEED=11` |
-| unloaded read-hit latency | at most 16 cycles | not yet measured | `make test VARIANT=slc8 SEED=11` |
-| slice logic area | under 60,000 cells | not yet measured | `make synth VARIANT=slc8` |
+| read-hit bandwidth, 64 B reads, slc8 | at least 115 B/cycle | 127.5 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw`) |
+| read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | at least 115 B/cycle | 114.2 B/cycle, missed | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
+| read-hit bandwidth, slc2 (64 B and 32 B reads) | at least 29 B/cycle | 32.0 B/cycle | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
+| unloaded read-hit latency, AR to first R | at most 16 cycles | 14 cycles, both variants | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`) |
+| memory bandwidth under a miss stream, slc8 | none set | 63.8 B/cycle, 168 reads in flight | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
+| isolation, exclusive mask with aggressors | identical hits, no evictions | 384 and 384 hits, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
+| slice area without macros | under 60,000 cells | 135,428 cells with 191 macros, missed | `make synth-slice VARIANT=slc8` |
+
+Timing at 600 MHz has not been checked: no placement or static timing
+analysis has been run yet.
