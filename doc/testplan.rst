@@ -1,0 +1,384 @@
+Top-level test plan
+===================
+
+The top-level testbench drives ``slc_top`` through its ports and checks
+every decision the block makes against a transaction-level reference model
+written from the interface specification, the register map and the tag
+pipeline notes. It never looks inside the design. The only view below the
+ports is the commit trace (``trace_o``), which the model reads to learn the
+order in which each slice committed its line ops. Expected values come from
+the model and the data image, never from the design.
+
+Environment
+-----------
+
+The testbench is ``tb_top`` in ``dv/top``. One binary per variant holds every
+test, and ``+test=NAME`` selects one. The variant is chosen with
+``+define+SLC_VARIANT_SLC2``, which sets the ``VARIANT`` parameter of
+``slc_top``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - File
+     - Role
+   * - Requesters
+     - ``tb_requester.sv``
+     - one AXI4 master per request port, driven from submission queues;
+       random gaps on AW, W and AR and random RREADY and BREADY
+   * - Memory
+     - ``tb_memory.sv``
+     - one AXI4 slave per memory port with programmable latency, random
+       ready and valid gaps on every channel, reordering across IDs,
+       injected SLVERR and DECERR on reads and writes, poison per 64-bit word,
+       held or youngest-first responses for the ordering cases
+   * - Registers
+     - ``tb_top.sv``
+     - APB4 driver and the software tasks ``slc_part_set``, ``slc_commit``,
+       ``slc_occupancy``, ``slc_hits`` and ``slc_misses``
+   * - Reference model
+     - ``tb_model_pkg.sv``
+     - tags, partition tables by version, tree PLRU, MSHRs, write-back
+       entries, parked ops, reservations and counters, fed from the trace
+   * - Data image and bursts
+     - ``tb_pkg.sv``
+     - flat image of every line (data and poison per word), memory contents,
+       burst split into line ops, slice hash
+   * - Tests
+     - ``tb_tests.svh``
+     - requester models (CPU cluster, GPU, I/O stash) and the tests below
+
+The requester models are tasks that submit bursts:
+
+- The CPU cluster issues reads and writes of every size, INCR, WRAP (critical
+  word first) and FIXED, narrow and unaligned, on eight IDs, with sparse
+  strobes, WUSER poison and exclusive pairs on a further four IDs.
+- The GPU streams 512 B INCR reads and writes.
+- The I/O stash agent writes full lines and partial lines with the stash
+  hint, and mixes in no-allocate writes and reads.
+
+How the model is fed
+~~~~~~~~~~~~~~~~~~~~
+
+When a burst is handshaked, the testbench splits it into line ops as the
+interface specification gives (one per line touched, one per beat for FIXED)
+and queues each op under its port, ID and line. Every trace record of a read
+or write is matched to the oldest queued op with that key. The model then
+decides which outcomes are legal from its own state and the partition table
+version in the record, and checks the outcome, slice, set, way, victim
+(valid, dirty, line and partition), exclusive flag and table version.
+
+- A write that commits is merged into the data image at once, so the image
+  always holds the latest committed write.
+- A read that commits takes a copy of the image line. Every R beat is
+  compared with that copy, byte by byte over the lanes it carries.
+- A dirty victim takes a copy of the image line when it is evicted, and the
+  memory model compares the write-back data, strobes and WUSER with it. A
+  write-around is compared with the bytes and strobes of its write.
+- An exclusive read that commits sets the reservation of its port and ID in
+  an eight-entry table per slice, replacing the oldest when full. A write
+  that commits clears every reservation on its line, and an exclusive write
+  must succeed exactly when its port, ID and line hold a reservation.
+- A fill that memory answers with an error makes its readers expect that
+  code. If writes merged into it, the model poisons every word they did not
+  fully write.
+- A write-back that memory answers with an error leaves its line undefined,
+  and later reads of it are not compared.
+
+The trace does not show MSHR retirement or the release of a write-back entry.
+The model treats an MSHR as possibly busy for 600 cycles after its install
+(or, for a no-allocate fetch, after its last fill beat) and a write-back
+entry for 64 cycles after its B response. A park is accepted only with a
+reason the model can see: an older parked op on the line, an open or
+possibly open fetch or write-back of the line, every way of the mask
+fill-pending, or MSHRs or write-back entries that may all be busy.
+
+The trace does not name the op that parks, only its port, ID and line. When
+an op with that key is already parked and a younger one is queued, a park
+record may be either one. The model then takes the younger op, and leaves a
+park it cannot attribute for certain out of the check that no op passes an
+older parked op.
+
+Invariants
+----------
+
+These are checked on every commit or handshake, in every test.
+
+- No line sits in two ways of a set, and no line has two open MSHRs.
+- A miss allocates only into a way of its partition's mask in the table
+  version the trace records, and that version never goes back.
+- The victim is the one the model chooses: the lowest invalid candidate,
+  else the masked PLRU walk, among ways that are not fill-pending.
+- Every read returns the latest write committed before it, or poison with
+  SLVERR.
+- No op commits ahead of an older op with the same port, ID and line, and no
+  op passes an older parked op on its line.
+- B is returned only after every line op of its burst has committed, with
+  OKAY or, for a successful exclusive write, EXOKAY.
+- Memory never sees a read and a write, or two writes, of one line
+  outstanding together, and every memory read or write belongs to a fetch or
+  write-back the model expects.
+- No request port accepts a transfer before every slice has traced its 1,024
+  initialization steps.
+- OCCUPANCYn, RD_HITSn and RD_MISSESn equal the model's counts once traffic
+  has stopped.
+- A watchdog stops every test at 400,000 cycles, and a progress check fails a
+  test that has work open and no handshake or commit for 20,000 cycles.
+
+Tests
+-----
+
+Every test starts from random initial state (``+verilator+rand+reset+2``)
+with assertions on. ``make test VARIANT=slc8 SEED=11`` runs the list in
+``dv/top/tests.txt``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Variants
+     - What it checks
+   * - ``top_smoke``
+     - both
+     - ID and CONFIG, then full-line, partial, narrow and no-allocate reads
+       and writes on every port, counters at the end
+   * - ``top_wrap_split``
+     - both
+     - WRAP bursts that wrap inside a line and across two lines give one line
+       op per line
+   * - ``top_random_mix``
+     - both
+     - CPU, GPU and I/O stash traffic on overlapping lines with 25% gaps on
+       every channel, memory latency 10 to 120, 2% fill errors, 1%
+       write-back errors, poisoned memory words and WUSER poison; partitions
+       with disjoint masks and one with an empty mask
+   * - ``top_random_clean``
+     - slc8
+     - the same traffic without gaps or errors
+   * - ``top_one_set``
+     - both
+     - every port on 24 lines of one set, so misses, victims, write-backs,
+       forwards and parks meet
+   * - ``top_reset``
+     - both
+     - reset in mid-traffic, an AR presented in the first cycle after reset,
+       registers readable and INIT_DONE clear right after reset, a second
+       reset during initialization, then traffic and counters
+   * - ``top_paper_fig1``
+     - both
+     - the reference stream of the paper on a set confined to four ways
+   * - ``top_isolation``
+     - both
+     - partition 1 with mask 16'h000F and a resident working set, alone and
+       with aggressors thrashing the same sets in other partitions
+   * - ``top_hit_bandwidth``
+     - both
+     - every port streams 128 B reads over resident lines
+   * - ``top_beat_mask_bandwidth``
+     - both
+     - slc8 streams 64 B bursts that start 32 B into a line, slc2 streams
+       32 B bursts
+   * - ``top_hit_latency``
+     - both
+     - single-beat read hits on idle ports, AR handshake to first R beat
+   * - ``top_memory_bandwidth``
+     - both
+     - reads of new lines from every port, memory latency 140 to 160
+   * - ``top_excl_race``
+     - both
+     - exclusive write against a plain write from another port at every
+       small offset of issue time
+   * - ``top_excl_evict``
+     - both
+     - reserved line evicted between the exclusive read and write, then a
+       plain write between them
+   * - ``top_victim_reread``
+     - slc8
+     - a miss evicts a dirty line and that line is read and written right
+       behind it
+   * - ``top_fill_write_stream``
+     - slc8
+     - forty writes to a line while its fetch-and-merge fill is in flight,
+       then eight more right after its install
+   * - ``top_park_order``
+     - slc8
+     - every MSHR busy, then a partial write, a full-line write and a FIXED
+       write of one line with one ID
+   * - ``top_replay_fill``
+     - slc8
+     - every MSHR busy and the replay queue filled, hits to resident lines of
+       the same slice meanwhile
+   * - ``top_fill_error``
+     - both
+     - fills answered SLVERR or DECERR with and without merged partial writes
+   * - ``top_wb_error``
+     - slc8
+     - a dirty victim's write-back answered SLVERR must raise the interrupt
+   * - ``top_commit_stream``
+     - slc8
+     - partition commits every few cycles during a miss stream, VERSION at
+       the end
+   * - ``top_ord_o1`` to ``top_ord_l2``
+     - slc8
+     - the four ordering counterexamples, stimulus as the ordering notes give
+
+The reference stream test replays the example of Section 2.2 (Figure 1) of
+"A Comparison of Capacity Management Schemes for Shared CMP Caches". Lines A,
+C, E and F of partition 1 are loaded into one set whose partitions both have
+mask 16'h000F, then the stream B A B C B E B F B A is read, B from partition 2.
+The outcome of every reference comes from the model (the paper's LRU column
+M M H M H M H M H M is printed for comparison only, because the block uses
+tree PLRU).
+
+The isolation test passes only if partition 1 counts the same number of hits
+with and without the aggressors, every one of its reads hits, RD_HITS1 moves
+by the same amount, and none of its lines is evicted after warm-up.
+
+The random tests run with ``+wrap_at_zero`` for now, which keeps WRAP bursts
+on line boundaries. ``top_wrap_split`` covers the WRAP bursts that wrap
+inside a line until the question below is settled.
+
+Cover points
+------------
+
+Each directed test fails if its stimulus did not produce the outcome it is
+about. ``top_random_mix`` must reach ``OUT_RD_MERGE``, ``OUT_WR_MERGE``,
+``OUT_PARK``, ``OUT_WR_AROUND``, ``OUT_RD_MISS_NOALLOC``,
+``OUT_WR_MISS_FULL``, ``OUT_EXCL_FAIL`` and ``OUT_INSTALL_DROP``, and
+``top_one_set`` must reach ``OUT_PARK``, ``OUT_RD_FORWARD`` and
+``OUT_RD_MERGE``.
+
+Design review cases
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 45 45
+
+   * - Case
+     - Top-level test
+     - Notes
+   * - P1
+     - all slc2 tests
+     - ``top_random_mix`` includes lines whose tags use every bit up to PA[39]
+   * - P2
+     - ``top_excl_race``, ``top_excl_evict``
+     -
+   * - O1
+     - ``top_victim_reread``, ``top_ord_o1``, ``top_one_set``
+     - memory ordering checked by the memory model
+   * - O2
+     - ``top_fill_write_stream``, ``top_ord_o2``
+     -
+   * - O3
+     - ``top_park_order``, ``top_ord_o3``
+     -
+   * - L2
+     - ``top_replay_fill``, ``top_ord_l2``
+     - the overflow assertion itself is in the tag pipeline
+   * - L3
+     - ``top_fill_error``, ``top_random_mix``
+     -
+   * - L7
+     - ``top_wb_error``
+     - fails until the error log and interrupt are built
+   * - L8
+     - ``top_commit_stream``
+     -
+   * - B1
+     - ``top_hit_bandwidth``
+     -
+   * - B2
+     - ``top_beat_mask_bandwidth``
+     -
+   * - B3
+     - ``top_memory_bandwidth``
+     - prints the fills in flight per memory port
+   * - B5
+     - ``top_hit_latency``
+     -
+   * - R1
+     - none yet
+     - flush completion while a victim write-back is still pending: a
+       CLEAN_INV flush by partition starts while a dirty line of that
+       partition, just evicted by a miss, waits for its B response, which the
+       memory model holds; ``slc_wait_idle`` must not return before that B
+   * - R2
+     - none at top level
+     - poison plus any single further bit flip must still decode as poison;
+       this is a unit test of the data code
+
+L1, L4, L5, L6 and B4 need error injection inside the arrays or the walker,
+which the top level cannot reach through its ports. They are left to the unit
+tests and to the decay work.
+
+Measured targets
+----------------
+
+Measured with seed 11, the same build options and plusargs as
+``make test VARIANT=slc8 SEED=11`` and ``make test VARIANT=slc2 SEED=11``.
+Each test prints its figure with that make target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Item
+     - Target
+     - slc8
+     - slc2
+   * - Read-hit bandwidth, 128 B bursts (``top_hit_bandwidth``)
+     - 115 (slc8), 29 (slc2) B/cycle
+     - 127.2 B/cycle
+     - 32.0 B/cycle
+   * - Read-hit bandwidth, B2 bursts (``top_beat_mask_bandwidth``)
+     - 115 (slc8), 29 (slc2) B/cycle
+     - 128.0 B/cycle
+     - 32.0 B/cycle
+   * - Unloaded read-hit latency (``top_hit_latency``)
+     - at most 16 cycles
+     - 14 cycles
+     - 14 cycles
+   * - Memory read bandwidth under a miss stream (``top_memory_bandwidth``)
+     - one beat per cycle per memory port
+     - 62.0 of 64 B/cycle, 89 fills in flight per port
+     - 15.9 of 16 B/cycle, 46 fills in flight
+   * - Isolation (``top_isolation``)
+     - equal hits, no evictions
+     - 512 and 512 hits, 0 evictions
+     - 128 and 128 hits, 0 evictions
+
+Open questions
+--------------
+
+- The interface specification splits a burst into one line op per line it
+  touches. The request port notes cut a WRAP write of at most 64 B where it
+  wraps (two ops on one line) and visit the first line of a larger WRAP
+  twice. Which is meant? With two ops, a full-line WRAP write becomes two
+  partial writes and fetches the line from memory, which the interface
+  specification rules out, and RD_HITSn counts one line twice.
+- A word loses its poison when all eight of its bytes are written. The MSHR
+  notes count every merged write together, while a write hit is a separate
+  read-modify-write. Two partial writes that together cover a poisoned word
+  therefore clear it on the miss path and not on the hit path. Which is
+  intended?
+- RRESP is SLVERR "when any word of the beat is poisoned". For a narrow
+  transfer, does a poisoned word of the same 32 B internal beat outside the
+  transfer count? We accept either.
+- The ORD-L2 stimulus parks fifteen writes from port 0, but a port has a few
+  write credits per slice. We spread the parked writes over the other ports.
+- The interface specification keeps "at least eight" reservations per
+  slice, and the tag pipeline notes exactly eight with the oldest replaced.
+  The model follows the tag pipeline notes.
+
+Not yet covered
+---------------
+
+- Decay, epochs and the walker (no test yet), flush and ``slc_flush`` or
+  ``slc_wait_idle`` (R1 above), the error log and interrupt (``top_wb_error``
+  fails until they exist).
+- Correctable and uncorrectable tag and data errors, which need injection
+  inside the arrays.
+- Functional coverage from the coverage database; the cover points above are
+  checked by the tests themselves.
