@@ -23,8 +23,8 @@ says so, and the case is in the known-issues list.
      - requirement conflict
      - 36-bit entries in both variants: slc8 has a 21-bit tag and a 2-bit
        stamp, slc2 a 23-bit tag and no stamp
-     - ``make lint`` and ``make elab`` elaborate both variants; slc2 tests
-       with full 40-bit addresses: not yet written
+     - ``make lint`` and ``make elab`` on both variants; every slc2 test,
+       with ``top_random_mix`` using tag bits up to PA[39]
    * - P2
      - an exclusive monitor in the port lets an exclusive write pass while a
        write from another port to the same line is still in the crossbar, so
@@ -32,8 +32,7 @@ says so, and the case is in the known-issues list.
      - data corruption
      - reservations are kept at each slice's commit point, where writes to a
        line are serialized
-     - two-port exclusive race and eviction between the halves: not yet
-       written
+     - ``top_excl_race``, ``top_excl_evict``; ``tagpipe_excl``
    * - O1
      - a write-back allocated at T4 is invisible to a younger op on the same
        line in T1-T3, which fetches stale data
@@ -41,45 +40,47 @@ says so, and the case is in the known-issues list.
      - same-set hold at T0 makes every T4 decision visible to younger ops;
        the memory port asserts that no read and write to one line are
        outstanding together
-     - Murphi model 2 (``make model``), case ORD-O1; top-level test: not yet
-       written
+     - ``make model`` (slc_pipe, case ORD-O1); ``top_ord_o1``,
+       ``top_victim_reread``, ``top_one_set``, ``tagpipe_o1``; the memory
+       port's ordering assertion
    * - O2
      - an MSHR takes a write merge after its install has committed, and the
        write is lost
      - data corruption
      - the install closes the MSHR to new matches at its commit
-     - Murphi model 1 (``make model``), case ORD-O2; top-level test: not yet
-       written
+     - ``make model`` (slc_msgs, case ORD-O2); ``top_ord_o2``,
+       ``top_fill_write_stream``, ``tagpipe_o2``
    * - O3
      - a park at T4 is not seen by a younger write to the same line, which
        commits first and is later overwritten
      - data corruption
      - parks are T4 decisions covered by the same-set hold
-     - Murphi model 2 (``make model``), case ORD-O3; top-level test: not yet
-       written
+     - ``make model`` (slc_pipe, case ORD-O3); ``top_ord_o3``,
+       ``top_park_order``, ``tagpipe_o3``
    * - L1
      - a correctable-error rewrite puts an old word back over a younger write
      - data corruption
      - rewrites and scrubs are read-correct-write ops in the in-order data
        queue, queued only for a valid way
-     - data unit test with a write behind a corrected read: not yet written
+     - ``data_errors`` (correctable errors and the rewrite op); a write right
+       behind a corrected read at the top level is not yet written
    * - L2
      - ops already in T1-T4 overflow the replay queue and the pipe freezes
      - hang
      - parking admitted by credit at T0; a replaying op keeps its entry
-     - Murphi model 2 (``make model``), case ORD-L2; replay-queue overflow
-       assertion in the tag pipeline; top-level fill-up test: not yet written
+     - ``make model`` (slc_pipe, case ORD-L2); ``top_ord_l2``,
+       ``top_replay_fill``, ``tagpipe_l2``; replay-queue overflow assertion
    * - L3
      - a fill error leaves partly written words unpoisoned
      - data corruption
      - a word loses poison only when all eight bytes are written
-     - MSHR unit test with error fills and partial merges: not yet written
+     - ``mshr_fill_errors``, ``top_fill_error``, ``top_random_mix``
    * - L4
      - a fixed check pattern can't mark every data value as poisoned
      - data corruption
      - check bits XORed with a fixed poison mask, so the syndrome equals the
        mask for every value
-     - ECC unit test over random and corner values: not yet written
+     - ``ecc_data_secded``
    * - L5
      - a delayed walker pass lets two epoch steps fall inside one pass, so
        stamps alias
@@ -92,36 +93,39 @@ says so, and the case is in the known-issues list.
      - requirement missed
      - at most one removal per set write; a tag UE sends no event and sets a
        sticky inexact status
-     - occupancy check with tag UE injection: not yet written
+     - ``tagpipe_ecc`` (tag UE sends no event and flags inexact);
+       occupancy under a flush is not yet testable
    * - L7
      - a write-back error drops the only copy of dirty data silently
      - requirement missed
      - logged as fatal with the line address; the line is undefined from
        then on
-     - memory write error injection test: not yet written
+     - ``mshr_wb_random`` (error event with the line address);
+       ``top_wb_error`` fails until the interrupt is built
    * - L8
      - a partition commit between T3 and T4 makes an op commit a way outside
        the mask it read
      - requirement missed
      - tables read once at T3; the trace records the version
-     - commits during a miss stream: not yet written
+     - ``top_commit_stream``, ``tagpipe_l8``
    * - B1
      - head-of-line blocking at the slices caps read-hit bandwidth near
        105 B per cycle
      - requirement missed
      - per-port output queues at each slice and per-beat arbitration at the
        port
-     - read-hit bandwidth measurement in ``make test``: not yet written
+     - ``perf_read_bw``, ``top_hit_bandwidth``, ``xbar_random``
    * - B2
      - every line op returns two beats, so slc2 reaches 25 of 29 B per cycle
      - requirement missed
      - line ops carry a beat mask and only those beats move
-     - slc2 bandwidth run with 32 B bursts: not yet written
+     - ``perf_read_bw_32b`` (slc2), ``top_beat_mask_bandwidth``;
+       ``perf_read_bw_offset`` misses the target by 0.8 B per cycle
    * - B3
      - 32 return lines per port cap reads in flight at 128 lines
      - budget missed
      - 48 return lines per port
-     - miss-stream memory bandwidth run: not yet written
+     - ``perf_mem_bw``, ``top_memory_bandwidth``
    * - B4
      - a miss costs four tag accesses, so misses at memory rate and a
        restamping walker need 1.125 accesses per cycle
@@ -134,7 +138,8 @@ says so, and the case is in the known-issues list.
      - requirement at risk
      - bypass for the next beat in order, two stages per crossbar hop, data
        address issued at T4
-     - unloaded latency measurement in ``make test``: not yet written
+     - ``perf_latency``, ``smoke_latency``, ``top_hit_latency``; timing
+       at 600 MHz not yet run
    * - R1
      - a flush reports done while a selected line's ordinary victim
        write-back (or a no-allocate write-around) is still unacknowledged,
@@ -151,4 +156,4 @@ says so, and the case is in the known-issues list.
      - data corruption
      - the poison mask has odd weight and is no column of the code, so one
        further flip gives an even, uncorrectable syndrome
-     - ECC unit test of poison plus every single flip: not yet written
+     - ``ecc_data_secded``
