@@ -44,6 +44,15 @@ Missed targets
 Flow
 ----
 
+- The RTL is laid out by hand in Verible's style but has not been passed
+  through ``verible-verilog-format``, because the formatter splits the
+  arguments of the assertion macros (``$stable(x)`` becomes ``$stable``
+  and ``(x)`` on two lines). The files would need format-off markers
+  around their assertion sections first.
+- CI takes about 15 to 25 minutes on this 8-core machine against the
+  10-minute aim. Almost all of it is the C++ compilation of the three
+  top-level testbenches per variant.
+
 - ``make synth`` on a whole variant stops in Yosys, because the kept
   hierarchy names do not match the parameterized module names. The slice is
   synthesized alone by ``make synth-slice``.
