@@ -194,9 +194,11 @@ only for the 32 B beats it needs and names the one that holds the first
 requested byte as its critical beat, which is returned first.
 
 A WRAP burst that starts part-way into its container enters the line of its
-first beat twice, once at the start and once after the wrap. A read is one
-line op per line all the same. A write is cut where its address wraps back to
-the container base, so that line gets two write line ops with disjoint
+first beat twice, once at the start and once after the wrap. A WRAP read
+whose container is at most 64 B is one line op. A larger WRAP read gives that
+first line two read line ops, the part before the wrap first, and each is
+looked up and counted on its own. A write is cut where its address wraps back
+to the container base, so that line gets two write line ops with disjoint
 strobes, the one before the wrap first. Each is decided on its own, which
 means that a full-line WRAP write starting mid-line is seen as two partial
 writes (a miss then fetches the line from memory). The poison rule below

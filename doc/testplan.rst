@@ -63,7 +63,12 @@ How the model is fed
 
 When a burst is handshaked, the testbench splits it into line ops as the
 interface specification gives (one per line touched, one per beat for FIXED)
-and queues each op under its port, ID and line. Every trace record of a read
+and queues each op under its port, ID and line. A WRAP write is also cut where
+it wraps back to the container base, so a write that starts part-way into its
+container has two ops on its first line, queued in that order. Each op is
+merged into the data image on its own, which means that a word loses its
+poison only when one op writes all eight of its bytes. A failed fill poisons
+every word that no single merged write covered completely. Every trace record of a read
 or write is matched to the oldest queued op with that key. The model then
 decides which outcomes are legal from its own state and the partition table
 version in the record, and checks the outcome, slice, set, way, victim
@@ -146,8 +151,10 @@ with assertions on. ``make test VARIANT=slc8 SEED=11`` runs the list in
        and writes on every port, counters at the end
    * - ``top_wrap_split``
      - both
-     - WRAP bursts that wrap inside a line and across two lines give one line
-       op per line
+     - WRAP reads give one line op per line. WRAP writes that start
+       mid-container are cut at the wrap, and a full-line one that starts
+       mid-line becomes a partial write miss with a fetch, then a merge or
+       hit on the same line
    * - ``top_random_mix``
      - both
      - CPU, GPU and I/O stash traffic on overlapping lines with 25% gaps on
@@ -235,10 +242,6 @@ tree PLRU).
 The isolation test passes only if partition 1 counts the same number of hits
 with and without the aggressors, every one of its reads hits, RD_HITS1 moves
 by the same amount, and none of its lines is evicted after warm-up.
-
-The random tests run with ``+wrap_at_zero`` for now, which keeps WRAP bursts
-on line boundaries. ``top_wrap_split`` covers the WRAP bursts that wrap
-inside a line until the question below is settled.
 
 Cover points
 ------------
@@ -352,17 +355,12 @@ Each test prints its figure with that make target.
 Open questions
 --------------
 
-- The interface specification splits a burst into one line op per line it
-  touches. The request port notes cut a WRAP write of at most 64 B where it
-  wraps (two ops on one line) and visit the first line of a larger WRAP
-  twice. Which is meant? With two ops, a full-line WRAP write becomes two
-  partial writes and fetches the line from memory, which the interface
-  specification rules out, and RD_HITSn counts one line twice.
-- A word loses its poison when all eight of its bytes are written. The MSHR
-  notes count every merged write together, while a write hit is a separate
-  read-modify-write. Two partial writes that together cover a poisoned word
-  therefore clear it on the miss path and not on the hit path. Which is
-  intended?
+- The interface specification gives a WRAP read one line op per line, and
+  the request port notes visit the first line of a WRAP larger than a line
+  twice. The block does the latter, and ``top_wrap_split`` fails on its
+  128 B WRAP read that starts in the second line (a second read op on that
+  line, and RD_MISSES0 above the model). The model follows the interface
+  specification.
 - RRESP is SLVERR "when any word of the beat is poisoned". For a narrow
   transfer, does a poisoned word of the same 32 B internal beat outside the
   transfer count? We accept either.

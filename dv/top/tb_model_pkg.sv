@@ -561,7 +561,7 @@ package tb_model_pkg;
           op.mshr = new_mshr(slice, op.line, int'(t.way), 0);
           if (write) begin
             op.mshr.has_writes = 1;
-            op.mshr.written = op.strb;
+            op.mshr.written = whole_words(op.strb);
           end else begin
             op.mshr.has_reads = 1;
             op.mshr.targets = 1;
@@ -622,7 +622,7 @@ package tb_model_pkg;
         end else begin
           if (m.has_reads) tb_error($sformatf("write merged into a fetch with read targets: %s", describe(t)));
           m.has_writes = 1;
-          m.written |= op.strb;
+          m.written |= whole_words(op.strb);
           if (m.way >= 0 && s.valid[m.way] && s.line[m.way] == op.line) s.dirty[m.way] = 1;
         end
       end

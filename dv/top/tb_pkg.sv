@@ -122,7 +122,7 @@ package tb_pkg;
     return mem_get(line);
   endfunction
 
-  // A word loses its poison only when all eight bytes are written.
+  // A word loses its poison only when this one op writes all eight bytes.
   function automatic line_val_t merge_bytes(line_val_t value, logic [511:0] data,
                                             logic [63:0] strb, logic [7:0] poison);
     for (int w = 0; w < 8; w++) begin
@@ -216,7 +216,7 @@ package tb_pkg;
     int targets;
     bit has_reads;
     bit has_writes;
-    logic [63:0] written;
+    logic [63:0] written;         // words written whole by one op
     int err;
     bit fetched;
     longint alloc_cycle = -1;
@@ -273,6 +273,7 @@ package tb_pkg;
   // order the lines are first touched, and one per beat for FIXED.
   function automatic void build_ops(axi_txn t);
     line_op by_line[la_t];
+    logic [39:0] last_addr;
     t.ops.delete();
     t.excl = excl_legal(t);
     for (int beat = 0; beat < t.beats(); beat++) begin
@@ -283,6 +284,12 @@ package tb_pkg;
       line_op op;
       beat_span(t, beat, addr, lo, hi);
       line = addr[39:6];
+
+      // A WRAP write starts new ops where it wraps back to the container
+      // base, so a line entered twice gets two ops with disjoint strobes.
+      if (t.write && t.burst == 2 && beat > 0 && addr < last_addr) by_line.delete();
+      last_addr = addr;
+
       if (t.burst != 0 && by_line.exists(line)) begin
         op = by_line[line];
       end else begin
@@ -318,6 +325,14 @@ package tb_pkg;
       end
     end
     foreach (t.ops[i]) t.ops[i].full = &t.ops[i].strb;
+  endfunction
+
+  // Byte mask of the words that one op writes completely
+  function automatic logic [63:0] whole_words(logic [63:0] strb);
+    logic [63:0] mask;
+    mask = '0;
+    for (int w = 0; w < 8; w++) if (&strb[8*w +: 8]) mask[8*w +: 8] = 8'hFF;
+    return mask;
   endfunction
 
   // SUBMISSION QUEUES

@@ -75,8 +75,7 @@
   endtask
 
   // REQUESTER MODELS
-  // WRAP bursts start at a random beat unless +wrap_at_zero is given, which
-  // keeps them on line boundaries while the wrap split is investigated.
+  // WRAP bursts start at a random beat unless +wrap_at_zero is given
   bit wrap_start = !$test$plusargs("wrap_at_zero");
 
   // CPU cluster: every size, WRAP critical word first, narrow and unaligned, several IDs, exclusive pairs
@@ -220,17 +219,77 @@
   endtask
 
   // WRAP bursts that wrap inside a line and across two lines
+  function automatic bit check_split(axi_txn t, la_t lines[$]);
+    string got;
+    got = "";
+    foreach (t.ops[i]) got = {got, $sformatf(" %09h", t.ops[i].line)};
+    if (t.ops.size() != lines.size()) begin
+      tb_error($sformatf("port %0d addr %010h split into lines%s, expected %0d ops", t.port, t.addr, got, lines.size()));
+      return 0;
+    end
+    foreach (lines[i]) begin
+      if (t.ops[i].line != lines[i]) tb_error($sformatf("port %0d addr %010h split into lines%s", t.port, t.addr, got));
+      for (int j = 0; j < i; j++) begin
+        if (t.ops[j].line == lines[i] && (t.ops[j].strb & t.ops[i].strb) != 0) begin
+          tb_error($sformatf("port %0d addr %010h ops %0d and %0d share strobes", t.port, t.addr, j, i));
+        end
+      end
+    end
+    return 1;
+  endfunction
+
+  // The op before the wrap misses and fetches, the one after joins the fetch or hits
+  function automatic void check_cut_line(axi_txn t, int first, int second);
+    line_op early;
+    line_op late;
+    early = t.ops[first];
+    late = t.ops[second];
+    if (early.full || late.full || (early.strb | late.strb) != '1) begin
+      tb_error($sformatf("line %09h strobes %016h and %016h are not two halves of a full line",
+                         early.line, early.strb, late.strb));
+    end
+    if (early.outcome != OUT_WR_MISS_PARTIAL || early.mshr == null || !early.mshr.fetched) begin
+      tb_error($sformatf("line %09h first op outcome %0d, expected a partial write miss with a fetch",
+                         early.line, early.outcome));
+    end
+    if (late.outcome != OUT_WR_MERGE && late.outcome != OUT_WR_HIT) begin
+      tb_error($sformatf("line %09h second op outcome %0d, expected a merge or a hit", late.line, late.outcome));
+    end
+  endfunction
+
   task automatic test_wrap_split();
     wait_init();
+    cover_start();
     for (int port = 0; port < NPORTS; port++) begin
       la_t line;
+      axi_txn t;
       line = la_t'(34'h400 + port * 16);
-      run_txn(make_read(port, 1, {line, 6'(BUS_BYTES)}, MEM_BEATS - 1, BUS_SIZE, 2, 0, 0));
-      run_txn(make_write(port, 2, {line + 34'd2, 6'(BUS_BYTES)}, MEM_BEATS - 1, BUS_SIZE, 2, 0, 0));
-      run_txn(make_read(port, 3, {line + 34'd4, 6'd24}, 7, 3, 2, 0, 0));
-      run_txn(make_write(port, 4, {line + 34'd6, 6'd40}, 7, 3, 2, 0, 0));
-      run_txn(make_read(port, 5, {line + 34'd9, 6'd32}, 2 * MEM_BEATS - 1, BUS_SIZE, 2, 0, 0));
-      run_txn(make_write(port, 6, {line + 34'd11, 6'd32}, 2 * MEM_BEATS - 1, BUS_SIZE, 2, 0, 0));
+
+      // Container of one line
+      t = make_read(port, 1, {line, 6'(BUS_BYTES)}, MEM_BEATS - 1, BUS_SIZE, 2, 0, 0);
+      run_txn(t);
+      void'(check_split(t, '{line}));
+      t = make_write(port, 2, {line + 34'd2, 6'(BUS_BYTES)}, MEM_BEATS - 1, BUS_SIZE, 2, 0, 0);
+      run_txn(t);
+      if (check_split(t, '{line + 34'd2, line + 34'd2})) check_cut_line(t, 0, 1);
+      t = make_read(port, 3, {line + 34'd4, 6'd24}, 7, 3, 2, 0, 0);
+      run_txn(t);
+      void'(check_split(t, '{line + 34'd4}));
+      t = make_write(port, 4, {line + 34'd6, 6'd40}, 7, 3, 2, 0, 0);
+      run_txn(t);
+      if (check_split(t, '{line + 34'd6, line + 34'd6})) check_cut_line(t, 0, 1);
+
+      // Container of two lines
+      t = make_read(port, 5, {line + 34'd9, 6'd32}, 2 * MEM_BEATS - 1, BUS_SIZE, 2, 0, 0);
+      run_txn(t);
+      void'(check_split(t, '{line + 34'd9, line + 34'd8}));
+      t = make_write(port, 6, {line + 34'd11, 6'd32}, 2 * MEM_BEATS - 1, BUS_SIZE, 2, 0, 0);
+      run_txn(t);
+      if (check_split(t, '{line + 34'd11, line + 34'd10, line + 34'd11})) check_cut_line(t, 0, 2);
+      if (t.ops.size() == 3 && t.ops[1].outcome != OUT_WR_MISS_FULL) begin
+        tb_error($sformatf("line %09h outcome %0d, expected a full-line write miss", t.ops[1].line, t.ops[1].outcome));
+      end
+
       run_txn(line_read(port, 7, line + 34'd2, 0));
       run_txn(line_read(port, 7, line + 34'd6, 0));
       run_txn(line_read(port, 7, line + 34'd10, 0));
@@ -238,6 +297,7 @@
     end
     wait_quiet();
     check_counters();
+    cover_need(OUT_WR_MISS_PARTIAL, "WRAP write cut at the wrap");
   endtask
 
   // RANDOM MIX
