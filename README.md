@@ -53,9 +53,12 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make test VARIANT=slc8 SEED=11` | unit and top-level tests of one variant; closes with `N passed, N failed` |
 | `make elab` | Yosys `read_slang` elaboration of both variants, failing on latches, loops, undriven or multiply driven nets |
 | `make model` | Murphi models of the slice ordering rules (needs Debian's `rumur`) |
+| `make mutants` | runs the 30 drawn one-line mutants (deliberate test bugs, applied to copies) against their tests |
+| `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
 
-CI runs `bash .ci/run`, which runs lint, elab and the tests of both variants.
+CI runs `bash .ci/run`, which runs lint, elab, the tests of both variants and
+the mutants.
 The tools come with the rtl-flow machine image (Verilator 5.052, slang, Yosys
 with `read_slang`); a missing tool fails the run.
 
