@@ -11,10 +11,6 @@ Failing tests
 
 - ``top_wb_error``: a write-back answered with SLVERR must raise ``irq_o``,
   but the error log and interrupt are not built yet, so ``irq_o`` stays low.
-- ``top_wrap_split``: the test expects one read line op per line for a
-  128 B WRAP read that starts mid-line. The interface specification now says
-  the first line of such a read gets two line ops, and the test has not yet
-  been brought in line with it.
 - ``perf_read_bw_offset``: slc8 64 B reads that start 32 B into a line reach
   114.2 of the 115 B per cycle target. Each such read is two line ops of one
   beat, and a port splits one line op per cycle, so the pattern has no slack

@@ -63,9 +63,12 @@ How the model is fed
 
 When a burst is handshaked, the testbench splits it into line ops as the
 interface specification gives (one per line touched, one per beat for FIXED)
-and queues each op under its port, ID and line. A WRAP write is also cut where
-it wraps back to the container base, so a write that starts part-way into its
-container has two ops on its first line, queued in that order. Each op is
+and queues each op under its port, ID and line. A WRAP write, and a WRAP read
+whose container is larger than 64 B, is also cut where it wraps back to the
+container base. A burst that starts part-way into its container then has two
+ops on its first line, queued in that order, and each read op asks for the
+32 B beats of its own transfers. R beats are checked against the op whose
+bytes they carry. Each op is
 merged into the data image on its own, which means that a word loses its
 poison only when one op writes all eight of its bytes. A failed fill poisons
 every word that no single merged write covered completely. Every trace record of a read
@@ -151,10 +154,11 @@ with assertions on. ``make test VARIANT=slc8 SEED=11`` runs the list in
        and writes on every port, counters at the end
    * - ``top_wrap_split``
      - both
-     - WRAP reads give one line op per line. WRAP writes that start
-       mid-container are cut at the wrap, and a full-line one that starts
-       mid-line becomes a partial write miss with a fetch, then a merge or
-       hit on the same line
+     - WRAP bursts within one line give one read op, or two write ops cut
+       at the wrap. A full-line write that starts mid-line becomes a partial
+       write miss with a fetch, then a merge or hit on the same line. A
+       128 B read that starts mid-line gives its first line an upper-beat
+       read miss, then a lower-beat merge or hit, both counted
    * - ``top_random_mix``
      - both
      - CPU, GPU and I/O stash traffic on overlapping lines with 25% gaps on
@@ -355,12 +359,6 @@ Each test prints its figure with that make target.
 Open questions
 --------------
 
-- The interface specification gives a WRAP read one line op per line, and
-  the request port notes visit the first line of a WRAP larger than a line
-  twice. The block does the latter, and ``top_wrap_split`` fails on its
-  128 B WRAP read that starts in the second line (a second read op on that
-  line, and RD_MISSES0 above the model). The model follows the interface
-  specification.
 - RRESP is SLVERR "when any word of the beat is poisoned". For a narrow
   transfer, does a poisoned word of the same 32 B internal beat outside the
   transfer count? We accept either.

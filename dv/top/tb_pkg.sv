@@ -195,6 +195,7 @@ package tb_pkg;
     logic [63:0] strb;
     logic [7:0] poison;
     logic [63:0] need;
+    int crit;             // 32 B beat of the first transfer
     bit full;
     bit committed;
     bit parked;
@@ -270,10 +271,12 @@ package tb_pkg;
   endfunction
 
   // Split a burst into its line ops: one per line for INCR and WRAP, in the
-  // order the lines are first touched, and one per beat for FIXED.
+  // order the lines are touched, and one per beat for FIXED.
   function automatic void build_ops(axi_txn t);
     line_op by_line[la_t];
     logic [39:0] last_addr;
+    longint container;
+    container = longint'(t.beats()) << t.size;
     t.ops.delete();
     t.excl = excl_legal(t);
     for (int beat = 0; beat < t.beats(); beat++) begin
@@ -285,9 +288,10 @@ package tb_pkg;
       beat_span(t, beat, addr, lo, hi);
       line = addr[39:6];
 
-      // A WRAP write starts new ops where it wraps back to the container
-      // base, so a line entered twice gets two ops with disjoint strobes.
-      if (t.write && t.burst == 2 && beat > 0 && addr < last_addr) by_line.delete();
+      // A WRAP write, and a WRAP read whose container is larger than a line,
+      // starts new ops where it wraps back to the container base. The line of
+      // the first beat then gets a second op for the bytes after the wrap.
+      if (t.burst == 2 && beat > 0 && addr < last_addr && (t.write || container > 64)) by_line.delete();
       last_addr = addr;
 
       if (t.burst != 0 && by_line.exists(line)) begin
@@ -307,6 +311,7 @@ package tb_pkg;
         op.strb = '0;
         op.poison = '0;
         op.need = '0;
+        op.crit = int'(addr % 64) / 32;
         t.ops.push_back(op);
         by_line[line] = op;
       end

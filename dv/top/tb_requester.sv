@@ -95,11 +95,13 @@ module tb_requester
     int expected;
     bit touched_poison;
     bit other_poison;
+    int first_byte;
     beat_span(t, beat, addr, lo, hi);
     line = addr[39:6];
+    first_byte = int'((addr & ~40'(BUS_BYTES - 1)) % 64) + lo;
     op = null;
     if (t.burst == 0) op = t.ops[beat];
-    else foreach (t.ops[i]) if (t.ops[i].line == line) op = t.ops[i];
+    else foreach (t.ops[i]) if (t.ops[i].line == line && t.ops[i].need[first_byte]) op = t.ops[i];
     if (last != (beat == t.len)) tb_error($sformatf("port %0d id %0d RLAST %0d on beat %0d of %0d", PORT, t.id, last, beat, t.beats()));
     if (op == null) return;
     if (!op.committed) begin

@@ -257,6 +257,25 @@
     end
   endfunction
 
+  // The read op before the wrap asks for the upper beat and misses, the one after
+  // asks for the lower beat and joins the fetch or hits
+  function automatic void check_cut_read(axi_txn t, int first, int second);
+    line_op early;
+    line_op late;
+    early = t.ops[first];
+    late = t.ops[second];
+    if (early.need != {{32{1'b1}}, 32'h0} || early.crit != 1 || late.need != {32'h0, {32{1'b1}}} || late.crit != 0) begin
+      tb_error($sformatf("line %09h read ops need %016h (beat %0d) and %016h (beat %0d), expected upper then lower half",
+                         early.line, early.need, early.crit, late.need, late.crit));
+    end
+    if (early.outcome != OUT_RD_MISS) begin
+      tb_error($sformatf("line %09h first read op outcome %0d, expected a read miss", early.line, early.outcome));
+    end
+    if (late.outcome != OUT_RD_MERGE && late.outcome != OUT_RD_HIT) begin
+      tb_error($sformatf("line %09h second read op outcome %0d, expected a merge or a hit", late.line, late.outcome));
+    end
+  endfunction
+
   task automatic test_wrap_split();
     wait_init();
     cover_start();
@@ -282,7 +301,7 @@
       // Container of two lines
       t = make_read(port, 5, {line + 34'd9, 6'd32}, 2 * MEM_BEATS - 1, BUS_SIZE, 2, 0, 0);
       run_txn(t);
-      void'(check_split(t, '{line + 34'd9, line + 34'd8}));
+      if (check_split(t, '{line + 34'd9, line + 34'd8, line + 34'd9})) check_cut_read(t, 0, 2);
       t = make_write(port, 6, {line + 34'd11, 6'd32}, 2 * MEM_BEATS - 1, BUS_SIZE, 2, 0, 0);
       run_txn(t);
       if (check_split(t, '{line + 34'd11, line + 34'd10, line + 34'd11})) check_cut_line(t, 0, 2);
