@@ -45,9 +45,9 @@ Flow
   arguments of the assertion macros (``$stable(x)`` becomes ``$stable``
   and ``(x)`` on two lines). The files would need format-off markers
   around their assertion sections first.
-- CI takes about 15 to 25 minutes on this 8-core machine against the
-  10-minute aim. Almost all of it is the C++ compilation of the three
-  top-level testbenches per variant.
+- CI takes about 25 minutes on an 8-core machine against the 10-minute aim,
+  mutants included. Most of it is the C++ compilation of the three top-level
+  testbenches per variant and the 30 mutant builds.
 
 - ``make synth`` on a whole variant stops in Yosys, because the kept
   hierarchy names do not match the parameterized module names. The slice is
