@@ -1217,15 +1217,6 @@
   // per test instead of inlining every test into a single huge function.
   localparam string TEST_NAMES = "smoke wrap_split random_mix random_clean one_set reset paper_fig1 isolation hit_bandwidth beat_mask_bandwidth hit_latency memory_bandwidth excl_race excl_evict victim_reread fill_write_stream park_order replay_fill fill_error wb_error commit_stream ord_o1 ord_o2 ord_o3 ord_l2";
 
-`define TB_TEST(NAME) \
-  initial begin \
-    wait (test_go); \
-    if (test_name == `"NAME`") begin \
-      test_``NAME(); \
-      test_finished = 1; \
-    end \
-  end
-
   `TB_TEST(smoke)
   `TB_TEST(wrap_split)
   `TB_TEST(random_mix)
@@ -1252,4 +1243,3 @@
   `TB_TEST(ord_o3)
   `TB_TEST(ord_l2)
 
-`undef TB_TEST

@@ -463,17 +463,33 @@ module tb_top;
   bit test_go;
   bit test_finished;
 
+`define TB_TEST(NAME) \
+  initial begin \
+    wait (test_go); \
+    if (test_name == `"NAME`") begin \
+      test_``NAME(); \
+      test_finished = 1; \
+    end \
+  end
+
   `include "tb_tests.svh"
+  `include "tb_maint_tasks.svh"
+  `include "tb_tests_decay.svh"
+  `include "tb_tests_maint.svh"
+
+`undef TB_TEST
 
   function automatic bit has_test(string name);
     string word;
+    string names;
+    names = {TEST_NAMES, " ", DECAY_TEST_NAMES, " ", MAINT_TEST_NAMES};
     word = "";
-    for (int i = 0; i <= TEST_NAMES.len(); i++) begin
-      if (i == TEST_NAMES.len() || TEST_NAMES[i] == " ") begin
-        if (word == name) return 1;
+    for (int i = 0; i <= names.len(); i++) begin
+      if (i == names.len() || names[i] == " ") begin
+        if (word != "" && word == name) return 1;
         word = "";
       end else begin
-        word = {word, TEST_NAMES[i]};
+        word = {word, names[i]};
       end
     end
     return 0;

@@ -111,22 +111,22 @@ module slc_data
 
   // verilator lint_off UNUSEDSIGNAL
   // Tag-side fields of the commit are not needed here.
-  function automatic data_op_t decode_commit(commit_t commit);
+  function automatic data_op_t decode_commit(commit_t record);
     data_op_t op;
     op           = '0;
     op.kind      = DOP_NONE;
-    op.set       = commit.set;
-    op.way       = commit.way;
-    op.beat_mask = commit.beat_mask;
-    op.crit_beat = commit.crit_beat;
-    op.excl      = commit.excl;
-    op.port      = commit.port;
-    op.rb_slot   = commit.rb_slot;
-    op.wdb_slot  = commit.wdb_slot;
-    op.mshr      = commit.mshr;
-    op.wb        = commit.wb;
-    op.line      = commit.line;
-    unique case (commit.outcome)
+    op.set       = record.set;
+    op.way       = record.way;
+    op.beat_mask = record.beat_mask;
+    op.crit_beat = record.crit_beat;
+    op.excl      = record.excl;
+    op.port      = record.port;
+    op.rb_slot   = record.rb_slot;
+    op.wdb_slot  = record.wdb_slot;
+    op.mshr      = record.mshr;
+    op.wb        = record.wb;
+    op.line      = record.line;
+    unique case (record.outcome)
       OUT_RD_HIT: op.kind = DOP_READ;
       OUT_WR_HIT: begin
         op.kind    = DOP_WRITE;
@@ -135,12 +135,12 @@ module slc_data
       OUT_WR_MISS_FULL: begin
         op.kind    = DOP_WRITE;
         op.frees_wdb = 1'b1;
-        op.victim  = commit.victim;
+        op.victim  = record.victim;
       end
       OUT_WR_MISS_PARTIAL: begin
         op.kind    = DOP_MERGE;
         op.frees_wdb = 1'b1;
-        op.victim  = commit.victim;
+        op.victim  = record.victim;
       end
       OUT_WR_MERGE: begin
         op.kind    = DOP_MERGE;
@@ -154,13 +154,13 @@ module slc_data
         op.kind    = DOP_RELEASE;
         op.frees_wdb = 1'b1;
       end
-      OUT_RD_MISS, OUT_FLUSH_CLEAN, OUT_FLUSH_INV: op.victim = commit.victim;
+      OUT_RD_MISS, OUT_FLUSH_CLEAN, OUT_FLUSH_INV: op.victim = record.victim;
       OUT_INSTALL: op.kind = DOP_INSTALL;
       OUT_RCW: op.kind = DOP_RCW;
       default: ;
     endcase
-    if (op.victim) op.line = commit.victim_line;
-    if (!commit.valid) begin
+    if (op.victim) op.line = record.victim_line;
+    if (!record.valid) begin
       op.kind    = DOP_NONE;
       op.victim  = 1'b0;
       op.frees_wdb = 1'b0;

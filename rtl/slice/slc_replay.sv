@@ -64,14 +64,14 @@ module slc_replay
   logic                              park_event;
   logic                              issue;
 
-  function automatic logic wait_met(wait_t waiting, logic [MSHRS-1:0] mshr_freed,
-                                    logic [WBS-1:0] wb_freed, logic released,
+  function automatic logic wait_met(wait_t waiting, logic [MSHRS-1:0] freed_mshrs,
+                                    logic [WBS-1:0] freed_wbs, logic released,
                                     logic [REPLAY_W-1:0] released_entry);
     case (waiting.kind)
-      WAIT_ANY_MSHR: return (|mshr_freed) || (|wb_freed);
-      WAIT_SET:      return |mshr_freed;
-      WAIT_MSHR:     return mshr_freed[MSHR_W'(waiting.index)];
-      WAIT_WB:       return wb_freed[WB_W'(waiting.index)];
+      WAIT_ANY_MSHR: return (|freed_mshrs) || (|freed_wbs);
+      WAIT_SET:      return |freed_mshrs;
+      WAIT_MSHR:     return freed_mshrs[MSHR_W'(waiting.index)];
+      WAIT_WB:       return freed_wbs[WB_W'(waiting.index)];
       WAIT_LINE:     return released && (REPLAY_W'(waiting.index) == released_entry);
       default:       return 1'b1;
     endcase

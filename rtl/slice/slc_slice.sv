@@ -3,12 +3,12 @@ module slc_slice
   import slc_pkg::*;
 #(
   parameter int unsigned NUM_PORTS   = 4,
-  parameter int unsigned SLICE_INDEX = 0,
   parameter int unsigned SLICE_BITS  = 3,
   parameter bit          HAS_STAMP   = 1'b1
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
+  input  logic    [SLICE_W-1:0]         slice_index_i,
 
   // CROSSBAR
   input  logic                          rd_req_valid_i,
@@ -137,12 +137,12 @@ module slc_slice
   // verilator lint_off PINCONNECTEMPTY
   slc_tagpipe #(
     .NUM_PORTS   (NUM_PORTS),
-    .SLICE_INDEX (SLICE_INDEX),
     .SLICE_BITS  (SLICE_BITS),
     .HAS_STAMP   (HAS_STAMP)
   ) u_tagpipe (
     .clk_i             (clk_i),
     .rst_ni            (rst_ni),
+    .slice_index_i     (slice_index_i),
     .req_valid_i       (req_valid),
     .req_ready_o       (req_ready),
     .req_i             (req),

@@ -4,12 +4,12 @@ module slc_tagpipe
   import slc_tagpipe_pkg::*;
 #(
   parameter int unsigned NUM_PORTS   = 4,
-  parameter int unsigned SLICE_INDEX = 0,
   parameter int unsigned SLICE_BITS  = 3,
   parameter bit          HAS_STAMP   = 1'b1
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
+  input  logic [SLICE_W-1:0]  slice_index_i,
 
   // Issue sources
   input  logic                req_valid_i,
@@ -461,7 +461,7 @@ module slc_tagpipe
     t3_lookup.victim_valid = victim.valid;
     t3_lookup.victim_dirty = victim.dirty;
     t3_lookup.victim_part  = victim.part;
-    t3_lookup.victim_line  = line_of(SLICE_W'(SLICE_INDEX), t3_op_q.set,
+    t3_lookup.victim_line  = line_of(slice_index_i, t3_op_q.set,
                                      key_tag(victim.key, HAS_STAMP), SLICE_BITS);
     t3_lookup.line_wait    = |t3_hazard_q.parked;
     for (int entry = REPLAYS - 1; entry >= 0; entry--) begin
@@ -679,7 +679,7 @@ module slc_tagpipe
 
       trace_q.valid        <= 1'b1;
       trace_q.cycle        <= cycle_i;
-      trace_q.slice        <= SLICE_W'(SLICE_INDEX);
+      trace_q.slice        <= slice_index_i;
       trace_q.op           <= t4_op_q.op;
       trace_q.outcome      <= decision.outcome;
       trace_q.line         <= t4_op_q.req.line;

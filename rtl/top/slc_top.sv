@@ -345,12 +345,12 @@ module slc_top
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
     slc_slice #(
       .NUM_PORTS   (NumPorts),
-      .SLICE_INDEX (slice),
       .SLICE_BITS  (SliceBits),
       .HAS_STAMP   (HasStamp)
     ) u_slice (
       .clk_i            (clk_i),
       .rst_ni           (rst_n),
+      .slice_index_i    (SLICE_W'(slice)),
       .rd_req_valid_i   (slice_rd_valid[slice]),
       .rd_req_i         (slice_rd[slice]),
       .rd_credit_o      (slice_rd_credit[slice]),

@@ -74,12 +74,12 @@ module tb_slice;
 
   slc_slice #(
     .NUM_PORTS   (NumPorts),
-    .SLICE_INDEX (0),
     .SLICE_BITS  (SliceBits),
     .HAS_STAMP   (HasStamp)
   ) dut (
     .clk_i            (clk),
     .rst_ni           (rst_n),
+    .slice_index_i    ('0),
     .rd_req_valid_i   (rd_req_valid),
     .rd_req_i         (rd_req),
     .rd_credit_o      (rd_credit),

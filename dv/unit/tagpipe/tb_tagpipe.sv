@@ -54,12 +54,12 @@ module tb_tagpipe;
 
   slc_tagpipe #(
     .NUM_PORTS   (NumPorts),
-    .SLICE_INDEX (SliceIndex),
     .SLICE_BITS  (SliceBits),
     .HAS_STAMP   (HasStamp)
   ) dut (
     .clk_i             (clk),
     .rst_ni            (rst_n),
+    .slice_index_i     (SLICE_W'(SliceIndex)),
     .req_valid_i       (req_valid),
     .req_ready_o       (req_ready),
     .req_i             (req),

@@ -1,0 +1,2 @@
+  // DECAY AND WALKER TESTS
+  localparam string DECAY_TEST_NAMES = "";

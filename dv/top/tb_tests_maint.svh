@@ -1,0 +1,2 @@
+  // FLUSH AND ERROR TESTS
+  localparam string MAINT_TEST_NAMES = "";
