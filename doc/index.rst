@@ -12,6 +12,7 @@ Nucla-SLC
    tagpipe
    mshr_wb
    data
+   decay
    maintenance
    synthesis
    testplan

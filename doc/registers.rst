@@ -26,12 +26,29 @@ Offset         Name                Access  Description
 0x008          STATUS              RO      Commit, initialization, occupancy and flush state
 0x00C          COMMIT              WO      Copies the shadow partition tables to the active ones
 0x010          VERSION             RO      Active table version
-0x014-0x01C    (reserved)                  Global controls
-0x020-0x03C    (reserved)                  Flush command, selector, base and size
-0x040-0x05C    (reserved)                  Walker and scrub settings
-0x060-0x07C    (reserved)                  Interrupt status, enable and W1C clear
-0x080-0x0BC    (reserved)                  Error log with kind, slice, set, way, syndrome and address
-0x0C0-0x0FC    (reserved)                  Error counters
+0x014-0x01C    (reserved)
+0x020          FLUSH_CMD           WO      Starts a flush with its operation and selector
+0x024          FLUSH_SEL           RW      Partition and way mask of the flush selector
+0x028          FLUSH_BASE_LO       RW      Flush range base, bits 31:6
+0x02C          FLUSH_BASE_HI       RW      Flush range base, bits 39:32
+0x030          FLUSH_SIZE_LO       RW      Flush range size in bytes, bits 31:6
+0x034          FLUSH_SIZE_HI       RW      Flush range size in bytes, bits 40:32
+0x038          FLUSH_STATUS        RW      Busy, done and refused
+0x03C          (reserved)
+0x040          WALK_CFG            RW      Data scrub enable and rate
+0x044          WALK_STATUS         RW      Late walker passes, per slice
+0x048-0x05C    (reserved)
+0x060          IRQ_STATUS          RW      Interrupt causes, write 1 to clear
+0x064          IRQ_ENABLE          RW      Interrupt enables
+0x068-0x07C    (reserved)
+0x080          ERR_LOG_INFO        RW      First logged error: kind, slice, set, way, flags
+0x084          ERR_LOG_ADDR_LO     RO      Line address of the logged error, bits 31:6
+0x088          ERR_LOG_ADDR_HI     RO      Line address of the logged error, bits 39:32
+0x08C          ERR_LOG_SYNDROME    RO      Syndrome of the logged error
+0x090          ERR_LOG_LOST        RO      Errors not logged because the log was full
+0x094-0x0BC    (reserved)
+0x0C0-0x0D4    ERR_COUNT0-5        RO      Error counters by kind
+0x0D8-0x0FC    (reserved)
 0x100-0x13C    PART_CFG0-15        RW      Shadow table entry of partition n at 0x100 + 4n
 0x140-0x1FC    (reserved)                  Partition extensions
 0x200-0x23C    OCCUPANCY0-15       RO      Lines held by partition n, at 0x200 + 4n
@@ -39,10 +56,6 @@ Offset         Name                Access  Description
 0x280-0x2BC    RD_MISSES0-15       RO      Read misses of partition n, at 0x280 + 4n
 0x2C0-0xFFC    (reserved)
 =============  ==================  ======  =============================================
-
-The flush, walker, interrupt and error registers are not built yet. Their
-ranges answer with PSLVERR, the interrupt output stays low and the flush
-command to the slices stays idle.
 
 Identification and configuration
 --------------------------------
@@ -109,8 +122,11 @@ A partition whose mask is 0 never allocates, and its misses behave as
 no-allocate. The hardware does not check that masks are exclusive, which is
 left to software.
 
-The global epochs that the decay logic broadcasts with the active tables are
-held at 0 in this release, because the epoch generators are not built yet.
+A commit that turns decay on for a partition or changes its EPOCH_LOG2
+restarts that partition's epoch generator, and its lines cannot be dead
+before three full epochs have passed. Turning decay off makes every line of
+the partition live from the next lookup on. The Decay and the walker notes
+give the exact rules.
 
 COMMIT (0x00C, WO, reads 0)
 
@@ -166,3 +182,126 @@ commit point decides it, and the counters include it three cycles later.
 Because the read data is taken in the APB setup phase, a read returns every
 event that reached ``slc_part`` at least four cycles before the access phase.
 Occupancy is exact unless STATUS.INEXACT is set.
+
+Flush
+-----
+
+A write to FLUSH_CMD with PSTRB[0] set starts a flush in every slice with the
+operation and selector written, and with FLUSH_SEL, FLUSH_BASE and FLUSH_SIZE
+as they hold at that moment. The selectors and operations are defined in the
+Maintenance notes. FLUSH_STATUS.BUSY and STATUS.FLUSH_BUSY are set from the
+cycle after the write until the flush is done in every slice. A command
+while BUSY is set, or with OP 0 or SEL 3, is refused.
+
+FLUSH_CMD (0x020, WO, reads 0)
+
+=======  ==========  ======  ====================================================
+Bits     Field       Reset   Description
+=======  ==========  ======  ====================================================
+5:4      SEL         0       0 partition, 1 address range, 2 way mask
+1:0      OP          0       1 CLEAN, 2 INV, 3 CLEAN_INV
+=======  ==========  ======  ====================================================
+
+FLUSH_SEL (0x024, RW, reset 0)
+
+=======  ==========  ======  ====================================================
+Bits     Field       Reset   Description
+=======  ==========  ======  ====================================================
+19:16    PART        0       Partition for the partition selector
+15:0     WAYS        0       Ways for the way selector, bit w for way w
+=======  ==========  ======  ====================================================
+
+FLUSH_BASE_LO (0x028) and FLUSH_BASE_HI (0x02C) hold the byte address of the
+first line of the range, bits 31:6 in FLUSH_BASE_LO[31:6] and bits 39:32 in
+FLUSH_BASE_HI[7:0]. FLUSH_SIZE_LO (0x030) and FLUSH_SIZE_HI (0x034) hold the
+size in bytes, bits 31:6 in FLUSH_SIZE_LO[31:6] and bits 40:32 in
+FLUSH_SIZE_HI[8:0]. The other bits read as 0 and all four reset to 0.
+
+FLUSH_STATUS (0x038, RW, reset 0)
+
+=======  ==========  ======  ====================================================
+Bits     Field       Reset   Description
+=======  ==========  ======  ====================================================
+2        REFUSED     0       A flush command was refused; write 1 to clear
+1        DONE        0       A flush has completed; write 1 to clear
+0        BUSY        0       A flush is running (read-only)
+=======  ==========  ======  ====================================================
+
+Walker and scrub
+----------------
+
+WALK_CFG (0x040, RW, reset 0)
+
+=======  ===========  ======  ===================================================
+Bits     Field        Reset   Description
+=======  ===========  ======  ===================================================
+11:8     SCRUB_SHIFT  0       Scrub rate: one set in 2^SCRUB_SHIFT per walker pass; values above 10 store 10
+0        SCRUB_EN     0       Walk steps queue data scrubs
+=======  ===========  ======  ===================================================
+
+WALK_STATUS (0x044, RW, reset 0)
+
+=======  ===========  ======  ===================================================
+Bits     Field        Reset   Description
+=======  ===========  ======  ===================================================
+7:0      LATE         0       Bit n: a walker pass of slice n did not finish within 2^12 cycles; write 1 to clear
+=======  ===========  ======  ===================================================
+
+Bits of slices that the variant does not have read as 0.
+
+Interrupts
+----------
+
+``irq_o`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. A
+cause sets its IRQ_STATUS bit whatever the enable, and software clears it by
+writing 1.
+
+IRQ_STATUS (0x060, RW, W1C, reset 0) and IRQ_ENABLE (0x064, RW, reset 0x22)
+
+=======  ===========  ===================================================
+Bits     Field        Cause
+=======  ===========  ===================================================
+7        WALK_LATE    A walker pass ran late
+6        FLUSH_DONE   A flush completed
+5        WB_ERR       A write-back was answered with SLVERR or DECERR (fatal)
+4        FILL_ERR     A fill was answered with SLVERR or DECERR
+3        DATA_UE      Uncorrectable data error
+2        DATA_CE      Correctable data error
+1        TAG_UE       Uncorrectable tag error (fatal)
+0        TAG_CE       Correctable tag error
+=======  ===========  ===================================================
+
+Error log
+---------
+
+The log holds the first error reported after it was last cleared. Later
+errors while it is full are only counted in ERR_LOG_LOST and set OVERFLOW.
+Writing 1 to ERR_LOG_INFO.VALID clears the log, OVERFLOW and ERR_LOG_LOST.
+Every error is counted in its ERR_COUNT register and sets its IRQ_STATUS bit,
+logged or not.
+
+ERR_LOG_INFO (0x080, RW, reset 0)
+
+=======  ==========  ====================================================
+Bits     Field       Description
+=======  ==========  ====================================================
+25:16    SET         Set of the error (tag and data errors)
+15:12    WAY         Way of the error (tag and data errors)
+10:8     SLICE       Slice that reported the error
+7        FATAL       Tag UE or write-back error: the data of the line is lost
+6:4      KIND        1 tag CE, 2 tag UE, 3 data CE, 4 data UE, 5 write-back error, 6 fill error
+1        OVERFLOW    An error arrived while the log was full
+0        VALID       The log holds an error; write 1 to clear the log
+=======  ==========  ====================================================
+
+ERR_LOG_ADDR_LO (0x084) and ERR_LOG_ADDR_HI (0x088) give the line address of
+the error as a byte address, bits 31:6 in ERR_LOG_ADDR_LO[31:6] and bits
+39:32 in ERR_LOG_ADDR_HI[7:0]. For a tag UE the tag cannot be trusted, and
+the address is the one of the operation that found the error. ERR_LOG_SYNDROME
+(0x08C) holds the 7-bit tag or 8-bit data syndrome in bits 7:0, and 0 for
+memory response errors. ERR_LOG_LOST (0x090) counts the errors that found the
+log full, saturating at 2^32 - 1.
+
+ERR_COUNTn (0x0C0 + 4n, RO, reset 0) counts errors of one kind over all
+slices and wraps at 2^32: n = 0 tag CE, 1 tag UE, 2 data CE, 3 data UE, 4
+fill errors, 5 write-back errors.

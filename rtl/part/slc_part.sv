@@ -73,6 +73,7 @@ module slc_part
   // The epoch generators are not built yet, so every global epoch stays 0.
   assign tables_o.entry   = active_q;
   assign tables_o.epoch   = '0;
+  assign tables_o.armed   = '0;
   assign tables_o.version = version_q;
 
   // COUNTERS

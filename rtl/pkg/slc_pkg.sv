@@ -352,6 +352,7 @@ package slc_pkg;
   typedef struct packed {
     part_entry_t [PARTS-1:0]               entry;
     logic        [PARTS-1:0][EPOCH_W-1:0]  epoch;    // global epochs
+    logic        [PARTS-1:0]               armed;    // three steps since decay was last set up
     logic        [TBL_VER_W-1:0]           version;
   } part_tables_t;
 
@@ -411,7 +412,16 @@ package slc_pkg;
   typedef struct packed {
     op_e                   op;         // OP_INIT, OP_WALK or OP_FLUSH
     logic [SET_W-1:0]      set;
+    logic                  urgent;     // walker behind its schedule, goes ahead of new requests
+    logic                  scrub;      // walk step also scrubs scrub_way
+    logic [WAY_W-1:0]      scrub_way;
   } maint_op_t;
+
+  // Walker settings from the registers
+  typedef struct packed {
+    logic                  scrub_en;
+    logic [3:0]            scrub_shift;  // 0 to 10
+  } walk_cfg_t;
 
   // SLICE INTERNAL: commit broadcast from the tag pipeline
   typedef struct packed {
@@ -436,6 +446,8 @@ package slc_pkg;
     line_addr_t            victim_line;
     logic [WB_W-1:0]       wb;         // victim, write-around or forwarding entry
     axi_resp_e             ack_resp;   // write ack code, EXOKAY for a successful exclusive
+    logic                  again;      // flush step: the set must be visited again
+    logic                  scrub;      // walk step queued a scrub of way
   } commit_t;
 
   // MSHR CAM answer for the line and set looked up at T1
@@ -499,6 +511,11 @@ package slc_pkg;
     line_addr_t            victim_line;
     logic [PART_W-1:0]     victim_part;
     logic [TBL_VER_W-1:0]  tbl_version;
+    logic [PARTS-1:0][EPOCH_W-1:0] epochs;  // global epochs read at T3
+    logic [PARTS-1:0]      armed;           // armed flags read at T3
+    logic [STAMP_W-1:0]    stamp;           // stamp left in way (slc8)
+    logic                  again;
+    logic                  scrub;
   } trace_t;
 
 endpackage

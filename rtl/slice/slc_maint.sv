@@ -67,7 +67,7 @@ module slc_maint
   end
 
   assign maint_valid_o = state_q == INIT_WALK;
-  assign maint_o       = '{op: OP_INIT, set: set_q};
+  assign maint_o       = '{op: OP_INIT, set: set_q, default: '0};
   assign init_done_o   = state_q == INIT_DONE;
   assign flush_busy_o  = 1'b0;
 

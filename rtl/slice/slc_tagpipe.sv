@@ -23,7 +23,10 @@ module slc_tagpipe
   input  rcw_req_t            rcw_i,
   input  logic                maint_valid_i,
   output logic                maint_ready_o,
+  // Urgency and scrub fields are used by the walker, which is not built yet.
+  /* verilator lint_off UNUSEDSIGNAL */
   input  maint_op_t           maint_i,
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // Hazard lookup at T1
   output line_addr_t          lookup_line_o,
@@ -665,6 +668,8 @@ module slc_tagpipe
       commit_q.victim_line <= t4_lookup_q.victim_line;
       commit_q.wb          <= decision.wb;
       commit_q.ack_resp    <= decision.ack_resp;
+      commit_q.again       <= 1'b0;
+      commit_q.scrub       <= 1'b0;
 
       ack_q.port <= t4_op_q.req.port;
       ack_q.slot <= t4_op_q.req.wr_slot;
@@ -695,6 +700,11 @@ module slc_tagpipe
       trace_q.victim_line  <= t4_lookup_q.victim_line;
       trace_q.victim_part  <= t4_lookup_q.victim_part;
       trace_q.tbl_version  <= t4_lookup_q.version;
+      trace_q.epochs       <= '0;
+      trace_q.armed        <= '0;
+      trace_q.stamp        <= '0;
+      trace_q.again        <= 1'b0;
+      trace_q.scrub        <= 1'b0;
     end
   end
 
