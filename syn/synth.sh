@@ -42,18 +42,32 @@ export SLC_TOP=$top
 export SLC_VERILOG_FILES="${files[*]}"
 export SLC_INCLUDE_DIRS="${incdirs[*]}"
 export SLC_SYN_DIR=$root/syn
-export SLC_KEEP_MODULES=""
-[ "$top" = "slc_top_$variant" ] && SLC_KEEP_MODULES="slc_slice slc_port slc_xbar slc_mem slc_part slc_csr"
+# KEPT UNITS
+# The whole design keeps its top-level units. A slice alone keeps its own
+# units, so that the report gives the cells of each.
+case $top in
+  slc_top_*) SLC_KEEP_MODULES="slc_slice slc_port slc_xbar slc_mem slc_part slc_csr" ;;
+  slc_slice) SLC_KEEP_MODULES="slc_slice_req slc_maint slc_tagpipe slc_repl slc_tagpipe_decide
+               slc_replay slc_excl slc_mshr slc_mshr_buf slc_wb slc_data slc_data_array
+               slc_slice_rsp slc_slice_ack slc_slice_err" ;;
+  *) SLC_KEEP_MODULES="" ;;
+esac
+export SLC_KEEP_MODULES
 export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
+log=$build/synth_$top.log
 if ! make -C "$FLOW_HOME" DESIGN_CONFIG="$root/syn/config.mk" WORK_HOME="$build" synth \
-     >"$build/synth.log" 2>&1; then
-  tail -20 "$build/synth.log"
-  fail "flow synthesis failed, see $build/synth.log"
+     >"$log" 2>&1; then
+  tail -20 "$log"
+  fail "flow synthesis failed, see $log"
 fi
 
-report=$(find "$build/reports" -path "*/$top/*" -name synth_stat.txt | head -1)
-[ -n "$report" ] || fail "no synthesis report"
-echo "synth $variant ($top): PASS, report $report"
-grep -E "Chip area|cells$" "$report" | head -5
+report=$build/reports/asap7/$top/base/synth_stat.txt
+[ -f "$report" ] || fail "no synthesis report at $report"
+cells=$(grep -E "^ +[0-9]+ +[0-9.E+-]+ +cells$" "$report" | tail -1 | awk '{print $1}')
+area=$(grep -E "Chip area" "$report" | tail -1 | awk '{print $NF}')
+[ -n "$cells" ] && [ -n "$area" ] || fail "cell count or area not found in $report"
+echo "synth $variant ($top): PASS, $cells cells, $area um2, report $report"
+
+bash "$root/syn/sta.sh" "$variant" "$top"
