@@ -68,6 +68,12 @@ module slc_port_bresp
   logic [BurstW-1:0]               ack_burst;
   logic                            b_fire;
 
+  // Emitted ops are counted one cycle late to keep the AW split off the table.
+  // Their acks come back through the crossbar several cycles later.
+  logic                            emit_q;
+  logic [BurstW-1:0]               emit_burst_q;
+  logic                            emit_last_q;
+
   assign burst_ready_o = !valid_q[tail_q];
   assign burst_index_o = tail_q;
   assign ack_burst     = slot_burst_q[wr_ack_i.slot];
@@ -95,9 +101,9 @@ module slc_port_bresp
     end
 
     for (int index = 0; index < BURSTS; index++) begin
-      if (op_emit_i && (op_burst_i == BurstW'(index))) begin
+      if (emit_q && (emit_burst_q == BurstW'(index))) begin
         open_d[index] = open_d[index] + 1'b1;
-        if (op_last_i) done_d[index] = 1'b1;
+        if (emit_last_q) done_d[index] = 1'b1;
       end
       if (wr_ack_valid_i && (ack_burst == BurstW'(index))) begin
         open_d[index] = open_d[index] - 1'b1;
@@ -119,7 +125,9 @@ module slc_port_bresp
       resp_q  <= {BURSTS{RESP_OKAY}};
       head_q  <= '0;
       tail_q  <= '0;
+      emit_q  <= 1'b0;
     end else begin
+      emit_q  <= op_emit_i;
       valid_q <= valid_d;
       done_q  <= done_d;
       open_q  <= open_d;
@@ -131,6 +139,10 @@ module slc_port_bresp
 
   always_ff @(posedge clk_i) begin
     if (burst_alloc_i) id_q[tail_q] <= burst_id_i;
+    if (op_emit_i) begin
+      emit_burst_q <= op_burst_i;
+      emit_last_q  <= op_last_i;
+    end
   end
 
   // SLOT POOL
@@ -170,6 +182,7 @@ module slc_port_bresp
   `SLC_ASSERT(op_to_open_burst_a,
               op_emit_i |-> (valid_q[op_burst_i] && !done_q[op_burst_i]) ||
                             (burst_alloc_i && (op_burst_i == tail_q)))
+  `SLC_ASSERT(late_emit_open_burst_a, emit_q |-> valid_q[emit_burst_q] && !done_q[emit_burst_q])
   `SLC_ASSERT(slot_alloc_free_a, slot_alloc_i |-> slot_valid_o)
   `SLC_ASSERT(ack_port_a, wr_ack_valid_i |-> wr_ack_i.port == PORT_W'(PORT_INDEX))
   `SLC_ASSERT(ack_busy_slot_a, wr_ack_valid_i |-> slot_busy_q[wr_ack_i.slot])
