@@ -9,7 +9,7 @@ export SDC_FILE         = $(SLC_SYN_DIR)/constraints.sdc
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS       = -noabc
 export SYNTH_HIERARCHICAL = 1
-export SYNTH_CANONICALIZE_TCL = $(SLC_SYN_DIR)/keep.tcl
+export SYNTH_CANONICALIZE_TCL = $(SLC_SYN_DIR)/hierarchy.tcl
 # Only the units named by synth.sh keep their hierarchy. The platform default
 # would also keep every other module above 1,000 gates.
 export SYNTH_MINIMUM_KEEP_SIZE = 100000000

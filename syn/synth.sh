@@ -42,17 +42,25 @@ export SLC_TOP=$top
 export SLC_VERILOG_FILES="${files[*]}"
 export SLC_INCLUDE_DIRS="${incdirs[*]}"
 export SLC_SYN_DIR=$root/syn
+
 # KEPT UNITS
-# The whole design keeps its top-level units. A slice alone keeps its own
-# units, so that the report gives the cells of each.
+# The whole design keeps its top-level units and synthesizes the slice once for
+# all its instances. A slice alone keeps its own units, so that the report
+# gives the cells of each.
+SLC_KEEP_MODULES=""
+SLC_SHARED_MODULES=""
 case $top in
-  slc_top_*) SLC_KEEP_MODULES="slc_slice slc_port slc_xbar slc_mem slc_part slc_csr" ;;
-  slc_slice) SLC_KEEP_MODULES="slc_slice_req slc_maint slc_tagpipe slc_repl slc_tagpipe_decide
-               slc_replay slc_excl slc_mshr slc_mshr_buf slc_wb slc_data slc_data_array
-               slc_slice_rsp slc_slice_ack slc_slice_err" ;;
-  *) SLC_KEEP_MODULES="" ;;
+  slc_top_*)
+    SLC_KEEP_MODULES="slc_slice slc_port slc_xbar slc_mem slc_part slc_csr"
+    SLC_SHARED_MODULES="slc_slice" ;;
+  slc_slice)
+    SLC_KEEP_MODULES="slc_slice_req slc_maint slc_tagpipe slc_repl slc_tagpipe_decide slc_replay
+      slc_excl slc_mshr slc_mshr_buf slc_wb slc_data slc_data_array slc_slice_rsp slc_slice_ack
+      slc_slice_err" ;;
 esac
 export SLC_KEEP_MODULES
+export SLC_SHARED_MODULES
+export SLC_DUMP_DIR=$build
 export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
