@@ -88,11 +88,10 @@ module slc_port_rob
   logic                  pending_half_q;
 
   logic [Slots-1:0]      start_req;
-  logic [Slots-1:0]      start_avail;
-  logic [Slots-1:0]      pick_grant;
-  logic [Slots-1:0]      rsp_slot_hit;
   logic                  pick_valid;
   logic [RB_SLOT_W-1:0]  pick_slot;
+  logic                  rsp_start;
+  logic [RB_SLOT_W-1:0]  start_slot;
   logic                  sel_valid;
   logic [RB_SLOT_W-1:0]  sel_slot;
   logic [5:0]            sel_offset;
@@ -135,14 +134,14 @@ module slc_port_rob
   end
 
   // START CANDIDATES
-  // A slot may start when it is the oldest of its ID and its first beat is buffered or arriving.
+  // A slot may start when it is the oldest of its ID and its first beat is buffered. The
+  // arbiter sees registered state only. An op whose first beat is arriving starts straight
+  // from the response when no buffered op is waiting, and otherwise joins the arbiter a cycle
+  // later, which keeps the 48-slot arbiter off the path from the crossbar.
   always_comb begin
     for (int index = 0; index < Slots; index++) begin
-      rsp_slot_hit[index] = rd_rsp_valid_i && (rd_rsp_i.slot == RB_SLOT_W'(index)) &&
-                            (rd_rsp_i.beat == op_offset_q[index][5]);
-      start_avail[index]  = avail_q[index][op_offset_q[index][5]];
-      start_req[index]    = busy_q[index] && head_q[index] && !cur_valid_q &&
-                            (start_avail[index] || rsp_slot_hit[index]);
+      start_req[index] = busy_q[index] && head_q[index] && !cur_valid_q &&
+                         avail_q[index][op_offset_q[index][5]];
     end
   end
 
@@ -152,23 +151,30 @@ module slc_port_rob
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .req_i       (start_req),
-    .advance_i   (go && !cur_valid_q),
-    .gnt_o       (pick_grant),
+    .advance_i   (go && pick_valid),
+    // verilator lint_off PINCONNECTEMPTY
+    .gnt_o       (),
+    // verilator lint_on PINCONNECTEMPTY
     .gnt_idx_o   (pick_slot),
     .gnt_valid_o (pick_valid)
   );
 
+  assign rsp_start = !cur_valid_q && !pick_valid && rd_rsp_valid_i &&
+                     busy_q[rd_rsp_i.slot] && head_q[rd_rsp_i.slot] &&
+                     (rd_rsp_i.beat == op_offset_q[rd_rsp_i.slot][5]);
+
   // TRANSFER SELECT
-  // The op in progress is read from its own registers, and a new op through the one-hot grant,
-  // to keep the op table muxes off the path to go.
-  assign sel_valid     = cur_valid_q || pick_valid;
-  assign sel_slot      = cur_valid_q ? cur_slot_q : pick_slot;
-  assign sel_offset    = cur_valid_q ? cur_offset_q : op_offset_q[pick_slot];
-  assign sel_remaining = cur_valid_q ? cur_remaining_q : op_count_q[pick_slot];
-  assign sel_size      = cur_valid_q ? cur_size_q : op_size_q[pick_slot];
-  assign sel_walk      = cur_valid_q ? cur_walk_q : op_walk_q[pick_slot];
-  assign sel_id        = cur_valid_q ? cur_id_q : op_id_q[pick_slot];
-  assign sel_last      = cur_valid_q ? cur_last_q : op_last_q[pick_slot];
+  // The op in progress is read from its own registers, to keep the op table muxes off the
+  // path to go.
+  assign start_slot    = pick_valid ? pick_slot : rd_rsp_i.slot;
+  assign sel_valid     = cur_valid_q || pick_valid || rsp_start;
+  assign sel_slot      = cur_valid_q ? cur_slot_q : start_slot;
+  assign sel_offset    = cur_valid_q ? cur_offset_q : op_offset_q[start_slot];
+  assign sel_remaining = cur_valid_q ? cur_remaining_q : op_count_q[start_slot];
+  assign sel_size      = cur_valid_q ? cur_size_q : op_size_q[start_slot];
+  assign sel_walk      = cur_valid_q ? cur_walk_q : op_walk_q[start_slot];
+  assign sel_id        = cur_valid_q ? cur_id_q : op_id_q[start_slot];
+  assign sel_last      = cur_valid_q ? cur_last_q : op_last_q[start_slot];
   assign sel_beat      = sel_offset[5];
 
   // The buffer copy is preferred. The live beat is taken only when no RAM read is in flight,
@@ -179,8 +185,8 @@ module slc_port_rob
       from_rsp = rd_rsp_valid_i && (rd_rsp_i.slot == cur_slot_q) &&
                  (rd_rsp_i.beat == cur_offset_q[5]) && !pending_q;
     end else begin
-      from_ram = |(pick_grant & start_avail);
-      from_rsp = |(pick_grant & rsp_slot_hit) && !pending_q;
+      from_ram = pick_valid;
+      from_rsp = rsp_start && !pending_q;
     end
   end
 
