@@ -86,8 +86,12 @@ arrive, in any order, so the crossbar never waits on RREADY.
 Each ID keeps its ops in a list in split order. Only the oldest op of an ID
 can start draining, and it starts once its critical beat is buffered or
 arriving. The drain then stays with that op until its last R beat, so IDs
-interleave only at line op boundaries. Among the ops that can start, a
-round-robin arbiter picks one. A beat that the drain needs in the cycle it
+interleave only at line op boundaries. Among the ops whose critical beat is
+buffered, a round-robin arbiter picks one. An op whose critical beat is
+arriving starts straight from the response when no buffered op is waiting,
+and otherwise joins the arbiter in the next cycle. The arbiter therefore sees
+registered state only, which keeps its 48 requests off the path from the
+crossbar. A beat that the drain needs in the cycle it
 arrives goes straight to the R queue and is written to the buffer as well,
 because a narrow or wrapping op can need the same 32 B beat again.
 
@@ -112,7 +116,9 @@ consecutive cycles, beat 0 first. A beat that the crossbar does not take is
 read again, so the RAM output is the send register.
 
 B is returned for the oldest burst in the table once it has emitted all its
-ops and every op has been acked. This is AW order across all IDs, which is
+ops and every op has been acked. The table counts an emitted op one cycle
+after the split, to keep the AW decode off the table update. No ack can
+arrive that early. This is AW order across all IDs, which is
 stricter than AXI needs. BRESP is the worst ack code of the burst, with the
 order DECERR, SLVERR, OKAY, EXOKAY. An exclusive burst starts at EXOKAY, so one
 OKAY ack makes it OKAY, and a normal burst starts at OKAY.
