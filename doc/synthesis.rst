@@ -2,11 +2,12 @@ Synthesis
 =========
 
 The design is synthesized with the OpenROAD flow scripts on ASAP7 at 600 MHz
-(1667 ps). Every RAM of the design sits behind one of two wrappers,
-``slc_ram_sp`` and ``slc_ram_1r1w``. In simulation they are behavioral
-arrays. Under the ``SYNTHESIS`` define, which the flow's slang front end and
-our elaboration script both set, they have a second view that maps the array
-onto the PDK's macros.
+(1667 ps) and the netlist is timed with OpenSTA at the slow corner. Every RAM
+of the design sits behind one of two wrappers, ``slc_ram_sp`` and
+``slc_ram_1r1w``. In simulation they are behavioral arrays. Under the
+``SYNTHESIS`` define, which the flow's slang front end and our elaboration
+script both set, they have a second view that maps the array onto the PDK's
+macros.
 
 RAM mapping
 -----------
@@ -57,13 +58,36 @@ Tiling is given as rows by columns. A data bank is 312 bits wide in macros, so
 its macros, because the wrapper does not fold several narrow words into one
 macro word.
 
-Note that the synthesis view returns valid read data only in the cycle after a
-read. The behavioral model holds the last read word, but a macro may drive
-unknown data while it is idle or being written, so no unit may rely on the
-held value. For a 1R1W array the wrapper promises the old word when a read
-meets a write to the same address. We assume the regfile macros read before
-they write on the shared clock edge, which their Liberty views cannot confirm.
-A gate-level simulation model of the macros must behave the same way.
+Read contract
+-------------
+
+Read data is valid only in the cycle after a read, that is after a cycle with
+``req_i`` high and ``we_i`` low on ``slc_ram_sp``, or with ``re_i`` high on
+``slc_ram_1r1w``. In every other cycle ``rdata_o`` is undefined. A unit that
+needs the word for longer must copy it into its own register in that cycle.
+The rule holds for every size, including arrays that stay in flops, because
+the mapping follows the parameters and a resized array can move onto macros.
+
+We settled the rule from the PDK's views of the macros:
+
+- In the Liberty views (``lib/NLDM``) the read data has a single timing arc,
+  ``rising_edge`` from the read clock with no ``when`` condition
+  (``rd_out`` from ``clk`` on the fakeram macros, ``rdata_out`` from ``rclk``
+  on the fakeregfile macros). The output may therefore change after any
+  clock edge, whether or not the macro was enabled.
+- The fakeram behavioral models in ``platforms/asap7/verilog`` drive the
+  output to X on every clock edge with ``ce_in`` low. With ``ce_in`` and
+  ``we_in`` high they drive the old word of the written address. The output
+  therefore holds neither while the macro is idle nor while it is written.
+- The fakeregfile models in the same folder have the single-port pin list of
+  the fakeram macros, while the LEF and Liberty views have separate read and
+  write ports (``rclk``, ``ren_in``, ``raddr_in``, ``wclk``, ``wen_in``,
+  ``waddr_in``, ``wdata_in``, ``wmask_in``). The models do not match the
+  macros, so only the Liberty arc above applies to them.
+
+For a 1R1W array the wrapper promises the old word when a read meets a write
+to the same address. We assume the regfile macros read before they write on
+the shared clock edge, which their Liberty views cannot confirm.
 
 Elaboration check
 -----------------
@@ -88,10 +112,33 @@ Flow synthesis
 
 ``make synth VARIANT=slc8`` runs ``syn/synth.sh``, which expands the
 variant's file list and calls the flow's ``synth`` step with ``syn/config.mk``
-and ``syn/constraints.sdc``. Synthesis is hierarchical, keeping the slice,
-port, crossbar, memory port, partition and register modules, so that the cell
-count of one slice can be read from the report. The area target is a slice
-without macros under 60,000 cells. Results go to ``build/syn/``.
+and ``syn/constraints.sdc``. Synthesis is hierarchical. The whole design keeps
+the slice, port, crossbar, memory port, partition and register modules, and
+``make synth-slice`` keeps the units inside one slice instead. Results go to
+``build/syn/``.
+
+The slang front end gives every instance its own module, named after the
+instance path (``slc_slice$slc_top_slc8.u_top.g_slice[0].u_slice``), so the
+flow's ``SYNTH_KEEP_MODULES`` never matches a plain module name. Instead,
+``syn/hierarchy.tcl`` runs in the flow's canonicalize step and marks the kept
+units by that prefix. It fails when a unit matches no module. The flow's own
+size rule, which would keep every module above 1,000 gates, is switched off.
+
+The same script lets the slices share one netlist. The copies of the slice
+module tree are compared with the first one, leaving out the path names and
+the numbers of internal names, and every matching instance is pointed at the
+first copy. A copy that differs stops the run. The slice index is an input,
+so all copies match and the slice is synthesized once per variant.
+
+``syn/sta.sh`` then reads the netlist into OpenSTA with the libraries the
+flow mapped to, the slow corner (``SS``) cells and the macros, and applies
+the same SDC. Recovery and removal checks are off, because the reset net is
+not buffered before placement, so only data pins are timed. The script
+prints the worst setup slack, the total negative slack, the number of failing
+endpoints and the worst path ending in each kept module, with its logic depth
+in cells. It fails on a missing netlist or report, an OpenSTA error or a line
+of the summary that it cannot parse. The 200 worst endpoints and the 20 worst
+full paths are written next to the synthesis report.
 
 The constraints time every data port with a maximum delay of 30% of the
 period and a minimum delay of 20 ps against the one clock. The reset input is
@@ -104,12 +151,101 @@ checked alone before the whole design exists.
 Results
 -------
 
-=====================  ==========  ================================================
-Run                    Result      Notes
-=====================  ==========  ================================================
-elab, slc_part         pass        No macros
-elab, slc_csr          pass        No macros
-elab, slc8 and slc2    fail        Units missing from the file lists
-synth, slc_part        12,918      Cells, 9,811 of them in the event counters
-synth, slc8 and slc2   not run     Units missing from the file lists
-=====================  ==========  ================================================
+Every figure below comes from the slow corner at 1667 ps. Cell counts
+include the macros, and slack is in ps.
+
+=================================  ===========================================================  ==================================
+Run                                Result                                                       Make target
+=================================  ===========================================================  ==================================
+slc2, whole design                 338,276 cells (409 macros), worst slack -633, total          ``make synth VARIANT=slc2``
+                                   negative slack -1,027,393 over 4,036 endpoints
+slc2 slice                         120,002 and 117,688 cells, one per instance                  ``make synth VARIANT=slc2``
+slc8 slice                         135,638 cells (191 macros)                                   ``make synth-slice VARIANT=slc8``
+slc8, whole design                 stopped during mapping, no figure yet                        ``make synth VARIANT=slc8``
+=================================  ===========================================================  ==================================
+
+The slc2 run started before two fixes in the port (the drain arbiter of the
+return buffer and the burst table update) and before the slices shared one
+netlist, so it synthesized each slice on its own. The two copies differ by
+2% in cells, which is the spread of the mapping on the same logic.
+
+Worst paths
+-----------
+
+The worst path that ends in each kept module of the slc2 run follows. Depth
+is the number of cells between the launching and the capturing flop, port
+or macro pin, and the names are shortened to the unit inside the module.
+
+==========  ======  =====  =====================================================================
+Module      Slack   Depth  Worst path
+==========  ======  =====  =====================================================================
+slc_slice   -633    25     ``u_rsp`` queue count (``g_queue[0].u_fifo.count_o``) to the data bank
+                           address (``u_data.u_array`` macro ``addr_in``)
+slc_port    -43     29     crossbar response stage (``u_xbar.g_rsp[1].u_rsp.u_pipe``) to the
+                           return buffer order list (``u_rd.u_rob.head_q``)
+top         495     12     ``u_rd.cur_valid_q`` of port 0 to ``s_arready_o[0]``
+slc_part    567     15     ``apb_paddr_i`` to ``version_q``
+slc_csr     773     9      ``apb_paddr_i`` to ``prdata_o``
+slc_mem     817     17     slice fill request queue to the AR queue of the memory port
+slc_xbar    1103    13     slice response queue count to the first response stage
+==========  ======  =====  =====================================================================
+
+The failing endpoints of the slc2 run fall into these groups:
+
+=================================================  ======  =====  ==========  =====================
+Start to end                                       Slack   Depth  Endpoints   Owner
+=================================================  ======  =====  ==========  =====================
+``u_rsp`` queue count to data bank address         -633    25     1,920       slice response, data
+``u_tagpipe.sw_valid_q`` to tag RAM address        -501    4      324         tag pipeline
+``u_wb.u_rsp_fifo`` count to data bank address     -455    17     896         write-back, data
+``u_rsp`` queue count to data bank enable          -299    35     128         slice response, data
+``u_tagpipe.t2_op_q`` to tag RAM address           -252    7      252         tag pipeline
+``u_rsp`` queue count to ``u_data`` op queue       -209    37     319         slice response, data
+``u_xbar`` response stage to ``u_rob.head_q``      -43     29     39          port (fixed since)
+``s_awsize_i`` to ``u_bresp.done_q``               -17     23     20          port (fixed since)
+=================================================  ======  =====  ==========  =====================
+
+The two tag RAM paths have few cells but a select that drives every address
+pin of the 36 tag macros, and the flow does not buffer it before placement.
+
+Slice area budget
+-----------------
+
+``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 135,638 cells, of
+which 191 are macros, so the slice holds 135,447 cells of logic against the
+target of 60,000. The table gives the cells of each kept unit without its
+kept children and without macros, next to the budget that the redesign aims
+for. The budgets add up to 54,100 cells, which leaves about 10% of the
+target as margin. Each budget follows from what the unit must hold:
+
+- Payloads of queues and tables go into 1R1W arrays, and only pointers,
+  valid bits, line addresses that are compared and state stay in flops.
+  Several of today's arrays are below the 4,096-bit flop limit of the
+  wrappers, so the wrappers need a way to force a macro for them.
+- A CAM compares line addresses (34 bits) and costs about 80 cells per
+  entry with its flops.
+- A SECDED decoder costs about 150 cells on a 36-bit tag word and 350 cells
+  on a 72-bit data word.
+
+===================  ========  ======  ===============================================================
+Unit                 Measured  Budget  What it must hold
+===================  ========  ======  ===============================================================
+slc_slice_req          16,470   3,000  per-port read queues and write headers in 1R1W arrays, arbiter
+slc_tagpipe            22,874  11,000  16 tag decoders and encoders, 16 tag compares, T0 to T4 op
+                                       registers, set hazard compares
+slc_replay              9,636   3,000  CAM on 16 line addresses, age order, payload in a 1R1W array
+slc_excl                2,398   1,500  reservation table of the exclusive monitor
+slc_repl, decide          428     500  victim choice and commit decision (combinational)
+slc_mshr               25,725   9,000  CAM on 24 line addresses, per-entry state, targets in a 1R1W
+                                       array, free index
+slc_mshr_buf            7,045   2,000  merge of one beat with its strobes and the forward register
+slc_wb                 12,488   5,000  16 line addresses with a CAM for forwarding, entry state
+slc_data                7,329   6,000  strobe merge and pipeline registers of one 32 B beat
+slc_data_array         11,948   6,000  four data decoders and encoders, bank and tile row muxes
+slc_slice_rsp          10,948   3,000  per-port response queues with their payload in one 1R1W array
+slc_slice_ack           5,297   1,000  per-port ack heads, ack payload in a 1R1W array
+slc_slice_err           2,771   1,000  error event queues
+slc_maint                  84   2,000  reset initialization, walker and flush engine
+slc_slice                   6     100  glue
+Total                 135,447  54,100
+===================  ========  ======  ===============================================================
