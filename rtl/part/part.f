@@ -1,2 +1,3 @@
 slc_part_counters.sv
+slc_part_epochs.sv
 slc_part.sv

@@ -18,6 +18,9 @@ module slc_part
   input  logic                            commit_i,
   output part_tables_t                    tables_o,
 
+  // EPOCH GENERATORS
+  input  logic [NUM_SLICES-1:0]           pass_start_i,
+
   // COUNTERS
   input  occ_evt_t [NUM_SLICES-1:0]       occ_evt_i,
   output logic [PARTS-1:0][OCC_W-1:0]     occupancy_o,
@@ -70,10 +73,36 @@ module slc_part
     end
   end
 
-  // The epoch generators are not built yet, so every global epoch stays 0.
+  // EPOCH GENERATORS
+  logic [PARTS-1:0][EPOCH_W-1:0] epoch;
+  logic [PARTS-1:0]              armed;
+
+  if (HAS_DECAY) begin : g_epochs
+    slc_part_epochs #(
+      .NUM_SLICES (NUM_SLICES)
+    ) u_epochs (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .commit_i     (commit_i),
+      .shadow_i     (shadow_q),
+      .active_i     (active_q),
+      .pass_start_i (pass_start_i),
+      .epoch_o      (epoch),
+      .armed_o      (armed)
+    );
+  end else begin : g_no_epochs
+    assign epoch = '0;
+    assign armed = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused;
+    assign unused = ^pass_start_i;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
   assign tables_o.entry   = active_q;
-  assign tables_o.epoch   = '0;
-  assign tables_o.armed   = '0;
+  assign tables_o.epoch   = epoch;
+  assign tables_o.armed   = armed;
   assign tables_o.version = version_q;
 
   // COUNTERS

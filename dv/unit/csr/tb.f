@@ -1,4 +1,5 @@
 +incdir+rtl/include
++incdir+dv/unit/csr
 rtl/pkg/slc_pkg.sv
 -F rtl/part/part.f
 -F rtl/csr/csr.f

@@ -12,7 +12,7 @@ module tb_csr;
 `endif
   localparam int unsigned NumSlices = num_slices(Variant);
   localparam bit HasDecay = decay_present(Variant);
-  localparam int unsigned Watchdog = 400_000;
+  localparam int unsigned Watchdog = 2_000_000;
   localparam int unsigned CounterLag = 4;  // events of cycle n are read from access cycle n + 4 on
   localparam int unsigned History = 64;
 
@@ -26,6 +26,24 @@ module tb_csr;
   localparam logic [11:0] AddrOccupancy = 12'h200;
   localparam logic [11:0] AddrRdHits = 12'h240;
   localparam logic [11:0] AddrRdMisses = 12'h280;
+  localparam logic [11:0] AddrFlushCmd = 12'h020;
+  localparam logic [11:0] AddrFlushSel = 12'h024;
+  localparam logic [11:0] AddrFlushBaseLo = 12'h028;
+  localparam logic [11:0] AddrFlushBaseHi = 12'h02C;
+  localparam logic [11:0] AddrFlushSizeLo = 12'h030;
+  localparam logic [11:0] AddrFlushSizeHi = 12'h034;
+  localparam logic [11:0] AddrFlushStatus = 12'h038;
+  localparam logic [11:0] AddrWalkCfg = 12'h040;
+  localparam logic [11:0] AddrWalkStatus = 12'h044;
+  localparam logic [11:0] AddrIrqStatus = 12'h060;
+  localparam logic [11:0] AddrIrqEnable = 12'h064;
+  localparam logic [11:0] AddrErrInfo = 12'h080;
+  localparam logic [11:0] AddrErrAddrLo = 12'h084;
+  localparam logic [11:0] AddrErrAddrHi = 12'h088;
+  localparam logic [11:0] AddrErrSyndrome = 12'h08C;
+  localparam logic [11:0] AddrErrLost = 12'h090;
+  localparam logic [11:0] AddrErrCount = 12'h0C0;
+  localparam logic [31:0] IrqEnableReset = 32'h0000_0022;
   localparam logic [31:0] IdReset = 32'h534C_4301;
   localparam logic [31:0] PartCfgReset = 32'h0C00_FFFF;
   localparam logic [31:0] PartCfgWritable = HasDecay ? 32'h1F01_FFFF : 32'h0000_FFFF;
@@ -35,6 +53,7 @@ module tb_csr;
   logic rst_n;
   int unsigned cycle;
   int unsigned errors;
+  bit          quiet_irq;  // the test raises no interrupt cause
 
   initial clk = 1'b0;
   always #5 clk = ~clk;
@@ -73,6 +92,10 @@ module tb_csr;
   logic                          init_done;
   logic                          flush_busy;
   flush_cmd_t                    flush_cmd;
+  logic [NumSlices-1:0]          pass_start;
+  walk_cfg_t                     walk_cfg;
+  logic [NumSlices-1:0]          walk_late;
+  logic [NumSlices-1:0]          err_lost;
 
   slc_part #(
     .NUM_SLICES (NumSlices),
@@ -86,6 +109,7 @@ module tb_csr;
     .shadow_o       (shadow),
     .commit_i       (commit),
     .tables_o       (tables),
+    .pass_start_i   (pass_start),
     .occ_evt_i      (occ_evt),
     .occupancy_o    (occupancy),
     .rd_hits_o      (rd_hits),
@@ -121,11 +145,12 @@ module tb_csr;
     .init_done_i    (init_done),
     .flush_o        (flush_cmd),
     .flush_busy_i   (flush_busy),
+    .walk_cfg_o     (walk_cfg),
+    .walk_late_i    (walk_late),
     .err_evt_i      (err_evt),
+    .err_lost_i     (err_lost),
     .irq_o          (irq)
   );
-
-  assign err_evt = '0;
 
   // CHECKS
   function automatic void check(bit condition, string message);
@@ -138,7 +163,12 @@ module tb_csr;
   function automatic bit mapped(logic [11:0] addr);
     logic [11:0] word;
     word = {addr[11:2], 2'b00};
-    return word inside {AddrId, AddrConfig, AddrStatus, AddrCommit, AddrVersion} ||
+    return word inside {AddrId, AddrConfig, AddrStatus, AddrCommit, AddrVersion,
+                        AddrFlushCmd, AddrFlushSel, AddrFlushBaseLo, AddrFlushBaseHi,
+                        AddrFlushSizeLo, AddrFlushSizeHi, AddrFlushStatus, AddrWalkCfg,
+                        AddrWalkStatus, AddrIrqStatus, AddrIrqEnable, AddrErrInfo, AddrErrAddrLo,
+                        AddrErrAddrHi, AddrErrSyndrome, AddrErrLost} ||
+           (word >= AddrErrCount && word < AddrErrCount + 12'h018) ||
            (word >= AddrPartCfg && word < AddrPartCfg + 12'h040) ||
            (word >= AddrOccupancy && word < AddrRdMisses + 12'h040);
   endfunction
@@ -171,16 +201,19 @@ module tb_csr;
     end
     version_model = '0;
     commit_done_model = 1'b1;
+    reset_maint_models();
   endtask
 
   // APB DRIVER
   // Inputs change on the falling edge, so every transfer has clean setup and hold.
   int unsigned last_access;
+  int unsigned last_setup;
 
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                             input logic [3:0] strb, output logic [31:0] rdata,
                             output logic error);
     @(negedge clk);
+    last_setup = cycle;
     psel    = 1'b1;
     penable = 1'b0;
     pwrite  = write;
@@ -277,7 +310,7 @@ module tb_csr;
   endtask
 
   function automatic logic [31:0] status_model();
-    return {28'b0, flush_busy, inexact_model, init_done, commit_done_model};
+    return {28'b0, flush_busy_model, inexact_model, init_done, commit_done_model};
   endfunction
 
   function automatic int unsigned random_part();
@@ -386,7 +419,8 @@ module tb_csr;
   endtask
 
   // TABLE MONITOR
-  // The active tables may change only in the cycle after a commit write.
+  // The active tables may change only in the cycle after a commit write. The
+  // epochs and armed flags move on their own and are checked against their model.
   part_tables_t tables_before;
   bit           commit_seen;
   int unsigned  table_changes;
@@ -397,15 +431,22 @@ module tb_csr;
   end
 
   always @(negedge clk) begin
-    if (rst_n && tables !== tables_before) begin
+    if (rst_n && (tables.entry !== tables_before.entry ||
+                  tables.version !== tables_before.version)) begin
       table_changes++;
       check(commit_seen, "active tables changed without a commit in the previous cycle");
       check(tables.version == tables_before.version + 8'd1, "version did not advance by one");
     end
-    check(tables.epoch === '0, "global epochs are not 0");
-    check(flush_cmd === '0, "flush command is not idle");
-    check(irq === 1'b0, "interrupt raised");
+    if (rst_n) begin
+      check(tables.epoch === model_epoch && tables.armed === model_armed,
+            $sformatf("epochs %h armed %h, expected epochs %h armed %h", tables.epoch,
+                      tables.armed, model_epoch, model_armed));
+      check(!quiet_irq || irq === 1'b0, "interrupt raised");
+    end
   end
+
+  `include "tb_csr_epochs.svh"
+  `include "tb_csr_maint.svh"
 
   // TESTS
   task automatic check_reset_values();
@@ -415,6 +456,7 @@ module tb_csr;
     expect_read(AddrStatus, status_model());
     expect_read(AddrVersion, 32'h0);
     expect_read(AddrCommit, 32'h0);
+    check_maint_reset_values();
     for (int part = 0; part < PARTS; part++) begin
       expect_read(AddrPartCfg + 12'(4 * part), PartCfgReset);
       expect_read(AddrOccupancy + 12'(4 * part), 32'h0);
@@ -422,7 +464,7 @@ module tb_csr;
       expect_read(AddrRdMisses + 12'(4 * part), 32'h0);
       check(tables.entry[part] === PART_ENTRY_RESET, "active entry not at reset value");
     end
-    apb_read(12'h020, rdata, 1'b1);
+    apb_read(12'h014, rdata, 1'b1);
   endtask
 
   task automatic check_shadow_reads();
@@ -462,6 +504,15 @@ module tb_csr;
     apb_write(AddrConfig, 32'h0);
     apb_write(AddrStatus, 32'hFFFF_FFFF);
     apb_write(AddrVersion, 32'hFF);
+    apb_write(AddrErrAddrLo, 32'hFFFF_FFFF);
+    apb_write(AddrErrAddrHi, 32'hFFFF_FFFF);
+    apb_write(AddrErrSyndrome, 32'hFFFF_FFFF);
+    apb_write(AddrErrLost, 32'hFFFF_FFFF);
+    for (int counter = 0; counter < 6; counter++) begin
+      apb_write(AddrErrCount + 12'(4 * counter), 32'hFFFF_FFFF);
+    end
+    apb_write(AddrFlushStatus, 32'hFFFF_FFFE);
+    apb_write(AddrErrInfo, 32'hFFFF_FFFE);
     for (int part = 0; part < PARTS; part++) begin
       apb_write(AddrOccupancy + 12'(4 * part), $urandom());
       apb_write(AddrRdHits + 12'(4 * part), $urandom());
@@ -499,10 +550,9 @@ module tb_csr;
     end
 
     // Status inputs
-    for (int step = 0; step < 8; step++) begin
+    for (int step = 0; step < 4; step++) begin
       @(negedge clk);
-      init_done  = step[0];
-      flush_busy = step[1];
+      init_done = step[0];
       expect_read(AddrStatus, status_model());
     end
     apb_write(AddrCommit, 32'h1);
@@ -524,9 +574,11 @@ module tb_csr;
       begin
         // Old tables through the access phase, new ones right after it
         @(negedge clk);
-        check(tables === previous, "tables changed in the setup phase");
+        check(tables.entry === previous.entry && tables.version === previous.version,
+              "tables changed in the setup phase");
         @(negedge clk);
-        check(tables === previous, "tables changed in the access phase");
+        check(tables.entry === previous.entry && tables.version === previous.version,
+              "tables changed in the access phase");
         @(negedge clk);
         if (takes) begin
           for (int part = 0; part < PARTS; part++) active_model[part] = shadow_model[part];
@@ -650,6 +702,7 @@ module tb_csr;
 
   task automatic check_reset_values_after_commit();
     expect_read(AddrId, IdReset);
+    check_maint_reset_values();
     expect_read(AddrVersion, 32'h1);
     expect_read(AddrStatus, status_model());
     check_shadow_reads();
@@ -683,6 +736,15 @@ module tb_csr;
     install_rate = 50;
     remove_rate = 50;
     table_changes = 0;
+    quiet_irq = (test == "regs") || (test == "commit") || (test == "counters") ||
+                (test == "reset");
+    pass_mode = PASSES_OFF;
+    starved_slice = -1;
+    err_on = 1'b0;
+    pass_start = '0;
+    walk_late = '0;
+    err_lost = '0;
+    err_evt = '0;
     reset_models();
     reset_counter_model();
     repeat (3) @(negedge clk);
@@ -695,6 +757,10 @@ module tb_csr;
       "commit":   test_commit();
       "counters": test_counters();
       "reset":    test_reset();
+      "epochs":   test_epochs();
+      "flush":    test_flush();
+      "walk":     test_walk();
+      "errors":   test_errors();
       default:    check(1'b0, {"unknown test ", test});
     endcase
 
