@@ -86,7 +86,10 @@ says so, and the case is in the known-issues list.
        stamps alias
      - requirement missed
      - an epoch step is held until every slice has started a new pass
-     - decay and walker are not built yet
+     - ``csr_epochs`` (the generators in ``slc_part`` against a cycle model,
+       with a slice starved for two epochs and pass starts in a step cycle
+       and the cycle after it); the starved walker at the top level is not
+       yet written
    * - L6
      - one set write can remove several lines, and a tag UE has no
        trustworthy partition
@@ -101,7 +104,8 @@ says so, and the case is in the known-issues list.
      - logged as fatal with the line address; the line is undefined from
        then on
      - ``mshr_wb_random`` (error event with the line address);
-       ``top_wb_error`` fails until the interrupt is built
+       ``csr_errors`` (log, counter and interrupt with the reset enables);
+       ``top_wb_error``
    * - L8
      - a partition commit between T3 and T4 makes an op commit a way outside
        the mask it read

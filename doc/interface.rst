@@ -9,11 +9,10 @@ is looked up. Allocation follows the hint that travels on AxUSER, and the
 partition on AxUSER selects the ways a miss may fill.
 
 This document gives what is seen at the ports and is written so that a
-reference model can be built from it. The registers are in the register map
-(Nucla-SLC register map). The slice's ordering and replay rules are in the
-ordering notes (Nucla-SLC slice ordering and replay rules), and the victim
-choice and trace details are in the tag pipeline notes (Nucla-SLC tag
-pipeline).
+reference model can be built from it. The registers are described in
+Registers. The slice's ordering and replay rules are in Slice ordering,
+merging and replay, and the victim choice and trace details are in Tag
+pipeline.
 
 Variants
 --------
@@ -400,6 +399,22 @@ point, including installs, initialization steps and parks.
      - the line evicted by this commit, if any
    * - ``tbl_version``
      - partition table version the op read
+   * - ``epochs``, ``armed``
+     - global epochs and armed flags of all sixteen partitions, read at T3
+       with the tables (0 in slc2)
+   * - ``stamp``
+     - stamp left in the op's way after the commit (0 in slc2)
+   * - ``again``
+     - flush step only: the set will be visited again, because another line
+       still matches or no write-back entry was free
+   * - ``scrub``
+     - walk step only: a data scrub of ``way`` was queued
+
+For a flush step, ``line`` and ``victim_line`` both hold the address of the
+line that was cleaned or dropped. The walk step of set 0 is where a slice
+latches the ``epochs`` it read, so a reference model can rebuild the epoch
+view of every slice from the walk records alone (Decay and the walker, Stamps
+and the epoch view).
 
 .. list-table::
    :header-rows: 1

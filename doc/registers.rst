@@ -126,7 +126,20 @@ A commit that turns decay on for a partition or changes its EPOCH_LOG2
 restarts that partition's epoch generator, and its lines cannot be dead
 before three full epochs have passed. Turning decay off makes every line of
 the partition live from the next lookup on. The Decay and the walker notes
-give the exact rules.
+give the rules, and the cycle timing of ``slc_part`` is as follows:
+
+- An epoch that is not held is visible to the slices for exactly
+  2^EPOCH_LOG2 cycles. After a commit in cycle n that restarts the generator,
+  the first step is visible from cycle n + 1 + 2^EPOCH_LOG2.
+- A slice's pass start (``pass_start_i``, high in the cycle after the walk
+  step of set 0 read the tables) counts for the hold only if it arrives at
+  least one cycle after the new epoch became visible. An earlier pass start
+  latched the old epoch. The first step after reset is not held.
+- A step that falls in the cycle of a commit is taken under the old settings,
+  and the commit then restarts the generator as above.
+- The armed flag is visible from the cycle in which the third step after the
+  last restart is visible. A commit that restarts the generator or turns
+  decay off clears it from cycle n + 1.
 
 COMMIT (0x00C, WO, reads 0)
 
@@ -152,7 +165,7 @@ STATUS (0x008, RO, reset 0x00000001)
 =======  ===========  ======  ==================================================
 Bits     Field        Reset   Description
 =======  ===========  ======  ==================================================
-3        FLUSH_BUSY   0       A flush is running in some slice
+3        FLUSH_BUSY   0       Same as FLUSH_STATUS.BUSY
 2        INEXACT      0       Sticky until reset: a tag entry was lost to an uncorrectable error, so occupancy can be too high
 1        INIT_DONE    0       Every slice has finished its reset initialization and the request ports accept transfers
 0        COMMIT_DONE  1       The active tables hold the last shadow writes; cleared by a PART_CFGn write, set by a commit
@@ -188,10 +201,22 @@ Flush
 
 A write to FLUSH_CMD with PSTRB[0] set starts a flush in every slice with the
 operation and selector written, and with FLUSH_SEL, FLUSH_BASE and FLUSH_SIZE
-as they hold at that moment. The selectors and operations are defined in the
-Maintenance notes. FLUSH_STATUS.BUSY and STATUS.FLUSH_BUSY are set from the
-cycle after the write until the flush is done in every slice. A command
-while BUSY is set, or with OP 0 or SEL 3, is refused.
+as they hold at that moment. Later writes to the selector registers do not
+change a running flush. The selectors and operations are defined in the
+Maintenance notes. A write with PSTRB[0] low does nothing.
+
+If the FLUSH_CMD write completes in cycle n, the slices get the start in cycle
+n + 1, and FLUSH_STATUS.BUSY and STATUS.FLUSH_BUSY are set from cycle n + 1
+on. They stay set until the flush is done in every slice. BUSY clears, and
+DONE and IRQ_STATUS.FLUSH_DONE are set, two cycles after the last slice drops
+its busy signal, because the busy signals are registered on their way to the
+register block.
+
+A command is refused while BUSY is set, and a command with OP 0 or SEL 3 is
+always refused. A refused command sets REFUSED and changes nothing else.
+
+The range size is held in lines, and a size of 2^40 bytes or more selects
+every line from the base to the top of the address space.
 
 FLUSH_CMD (0x020, WO, reads 0)
 
@@ -247,14 +272,19 @@ Bits     Field        Reset   Description
 7:0      LATE         0       Bit n: a walker pass of slice n did not finish within 2^12 cycles; write 1 to clear
 =======  ===========  ======  ===================================================
 
-Bits of slices that the variant does not have read as 0.
+Bits of slices that the variant does not have read as 0. A LATE bit and
+IRQ_STATUS.WALK_LATE are set two cycles after the slice reports the late
+pass, and a report in the cycle of a clearing write leaves the bit set.
+WALK_CFG reaches the walkers from the cycle after its write.
 
 Interrupts
 ----------
 
-``irq_o`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE. A
-cause sets its IRQ_STATUS bit whatever the enable, and software clears it by
-writing 1.
+``irq_o`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE,
+and it follows a write to either register from the next cycle. A cause sets
+its IRQ_STATUS bit whatever the enable, and software clears it by writing 1.
+A cause that arrives in the cycle of the clearing write leaves the bit set.
+The reset enables select the two fatal causes, WB_ERR and TAG_UE.
 
 IRQ_STATUS (0x060, RW, W1C, reset 0) and IRQ_ENABLE (0x064, RW, reset 0x22)
 
@@ -280,6 +310,18 @@ Writing 1 to ERR_LOG_INFO.VALID clears the log, OVERFLOW and ERR_LOG_LOST.
 Every error is counted in its ERR_COUNT register and sets its IRQ_STATUS bit,
 logged or not.
 
+Each slice can report one error per cycle, so several can arrive together.
+When the log is empty, the error of the lowest slice is logged and the others
+count as lost. A clearing write takes effect before the errors of its own
+cycle, so the first error that reaches the log in that cycle is logged. A slice that has to drop an error
+event pulses ``err_lost_o``, which should never happen in normal operation.
+Such an error counts in ERR_LOG_LOST and sets OVERFLOW, but its kind is
+unknown, so it reaches no ERR_COUNT register and no IRQ_STATUS bit.
+
+The log is updated two cycles after a slice reports an error, and the
+counters, ERR_LOG_LOST, OVERFLOW and IRQ_STATUS three cycles after it. A read
+whose setup phase is three or more cycles after the report sees all of them.
+
 ERR_LOG_INFO (0x080, RW, reset 0)
 
 =======  ==========  ====================================================
@@ -290,7 +332,7 @@ Bits     Field       Description
 10:8     SLICE       Slice that reported the error
 7        FATAL       Tag UE or write-back error: the data of the line is lost
 6:4      KIND        1 tag CE, 2 tag UE, 3 data CE, 4 data UE, 5 write-back error, 6 fill error
-1        OVERFLOW    An error arrived while the log was full
+1        OVERFLOW    An error was not logged: it found the log full or a slice dropped it
 0        VALID       The log holds an error; write 1 to clear the log
 =======  ==========  ====================================================
 
@@ -299,8 +341,9 @@ the error as a byte address, bits 31:6 in ERR_LOG_ADDR_LO[31:6] and bits
 39:32 in ERR_LOG_ADDR_HI[7:0]. For a tag UE the tag cannot be trusted, and
 the address is the one of the operation that found the error. ERR_LOG_SYNDROME
 (0x08C) holds the 7-bit tag or 8-bit data syndrome in bits 7:0, and 0 for
-memory response errors. ERR_LOG_LOST (0x090) counts the errors that found the
-log full, saturating at 2^32 - 1.
+memory response errors. ERR_LOG_LOST (0x090) counts the errors that were not
+logged, saturating at 2^32 - 1. While VALID is clear, the other log fields
+and registers read as 0.
 
 ERR_COUNTn (0x0C0 + 4n, RO, reset 0) counts errors of one kind over all
 slices and wraps at 2^32: n = 0 tag CE, 1 tag UE, 2 data CE, 3 data UE, 4

@@ -9,6 +9,23 @@
 #define SLC_STATUS                  0x008u
 #define SLC_COMMIT                  0x00Cu
 #define SLC_VERSION                 0x010u
+#define SLC_FLUSH_CMD               0x020u
+#define SLC_FLUSH_SEL               0x024u
+#define SLC_FLUSH_BASE_LO           0x028u
+#define SLC_FLUSH_BASE_HI           0x02Cu
+#define SLC_FLUSH_SIZE_LO           0x030u
+#define SLC_FLUSH_SIZE_HI           0x034u
+#define SLC_FLUSH_STATUS            0x038u
+#define SLC_WALK_CFG                0x040u
+#define SLC_WALK_STATUS             0x044u
+#define SLC_IRQ_STATUS              0x060u
+#define SLC_IRQ_ENABLE              0x064u
+#define SLC_ERR_LOG_INFO            0x080u
+#define SLC_ERR_LOG_ADDR_LO         0x084u
+#define SLC_ERR_LOG_ADDR_HI         0x088u
+#define SLC_ERR_LOG_SYNDROME        0x08Cu
+#define SLC_ERR_LOG_LOST            0x090u
+#define SLC_ERR_COUNT(n)            (0x0C0u + 4u * (uint32_t)(n))
 #define SLC_PART_CFG(n)             (0x100u + 4u * (uint32_t)(n))
 #define SLC_OCCUPANCY(n)            (0x200u + 4u * (uint32_t)(n))
 #define SLC_RD_HITS(n)              (0x240u + 4u * (uint32_t)(n))
@@ -16,12 +33,7 @@
 
 #define SLC_PARTS                   16u
 
-/* Reserved ranges, answered with PSLVERR until their registers exist */
-#define SLC_FLUSH_BASE              0x020u
-#define SLC_WALK_BASE               0x040u
-#define SLC_IRQ_BASE                0x060u
-#define SLC_ERR_LOG_BASE            0x080u
-#define SLC_ERR_COUNT_BASE          0x0C0u
+#define SLC_ERR_COUNTS              6u
 
 /* ID */
 #define SLC_ID_RESET                0x534C4301u
@@ -77,6 +89,110 @@
 #define SLC_PART_CFG_EPOCH_LOG2_MASK 0x1F000000u
 #define SLC_EPOCH_LOG2_MIN          12u
 #define SLC_EPOCH_LOG2_MAX          26u
+
+/* FLUSH_CMD */
+#define SLC_FLUSH_CMD_OP_SHIFT      0u
+#define SLC_FLUSH_CMD_OP_MASK       0x00000003u
+#define SLC_FLUSH_CMD_SEL_SHIFT     4u
+#define SLC_FLUSH_CMD_SEL_MASK      0x00000030u
+#define SLC_FLUSH_OP_CLEAN          1u
+#define SLC_FLUSH_OP_INV            2u
+#define SLC_FLUSH_OP_CLEAN_INV      3u
+#define SLC_FLUSH_SEL_PARTID        0u
+#define SLC_FLUSH_SEL_RANGE         1u
+#define SLC_FLUSH_SEL_WAY           2u
+
+/* FLUSH_SEL */
+#define SLC_FLUSH_SEL_WAYS_SHIFT    0u
+#define SLC_FLUSH_SEL_WAYS_MASK     0x0000FFFFu
+#define SLC_FLUSH_SEL_PART_SHIFT    16u
+#define SLC_FLUSH_SEL_PART_MASK     0x000F0000u
+
+/* FLUSH_BASE_LO/HI, FLUSH_SIZE_LO/HI */
+#define SLC_FLUSH_BASE_LO_ADDR_SHIFT 6u
+#define SLC_FLUSH_BASE_LO_ADDR_MASK 0xFFFFFFC0u
+#define SLC_FLUSH_BASE_HI_ADDR_SHIFT 0u
+#define SLC_FLUSH_BASE_HI_ADDR_MASK 0x000000FFu
+#define SLC_FLUSH_SIZE_LO_SIZE_SHIFT 6u
+#define SLC_FLUSH_SIZE_LO_SIZE_MASK 0xFFFFFFC0u
+#define SLC_FLUSH_SIZE_HI_SIZE_SHIFT 0u
+#define SLC_FLUSH_SIZE_HI_SIZE_MASK 0x000001FFu
+
+/* FLUSH_STATUS */
+#define SLC_FLUSH_STATUS_BUSY_SHIFT 0u
+#define SLC_FLUSH_STATUS_BUSY_MASK  0x00000001u
+#define SLC_FLUSH_STATUS_DONE_SHIFT 1u
+#define SLC_FLUSH_STATUS_DONE_MASK  0x00000002u
+#define SLC_FLUSH_STATUS_REFUSED_SHIFT 2u
+#define SLC_FLUSH_STATUS_REFUSED_MASK 0x00000004u
+
+/* WALK_CFG */
+#define SLC_WALK_CFG_SCRUB_EN_SHIFT 0u
+#define SLC_WALK_CFG_SCRUB_EN_MASK  0x00000001u
+#define SLC_WALK_CFG_SCRUB_SHIFT_SHIFT 8u
+#define SLC_WALK_CFG_SCRUB_SHIFT_MASK 0x00000F00u
+#define SLC_SCRUB_SHIFT_MAX         10u
+
+/* WALK_STATUS */
+#define SLC_WALK_STATUS_LATE_SHIFT  0u
+#define SLC_WALK_STATUS_LATE_MASK   0x000000FFu
+
+/* IRQ_STATUS, IRQ_ENABLE */
+#define SLC_IRQ_ENABLE_RESET        0x00000022u
+#define SLC_IRQ_TAG_CE_SHIFT        0u
+#define SLC_IRQ_TAG_CE_MASK         0x00000001u
+#define SLC_IRQ_TAG_UE_SHIFT        1u
+#define SLC_IRQ_TAG_UE_MASK         0x00000002u
+#define SLC_IRQ_DATA_CE_SHIFT       2u
+#define SLC_IRQ_DATA_CE_MASK        0x00000004u
+#define SLC_IRQ_DATA_UE_SHIFT       3u
+#define SLC_IRQ_DATA_UE_MASK        0x00000008u
+#define SLC_IRQ_FILL_ERR_SHIFT      4u
+#define SLC_IRQ_FILL_ERR_MASK       0x00000010u
+#define SLC_IRQ_WB_ERR_SHIFT        5u
+#define SLC_IRQ_WB_ERR_MASK         0x00000020u
+#define SLC_IRQ_FLUSH_DONE_SHIFT    6u
+#define SLC_IRQ_FLUSH_DONE_MASK     0x00000040u
+#define SLC_IRQ_WALK_LATE_SHIFT     7u
+#define SLC_IRQ_WALK_LATE_MASK      0x00000080u
+
+/* ERR_LOG_INFO */
+#define SLC_ERR_LOG_INFO_VALID_SHIFT 0u
+#define SLC_ERR_LOG_INFO_VALID_MASK 0x00000001u
+#define SLC_ERR_LOG_INFO_OVERFLOW_SHIFT 1u
+#define SLC_ERR_LOG_INFO_OVERFLOW_MASK 0x00000002u
+#define SLC_ERR_LOG_INFO_KIND_SHIFT 4u
+#define SLC_ERR_LOG_INFO_KIND_MASK  0x00000070u
+#define SLC_ERR_LOG_INFO_FATAL_SHIFT 7u
+#define SLC_ERR_LOG_INFO_FATAL_MASK 0x00000080u
+#define SLC_ERR_LOG_INFO_SLICE_SHIFT 8u
+#define SLC_ERR_LOG_INFO_SLICE_MASK 0x00000700u
+#define SLC_ERR_LOG_INFO_WAY_SHIFT  12u
+#define SLC_ERR_LOG_INFO_WAY_MASK   0x0000F000u
+#define SLC_ERR_LOG_INFO_SET_SHIFT  16u
+#define SLC_ERR_LOG_INFO_SET_MASK   0x03FF0000u
+#define SLC_ERR_KIND_TAG_CE         1u
+#define SLC_ERR_KIND_TAG_UE         2u
+#define SLC_ERR_KIND_DATA_CE        3u
+#define SLC_ERR_KIND_DATA_UE        4u
+#define SLC_ERR_KIND_WB             5u
+#define SLC_ERR_KIND_FILL           6u
+
+/* ERR_LOG_ADDR_LO/HI, ERR_LOG_SYNDROME */
+#define SLC_ERR_LOG_ADDR_LO_ADDR_SHIFT 6u
+#define SLC_ERR_LOG_ADDR_LO_ADDR_MASK 0xFFFFFFC0u
+#define SLC_ERR_LOG_ADDR_HI_ADDR_SHIFT 0u
+#define SLC_ERR_LOG_ADDR_HI_ADDR_MASK 0x000000FFu
+#define SLC_ERR_LOG_SYNDROME_SYNDROME_SHIFT 0u
+#define SLC_ERR_LOG_SYNDROME_SYNDROME_MASK 0x000000FFu
+
+/* ERR_COUNTn, in register order */
+#define SLC_ERR_COUNT_TAG_CE        0u
+#define SLC_ERR_COUNT_TAG_UE        1u
+#define SLC_ERR_COUNT_DATA_CE       2u
+#define SLC_ERR_COUNT_DATA_UE       3u
+#define SLC_ERR_COUNT_FILL          4u
+#define SLC_ERR_COUNT_WB            5u
 
 /* OCCUPANCY, RD_HITS, RD_MISSES */
 #define SLC_OCCUPANCY_LINES_SHIFT   0u

@@ -276,17 +276,25 @@ module slc_csr
   end
 
   // A size beyond the address space is cut to the largest line count, because
-  // the range ends at the top of the address space anyway.
+  // the range ends at the top of the address space anyway. A range over the
+  // whole address space has no line count that fits, so it is sent as the way
+  // selector with every way, which selects the same lines and MSHRs.
+  logic oversize;
+  logic whole_space;
+
+  assign oversize    = (flush_size_q[SizeW-1:LA_W] != '0);
+  assign whole_space = (command_sel == SEL_RANGE) && (flush_base_q == '0) && oversize;
+
   always_comb begin
     flush_d = flush_q;
     flush_d.start = accept;
     if (accept) begin
       flush_d.op    = command_op;
-      flush_d.sel   = command_sel;
+      flush_d.sel   = whole_space ? SEL_WAY : command_sel;
       flush_d.part  = flush_part_q;
       flush_d.base  = flush_base_q;
-      flush_d.lines = flush_size_q[SizeW-1:LA_W] != '0 ? '1 : flush_size_q[LA_W-1:0];
-      flush_d.ways  = flush_ways_q;
+      flush_d.lines = oversize ? '1 : flush_size_q[LA_W-1:0];
+      flush_d.ways  = whole_space ? '1 : flush_ways_q;
     end
   end
 

@@ -209,6 +209,11 @@
     command.ways  = flush_sel_model[15:0];
     command.base  = base_bytes[39:6];
     command.lines = (size_bytes >> 6) > 41'h3_FFFF_FFFF ? 34'h3_FFFF_FFFF : 34'(size_bytes >> 6);
+    // The whole address space goes out as the equivalent selector of every way
+    if (sel == 2'd1 && command.base == '0 && size_bytes >= 41'h100_0000_0000) begin
+      command.sel = SEL_WAY;
+      command.ways = '1;
+    end
     return command;
   endfunction
 
@@ -248,9 +253,12 @@
     end
   endtask
 
+  int unsigned whole_space_commands;
+
   task automatic test_flush();
     int unsigned accepted;
     accepted = 0;
+    whole_space_commands = 0;
     flush_starts = 0;
 
     // Selector registers with random strobes
@@ -271,6 +279,12 @@
         if ($urandom_range(1) == 0) selector_write(register, $urandom(), 4'hF);
       end
       if ($urandom_range(1) == 0) selector_write(4, size_hi_model & 32'h0FF, 4'hF);
+      if ($urandom_range(5) == 0) begin
+        selector_write(1, 32'h0, 4'hF);
+        selector_write(2, 32'h0, 4'hF);
+        selector_write(4, 32'h100, 4'h3);
+        whole_space_commands++;
+      end
       op = 2'($urandom_range(3));
       sel = 2'($urandom_range(3));
       if ($urandom_range(3) != 0) begin
@@ -284,7 +298,7 @@
         accepted++;
         // A second command while busy is refused and changes nothing
         check_flush_status_read();
-        if ($urandom_range(1) == 0) begin
+        if (flush_length > 10 && $urandom_range(1) == 0) begin
           flush_command(2'($urandom_range(1, 3)), 2'($urandom_range(2)), 4'h1);
           check(refused_model, "command while busy not refused in the model");
         end
@@ -324,7 +338,7 @@
     end
     check(flush_starts == accepted, $sformatf("%0d starts for %0d accepted commands",
                                               flush_starts, accepted));
-    check(accepted > 20, "too few accepted commands");
+    check(accepted > 20 && whole_space_commands > 3, "too few accepted commands");
   endtask
 
   // WALKER
