@@ -9,8 +9,6 @@ failures.
 Failing tests
 -------------
 
-- ``top_wb_error``: a write-back answered with SLVERR must raise ``irq_o``,
-  but the error log and interrupt are not built yet, so ``irq_o`` stays low.
 - ``perf_read_bw_offset``: slc8 64 B reads that start 32 B into a line reach
   114.2 of the 115 B per cycle target. Each such read is two line ops of one
   beat, and a port splits one line op per cycle, so the pattern has no slack
@@ -19,11 +17,10 @@ Failing tests
 Features not yet built
 ----------------------
 
-- Decay: epoch generators, stamps written from epochs, the dead step of the
-  victim order, and the walker's restamping. Stamps are written as zero.
-- Flush engine, walker and data scrub in ``slc_maint``, with the flush
-  registers and ``slc_flush``/``slc_wait_idle`` testbench tasks.
-- Error log, error counters and interrupt registers; ``irq_o`` stays low.
+- Decay: stamps written from epochs, the dead step of the victim order, and
+  the walker's restamping. Stamps are written as zero.
+- Flush engine, walker and data scrub in ``slc_maint``, with the
+  ``slc_flush``/``slc_wait_idle`` testbench tasks.
 - Coverage, formal and mutant targets in CI.
 
 Missed targets

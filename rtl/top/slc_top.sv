@@ -278,6 +278,10 @@ module slc_top
   logic                                inexact;
   flush_cmd_t                          flush_cmd;
   logic         [NumSlices-1:0]        flush_busy;
+  walk_cfg_t                           walk_cfg;
+  logic         [NumSlices-1:0]        walk_late;
+  logic         [NumSlices-1:0]        pass_start;
+  logic         [NumSlices-1:0]        err_lost;
 
   slc_part #(
     .NUM_SLICES (NumSlices),
@@ -291,6 +295,7 @@ module slc_top
     .shadow_o       (shadow),
     .commit_i       (commit),
     .tables_o       (tables),
+    .pass_start_i   (pass_start),
     .occ_evt_i      (occ_evt),
     .occupancy_o    (occupancy),
     .rd_hits_o      (rd_hits),
@@ -326,7 +331,10 @@ module slc_top
     .init_done_i    (init_done_q),
     .flush_o        (flush_cmd),
     .flush_busy_i   (|flush_busy),
+    .walk_cfg_o     (walk_cfg),
+    .walk_late_i    (walk_late),
     .err_evt_i      (err_evt),
+    .err_lost_i     (err_lost),
     .irq_o          (irq_o)
   );
 
@@ -378,6 +386,10 @@ module slc_top
       .err_evt_o        (err_evt[slice]),
       .flush_i          (flush_cmd),
       .flush_busy_o     (flush_busy[slice]),
+      .walk_cfg_i       (walk_cfg),
+      .walk_late_o      (walk_late[slice]),
+      .pass_start_o     (pass_start[slice]),
+      .err_lost_o       (err_lost[slice]),
       .init_done_o      (slice_init_done[slice]),
       .cycle_i          (cycle_q),
       .trace_o          (trace_o[slice])
