@@ -83,6 +83,7 @@ Commit outcome                             Data work
 ``OUT_RD_MISS``, ``OUT_FLUSH_CLEAN/INV``   victim read if ``victim``
 ``OUT_INSTALL``                            MSHR line buffer to both beats of ``way``
 ``OUT_RCW``                                read-correct-write of both beats of ``way``
+``OUT_WALK`` with ``scrub``                scrub: read-correct-write of both beats of ``way``
 ``OUT_EXCL_FAIL``                          buffer line freed, nothing written
 others                                     nothing
 =========================================  ==================================================
@@ -176,6 +177,18 @@ two-entry queue. A request that finds it full is dropped, because the error
 stays corrected on every read and is logged again, and only the early repair
 is lost.
 
+Data scrub
+----------
+
+A walk step that commits with ``scrub = 1`` queues a scrub of ``(set, way)``
+like a rewrite. It reads both beats in queue order and writes a beat back when
+it has a correctable or an uncorrectable word. Corrected words are rewritten
+with fresh check bits and uncorrectable words are rewritten as poison, so
+later reads see poison and log nothing further. A beat without either is not
+written, and poisoned words stay as they are. Unlike a rewrite, a scrub logs
+every error it finds, one event per beat with the set, way, the line from
+``commit.line`` and the syndrome of the first failing word.
+
 Response queues and acks
 ------------------------
 
@@ -200,10 +213,22 @@ Error events
 ------------
 
 The tag pipeline, ``slc_data``, ``slc_mshr`` and ``slc_wb`` each report at most
-one event per cycle. Each source has a two-entry queue, and a round-robin
+one event per cycle. Each source has a four-entry queue, and a round-robin
 arbiter moves one event per cycle to the registered ``err_evt_o``. An event
-that finds its queue full is counted in a saturating counter, and an
-assertion flags the first loss in simulation. The counter has no register yet.
+that finds its queue full is dropped, and ``err_lost_o`` is high for one cycle
+per dropped event, in the cycles after the loss. Only a burst of errors from
+several sources at once can fill a queue.
+
+The sources are:
+
+- tag CE and UE from the tag pipeline;
+- data CE and UE from hit reads, victim reads, rewrites and scrubs;
+- ``ERR_FILL`` from ``slc_mshr`` after the last beat of a failed fill;
+- ``ERR_WB_RESP`` from ``slc_wb`` in the cycle after a SLVERR or DECERR B
+  response, with the line address.
+
+A victim read that finds an uncorrectable word sends it to ``slc_wb`` with its
+poison bit set, and the write-back carries it to memory on WUSER.
 
 Verification
 ------------

@@ -1,9 +1,71 @@
 Maintenance
 ===========
 
-After reset each slice's ``slc_maint`` writes all 1,024 tag sets invalid with
-valid check bits and clears the PLRU array, one set per cycle, all slices in
-parallel. The request ports stay not-ready until every slice has finished.
+Each slice has one ``slc_maint``. It initializes the tag array after reset,
+runs the decay walker and runs flushes. All three send their steps to the tag
+pipeline through one maintenance channel (``maint_valid_o``, ``maint_o``) and
+learn the result from the slice's commit broadcast (``commit_i``).
+
+After reset ``slc_maint`` writes all 1,024 tag sets invalid with valid check
+bits and clears the PLRU array, one set per cycle, all slices in parallel. The
+request ports stay not-ready until every slice has finished.
+
+Ports
+-----
+
+=================  ======  ==========================================================
+Port               Dir     Meaning
+=================  ======  ==========================================================
+``maint_valid_o``  out     a step is offered
+``maint_ready_i``  in      the tag pipeline takes the step in this cycle
+``maint_o``        out     op, set, ``urgent``, ``scrub`` and ``scrub_way``
+``init_done_o``    out     initialization finished, from a flop
+``commit_i``       in      registered commit record of the tag pipeline
+``walk_cfg_i``     in      WALK_CFG.SCRUB_EN and SCRUB_SHIFT
+``walk_late_o``    out     one-cycle pulse when a pass reaches 2^12 cycles unfinished
+``flush_i``        in      flush command, ``start`` is a one-cycle pulse
+``flush_sel_o``    out     selector of the running flush, held from start to done
+``flush_mark_o``   out     one-cycle pulse in the first busy cycle, marks MSHRs
+``flush_busy_o``   out     high from the cycle after ``start`` until done
+``mshr_marked_i``  in      MSHRs marked by this flush and not yet retired
+``wb_busy_i``      in      write-back entries allocated and without their B response
+=================  ======  ==========================================================
+
+Initialization steps are offered first. After that a flush step is offered
+whenever the flush engine has one, and otherwise the walker's next step. A
+walk step that is not taken may be replaced by a flush step in the next
+cycle. Initialization and flush steps stay on the channel until they are
+taken.
+
+Walker
+------
+
+The walker follows the schedule in the decay notes (Decay and the walker, The
+walker). Its first pass starts in the cycle after ``init_done_o`` rises.
+
+- A pass timer counts the cycles of the current pass. When it reaches 2^12
+  and the pass has finished, the next pass starts in that cycle.
+- A pass has finished when the walk steps of all 1,024 sets have committed.
+  ``slc_maint`` counts the OP_WALK commits on ``commit_i`` for this.
+- Steps of one pass issue in set order without waiting for each other's
+  commits. Set 0 of the next pass is issued only after set 1023 has committed.
+- If the pass has not finished when the timer reaches 2^12, ``walk_late_o``
+  pulses in the next cycle, the timer stops, every further step of the pass
+  is urgent, and the next pass starts in the cycle after the commit of set
+  1023 has been counted.
+
+A walk step is urgent when ``4 x issued < t + 256``, where ``issued`` is the
+number of walk steps of the pass taken by the tag pipeline and ``t`` is the
+pass timer. The flag is registered, so it follows the counts of the previous
+cycle. Because the counts are taken at issue, a step in flight counts as done.
+
+The pass number ``n`` counts passes from 0 after reset and wraps at 2^14. With
+``k`` = SCRUB_SHIFT (values above 10 act as 10), walk step ``s`` of pass ``n``
+carries ``scrub = 1`` when SCRUB_EN is set and ``s mod 2^k = n mod 2^k``, with
+``scrub_way = (n >> k) mod 16``. ``slc_maint`` registers the configuration,
+so a change of WALK_CFG applies to steps offered from the second cycle after
+it. Whether the scrub is performed is decided by the tag pipeline at the
+step's commit.
 
 Flush
 -----
@@ -66,7 +128,85 @@ line, but its data is still on the way to memory, so reporting done before
 that write-back is acknowledged would let software read stale memory, or let
 an INV flush's late write overwrite newer memory contents.
 
+Flush engine
+~~~~~~~~~~~~
+
+When ``flush_i.start`` arrives, ``slc_maint`` latches the command into
+``flush_sel_o`` and raises ``flush_busy_o`` and ``flush_mark_o`` in the next
+cycle. ``slc_mshr`` marks its MSHRs in that cycle (MSHRs and write-back
+entries, Flush marks). The sweep starts in the cycle after the mark.
+
+Steps come from two sources, and a revisit goes first:
+
+- the sweep pointer, which runs over sets 0 to 1023 once;
+- the revisit list, a 32-entry FIFO of sets. A flush commit with
+  ``again = 1`` pushes its set, and so does the commit of an install op
+  (OP_INSTALL) of a marked MSHR.
+
+The next step waits in an offer register, which is refilled in the cycle its
+step is taken, so flush steps can issue in consecutive cycles. A step never
+waits for the commit of an earlier step, except that a revisit exists only
+once the commit that asked for it has been seen. Two steps on one set are kept
+apart by the tag pipeline's same-set hold.
+
+The sweep pointer only loads a step while the revisit list and the flush steps
+in flight together hold fewer than 7 entries. Every step in flight can push
+its set once, and every marked MSHR pushes its set once, so the list never
+overflows (an assertion checks this). With an idle tag pipeline a flush that
+finds nothing takes about 1,040 cycles from start to done.
+
+Write-back tracking implements the last rule above. In the mark cycle the
+tracked set is loaded with every busy write-back entry. While the sweep is
+open it is reloaded each cycle with every busy entry, including one that this
+cycle's commit allocates. Once the sweep is closed, entries only leave the set
+when their B response arrives. The sweep is open while any of the following
+holds: the pointer has not reached 1024, a step is in the offer register or in
+flight, the revisit list is not empty, or ``mshr_marked_i`` is not zero.
+
+The flush is done in the first cycle in which the sweep is closed and no
+tracked entry is busy. ``flush_busy_o`` falls in the next cycle, and a new
+command can be taken from then on.
+
+Refusal
+~~~~~~~
+
 A flush command while a flush runs in any slice is refused. It changes
 nothing and sets FLUSH_STATUS.REFUSED, and the running flush completes
 unchanged. A command with operation 0 or selector 3 is refused in the same
 way.
+
+Verification
+------------
+
+``tb_maint`` runs ``slc_maint`` against a behavioural tag pipeline with its
+own tag array, MSHRs and write-back entries. The bench decides every flush
+step from the selector and operation tables above and the walker steps from
+the schedule in the decay notes, so the expected results do not come from the
+RTL. It issues installs, replayed misses, maintenance and new misses in that
+order, with the same-set hold of the tag pipeline.
+
+================================  ==============================================================
+Test                              What it checks
+================================  ==============================================================
+``slice_maint_walk``              pass starts, set order, one late pass with its pulse, urgency, scrub sets and ways for SCRUB_SHIFT 0, 2 and 15, traffic from 0 to 100 percent
+``slice_maint_flush_way``         CLEAN_INV, CLEAN and INV by way mask with 80 percent dirty lines and slow B responses, so steps run out of write-back entries and revisit
+``slice_maint_flush_speed``       a flush that finds nothing finishes within 1,084 cycles
+``slice_maint_flush_marked``      CLEAN_INV by partition with MSHRs open at the start, at least one installing after the sweep passed its set
+``slice_maint_flush_r1``          a selected dirty line evicted by a replayed miss, and write-arounds to selected addresses, while the sweep is on its way, with B responses after 2,500 to 3,500 cycles
+``slice_maint_flush_random``      eight random selectors and operations under 25 percent miss traffic
+================================  ==============================================================
+
+At done every test checks that no line present or pending at the start still
+matches, that no marked MSHR is uninstalled, and that every write-back entry
+busy at the start, caused by the flush, or holding a selected line and
+allocated before the last flush step committed, has its B response.
+
+Three faults planted in copies of ``slc_maint`` were each caught: tracking
+only the write-backs busy at the start, dropping the revisit of a marked
+MSHR's set (caught by ``slice_maint_flush_marked`` only), and dropping the
+revisit for ``again``. A fourth copy that tracked only the flush's own
+write-backs was caught by ``slice_maint_flush_r1`` alone.
+
+The bench stands in for the tag pipeline, so the tag pipeline's own flush and
+walk decisions are not covered here, and no slice or top-level test runs a
+flush yet.

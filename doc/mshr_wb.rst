@@ -144,14 +144,37 @@ high, the tag pipeline taking installs at once and the data array reading
 promptly, an entry without competition retires a few cycles after the last of
 its own response beats or install reads.
 
+Flush marks
+~~~~~~~~~~~
+
+In the cycle ``flush_mark_i`` is asserted, every allocating entry that is
+still open and matches ``flush_sel_i`` sets its mark. An allocation that
+``commit_i`` carries in that cycle is checked as well, because its tag is
+already in the set as fill-pending and the sweep would pass it by. An entry
+whose install commits in the mark cycle is not marked, since its line is
+then in the tag array for the sweep to find.
+
+=========  ===============================================================
+Selector   Entry selected
+=========  ===============================================================
+PARTID     the requester's partition equals ``part``
+RANGE      ``base <= line`` and ``line - base < lines`` (34-bit line addresses)
+WAY        bit ``way`` of ``ways`` is set, for the way the entry will fill
+=========  ===============================================================
+
+The flush operation does not change what is marked, and no-allocate entries
+are never marked. A mark clears when its entry retires, so
+``mshr_marked_o`` stays set from the mark until after the install commit.
+
 Timing relations the slice relies on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 - ``freed_o[i]`` is asserted in the last cycle entry *i* is valid. It is
-  never asserted in a cycle in which ``commit_i`` names entry *i*, so a merge
-  that the tag pipeline decided while the entry was still valid is always
-  taken. The tag pipeline must treat a pulse seen between T1 and T4 as a CAM
-  miss.
+  never asserted in a cycle in which a merge, install or park on
+  ``commit_i`` names entry *i*, so a merge that the tag pipeline decided while
+  the entry was still valid is always taken. Other commits, walk and flush
+  steps among them, carry entry 0 in that field and do not hold retirement.
+  The tag pipeline must treat a pulse seen between T1 and T4 as a CAM miss.
 - After the install commit of an entry is accepted at T0, no op on its set
   commits before the install (same-set interlock), so the ``dirty`` bit seen
   at the handshake is final. ``wr_merge_no_reads_a`` fires if a write merges
@@ -178,6 +201,11 @@ buffer is a 32 x 292 bit RAM with data, strobes and poison per beat.
 #. **Free.** The entry frees six cycles after its B response at the
    earliest, and only when no forward is left for it. ``freed_o`` pulses in
    the last valid cycle.
+
+``wb_busy_o[i]`` is high from the cycle after the allocating commit until the
+cycle of the B response, for victims, flush write-backs and write-arounds
+alike. The flush engine uses it to wait for write-backs that left the cache
+while a flush was running (Maintenance, Flush engine).
 
 The entry hits the CAM from allocation until it frees, so every op on its line
 parks until then and the line is never read and written, or written twice, at

@@ -86,6 +86,7 @@ module slc_data
     dop_e                  kind;
     logic                  victim;
     logic                  frees_wdb;
+    logic                  scrub;      // walker scrub, a rewrite that also repairs and logs
     logic [SET_W-1:0]      set;
     logic [WAY_W-1:0]      way;
     logic [BEATS-1:0]      beat_mask;
@@ -157,6 +158,12 @@ module slc_data
       OUT_RD_MISS, OUT_FLUSH_CLEAN, OUT_FLUSH_INV: op.victim = record.victim;
       OUT_INSTALL: op.kind = DOP_INSTALL;
       OUT_RCW: op.kind = DOP_RCW;
+      OUT_WALK: begin
+        if (record.scrub) begin
+          op.kind  = DOP_RCW;
+          op.scrub = 1'b1;
+        end
+      end
       default: ;
     endcase
     if (op.victim) op.line = record.victim_line;
@@ -164,6 +171,7 @@ module slc_data
       op.kind    = DOP_NONE;
       op.victim  = 1'b0;
       op.frees_wdb = 1'b0;
+      op.scrub   = 1'b0;
     end
     return op;
   endfunction
@@ -267,6 +275,7 @@ module slc_data
   logic                  s1_last_q;
   logic                  s1_blank_q;
   logic                  s1_excl_q;
+  logic                  s1_scrub_q;
   logic [PORT_W-1:0]     s1_port_q;
   logic [RB_SLOT_W-1:0]  s1_rb_slot_q;
   logic [MSHR_W-1:0]     s1_mshr_q;
@@ -528,6 +537,7 @@ module slc_data
       s1_last_q    <= uop_last_beat;
       s1_blank_q   <= uop_blank;
       s1_excl_q    <= head.excl;
+      s1_scrub_q   <= head.scrub;
       s1_port_q    <= head.port;
       s1_rb_slot_q <= head.rb_slot;
       s1_mshr_q    <= head.mshr;
@@ -615,9 +625,10 @@ module slc_data
     end
   end
 
-  // A rewrite finding the beat clean writes nothing.
+  // A rewrite finding the beat clean writes nothing. A scrub also writes a beat with an
+  // uncorrectable word, so the word is stored as poison and reads stop logging it.
   assign s1_to_w = s1_fire && ((s1_uop_q inside {UOP_RMW, UOP_WRITE}) ||
-                               ((s1_uop_q == UOP_RCW) && (|read_ce)));
+                               ((s1_uop_q == UOP_RCW) && ((|read_ce) || (s1_scrub_q && (|read_ue)))));
 
   // WRITE STAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -650,12 +661,13 @@ module slc_data
     end
   end
 
-  // A rewrite does not log again the error that requested it.
+  // A rewrite does not log again the error that requested it, but a scrub logs what it finds.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_evt_o <= '0;
     end else begin
-      err_evt_o.valid    <= s1_fire && (s1_any_ue || (s1_any_ce && (s1_uop_q != UOP_RCW)));
+      err_evt_o.valid    <= s1_fire &&
+                            (s1_any_ue || (s1_any_ce && (s1_uop_q != UOP_RCW || s1_scrub_q)));
       err_evt_o.kind     <= s1_any_ue ? ERR_DATA_UE : ERR_DATA_CE;
       err_evt_o.set      <= s1_set_q;
       err_evt_o.way      <= s1_way_q;

@@ -1,30 +1,43 @@
-// Slice maintenance: tag and PLRU initialization after reset.
+// Slice maintenance: reset initialization, the decay walker and the flush engine.
 module slc_maint
   import slc_pkg::*;
-#(
-  // Stamps concern only the walker, which is not built yet.
-  /* verilator lint_off UNUSEDPARAM */
-  parameter bit HAS_STAMP = 1'b1
-  /* verilator lint_on UNUSEDPARAM */
-) (
-  input  logic       clk_i,
-  input  logic       rst_ni,
-  output logic       maint_valid_o,
-  input  logic       maint_ready_i,
-  output maint_op_t  maint_o,
-  output logic       init_done_o,
-  // The flush engine and walker are not built yet, so the command is ignored.
-  /* verilator lint_off UNUSEDSIGNAL */
-  input  flush_cmd_t flush_i,
-  /* verilator lint_on UNUSEDSIGNAL */
-  output logic       flush_busy_o
+(
+  input  logic             clk_i,
+  input  logic             rst_ni,
+  output logic             maint_valid_o,
+  input  logic             maint_ready_i,
+  output maint_op_t        maint_o,
+  output logic             init_done_o,
+  // verilator lint_off UNUSEDSIGNAL
+  input  commit_t          commit_i,   // only op, outcome, set and entries are looked at
+  // verilator lint_on UNUSEDSIGNAL
+  input  walk_cfg_t        walk_cfg_i,
+  output logic             walk_late_o,
+  input  flush_cmd_t       flush_i,
+  output flush_cmd_t       flush_sel_o,
+  output logic             flush_mark_o,
+  output logic             flush_busy_o,
+  input  logic [MSHRS-1:0] mshr_marked_i,
+  input  logic [WBS-1:0]   wb_busy_i
 );
 
   `include "slc_assert.svh"
 
-  // Cycles from the last step to its set write, with margin
+  // Cycles from the last init step to its set write, with margin
   localparam int unsigned DrainCycles = 8;
   localparam int unsigned DrainW = $clog2(DrainCycles + 1);
+
+  localparam int unsigned PassLog2 = 12;
+  localparam int unsigned SlackCycles = 256;  // the schedule ends this early
+  localparam int unsigned PassW = 14;         // passes counted mod 16 x 2^10
+  localparam int unsigned MaxScrubShift = 10;
+  localparam int unsigned SetCountW = SET_W + 1;
+
+  // Flush revisit list and the steps allowed in flight
+  localparam int unsigned RevisitDepth = 32;
+  localparam int unsigned StepLimit = 8;
+  localparam int unsigned RevisitCountW = $clog2(RevisitDepth + 1);
+  localparam int unsigned StepCountW = $clog2(StepLimit + 1);
 
   typedef enum logic [1:0] {
     INIT_WALK  = 2'd0,
@@ -32,24 +45,25 @@ module slc_maint
     INIT_DONE  = 2'd2
   } init_state_e;
 
-  init_state_e      state_q;
-  logic [SET_W-1:0] set_q;
+  // INITIALIZATION
+  init_state_e       state_q;
+  logic [SET_W-1:0]  init_set_q;
   logic [DrainW-1:0] drain_q;
-  logic             step;
+  logic              init_step;
 
-  assign step = maint_valid_o && maint_ready_i;
+  assign init_step = maint_valid_o && maint_ready_i && state_q == INIT_WALK;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= INIT_WALK;
-      set_q   <= '0;
-      drain_q <= '0;
+      state_q    <= INIT_WALK;
+      init_set_q <= '0;
+      drain_q    <= '0;
     end else begin
       case (state_q)
         INIT_WALK: begin
-          if (step) begin
-            set_q <= set_q + 1'b1;
-            if (set_q == SET_W'(SETS - 1)) begin
+          if (init_step) begin
+            init_set_q <= init_set_q + 1'b1;
+            if (init_set_q == SET_W'(SETS - 1)) begin
               state_q <= INIT_DRAIN;
               drain_q <= DrainW'(DrainCycles);
             end
@@ -66,12 +80,280 @@ module slc_maint
     end
   end
 
-  assign maint_valid_o = state_q == INIT_WALK;
-  assign maint_o       = '{op: OP_INIT, set: set_q, default: '0};
-  assign init_done_o   = state_q == INIT_DONE;
-  assign flush_busy_o  = 1'b0;
+  assign init_done_o = state_q == INIT_DONE;
+
+  // STEP HANDSHAKES
+  logic walk_offer;
+  logic flush_offer;
+  logic walk_step;
+  logic flush_step;
+  logic walk_commit;
+  logic flush_commit;
+
+  assign walk_step    = maint_valid_o && maint_ready_i && maint_o.op == OP_WALK;
+  assign flush_step   = maint_valid_o && maint_ready_i && maint_o.op == OP_FLUSH;
+  assign walk_commit  = commit_i.valid && commit_i.op == OP_WALK;
+  assign flush_commit = commit_i.valid && commit_i.op == OP_FLUSH;
+
+  // WALKER PASS TIMER
+  // The timer stops when a pass runs late, and the next pass then starts as soon as the commit
+  // of set 1023 has been counted.
+  logic [PassLog2-1:0]  timer_q;
+  logic                 late_q;
+  logic                 late_pulse_q;
+  logic [SetCountW-1:0] walk_issued_q;   // sets issued in this pass
+  logic [SetCountW-1:0] walk_done_q;     // sets committed in this pass
+  logic [PassW-1:0]     pass_q;
+  logic [PassW-1:0]     pass_d;
+  logic                 pass_active_q;
+  logic                 pass_finished;
+  logic                 pass_start;
+  logic                 timer_end;
+
+  assign pass_finished = walk_done_q == SetCountW'(SETS);
+  assign timer_end     = timer_q == '1 && !late_q;
+  assign pass_start    = init_done_o && (!pass_active_q || (pass_finished && (late_q || timer_end)));
+  assign pass_d        = pass_q + PassW'(pass_start && pass_active_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      timer_q       <= '0;
+      late_q        <= 1'b0;
+      late_pulse_q  <= 1'b0;
+      walk_issued_q <= '0;
+      walk_done_q   <= '0;
+      pass_q        <= '0;
+      pass_active_q <= 1'b0;
+    end else begin
+      late_pulse_q <= 1'b0;
+
+      if (pass_start) begin
+        timer_q       <= '0;
+        late_q        <= 1'b0;
+        walk_issued_q <= '0;
+        walk_done_q   <= '0;
+        pass_active_q <= 1'b1;
+        pass_q        <= pass_d;
+      end else if (pass_active_q) begin
+        if (!late_q) timer_q <= timer_q + 1'b1;
+        if (timer_end) begin
+          late_q       <= 1'b1;
+          late_pulse_q <= 1'b1;
+        end
+        if (walk_step) walk_issued_q <= walk_issued_q + 1'b1;
+        if (walk_commit) walk_done_q <= walk_done_q + 1'b1;
+      end
+    end
+  end
+
+  assign walk_late_o = late_pulse_q;
+
+  // WALKER URGENCY
+  // Registered from the previous cycle's counts to keep the compare off the issue path.
+  logic urgent_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      urgent_q <= 1'b0;
+    end else begin
+      urgent_q <= late_q ||
+                  {walk_issued_q, 2'b00} < (SetCountW + 2)'(timer_q) + (SetCountW + 2)'(SlackCycles);
+    end
+  end
+
+  // SCRUB SELECTION
+  // Loaded from the next pass number, so set 0 of a new pass already sees its own phase.
+  logic [3:0]       scrub_shift;
+  logic [SET_W-1:0] scrub_mask_q;
+  logic [SET_W-1:0] scrub_phase_q;
+  logic [WAY_W-1:0] scrub_way_q;
+  logic             scrub_en_q;
+
+  assign scrub_shift = (walk_cfg_i.scrub_shift > 4'(MaxScrubShift)) ? 4'(MaxScrubShift) :
+                                                                       walk_cfg_i.scrub_shift;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      scrub_mask_q  <= '0;
+      scrub_phase_q <= '0;
+      scrub_way_q   <= '0;
+      scrub_en_q    <= 1'b0;
+    end else begin
+      scrub_mask_q  <= SET_W'((SetCountW'(1) << scrub_shift) - 1'b1);
+      scrub_phase_q <= pass_d[SET_W-1:0];
+      scrub_way_q   <= WAY_W'(pass_d >> scrub_shift);
+      scrub_en_q    <= walk_cfg_i.scrub_en;
+    end
+  end
+
+  logic [SET_W-1:0] walk_set;
+  logic             walk_scrub;
+
+  assign walk_set   = walk_issued_q[SET_W-1:0];
+  assign walk_scrub = scrub_en_q && ((walk_set ^ scrub_phase_q) & scrub_mask_q) == '0;
+  assign walk_offer = pass_active_q && !walk_issued_q[SET_W];
+
+  // FLUSH COMMAND
+  flush_cmd_t flush_sel_q;
+  logic       flush_busy_q;
+  logic       flush_mark_q;
+  logic       flush_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_sel_q  <= '0;
+      flush_busy_q <= 1'b0;
+      flush_mark_q <= 1'b0;
+    end else begin
+      flush_mark_q <= 1'b0;
+      if (flush_i.start && !flush_busy_q) begin
+        flush_sel_q       <= flush_i;
+        flush_sel_q.start <= 1'b0;
+        flush_busy_q      <= 1'b1;
+        flush_mark_q      <= 1'b1;
+      end else if (flush_done) begin
+        flush_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  assign flush_sel_o  = flush_sel_q;
+  assign flush_mark_o = flush_mark_q;
+  assign flush_busy_o = flush_busy_q;
+
+  // FLUSH SWEEP
+  // The offer register holds the next flush step. Revisits go ahead of the sweep pointer, and
+  // the sweep pointer only loads while few revisits can still come back, so the list never
+  // overflows (every marked MSHR pushes once, every step in flight at most once).
+  logic [SetCountW-1:0]     sweep_q;
+  logic                     offer_valid_q;
+  logic [SET_W-1:0]         offer_set_q;
+  logic [StepCountW-1:0]    inflight_q;
+  logic                     offer_load;
+  logic                     revisit_push;
+  logic                     revisit_push_ready;
+  logic [SET_W-1:0]         revisit_push_set;
+  logic                     revisit_valid;
+  logic                     revisit_pop;
+  logic [SET_W-1:0]         revisit_set;
+  logic [RevisitCountW-1:0] revisit_count;
+  logic                     sweep_room;
+  logic                     sweep_load;
+
+  assign revisit_push     = flush_busy_q &&
+                            ((flush_commit && commit_i.again) ||
+                             (commit_i.valid && commit_i.op == OP_INSTALL && mshr_marked_i[commit_i.mshr]));
+  assign revisit_push_set = commit_i.set;
+
+  slc_fifo #(
+    .T     (logic [SET_W-1:0]),
+    .DEPTH (RevisitDepth)
+  ) u_revisit (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_valid_i (revisit_push),
+    .push_ready_o (revisit_push_ready),
+    .push_data_i  (revisit_push_set),
+    .pop_valid_o  (revisit_valid),
+    .pop_ready_i  (revisit_pop),
+    .pop_data_o   (revisit_set),
+    .count_o      (revisit_count)
+  );
+
+  assign offer_load = flush_busy_q && !flush_mark_q && (!offer_valid_q || flush_step);
+  assign sweep_room = (RevisitCountW + 1)'(revisit_count) + (RevisitCountW + 1)'(inflight_q) <
+                      (RevisitCountW + 1)'(StepLimit - 1);
+  assign revisit_pop = offer_load && revisit_valid;
+  assign sweep_load  = offer_load && !revisit_valid && !sweep_q[SET_W] && sweep_room;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sweep_q       <= SetCountW'(SETS);
+      offer_valid_q <= 1'b0;
+      offer_set_q   <= '0;
+      inflight_q    <= '0;
+    end else begin
+      if (flush_mark_q) begin
+        sweep_q <= '0;
+      end else if (sweep_load) begin
+        sweep_q <= sweep_q + 1'b1;
+      end
+
+      if (offer_load) begin
+        offer_valid_q <= revisit_pop || sweep_load;
+        offer_set_q   <= revisit_pop ? revisit_set : sweep_q[SET_W-1:0];
+      end
+
+      inflight_q <= inflight_q + StepCountW'(flush_step) - StepCountW'(flush_commit);
+    end
+  end
+
+  assign flush_offer = offer_valid_q;
+
+  // FLUSH COMPLETION
+  // Write-back entries busy while the sweep or a marked MSHR is unfinished are tracked to their
+  // B response. Allocations by this cycle's commit count too, because wb_busy_i shows them
+  // only from the next cycle.
+  logic [WBS-1:0] tracked_q;
+  logic [WBS-1:0] wb_alloc;
+  logic [WBS-1:0] wb_busy_now;
+  logic           sweep_open;
+
+  always_comb begin
+    wb_alloc = '0;
+    if (commit_i.valid && (commit_i.victim || commit_i.outcome == OUT_WR_AROUND)) begin
+      wb_alloc[commit_i.wb] = 1'b1;
+    end
+  end
+
+  assign wb_busy_now = wb_busy_i | wb_alloc;
+  assign sweep_open  = flush_mark_q || !sweep_q[SET_W] || offer_valid_q || revisit_valid ||
+                       inflight_q != '0 || mshr_marked_i != '0;
+  assign flush_done  = flush_busy_q && !sweep_open && (tracked_q & wb_busy_i) == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tracked_q <= '0;
+    end else if (flush_busy_q && sweep_open) begin
+      tracked_q <= wb_busy_now;
+    end else begin
+      tracked_q <= tracked_q & wb_busy_now;
+    end
+  end
+
+  // STEP SELECTION
+  always_comb begin
+    maint_valid_o = 1'b0;
+    maint_o       = '{op: OP_INIT, set: init_set_q, default: '0};
+    if (state_q == INIT_WALK) begin
+      maint_valid_o = 1'b1;
+    end else if (flush_offer) begin
+      maint_valid_o = 1'b1;
+      maint_o.op    = OP_FLUSH;
+      maint_o.set   = offer_set_q;
+    end else if (walk_offer) begin
+      maint_valid_o     = 1'b1;
+      maint_o.op        = OP_WALK;
+      maint_o.set       = walk_set;
+      maint_o.urgent    = urgent_q;
+      maint_o.scrub     = walk_scrub;
+      maint_o.scrub_way = scrub_way_q;
+    end
+  end
 
   // ASSERTIONS
-  `SLC_ASSERT(valid_stable_a, maint_valid_o && !maint_ready_i |=> maint_valid_o && $stable(maint_o))
+  // A walk step may give way to a flush step, so only init and flush steps are held stable.
+  `SLC_ASSERT(valid_stable_a, maint_valid_o && !maint_ready_i && maint_o.op != OP_WALK |=>
+                              maint_valid_o && $stable(maint_o))
+  `SLC_ASSERT(no_start_while_busy_a, flush_i.start |-> !flush_busy_q)
+  `SLC_ASSERT(revisit_room_a, revisit_push |-> revisit_push_ready)
+  `SLC_ASSERT(inflight_limit_a, inflight_q <= StepCountW'(StepLimit))
+  `SLC_ASSERT(flush_commit_owned_a, flush_commit |-> inflight_q != '0)
+  `SLC_ASSERT(walk_commit_in_pass_a, walk_commit |-> walk_done_q < walk_issued_q)
+  `SLC_ASSERT(walk_in_order_a, walk_step |-> maint_o.set == walk_issued_q[SET_W-1:0])
+  `SLC_ASSERT(tracked_busy_a, (tracked_q & ~$past(wb_busy_now)) == '0)
+  `SLC_COVER(walk_late_c, walk_late_o)
+  `SLC_COVER(flush_revisit_c, revisit_push && !flush_commit)
+  `SLC_COVER(flush_tracked_wait_c, flush_busy_q && !sweep_open && (tracked_q & wb_busy_i) != '0)
 
 endmodule

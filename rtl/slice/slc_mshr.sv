@@ -54,7 +54,14 @@ module slc_mshr
   input  fill_beat_t        fill_i,     // beats are counted, last is not needed
   // verilator lint_on UNUSEDSIGNAL
 
-  output err_evt_t          err_evt_o
+  output err_evt_t          err_evt_o,
+
+  // FLUSH MARKS
+  input  logic              flush_mark_i,
+  // verilator lint_off UNUSEDSIGNAL
+  input  flush_cmd_t        flush_sel_i,  // the operation does not change what is marked
+  // verilator lint_on UNUSEDSIGNAL
+  output logic [MSHRS-1:0]  mshr_marked_o
 );
 
   `include "slc_assert.svh"
@@ -91,6 +98,7 @@ module slc_mshr
   logic       [MSHRS-1:0]              installed_q;    // install committed
   logic       [MSHRS-1:0]              dropped_q;      // install committed as a drop
   logic       [MSHRS-1:0][BEATS-1:0]   inst_read_q;
+  logic       [MSHRS-1:0]              marked_q;       // matched a flush selector at its start
 
   line_addr_t [MSHRS-1:0]              line_q;
   logic       [MSHRS-1:0][SET_W-1:0]   set_q;
@@ -294,7 +302,13 @@ module slc_mshr
   end
 
   // RETIREMENT
+  // Only merges, installs and parks hold the retirement of the entry they name. Maintenance
+  // commits carry a zero entry field, and a walker burst would otherwise hold entry 0 for a pass.
   logic [MSHRS-1:0] retire;
+  logic             commit_names_entry;
+
+  assign commit_names_entry = commit_rd_merge || commit_wr_merge || commit_install ||
+                              (commit_i.valid && commit_i.outcome == OUT_PARK);
 
   always_comb begin
     for (int unsigned entry = 0; entry < MSHRS; entry++) begin
@@ -302,11 +316,24 @@ module slc_mshr
                       served_q[entry] == count_q[entry] &&
                       (noalloc_q[entry] ||
                        (installed_q[entry] && (dropped_q[entry] || (&inst_read_q[entry])))) &&
-                      !(commit_i.valid && commit_i.mshr == MSHR_W'(entry));
+                      !(commit_names_entry && commit_i.mshr == MSHR_W'(entry));
     end
   end
 
   assign freed_o = retire;
+
+  // FLUSH SELECTOR
+  function automatic logic flush_selects(line_addr_t line, logic [WAY_W-1:0] way,
+                                         logic [PART_W-1:0] part);
+    unique case (flush_sel_i.sel)
+      SEL_PART:  return part == flush_sel_i.part;
+      SEL_RANGE: return line >= flush_sel_i.base && line - flush_sel_i.base < flush_sel_i.lines;
+      SEL_WAY:   return flush_sel_i.ways[way];
+      default:   return 1'b0;
+    endcase
+  endfunction
+
+  assign mshr_marked_o = marked_q;
 
   // ENTRY UPDATE
   for (genvar entry = 0; entry < MSHRS; entry++) begin : gen_entry
@@ -318,6 +345,8 @@ module slc_mshr
     logic             rsp_here;
     logic [OwedW-1:0] owed_add;
     logic [BEATS-1:0] fill_onehot;
+    logic             mark_open;
+    logic             mark_alloc;
 
     assign mine        = commit_i.mshr == MSHR_W'(entry);
     assign alloc       = commit_alloc && mine;
@@ -327,6 +356,14 @@ module slc_mshr
     assign rsp_here    = rsp_go && rsp_grant[entry];
     assign owed_add    = (commit_write && mine) ? commit_beats : '0;
     assign fill_onehot = BEATS'(1) << fill_i.beat;
+
+    // An allocation committed in the mark cycle is marked too, because its tag is already in the
+    // set as fill-pending and the sweep would pass it by.
+    assign mark_open  = valid_q[entry] && open_q[entry] && !noalloc_q[entry] &&
+                        !(commit_install && mine) &&
+                        flush_selects(line_q[entry], way_q[entry], part_q[entry]);
+    assign mark_alloc = alloc && commit_i.outcome != OUT_RD_MISS_NOALLOC &&
+                        flush_selects(commit_i.line, commit_i.way, commit_i.part);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -346,6 +383,7 @@ module slc_mshr
         installed_q[entry]  <= 1'b0;
         dropped_q[entry]    <= 1'b0;
         inst_read_q[entry]  <= '0;
+        marked_q[entry]     <= 1'b0;
       end else begin
         // Allocation
         if (alloc) begin
@@ -367,6 +405,13 @@ module slc_mshr
         end else if (retire[entry]) begin
           valid_q[entry] <= 1'b0;
           open_q[entry]  <= 1'b0;
+        end
+
+        // Flush marks
+        if (flush_mark_i && (mark_open || mark_alloc)) begin
+          marked_q[entry] <= 1'b1;
+        end else if (retire[entry]) begin
+          marked_q[entry] <= 1'b0;
         end
 
         // Secondary misses and install commit
@@ -563,6 +608,7 @@ module slc_mshr
 
   `SLC_ASSERT(open_lines_unique_a, !open_line_shared())
   `SLC_ASSERT(alloc_free_entry_a, commit_alloc |-> !valid_q[commit_i.mshr])
+  `SLC_ASSERT(marked_valid_a, (marked_q & ~valid_q) == '0)
   `SLC_ASSERT(alloc_unique_line_a, commit_alloc |-> !cam_line_open(commit_i.line))
   `SLC_ASSERT(rd_merge_open_a,
               commit_rd_merge |-> valid_q[commit_i.mshr] && open_q[commit_i.mshr] &&

@@ -42,6 +42,10 @@ module slc_slice
   output err_evt_t                      err_evt_o,
   input  flush_cmd_t                    flush_i,
   output logic                          flush_busy_o,
+  input  walk_cfg_t                     walk_cfg_i,
+  output logic                          walk_late_o,
+  output logic                          pass_start_o,
+  output logic                          err_lost_o,
   output logic                          init_done_o,
   input  logic    [CYCLE_W-1:0]         cycle_i,
   output trace_t                        trace_o
@@ -117,21 +121,36 @@ module slc_slice
   logic               data_ready;
   logic               init_done;
   err_evt_t [ErrSources-1:0] err_evt;
+  flush_cmd_t         flush_sel;
+  logic               flush_mark;
+  logic [MSHRS-1:0]   mshr_marked;
+  logic [WBS-1:0]     wb_busy;
+  logic               pass_start;
 
-  slc_maint #(
-    .HAS_STAMP (HAS_STAMP)
-  ) u_maint (
+  slc_maint u_maint (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .maint_valid_o (maint_valid),
     .maint_ready_i (maint_ready),
     .maint_o       (maint),
     .init_done_o   (init_done),
+    .commit_i      (commit),
+    .walk_cfg_i    (walk_cfg_i),
+    .walk_late_o   (walk_late_o),
     .flush_i       (flush_i),
-    .flush_busy_o  (flush_busy_o)
+    .flush_sel_o   (flush_sel),
+    .flush_mark_o  (flush_mark),
+    .flush_busy_o  (flush_busy_o),
+    .mshr_marked_i (mshr_marked),
+    .wb_busy_i     (wb_busy)
   );
 
-  assign init_done_o = init_done;
+  assign init_done_o  = init_done;
+  assign pass_start_o = pass_start;
+
+  // The tag pipeline on this branch has no flush selector input and no pass start output yet.
+  // Until it does, the pass start is held low and the selector goes to the MSHRs only.
+  assign pass_start = 1'b0;
 
   // The lookup is answered combinationally, so the valid qualifier is not needed here.
   // verilator lint_off PINCONNECTEMPTY
@@ -229,7 +248,10 @@ module slc_slice
     .fill_req_o           (fill_req_o),
     .fill_valid_i         (fill_valid_i),
     .fill_i               (fill_i),
-    .err_evt_o            (err_evt[2])
+    .err_evt_o            (err_evt[2]),
+    .flush_mark_i         (flush_mark),
+    .flush_sel_i          (flush_sel),
+    .mshr_marked_o        (mshr_marked)
   );
 
   // WRITE-BACKS
@@ -264,7 +286,8 @@ module slc_slice
     .wb_o           (wb_o),
     .wb_ack_valid_i (wb_ack_valid_i),
     .wb_ack_i       (wb_ack_i),
-    .err_evt_o      (err_evt[3])
+    .err_evt_o      (err_evt[3]),
+    .wb_busy_o      (wb_busy)
   );
 
   // DATA ARRAY
@@ -352,8 +375,6 @@ module slc_slice
   );
 
   // ERROR EVENTS
-  logic [COUNT_W-1:0] err_lost;
-
   slc_slice_err #(
     .SOURCES (ErrSources)
   ) u_err (
@@ -361,11 +382,10 @@ module slc_slice
     .rst_ni (rst_ni),
     .evt_i  (err_evt),
     .evt_o  (err_evt_o),
-    .lost_o (err_lost)
+    .lost_o (err_lost_o)
   );
 
   // ASSERTIONS
-  `SLC_ASSERT(no_error_event_lost_a, err_lost == '0)
   `SLC_ASSERT(one_response_beat_a, $onehot0({data_rsp_valid, mshr_rsp_valid && mshr_rsp_ready,
                                              wb_rsp_valid && wb_rsp_ready}))
 

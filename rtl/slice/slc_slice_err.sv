@@ -3,13 +3,13 @@ module slc_slice_err
   import slc_pkg::*;
 #(
   parameter int unsigned SOURCES = 4,
-  parameter int unsigned DEPTH   = 2
+  parameter int unsigned DEPTH   = 4
 ) (
   input  logic                     clk_i,
   input  logic                     rst_ni,
   input  err_evt_t [SOURCES-1:0]   evt_i,
   output err_evt_t                 evt_o,
-  output logic     [COUNT_W-1:0]   lost_o   // events that found their queue full
+  output logic                     lost_o   // one cycle per event that found its queue full
 );
 
   `include "slc_assert.svh"
@@ -60,22 +60,30 @@ module slc_slice_err
     .gnt_valid_o (grant_valid)
   );
 
-  logic [COUNT_W:0] lost_sum;
+  // LOSS PULSES
+  // Losses in one cycle from several sources leave one pulse each, in the cycles that follow.
+  localparam int unsigned LossW = $clog2(SOURCES + 1) + 2;
 
-  assign lost_sum = {1'b0, lost_o} + (COUNT_W + 1)'($countones(lost));
+  logic [LossW-1:0] losses_q;
+  logic [LossW:0]   losses_sum;
 
-  // The loss counter saturates rather than wrapping.
+  assign losses_sum = (LossW + 1)'(losses_q) + (LossW + 1)'($countones(lost)) -
+                      (LossW + 1)'(losses_q != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evt_o  <= '0;
-      lost_o <= '0;
+      evt_o    <= '0;
+      losses_q <= '0;
     end else begin
       evt_o       <= head[grant_index];
       evt_o.valid <= grant_valid;
-      lost_o      <= lost_sum[COUNT_W] ? '1 : lost_sum[COUNT_W-1:0];
+      losses_q    <= losses_sum[LossW] ? '1 : losses_sum[LossW-1:0];
     end
   end
 
+  assign lost_o = losses_q != '0;
+
+  // ASSERTIONS
   `SLC_COVER(event_lost_c, |lost)
 
 endmodule

@@ -36,7 +36,8 @@ module slc_wb
   input  logic            wb_ack_valid_i,
   input  wb_ack_t         wb_ack_i,
 
-  output err_evt_t        err_evt_o
+  output err_evt_t        err_evt_o,
+  output logic [WBS-1:0]  wb_busy_o     // allocated, B response not yet received
 );
 
   `include "slc_assert.svh"
@@ -70,6 +71,8 @@ module slc_wb
   logic       [WBS-1:0]              drained_q;
   logic       [WBS-1:0][FwdCountW-1:0] forwards_q;  // forwards queued or in progress
   line_addr_t [WBS-1:0]              line_q;
+
+  assign wb_busy_o = valid_q & ~acked_q;
 
   // COMMIT DECODE
   logic commit_victim;

@@ -147,6 +147,7 @@ module tb_data;
   int unsigned inst_latency;
   int unsigned op_count;
   int unsigned inject_count;
+  int unsigned scrub_count;
   int unsigned install_count;
   int unsigned busy_percent;
   bit          ready_prev;
@@ -505,10 +506,33 @@ module tb_data;
     send_commit(value);
   endtask
 
+  // Walker scrub: like a rewrite, but a beat with an uncorrectable word is written back as
+  // poison too, and correctable errors are logged.
+  task automatic do_scrub(int set, int way);
+    commit_t value;
+    bit any_ce;
+    bit any_ue;
+    value       = base_commit(OUT_WALK, set, way);
+    value.op    = OP_WALK;
+    value.scrub = 1'b1;
+    value.line  = line_of_op(set);
+    for (int beat = 0; beat < BEATS; beat++) begin
+      any_ue = 0;
+      for (int word = 0; word < WORDS_PER_BEAT; word++) begin
+        if (model_state[set][way][beat][word] == W_UE) any_ue = 1;
+      end
+      void'(read_beat(set, way, beat, 0, value.line, any_ce));
+      if (any_ce || any_ue) settle_beat(set, way, beat);
+    end
+    scrub_count++;
+    send_commit(value);
+  endtask
+
   task automatic do_nothing();
     commit_t value;
-    outcome_e choices [4] = '{OUT_PARK, OUT_RD_MERGE, OUT_SKIP, OUT_RD_FORWARD};
-    value = base_commit(choices[$urandom_range(0, 3)], $urandom_range(0, UsedSets - 1), 0);
+    outcome_e choices [5] = '{OUT_PARK, OUT_RD_MERGE, OUT_SKIP, OUT_RD_FORWARD, OUT_WALK};
+    value = base_commit(choices[$urandom_range(0, 4)], $urandom_range(0, UsedSets - 1), 0);
+    if (value.outcome == OUT_WALK) value.op = OP_WALK;
     send_commit(value);
   endtask
 
@@ -696,6 +720,7 @@ module tb_data;
     exp_bank_reads = 0;
     op_count       = 0;
     inject_count   = 0;
+    scrub_count    = 0;
     install_count  = 0;
     first_rsp_cycle = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -772,6 +797,7 @@ module tb_data;
       else if (choice < 80) do_victim_only(OUT_FLUSH_CLEAN, set, way);
       else if (choice < 88) do_install(set, way, 1);
       else if (choice < 92) do_rcw(set, way, line_of_op(set));
+      else if (choice < 95) do_scrub(set, way);
       else do_nothing();
     end
 
@@ -807,8 +833,9 @@ module tb_data;
       fail($sformatf("%0d bank reads, the model needs %0d", bank_reads, exp_bank_reads));
     end
 
-    $display("%0d commits, %0d injected errors, %0d bank reads, %0d reads passed, %0d cycles, %0d errors",
-             op_count, inject_count, bank_reads, passes, cycles, errors);
+    if (scrub_count == 0) fail("no scrub was committed");
+    $display("%0d commits, %0d injected errors, %0d scrubs, %0d bank reads, %0d reads passed, %0d cycles, %0d errors",
+             op_count, inject_count, scrub_count, bank_reads, passes, cycles, errors);
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL");
     $finish;

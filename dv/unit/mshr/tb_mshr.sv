@@ -43,6 +43,10 @@ module tb_mshr;
   fill_beat_t        fill;
   err_evt_t          err_evt;
 
+  logic              flush_mark;
+  flush_cmd_t        flush_sel;
+  logic [MSHRS-1:0]  mshr_marked;
+
   slc_mshr #(
     .NUM_PORTS(4)
   ) u_dut (
@@ -77,7 +81,10 @@ module tb_mshr;
     .fill_req_o          (fill_req),
     .fill_valid_i        (fill_valid),
     .fill_i              (fill),
-    .err_evt_o           (err_evt)
+    .err_evt_o           (err_evt),
+    .flush_mark_i        (flush_mark),
+    .flush_sel_i         (flush_sel),
+    .mshr_marked_o       (mshr_marked)
   );
 
   // MODEL
@@ -88,6 +95,7 @@ module tb_mshr;
     logic [WAY_W-1:0] way;
     logic [PART_W-1:0] part;
     bit              noalloc;
+    bit              marked;
     bit              open = 1;
     bit              requested;
     bit              installing;
@@ -197,6 +205,7 @@ module tb_mshr;
   int cov_rd_merge, cov_wr_merge, cov_targets_full, cov_noalloc, cov_single_beat;
   int cov_merge_before_fill, cov_merge_after_fill, cov_reverse_fill;
   int cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw;
+  int cov_marked;
 
   function automatic void fail(string msg);
     errors++;
@@ -449,6 +458,36 @@ module tb_mshr;
     if (rsp.last) targets.delete(key);
   endtask
 
+  // Flush marks, from the selector table of the maintenance specification
+  function automatic bit flush_selects(flush_cmd_t cmd, entry_m entry);
+    case (cmd.sel)
+      SEL_PART:  return entry.part == cmd.part;
+      SEL_RANGE: return entry.line >= cmd.base && entry.line - cmd.base < cmd.lines;
+      SEL_WAY:   return cmd.ways[entry.way];
+      default:   return 1'b0;
+    endcase
+  endfunction
+
+  function automatic flush_cmd_t random_selector();
+    flush_cmd_t cmd;
+    cmd       = '0;
+    cmd.op    = flush_op_e'($urandom_range(1, 3));
+    cmd.sel   = flush_sel_e'($urandom_range(0, 3));
+    cmd.part  = 4'($urandom);
+    cmd.ways  = 16'($urandom) & 16'($urandom);
+    cmd.base  = pool[$urandom_range(0, Lines - 1)] - line_addr_t'($urandom_range(0, 3));
+    cmd.lines = ($urandom_range(0, 3) == 0) ? '1 : line_addr_t'($urandom_range(0, 8));
+    return cmd;
+  endfunction
+
+  task automatic check_marks();
+    for (int i = 0; i < MSHRS; i++) begin
+      if (mshr_marked[i] != (entries[i] != null && entries[i].marked)) begin
+        fail($sformatf("entry %0d mark %0d", i, mshr_marked[i]));
+      end
+    end
+  endtask
+
   task automatic check_retire(int index);
     entry_m entry = entries[index];
     if (entry == null) begin
@@ -488,6 +527,8 @@ module tb_mshr;
     fill_req_ready = 1'b0;
     fill_valid    = 1'b0;
     fill          = '0;
+    flush_mark    = 1'b0;
+    flush_sel     = '0;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
 
@@ -546,8 +587,13 @@ module tb_mshr;
         inst_rd_beat = inst_reads[0].beat;
       end
 
+      // a flush mark now and then, with a fresh selector
+      flush_mark = $urandom_range(0, 99) == 0;
+      if (flush_mark) flush_sel = random_selector();
+
       #1;
       check_cam();
+      check_marks();
 
       // commit of this cycle: a due install first, else a request op
       if (install_due.size() != 0 && install_due[0] <= cycle) begin
@@ -568,6 +614,17 @@ module tb_mshr;
       end
       #1;
       take_commit(commit);
+
+      // The allocation of this cycle is marked too; an install committing now is closed already.
+      if (flush_mark) begin
+        foreach (entries[i]) begin
+          if (entries[i] != null && entries[i].open && !entries[i].noalloc &&
+              flush_selects(flush_sel, entries[i])) begin
+            entries[i].marked = 1'b1;
+            cov_marked++;
+          end
+        end
+      end
 
       // handshakes at the coming edge
       if (fill_valid) begin
@@ -673,12 +730,13 @@ module tb_mshr;
              cov_rd_merge, cov_wr_merge, cov_targets_full, cov_noalloc, cov_single_beat);
     $display("coverage: merge_before_fill %0d merge_after_fill %0d reverse_fill %0d",
              cov_merge_before_fill, cov_merge_after_fill, cov_reverse_fill);
-    $display("coverage: error_drop %0d error_dirty %0d closed_realloc %0d poison_rsp %0d withdraw %0d",
-             cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw);
+    $display("coverage: error_drop %0d error_dirty %0d closed_realloc %0d poison_rsp %0d withdraw %0d marked %0d",
+             cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw,
+             cov_marked);
     if (cov_rd_merge == 0 || cov_wr_merge == 0 || cov_targets_full == 0 || cov_noalloc == 0 ||
         cov_single_beat == 0 || cov_merge_before_fill == 0 || cov_merge_after_fill == 0 ||
         cov_reverse_fill == 0 || cov_error_drop == 0 || cov_error_dirty == 0 ||
-        cov_closed_realloc == 0 || cov_poison_rsp == 0) begin
+        cov_closed_realloc == 0 || cov_poison_rsp == 0 || cov_marked == 0) begin
       fail("a required case was not reached");
     end
     if (errors == 0) $display("RESULT: PASS");

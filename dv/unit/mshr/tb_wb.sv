@@ -34,6 +34,8 @@ module tb_wb;
   wb_ack_t         wb_ack;
   err_evt_t        err_evt;
 
+  logic [WBS-1:0] wb_busy;
+
   slc_wb u_dut (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -56,7 +58,8 @@ module tb_wb;
     .wb_o          (wb),
     .wb_ack_valid_i(wb_ack_valid),
     .wb_ack_i      (wb_ack),
-    .err_evt_o     (err_evt)
+    .err_evt_o     (err_evt),
+    .wb_busy_o     (wb_busy)
   );
 
   // MODEL

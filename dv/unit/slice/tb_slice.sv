@@ -68,6 +68,9 @@ module tb_slice;
   occ_evt_t                      occ_evt;
   err_evt_t                      err_evt;
   logic                          flush_busy;
+  logic                          walk_late;
+  logic                          pass_start;
+  logic                          err_lost;
   logic                          init_done;
   logic    [CYCLE_W-1:0]         cycle;
   trace_t                        trace;
@@ -107,6 +110,10 @@ module tb_slice;
     .err_evt_o        (err_evt),
     .flush_i          ('0),
     .flush_busy_o     (flush_busy),
+    .walk_cfg_i       ('0),
+    .walk_late_o      (walk_late),
+    .pass_start_o     (pass_start),
+    .err_lost_o       (err_lost),
     .init_done_o      (init_done),
     .cycle_i          (cycle),
     .trace_o          (trace)

@@ -1,0 +1,857 @@
+// slc_maint against a behavioural tag pipeline, MSHR set and write-back buffer: walker schedule and flushes.
+module tb_maint;
+  import slc_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 200_000;
+  localparam int unsigned PassCycles = 4096;
+  localparam int unsigned Slack = 256;
+  localparam int unsigned Depth = 4;        // T1 to T4
+  localparam int unsigned PopulatedSets = 96;
+
+  // Kinds of op in the model pipeline
+  typedef enum int {
+    K_NONE,
+    K_MAINT,
+    K_INSTALL,
+    K_MISS,
+    K_AROUND
+  } kind_e;
+
+  typedef struct {
+    kind_e       kind;
+    maint_op_t   maint;
+    int          mshr;
+    line_addr_t  line;
+    int          set;
+    int          part;
+    int          victim_way;  // forced victim of a miss, -1 for any
+  } bop_t;
+
+  typedef struct {
+    bit          valid;
+    bit          dirty;
+    int          part;
+    line_addr_t  line;
+  } tag_t;
+
+  typedef struct {
+    bit          valid;
+    bit          installed;
+    bit          marked;
+    bit          sent;
+    line_addr_t  line;
+    int          set;
+    int          way;
+    int          part;
+    int unsigned install_at;
+    int unsigned retire_at;
+    bit          install_dirty;
+  } mshr_t;
+
+  typedef struct {
+    bit          valid;
+    bit          acked;
+    line_addr_t  line;
+    int unsigned alloc_at;
+    int unsigned ack_at;
+    int unsigned free_at;
+    bit          selected;   // line chosen by the running flush's selector
+    bit          by_flush;
+  } wb_t;
+
+  // DUT SIGNALS
+  logic             clk;
+  logic             rst_n;
+  logic             maint_valid;
+  logic             maint_ready;
+  maint_op_t        maint;
+  logic             init_done;
+  commit_t          commit;
+  walk_cfg_t        walk_cfg;
+  logic             walk_late;
+  flush_cmd_t       flush_cmd;
+  flush_cmd_t       flush_sel;
+  logic             flush_mark;
+  logic             flush_busy;
+  logic [MSHRS-1:0] mshr_marked;
+  logic [WBS-1:0]   wb_busy;
+
+  slc_maint dut (
+    .clk_i         (clk),
+    .rst_ni        (rst_n),
+    .maint_valid_o (maint_valid),
+    .maint_ready_i (maint_ready),
+    .maint_o       (maint),
+    .init_done_o   (init_done),
+    .commit_i      (commit),
+    .walk_cfg_i    (walk_cfg),
+    .walk_late_o   (walk_late),
+    .flush_i       (flush_cmd),
+    .flush_sel_o   (flush_sel),
+    .flush_mark_o  (flush_mark),
+    .flush_busy_o  (flush_busy),
+    .mshr_marked_i (mshr_marked),
+    .wb_busy_i     (wb_busy)
+  );
+
+  // STATE
+  tag_t        tags [SETS][WAYS];
+  bit          pending [SETS][WAYS];  // fill-pending ways
+  mshr_t       mshrs [MSHRS];
+  wb_t         wbs [WBS];
+  bop_t        pipe [Depth + 1];       // pipe[1] is T1, pipe[Depth] is T4
+  bit          exempt [line_addr_t];   // allocated after the flush started
+  int unsigned errors;
+  int unsigned cycles;
+  string       test_name;
+
+  // stimulus knobs
+  int unsigned traffic_pct;
+  int unsigned stall_until;
+  int unsigned ack_min;
+  int unsigned ack_max;
+  bit          r1_mode;
+  int unsigned r1_evictions;
+  int unsigned r1_arounds;
+  int unsigned late_installs;
+
+  // bench requests for the next slot
+  bit          install_want;
+  int          install_mshr;
+  bit          traffic_want;
+  bit          traffic_replay;  // a replayed miss, which goes ahead of maintenance
+  bop_t        traffic_op;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 30) $display("ERROR cycle %0d: %s", cycles, what);
+  endfunction
+
+  // CLOCK AND WATCHDOG
+  initial clk = 1'b0;
+  always #5 clk = !clk;
+
+  always @(negedge clk) begin
+    if (cycles > WatchdogCycles) begin
+      $display("RESULT: FAIL watchdog after %0d cycles", cycles);
+      $fatal(1, "watchdog");
+    end
+  end
+
+  // ADDRESSES
+  function automatic line_addr_t make_line(int set, int tag);
+    return line_addr_t'(tag) * line_addr_t'(SETS) + line_addr_t'(set);
+  endfunction
+
+  // FLUSH REFERENCE
+  // Written from the flush selector and operation tables of the maintenance specification.
+  function automatic bit selected(flush_cmd_t cmd, line_addr_t line, int way, int part);
+    case (cmd.sel)
+      SEL_PART:  return part == int'(cmd.part);
+      SEL_RANGE: return line >= cmd.base && (line - cmd.base) < cmd.lines;
+      SEL_WAY:   return cmd.ways[way];
+      default:   return 1'b0;
+    endcase
+  endfunction
+
+  function automatic bit line_matches(flush_cmd_t cmd, int set, int way);
+    tag_t entry;
+    entry = tags[set][way];
+    if (!entry.valid || pending[set][way]) return 1'b0;
+    if (!selected(cmd, entry.line, way, entry.part)) return 1'b0;
+    return cmd.op != FLUSH_CLEAN || entry.dirty;
+  endfunction
+
+  function automatic int free_wb();
+    for (int entry = 0; entry < WBS; entry++) if (!wbs[entry].valid) return entry;
+    return -1;
+  endfunction
+
+  function automatic int free_mshr();
+    for (int entry = 0; entry < MSHRS; entry++) if (!mshrs[entry].valid) return entry;
+    return -1;
+  endfunction
+
+  function automatic void alloc_wb(int entry, line_addr_t line, bit by_flush, int unsigned latency);
+    wbs[entry].valid    = 1'b1;
+    wbs[entry].acked    = 1'b0;
+    wbs[entry].line     = line;
+    wbs[entry].alloc_at = cycles;
+    wbs[entry].ack_at   = cycles + latency;
+    wbs[entry].free_at  = cycles + latency + 6;
+    wbs[entry].by_flush = by_flush;
+    wbs[entry].selected = snap_busy && running_valid && is_selected_line(line);
+  endfunction
+
+  // The running flush, as the bench issued it
+  flush_cmd_t  running;
+  bit          running_valid;
+  int unsigned started_at;
+  int unsigned last_step_commit;
+
+  function automatic bit is_selected_line(line_addr_t line);
+    // Way and partition are not known for a line on its way out, so only the range selector
+    // and the bench's own record of selected lines count here.
+    if (running.sel == SEL_RANGE) return selected(running, line, 0, 0);
+    return selected_lines.exists(line);
+  endfunction
+
+  bit selected_lines [line_addr_t];   // selected lines present or pending at the flush start
+  bit swept [SETS];                    // sets the running flush has stepped on
+
+  // DECISION AT T4
+  function automatic commit_t decide(bop_t op);
+    commit_t record;
+    record       = '0;
+    record.valid = 1'b1;
+    record.set   = SET_W'(op.set);
+    case (op.kind)
+      K_MAINT: begin
+        record.op = op.maint.op;
+        case (op.maint.op)
+          OP_INIT: record.outcome = OUT_INIT;
+          OP_WALK: begin
+            record.outcome = OUT_WALK;
+            record.way     = op.maint.scrub_way;
+            record.scrub   = op.maint.scrub && tags[op.set][op.maint.scrub_way].valid &&
+                             !pending[op.set][op.maint.scrub_way];
+            if (record.scrub) record.line = tags[op.set][op.maint.scrub_way].line;
+          end
+          default: record = decide_flush(op.set, record);
+        endcase
+      end
+      K_INSTALL: begin
+        mshr_t entry;
+        entry                       = mshrs[op.mshr];
+        record.op                   = OP_INSTALL;
+        record.outcome              = OUT_INSTALL;
+        record.mshr                 = MSHR_W'(op.mshr);
+        record.line                 = entry.line;
+        record.way                  = WAY_W'(entry.way);
+        pending[entry.set][entry.way] = 1'b0;
+        tags[entry.set][entry.way].dirty = entry.install_dirty;
+        mshrs[op.mshr].installed    = 1'b1;
+        mshrs[op.mshr].retire_at    = cycles + $urandom_range(3, 40);
+        if (entry.marked && swept[entry.set]) late_installs++;
+      end
+      K_MISS: record = decide_miss(op, record);
+      K_AROUND: begin
+        int entry;
+        entry = free_wb();
+        record.op = OP_WRITE;
+        if (entry < 0) begin
+          record.outcome = OUT_PARK;
+        end else begin
+          record.outcome   = OUT_WR_AROUND;
+          record.line      = op.line;
+          record.wb        = WB_W'(entry);
+          record.beat_mask = 2'b11;
+          alloc_wb(entry, op.line, 1'b0, r1_mode ? $urandom_range(2500, 3500) :
+                                                   $urandom_range(ack_min, ack_max));
+          if (wbs[entry].selected) r1_arounds++;
+        end
+      end
+      default: record.valid = 1'b0;
+    endcase
+    return record;
+  endfunction
+
+  function automatic commit_t decide_flush(int set, commit_t record);
+    int        way;
+    int        entry;
+    bit        needs_wb;
+    tag_t      line;
+    way = -1;
+    for (int index = WAYS - 1; index >= 0; index--) if (line_matches(running, set, index)) way = index;
+    record.outcome = OUT_SKIP;
+    swept[set] = 1'b1;
+    if (way < 0) return record;
+    line     = tags[set][way];
+    needs_wb = line.dirty && running.op != FLUSH_INV;
+    entry    = free_wb();
+    if (needs_wb && entry < 0) begin
+      record.again = 1'b1;
+      return record;
+    end
+    record.way         = WAY_W'(way);
+    record.line        = line.line;
+    record.victim_line = line.line;
+    if (needs_wb) begin
+      record.victim = 1'b1;
+      record.wb     = WB_W'(entry);
+      alloc_wb(entry, line.line, 1'b1, $urandom_range(ack_min, ack_max));
+    end
+    if (running.op == FLUSH_CLEAN) begin
+      record.outcome         = OUT_FLUSH_CLEAN;
+      tags[set][way].dirty   = 1'b0;
+    end else begin
+      record.outcome         = OUT_FLUSH_INV;
+      tags[set][way].valid   = 1'b0;
+    end
+    for (int index = 0; index < WAYS; index++) if (line_matches(running, set, index)) record.again = 1'b1;
+    return record;
+  endfunction
+
+  function automatic commit_t decide_miss(bop_t op, commit_t record);
+    int   way;
+    int   mshr;
+    int   entry;
+    tag_t victim;
+    record.op = OP_READ;
+    mshr      = free_mshr();
+    way       = op.victim_way;
+    if (way < 0 || pending[op.set][way]) begin
+      way = $urandom_range(0, WAYS - 1);
+      if (pending[op.set][way]) way = -1;
+    end
+    if (mshr < 0 || way < 0) begin
+      record.outcome = OUT_PARK;
+      return record;
+    end
+    victim = tags[op.set][way];
+    entry  = -1;
+    if (victim.valid && victim.dirty) begin
+      entry = free_wb();
+      if (entry < 0) begin
+        record.outcome = OUT_PARK;
+        return record;
+      end
+      record.victim      = 1'b1;
+      record.victim_line = victim.line;
+      record.wb          = WB_W'(entry);
+      alloc_wb(entry, victim.line, 1'b0, r1_mode ? $urandom_range(2500, 3500) :
+                                                   $urandom_range(ack_min, ack_max));
+      if (wbs[entry].selected) r1_evictions++;
+    end
+    record.outcome  = OUT_RD_MISS;
+    record.line     = op.line;
+    record.way      = WAY_W'(way);
+    record.part     = PART_W'(op.part);
+    record.mshr     = MSHR_W'(mshr);
+    tags[op.set][way] = '{valid: 1'b1, dirty: 1'b0, part: op.part, line: op.line};
+    pending[op.set][way] = 1'b1;
+    mshrs[mshr] = '{valid: 1'b1, installed: 1'b0, marked: 1'b0, sent: 1'b0, line: op.line, set: op.set,
+                    way: way, part: op.part,
+                    install_at: cycles + $urandom_range(20, r1_mode ? 1500 : 400),
+                    retire_at: 0, install_dirty: 1'($urandom_range(0, 1))};
+    if (running_valid && snap_busy) exempt[op.line] = 1'b1;
+    return record;
+  endfunction
+
+  // SLOT ARBITRATION
+  // Decided at the falling edge from settled values and held to the rising edge. Installs go
+  // first, then replays, then maintenance, then new traffic, except that a walk step that is
+  // not urgent only takes a slot no traffic wants.
+  function automatic bit held(int set);
+    for (int stage = 1; stage <= Depth; stage++) begin
+      if (pipe[stage].kind != K_NONE && pipe[stage].set == set) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  bit          install_go;
+  bit          traffic_go;
+  bit          replay_go;
+  bit          snap_valid;
+  maint_op_t   snap_maint;
+  bit          snap_late;
+  bit          snap_mark;
+  bit          snap_busy;
+  flush_cmd_t  snap_sel;
+  bit          snap_init_done;
+
+  initial maint_ready = 1'b0;
+
+  always @(negedge clk) begin
+    snap_valid     = maint_valid;
+    snap_maint     = maint;
+    snap_late      = walk_late;
+    snap_mark      = flush_mark;
+    snap_busy      = flush_busy;
+    snap_sel       = flush_sel;
+    snap_init_done = init_done;
+    install_go     = rst_n && install_want && !held(mshrs[install_mshr].set);
+    replay_go      = rst_n && !install_go && traffic_want && traffic_replay && !held(traffic_op.set);
+    maint_ready    = rst_n && !install_go && !replay_go && maint_valid && !held(int'(maint.set)) &&
+                     cycles >= stall_until && (maint.op != OP_WALK || maint.urgent || !traffic_want);
+    traffic_go     = rst_n && !install_go && (replay_go || (!(maint_valid && maint_ready) &&
+                     traffic_want && !held(traffic_op.set) && init_done));
+  end
+
+  // MODEL PIPELINE AND RESOURCES
+  task automatic model_step();
+    commit_t          record;
+    bop_t             issued;
+    logic [WBS-1:0]   busy_next;
+    logic [MSHRS-1:0] marked_next;
+
+    // MSHR marks from the bench's own view of the open entries, including an allocation
+    // committed in the mark cycle
+    if (snap_mark) begin
+      for (int entry = 0; entry < MSHRS; entry++) begin
+        if (mshrs[entry].valid && !mshrs[entry].installed &&
+            selected(snap_sel, mshrs[entry].line, mshrs[entry].way, mshrs[entry].part)) begin
+          mshrs[entry].marked = 1'b1;
+        end
+      end
+    end
+
+    // commit of the op leaving T4
+    record = '0;
+    if (pipe[Depth].kind != K_NONE) record = decide(pipe[Depth]);
+    if (record.valid && record.op == OP_FLUSH) last_step_commit = cycles;
+    commit <= record;
+
+    // issue at T0
+    issued.kind = K_NONE;
+    if (install_go) begin
+      issued = '{kind: K_INSTALL, maint: '0, mshr: install_mshr, line: mshrs[install_mshr].line,
+                 set: mshrs[install_mshr].set, part: 0, victim_way: -1};
+      mshrs[install_mshr].sent = 1'b1;
+      install_want = 1'b0;
+    end else if (snap_valid && maint_ready) begin
+      issued = '{kind: K_MAINT, maint: snap_maint, mshr: 0, line: '0, set: int'(snap_maint.set),
+                 part: 0, victim_way: -1};
+    end else if (traffic_go) begin
+      issued = traffic_op;
+      traffic_want = 1'b0;
+      traffic_replay = 1'b0;
+    end
+    for (int stage = Depth; stage > 1; stage--) pipe[stage] = pipe[stage - 1];
+    pipe[1] = issued;
+
+    // next install request
+    if (!install_want) begin
+      for (int entry = 0; entry < MSHRS; entry++) begin
+        if (mshrs[entry].valid && !mshrs[entry].sent && mshrs[entry].install_at <= cycles) begin
+          install_want = 1'b1;
+          install_mshr = entry;
+          break;
+        end
+      end
+    end
+
+    for (int entry = 0; entry < MSHRS; entry++) begin
+      if (mshrs[entry].valid && mshrs[entry].installed && mshrs[entry].retire_at <= cycles) begin
+        mshrs[entry].valid  = 1'b0;
+        mshrs[entry].marked = 1'b0;
+      end
+      marked_next[entry] = mshrs[entry].valid && mshrs[entry].marked;
+    end
+    mshr_marked <= marked_next;
+
+    // B responses and frees; an allocation shows as busy from the next cycle on
+    for (int entry = 0; entry < WBS; entry++) begin
+      if (wbs[entry].valid && !wbs[entry].acked && wbs[entry].ack_at <= cycles &&
+          wbs[entry].alloc_at != cycles) begin
+        wbs[entry].acked  = 1'b1;
+        wbs[entry].ack_at = cycles;
+      end
+      if (wbs[entry].valid && wbs[entry].acked && wbs[entry].free_at <= cycles) begin
+        wbs[entry].valid = 1'b0;
+      end
+      busy_next[entry] = wbs[entry].valid && !wbs[entry].acked && wbs[entry].alloc_at != cycles;
+    end
+    wb_busy <= busy_next;
+  endtask
+
+  // TRAFFIC
+  int populated [PopulatedSets];
+
+  task automatic traffic_step();
+    if (snap_init_done && !traffic_want && $urandom_range(0, 99) < traffic_pct) begin
+      int set;
+      set = populated[$urandom_range(0, PopulatedSets - 1)];
+      traffic_op = '{kind: ($urandom_range(0, 9) == 0) ? K_AROUND : K_MISS, maint: '0, mshr: 0,
+                     line: make_line(set, $urandom_range(1000, 1_000_000)), set: set,
+                     part: $urandom_range(0, 3), victim_way: -1};
+      traffic_want = 1'b1;
+    end
+  endtask
+
+  // WALKER REFERENCE
+  // The schedule follows the walker section of the decay specification.
+  int unsigned pass_start;      // first cycle of the pass
+  int unsigned pass_number;
+  int unsigned walk_issued;
+  int unsigned walk_committed;
+  bit          pass_late;
+  bit          late_now;
+  int unsigned lates_seen;
+  int unsigned lates_expected;
+  int unsigned passes_done;
+  int unsigned scrubs_checked;
+  int unsigned urgent_steps;
+  bit          walk_started;
+  bit          urgent_rule_q;
+  walk_cfg_t   walk_cfg_q;      // settings take effect one cycle after they change
+
+  task automatic walker_check();
+    int unsigned elapsed;
+    int unsigned scrub_shift;
+    bit          rule_now;
+    if (!walk_started) begin
+      if (snap_init_done) begin
+        walk_started   = 1'b1;
+        pass_start     = cycles + 1;
+        pass_number    = 0;
+        walk_issued    = 0;
+        walk_committed = 0;
+        pass_late      = 1'b0;
+        late_now       = 1'b0;
+        urgent_rule_q  = 1'b1;
+      end
+      return;
+    end
+
+    // next pass: on schedule, or right after the last commit of a late pass
+    if (cycles >= pass_start && walk_committed == SETS &&
+        (pass_late || cycles == pass_start + PassCycles - 1)) begin
+      passes_done++;
+      pass_start     = cycles + 1;
+      pass_number++;
+      walk_issued    = 0;
+      walk_committed = 0;
+      pass_late      = 1'b0;
+    end
+    elapsed = cycles - pass_start;
+
+    // late pulse one cycle after the pass reaches 2^12 cycles unfinished
+    if (snap_late != (late_now && cycles == pass_start + PassCycles)) begin
+      fail($sformatf("walker late pulse %0d, expected %0d", snap_late, late_now));
+    end
+    if (snap_late) lates_seen++;
+    late_now = 1'b0;
+    if (cycles == pass_start + PassCycles - 1 && walk_committed < SETS) begin
+      pass_late = 1'b1;
+      late_now  = 1'b1;
+      lates_expected++;
+    end
+
+    rule_now = pass_late || (walk_issued * 4 < elapsed + Slack);
+    if (snap_valid && snap_maint.op == OP_WALK) begin
+      if (int'(snap_maint.set) != walk_issued) begin
+        fail($sformatf("walk step on set %0d, expected %0d", snap_maint.set, walk_issued));
+      end
+      if (cycles < pass_start) fail("walk step before its pass started");
+      scrub_shift = (walk_cfg_q.scrub_shift > 10) ? 10 : walk_cfg_q.scrub_shift;
+      if (snap_maint.scrub != (walk_cfg_q.scrub_en &&
+                               (walk_issued % (1 << scrub_shift)) == (pass_number % (1 << scrub_shift)))) begin
+        fail($sformatf("pass %0d set %0d scrub %0d", pass_number, walk_issued, snap_maint.scrub));
+      end
+      if (snap_maint.scrub && int'(snap_maint.scrub_way) != (pass_number >> scrub_shift) % 16) begin
+        fail($sformatf("pass %0d scrub way %0d", pass_number, snap_maint.scrub_way));
+      end
+      if (snap_maint.scrub) scrubs_checked++;
+      if (cycles > pass_start && snap_maint.urgent != urgent_rule_q) begin
+        fail($sformatf("walk urgency %0d with %0d sets after %0d cycles", snap_maint.urgent,
+                       walk_issued, elapsed));
+      end
+      if (maint_ready) begin
+        walk_issued++;
+        if (snap_maint.urgent) urgent_steps++;
+      end
+    end
+    urgent_rule_q = rule_now;
+
+    if (commit.valid && commit.op == OP_WALK) walk_committed++;
+    walk_cfg_q = walk_cfg;
+  endtask
+
+  // FLUSH CHECKS
+  bit          marks_seen;
+
+  task automatic flush_check();
+    if (!running_valid) return;
+    if (snap_mark) begin
+      if (!snap_busy) fail("flush busy low in the mark cycle");
+      if (snap_sel != running) fail("flush selector differs from the command");
+      marks_seen = 1'b1;
+    end
+    if (snap_busy && snap_sel != running) fail("flush selector changed while busy");
+    if (snap_valid && maint_ready && snap_maint.op == OP_FLUSH && !snap_busy) fail("flush step while not busy");
+  endtask
+
+  // BENCH PROCESS
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      commit       <= '0;
+      wb_busy      <= '0;
+      mshr_marked  <= '0;
+      install_want = 1'b0;
+      traffic_want = 1'b0;
+      traffic_replay = 1'b0;
+      walk_started = 1'b0;
+      for (int stage = 0; stage <= Depth; stage++) pipe[stage].kind = K_NONE;
+    end else begin
+      walker_check();
+      flush_check();
+      model_step();
+      traffic_step();
+    end
+    cycles++;
+  end
+
+  task automatic check_done();
+    int unsigned left;
+    left = 0;
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        tag_t entry;
+        entry = tags[set][way];
+        if (entry.valid && !exempt.exists(entry.line) && line_matches(running, set, way)) begin
+          left++;
+          if (left <= 5) fail($sformatf("line %0h in set %0d way %0d still matches after the flush", entry.line, set, way));
+        end
+      end
+    end
+    for (int entry = 0; entry < MSHRS; entry++) begin
+      if (mshrs[entry].valid && mshrs[entry].marked && !mshrs[entry].installed) begin
+        fail($sformatf("marked MSHR %0d not installed at done", entry));
+      end
+    end
+    for (int entry = 0; entry < WBS; entry++) begin
+      if (!wbs[entry].valid || wbs[entry].acked) continue;
+      if (wbs[entry].alloc_at <= started_at) fail($sformatf("write-back %0d pending at the start not acked", entry));
+      if (wbs[entry].by_flush) fail($sformatf("write-back %0d of the flush not acked", entry));
+      if (wbs[entry].selected && wbs[entry].alloc_at <= last_step_commit) begin
+        fail($sformatf("write-back %0d of selected line %0h not acked", entry, wbs[entry].line));
+      end
+    end
+  endtask
+
+  // POPULATION
+  task automatic populate(int dirty_pct, int fill_pct);
+    for (int index = 0; index < PopulatedSets; index++) begin
+      int set;
+      set = populated[index];
+      for (int way = 0; way < WAYS; way++) begin
+        if (pending[set][way]) continue;
+        if ($urandom_range(0, 99) < fill_pct) begin
+          tags[set][way] = '{valid: 1'b1, dirty: ($urandom_range(0, 99) < dirty_pct), part: $urandom_range(0, 3),
+                             line: make_line(set, $urandom_range(1, 999))};
+        end else begin
+          tags[set][way].valid = 1'b0;
+        end
+      end
+    end
+  endtask
+
+  task automatic run_flush(flush_cmd_t cmd);
+    int unsigned timeout;
+    running      = cmd;
+    running.start = 1'b0;
+    running_valid = 1'b1;
+    exempt.delete();
+    selected_lines.delete();
+    for (int set = 0; set < SETS; set++) swept[set] = 1'b0;
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (tags[set][way].valid && selected(running, tags[set][way].line, way, tags[set][way].part)) begin
+          selected_lines[tags[set][way].line] = 1'b1;
+        end
+      end
+    end
+    for (int entry = 0; entry < WBS; entry++) begin
+      wbs[entry].selected = wbs[entry].valid && !wbs[entry].acked;
+    end
+    @(negedge clk);
+    flush_cmd = cmd;
+    flush_cmd.start = 1'b1;
+    started_at = cycles;
+    last_step_commit = cycles;
+    marks_seen = 1'b0;
+    @(negedge clk);
+    flush_cmd.start = 1'b0;
+    if (!flush_busy) fail("flush busy not raised in the cycle after the start");
+    timeout = 0;
+    while (flush_busy) begin
+      @(negedge clk);
+      timeout++;
+      if (timeout > 60_000) begin
+        fail("flush never finished");
+        break;
+      end
+    end
+    if (!marks_seen) fail("no flush mark pulse");
+    check_done();
+    $display("flush op %0d sel %0d took %0d cycles", cmd.op, cmd.sel, cycles - started_at);
+    running_valid = 1'b0;
+    repeat (20) @(negedge clk);
+  endtask
+
+  function automatic flush_cmd_t random_cmd();
+    flush_cmd_t cmd;
+    cmd       = '0;
+    cmd.op    = flush_op_e'($urandom_range(1, 3));
+    cmd.sel   = flush_sel_e'($urandom_range(0, 2));
+    cmd.part  = PART_W'($urandom_range(0, 3));
+    cmd.ways  = WAYS'($urandom) & WAYS'($urandom);
+    cmd.base  = make_line($urandom_range(0, SETS - 1), $urandom_range(1, 500));
+    cmd.lines = line_addr_t'($urandom_range(0, 400_000));
+    return cmd;
+  endfunction
+
+  // STIMULUS
+  initial begin
+    flush_cmd    = '0;
+    walk_cfg     = '0;
+    traffic_pct  = 0;
+    stall_until  = 0;
+    ack_min      = 10;
+    ack_max      = 200;
+    r1_mode      = 1'b0;
+    running      = '0;
+    running_valid = 1'b0;
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        tags[set][way] = '{valid: 1'b0, dirty: 1'b0, part: 0, line: '0};
+        pending[set][way] = 1'b0;
+      end
+    end
+    for (int entry = 0; entry < MSHRS; entry++) mshrs[entry].valid = 1'b0;
+    for (int entry = 0; entry < WBS; entry++) wbs[entry].valid = 1'b0;
+    for (int index = 0; index < PopulatedSets; index++) populated[index] = $urandom_range(0, SETS - 1);
+    if (!$value$plusargs("test=%s", test_name)) test_name = "walk";
+
+    rst_n = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    wait (init_done);
+    repeat (3) @(negedge clk);
+
+    case (test_name)
+      "walk": begin
+        // Passes under light and heavy traffic, one starved into lateness, scrub settings
+        // changed between passes.
+        walk_cfg = '{scrub_en: 1'b1, scrub_shift: 4'd0};
+        traffic_pct = 20;
+        repeat (9000) @(negedge clk);
+        walk_cfg = '{scrub_en: 1'b1, scrub_shift: 4'd2};
+        traffic_pct = 100;
+        repeat (9000) @(negedge clk);
+        walk_cfg = '{scrub_en: 1'b1, scrub_shift: 4'd15};
+        stall_until = cycles + 3500;
+        repeat (12000) @(negedge clk);
+        walk_cfg = '{scrub_en: 1'b0, scrub_shift: 4'd1};
+        traffic_pct = 50;
+        repeat (6000) @(negedge clk);
+        if (lates_expected == 0 || lates_seen != lates_expected) fail($sformatf("%0d late passes, %0d expected", lates_seen, lates_expected));
+        if (passes_done < 8) fail($sformatf("only %0d passes", passes_done));
+        if (urgent_steps == 0 || scrubs_checked == 0) fail("no urgent or scrub step seen");
+        $display("%0d passes, %0d late, %0d urgent steps, %0d scrub steps", passes_done, lates_seen,
+                 urgent_steps, scrubs_checked);
+      end
+      "flush_way": begin
+        // Flush by way with many dirty lines and few write-back entries, so steps run out of
+        // entries and revisit their sets.
+        ack_min = 50;
+        ack_max = 600;
+        populate(80, 90);
+        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0, lines: '0,
+                    ways: 16'h0F0F});
+        populate(80, 90);
+        run_flush('{start: 1'b0, op: FLUSH_CLEAN, sel: SEL_WAY, part: '0, base: '0, lines: '0,
+                    ways: 16'hFFFF});
+        populate(60, 90);
+        traffic_pct = 30;
+        run_flush('{start: 1'b0, op: FLUSH_INV, sel: SEL_WAY, part: '0, base: '0, lines: '0,
+                    ways: 16'h8001});
+      end
+      "flush_speed": begin
+        // Without traffic and matches the sweep must issue a step nearly every cycle.
+        int unsigned begin_at;
+        begin_at = cycles;
+        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0, lines: '0,
+                    ways: '0});
+        if (cycles - begin_at > SETS + 60) fail($sformatf("sweep without matches took %0d cycles", cycles - begin_at));
+      end
+      "flush_marked": begin
+        // MSHRs open at the start, some installing long after the sweep passed their set.
+        traffic_pct = 60;
+        r1_mode = 1'b1;
+        populate(50, 60);
+        repeat (1500) @(negedge clk);
+        traffic_pct = 10;
+        for (int round = 0; round < 3; round++) begin
+          run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: PART_W'(round), base: '0,
+                      lines: '0, ways: '0});
+          traffic_pct = 60;
+          repeat (800) @(negedge clk);
+          traffic_pct = 10;
+        end
+        if (late_installs == 0) fail("no marked MSHR installed late");
+        $display("%0d marked MSHRs installed late", late_installs);
+      end
+      "flush_r1": begin
+        // A dirty selected line leaves by an unrelated eviction, or a write-around to a selected
+        // address is pending, while the sweep is still on its way; done must wait for the B.
+        r1_mode = 1'b1;
+        ack_min = 20;
+        ack_max = 100;
+        for (int round = 0; round < 4; round++) begin
+          flush_cmd_t cmd;
+          populate(10, 60);
+          cmd = '{start: 1'b0, op: (round % 2) ? FLUSH_INV : FLUSH_CLEAN, sel: SEL_RANGE, part: '0,
+                  base: '0, lines: line_addr_t'(SETS * 1000), ways: '0};
+          fork
+            run_flush(cmd);
+            begin
+              // evictions and write-arounds in sets the sweep has not reached
+              int shots;
+              shots = 0;
+              repeat (3) @(negedge clk);
+              for (int index = 0; index < PopulatedSets && shots < 4; index++) begin
+                int set;
+                set = populated[index];
+                if (set < 600) continue;
+                for (int way = 0; way < WAYS; way++) begin
+                  line_addr_t victim;
+                  if (!tags[set][way].valid || !tags[set][way].dirty || pending[set][way]) continue;
+                  victim = tags[set][way].line;
+                  shots++;
+                  for (int attempt = 0; attempt < 40 && tags[set][way].line == victim; attempt++) begin
+                    wait (!traffic_want);
+                    traffic_op = '{kind: K_MISS, maint: '0, mshr: 0,
+                                   line: make_line(set, 5_000_000 + 16 * index + way), set: set, part: 0,
+                                   victim_way: way};
+                    traffic_replay = 1'b1;
+                    traffic_want = 1'b1;
+                    repeat (8) @(negedge clk);
+                  end
+                  break;
+                end
+              end
+              for (int shot = 0; shot < 2; shot++) begin
+                wait (!traffic_want);
+                traffic_replay = 1'b1;
+                traffic_op = '{kind: K_AROUND, maint: '0, mshr: 0, line: make_line(900, 10 + shot),
+                               set: 900, part: 0, victim_way: -1};
+                traffic_want = 1'b1;
+                @(negedge clk);
+              end
+            end
+          join
+        end
+        if (r1_evictions == 0 || r1_arounds == 0) fail($sformatf("%0d selected evictions, %0d selected write-arounds",
+                                                                r1_evictions, r1_arounds));
+        $display("%0d selected lines evicted and %0d written around during sweeps", r1_evictions, r1_arounds);
+      end
+      "flush_random": begin
+        traffic_pct = 25;
+        for (int round = 0; round < 8; round++) begin
+          populate($urandom_range(0, 100), $urandom_range(10, 100));
+          ack_max = $urandom_range(20, 1500);
+          run_flush(random_cmd());
+        end
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
+    $display("%0d cycles, %0d errors", cycles, errors);
+    if (errors == 0) $display("RESULT: PASS");
+    else $display("RESULT: FAIL");
+    $finish;
+  end
+
+endmodule
