@@ -10,7 +10,9 @@ so a slice reads at most one beat and writes at most one beat per cycle.
 ``slc_slice`` assembles the slice around it: the read request queues, the
 write ingress and write data buffer, the request arbiter, the tag pipeline,
 ``slc_maint``, ``slc_mshr``, ``slc_wb``, the per-port response and write ack
-queues, and the merge of error events.
+queues, and the merge of error events. It holds back a walk step that is not
+urgent while a new request waits, because the tag pipeline issues every
+maintenance step ahead of new requests.
 
 Array organization
 ------------------
@@ -239,11 +241,12 @@ Test                       What it checks
 ``ecc_data_secded``        every single flip corrected and every double flip detected over corner, random and near-mask values, poison recognized, and poison plus any single flip never clean or correctable
 ``data_random``            40,000 random commits against a word-level model of the array with backpressure on every output, and bank reads counted against the beats the model needs
 ``data_install_latency2``  the same with a two-cycle install read
-``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests
+``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests, scrubs (3 percent of commits in every ``data_*`` test) that repair and log what they find
 ``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
 =========================  =========================================================================
 
-Every test passes in slc8 and slc2 (two ports, eight buffer lines) on seeds
-11, 1 and 2. ``data_errors`` and ``slice_smoke`` also passed on 60 further seeds
-in each variant. The slice test has no error injection and no exclusive
-accesses, and the walker and flush are not exercised here.
+These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds
+11, 1 and 2 before scrubs were added, and ``data_errors`` and ``slice_smoke``
+also on 60 further seeds in each variant. With scrubs they were run on seed 11
+only. The slice test has no error injection and no exclusive accesses. Its
+walker runs, but no flush is started.

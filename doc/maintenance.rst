@@ -54,10 +54,21 @@ walker). Its first pass starts in the cycle after ``init_done_o`` rises.
   is urgent, and the next pass starts in the cycle after the commit of set
   1023 has been counted.
 
-A walk step is urgent when ``4 x issued < t + 256``, where ``issued`` is the
+A walk step is urgent when ``15 x issued < 4 x t``, where ``issued`` is the
 number of walk steps of the pass taken by the tag pipeline and ``t`` is the
-pass timer. The flag is registered, so it follows the counts of the previous
-cycle. Because the counts are taken at issue, a step in flight counts as done.
+pass timer, and it is always urgent once the pass is late. This is the linear
+schedule that reaches 1,024 sets at ``t`` = 3,840, 256 cycles before the end
+of the pass. The flag is registered, so it follows the counts of the previous
+cycle, and a step in flight counts as done.
+
+We use this schedule rather than ``(t + 256) / 4``, which already asks for 64
+sets at ``t`` = 0. That form makes the first 85 or so steps of every pass
+urgent even when the walker is alone, and a read arriving then would wait
+behind them and miss the 16-cycle hit latency.
+
+A walk step that is not urgent must only take a tag slot that no new request
+wants. ``slc_slice`` offers it to the tag pipeline only in cycles in which no
+new request is waiting.
 
 The pass number ``n`` counts passes from 0 after reset and wraps at 2^14. With
 ``k`` = SCRUB_SHIFT (values above 10 act as 10), walk step ``s`` of pass ``n``

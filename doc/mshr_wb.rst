@@ -233,11 +233,14 @@ Verification notes
 
 - The MSHR unit testbench runs the MSHR against a line-level model with random
   merges, error fills (with and without merged writes), fill beats in either
-  order, merges before and after the fill, and beat masks. It fails if any of
-  these cases is not reached.
+  order, merges before and after the fill, and beat masks. About one cycle in
+  a hundred also raises ``flush_mark_i`` with a random selector, and the marks
+  are compared every cycle with the entries the model selects. It fails if
+  any of these cases, marks included, is not reached.
 - The write-back testbench covers victims, write-arounds with strobes,
   forwards committed four cycles after their lookup (some after the B
-  response), B errors and poison. A stress run with a slow response side
+  response), B errors and poison. It compares ``wb_busy_o`` with the model
+  every cycle and checks the line of every ``ERR_WB_RESP`` event. A stress run with a slow response side
   checks that committed forwards always fit the forward queue.
 - The MSHR asserts that no two open entries hold one line, that merges owed
   never underflow or overflow, and the retirement bound. The write-back buffer

@@ -627,8 +627,9 @@ module slc_data
 
   // A rewrite finding the beat clean writes nothing. A scrub also writes a beat with an
   // uncorrectable word, so the word is stored as poison and reads stop logging it.
-  assign s1_to_w = s1_fire && ((s1_uop_q inside {UOP_RMW, UOP_WRITE}) ||
-                               ((s1_uop_q == UOP_RCW) && ((|read_ce) || (s1_scrub_q && (|read_ue)))));
+  assign s1_to_w = s1_fire &&
+                   ((s1_uop_q inside {UOP_RMW, UOP_WRITE}) ||
+                    ((s1_uop_q == UOP_RCW) && ((|read_ce) || (s1_scrub_q && (|read_ue)))));
 
   // WRITE STAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -28,7 +28,7 @@ module slc_maint
   localparam int unsigned DrainW = $clog2(DrainCycles + 1);
 
   localparam int unsigned PassLog2 = 12;
-  localparam int unsigned SlackCycles = 256;  // the schedule ends this early
+  localparam int unsigned ScheduleCycles = 3840;  // the schedule ends 256 cycles early
   localparam int unsigned PassW = 14;         // passes counted mod 16 x 2^10
   localparam int unsigned MaxScrubShift = 10;
   localparam int unsigned SetCountW = SET_W + 1;
@@ -112,7 +112,8 @@ module slc_maint
 
   assign pass_finished = walk_done_q == SetCountW'(SETS);
   assign timer_end     = timer_q == '1 && !late_q;
-  assign pass_start    = init_done_o && (!pass_active_q || (pass_finished && (late_q || timer_end)));
+  assign pass_start    = init_done_o &&
+                         (!pass_active_q || (pass_finished && (late_q || timer_end)));
   assign pass_d        = pass_q + PassW'(pass_start && pass_active_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -149,15 +150,25 @@ module slc_maint
   assign walk_late_o = late_pulse_q;
 
   // WALKER URGENCY
-  // Registered from the previous cycle's counts to keep the compare off the issue path.
-  logic urgent_q;
+  // The walker is behind when issued < 1024 t / 3840, that is when 15 issued < 4 t. The
+  // product is kept as a running sum and the flag is registered, so no stage holds more than
+  // one add.
+  localparam int unsigned ScheduleW = PassLog2 + 2;
+
+  logic [ScheduleW-1:0] issued_weight_q;  // 15 x sets issued
+  logic                 urgent_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      urgent_q <= 1'b0;
+      issued_weight_q <= '0;
+      urgent_q        <= 1'b0;
     end else begin
-      urgent_q <= late_q ||
-                  {walk_issued_q, 2'b00} < (SetCountW + 2)'(timer_q) + (SetCountW + 2)'(SlackCycles);
+      if (pass_start) begin
+        issued_weight_q <= '0;
+      end else if (walk_step) begin
+        issued_weight_q <= issued_weight_q + ScheduleW'(ScheduleCycles * 4 / SETS);
+      end
+      urgent_q <= late_q || issued_weight_q < {timer_q, 2'b00};
     end
   end
 
@@ -242,7 +253,8 @@ module slc_maint
 
   assign revisit_push     = flush_busy_q &&
                             ((flush_commit && commit_i.again) ||
-                             (commit_i.valid && commit_i.op == OP_INSTALL && mshr_marked_i[commit_i.mshr]));
+                             (commit_i.valid && commit_i.op == OP_INSTALL &&
+                              mshr_marked_i[commit_i.mshr]));
   assign revisit_push_set = commit_i.set;
 
   slc_fifo #(

@@ -230,6 +230,13 @@ module tb_wb;
       end
 
       #1;
+      // busy flags: allocated, victims and write-arounds alike, until the B response
+      for (int i = 0; i < WBS; i++) begin
+        if (wb_busy[i] != (entries[i] != null && !entries[i].acked)) begin
+          fail($sformatf("entry %0d busy %0b", i, wb_busy[i]));
+        end
+      end
+
       // CAM against the model
       begin
         automatic entry_m entry = entry_of(candidate);

@@ -4,7 +4,7 @@ module tb_maint;
 
   localparam int unsigned WatchdogCycles = 200_000;
   localparam int unsigned PassCycles = 4096;
-  localparam int unsigned Slack = 256;
+  localparam int unsigned Schedule = PassCycles - 256;  // the linear schedule ends this early
   localparam int unsigned Depth = 4;        // T1 to T4
   localparam int unsigned PopulatedSets = 96;
 
@@ -499,7 +499,7 @@ module tb_maint;
         walk_committed = 0;
         pass_late      = 1'b0;
         late_now       = 1'b0;
-        urgent_rule_q  = 1'b1;
+        urgent_rule_q  = 1'b0;
       end
       return;
     end
@@ -528,7 +528,7 @@ module tb_maint;
       lates_expected++;
     end
 
-    rule_now = pass_late || (walk_issued * 4 < elapsed + Slack);
+    rule_now = pass_late || (walk_issued * Schedule < elapsed * SETS);
     if (snap_valid && snap_maint.op == OP_WALK) begin
       if (int'(snap_maint.set) != walk_issued) begin
         fail($sformatf("walk step on set %0d, expected %0d", snap_maint.set, walk_issued));
