@@ -10,7 +10,9 @@ so a slice reads at most one beat and writes at most one beat per cycle.
 ``slc_slice`` assembles the slice around it: the read request queues, the
 write ingress and write data buffer, the request arbiter, the tag pipeline,
 ``slc_maint``, ``slc_mshr``, ``slc_wb``, the per-port response and write ack
-queues, and the merge of error events.
+queues, and the merge of error events. It holds back a walk step that is not
+urgent while a new request waits, because the tag pipeline issues every
+maintenance step ahead of new requests.
 
 Array organization
 ------------------
@@ -83,6 +85,7 @@ Commit outcome                             Data work
 ``OUT_RD_MISS``, ``OUT_FLUSH_CLEAN/INV``   victim read if ``victim``
 ``OUT_INSTALL``                            MSHR line buffer to both beats of ``way``
 ``OUT_RCW``                                read-correct-write of both beats of ``way``
+``OUT_WALK`` with ``scrub``                scrub: read-correct-write of both beats of ``way``
 ``OUT_EXCL_FAIL``                          buffer line freed, nothing written
 others                                     nothing
 =========================================  ==================================================
@@ -176,6 +179,18 @@ two-entry queue. A request that finds it full is dropped, because the error
 stays corrected on every read and is logged again, and only the early repair
 is lost.
 
+Data scrub
+----------
+
+A walk step that commits with ``scrub = 1`` queues a scrub of ``(set, way)``
+like a rewrite. It reads both beats in queue order and writes a beat back when
+it has a correctable or an uncorrectable word. Corrected words are rewritten
+with fresh check bits and uncorrectable words are rewritten as poison, so
+later reads see poison and log nothing further. A beat without either is not
+written, and poisoned words stay as they are. Unlike a rewrite, a scrub logs
+every error it finds, one event per beat with the set, way, the line from
+``commit.line`` and the syndrome of the first failing word.
+
 Response queues and acks
 ------------------------
 
@@ -200,10 +215,22 @@ Error events
 ------------
 
 The tag pipeline, ``slc_data``, ``slc_mshr`` and ``slc_wb`` each report at most
-one event per cycle. Each source has a two-entry queue, and a round-robin
+one event per cycle. Each source has a four-entry queue, and a round-robin
 arbiter moves one event per cycle to the registered ``err_evt_o``. An event
-that finds its queue full is counted in a saturating counter, and an
-assertion flags the first loss in simulation. The counter has no register yet.
+that finds its queue full is dropped, and ``err_lost_o`` is high for one cycle
+per dropped event, in the cycles after the loss. Only a burst of errors from
+several sources at once can fill a queue.
+
+The sources are:
+
+- tag CE and UE from the tag pipeline;
+- data CE and UE from hit reads, victim reads, rewrites and scrubs;
+- ``ERR_FILL`` from ``slc_mshr`` after the last beat of a failed fill;
+- ``ERR_WB_RESP`` from ``slc_wb`` in the cycle after a SLVERR or DECERR B
+  response, with the line address.
+
+A victim read that finds an uncorrectable word sends it to ``slc_wb`` with its
+poison bit set, and the write-back carries it to memory on WUSER.
 
 Verification
 ------------
@@ -214,11 +241,12 @@ Test                       What it checks
 ``ecc_data_secded``        every single flip corrected and every double flip detected over corner, random and near-mask values, poison recognized, and poison plus any single flip never clean or correctable
 ``data_random``            40,000 random commits against a word-level model of the array with backpressure on every output, and bank reads counted against the beats the model needs
 ``data_install_latency2``  the same with a two-cycle install read
-``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests
+``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests, scrubs (3 percent of commits in every ``data_*`` test) that repair and log what they find
 ``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
 =========================  =========================================================================
 
-Every test passes in slc8 and slc2 (two ports, eight buffer lines) on seeds
-11, 1 and 2. ``data_errors`` and ``slice_smoke`` also passed on 60 further seeds
-in each variant. The slice test has no error injection and no exclusive
-accesses, and the walker and flush are not exercised here.
+These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds
+11, 1 and 2 before scrubs were added, and ``data_errors`` and ``slice_smoke``
+also on 60 further seeds in each variant. With scrubs they were run on seed 11
+only. The slice test has no error injection and no exclusive accesses. Its
+walker runs, but no flush is started.

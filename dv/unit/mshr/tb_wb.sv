@@ -34,6 +34,8 @@ module tb_wb;
   wb_ack_t         wb_ack;
   err_evt_t        err_evt;
 
+  logic [WBS-1:0] wb_busy;
+
   slc_wb u_dut (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -56,7 +58,8 @@ module tb_wb;
     .wb_o          (wb),
     .wb_ack_valid_i(wb_ack_valid),
     .wb_ack_i      (wb_ack),
-    .err_evt_o     (err_evt)
+    .err_evt_o     (err_evt),
+    .wb_busy_o     (wb_busy)
   );
 
   // MODEL
@@ -227,6 +230,13 @@ module tb_wb;
       end
 
       #1;
+      // busy flags: allocated, victims and write-arounds alike, until the B response
+      for (int i = 0; i < WBS; i++) begin
+        if (wb_busy[i] != (entries[i] != null && !entries[i].acked)) begin
+          fail($sformatf("entry %0d busy %0b", i, wb_busy[i]));
+        end
+      end
+
       // CAM against the model
       begin
         automatic entry_m entry = entry_of(candidate);
