@@ -1,9 +1,10 @@
-// Victim choice inside the requester's way mask: invalid ways first, then masked tree PLRU.
+// Victim choice inside the requester's way mask: invalid, then dead, then masked tree PLRU.
 module slc_repl
   import slc_pkg::*;
   import slc_tagpipe_pkg::*;
 (
   input  logic [WAYS-1:0]   valid_i,
+  input  logic [WAYS-1:0]   dead_i,
   input  logic [WAYS-1:0]   fill_pending_i,
   input  logic [WAYS-1:0]   mask_i,
   input  logic [PLRU_W-1:0] plru_i,
@@ -15,18 +16,23 @@ module slc_repl
 
   logic [WAYS-1:0]  candidate;
   logic [WAYS-1:0]  invalid;
+  logic [WAYS-1:0]  dead;
   logic [WAY_W-1:0] invalid_way;
+  logic [WAY_W-1:0] dead_way;
   logic [WAY_W-1:0] plru_way;
   logic [Nodes-1:0] any;  // heap of subtree candidate flags, leaves at WAYS-1 and up
 
   assign candidate = mask_i & ~fill_pending_i;
   assign invalid   = candidate & ~valid_i;
+  assign dead      = candidate & valid_i & dead_i;
 
-  // LOWEST INVALID WAY
+  // LOWEST INVALID AND DEAD WAYS
   always_comb begin
     invalid_way = '0;
+    dead_way    = '0;
     for (int way = WAYS - 1; way >= 0; way--) begin
       if (invalid[way]) invalid_way = WAY_W'(way);
+      if (dead[way]) dead_way = WAY_W'(way);
     end
   end
 
@@ -62,6 +68,7 @@ module slc_repl
   end
 
   assign found_o = |candidate;
-  assign way_o   = (|invalid) ? invalid_way : plru_way;
+  assign way_o   = (|invalid) ? invalid_way :
+                   (|dead)    ? dead_way    : plru_way;
 
 endmodule

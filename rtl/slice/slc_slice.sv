@@ -155,6 +155,8 @@ module slc_slice
     .maint_valid_i     (maint_valid),
     .maint_ready_o     (maint_ready),
     .maint_i           (maint),
+    .flush_sel_i       ('0),
+    .pass_start_o      (),
     .lookup_line_o     (lookup_line),
     .lookup_set_o      (lookup_set),
     .lookup_valid_o    (),

@@ -23,10 +23,12 @@ module slc_tagpipe
   input  rcw_req_t            rcw_i,
   input  logic                maint_valid_i,
   output logic                maint_ready_o,
-  // Urgency and scrub fields are used by the walker, which is not built yet.
-  /* verilator lint_off UNUSEDSIGNAL */
   input  maint_op_t           maint_i,
+  // The start pulse is slc_maint's business, the selector is held for the whole flush.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  flush_cmd_t          flush_sel_i,
   /* verilator lint_on UNUSEDSIGNAL */
+  output logic                pass_start_o,
 
   // Hazard lookup at T1
   output line_addr_t          lookup_line_o,
@@ -47,7 +49,7 @@ module slc_tagpipe
   output commit_t             commit_o,
   output logic                ack_valid_o,
   output wr_ack_t             ack_o,
-  // Decay enables and epochs are read by the decay logic, which is not built yet.
+  // Epoch lengths concern only the generators in slc_part.
   /* verilator lint_off UNUSEDSIGNAL */
   input  part_tables_t        tables_i,
   /* verilator lint_on UNUSEDSIGNAL */
@@ -71,7 +73,9 @@ module slc_tagpipe
   logic            t2_valid_q;
   pipe_op_t        t2_op_q;
   hazard_t         t2_hazard_q;
-  logic            t2_fresh_q;  // tag and PLRU read data on the RAM outputs belong to T2
+  logic            t2_first_q;  // RAM outputs hold the T2 read in this cycle only
+  logic [WAYS*TAG_ENTRY_W-1:0] t2_tag_hold_q;
+  logic [PLRU_W-1:0] t2_plru_hold_q;
 
   logic            t3_valid_q;
   pipe_op_t        t3_op_q;
@@ -109,6 +113,12 @@ module slc_tagpipe
   logic            trace_valid_q;
   trace_t          trace_q;
 
+  logic [PARTS-1:0][EPOCH_W-1:0] e_cur_q;   // epochs latched at the start of this pass
+  logic [PARTS-1:0][EPOCH_W-1:0] e_prev_q;
+  logic [SET_W:0]  walk_ptr_q;              // sets walked in this pass
+  logic            pass_start_q;
+  logic [LA_W:0]   range_end_q;             // flush range end, saturated by the extra bit
+
   // PIPE FLOW
   logic t1_move;
   logic t1_free;
@@ -120,7 +130,6 @@ module slc_tagpipe
   logic commit_fire;
   logic t1_reads;
   logic t2_needs_data;
-  logic t2_reread;
   logic t4_stall;
 
   // Releases, widened so that any index can select them
@@ -143,9 +152,8 @@ module slc_tagpipe
   assign t3_free = !t3_valid_q || t3_move;
 
   assign t2_needs_data = op_reads_tags(t2_op_q.op);
-  assign t2_move       = t2_valid_q && (!t2_needs_data || t2_fresh_q) && t3_free;
+  assign t2_move       = t2_valid_q && t3_free;
   assign t2_free       = !t2_valid_q || t2_move;
-  assign t2_reread     = t2_valid_q && t2_needs_data && !t2_fresh_q && !sw_valid_q;
 
   assign t1_reads = op_reads_tags(t1_op_q.op);
   assign t1_move  = t1_valid_q && t2_free && (!t1_reads || !sw_valid_q);
@@ -164,6 +172,7 @@ module slc_tagpipe
   logic             replay_go;
   logic             rcw_go;
   logic             maint_go;
+  logic             maint_first;  // ahead of new requests
   logic             new_go;
   logic             credit_ok;
   logic [InflightW-1:0] new_inflight;
@@ -196,11 +205,16 @@ module slc_tagpipe
   assign maint_go   = maint_valid_i && !held(maint_i.set);
   assign new_go     = req_valid_i && init_done_i && credit_ok && !held(req_set);
 
+  // A walk step on schedule takes only a slot that no new request can use.
+  assign maint_first = maint_go && ((maint_i.op != OP_WALK) || maint_i.urgent);
+
   assign install_ready_o = t1_free && install_go;
   assign issue_replay    = t1_free && !install_go && replay_go;
   assign rcw_ready_o     = t1_free && !install_go && !replay_go && rcw_go;
-  assign maint_ready_o   = t1_free && !install_go && !replay_go && !rcw_go && maint_go;
-  assign req_ready_o     = t1_free && !install_go && !replay_go && !rcw_go && !maint_go && new_go;
+  assign req_ready_o     = t1_free && !install_go && !replay_go && !rcw_go && !maint_first &&
+                           new_go;
+  assign maint_ready_o   = t1_free && !install_go && !replay_go && !rcw_go && maint_go &&
+                           (maint_first || !new_go);
   assign issue_valid     = install_ready_o || issue_replay || rcw_ready_o || maint_ready_o ||
                            req_ready_o;
 
@@ -226,9 +240,11 @@ module slc_tagpipe
       issue_op.set      = rcw_i.set;
       issue_op.way      = rcw_i.way;
       issue_op.req.line = rcw_i.line;
-    end else if (maint_go) begin
-      issue_op.op  = maint_i.op;
-      issue_op.set = maint_i.set;
+    end else if (maint_ready_o) begin
+      issue_op.op    = maint_i.op;
+      issue_op.set   = maint_i.set;
+      issue_op.way   = maint_i.scrub_way;
+      issue_op.scrub = maint_i.scrub && (maint_i.op == OP_WALK);
     end else begin
       issue_op.op  = req_i.write ? OP_WRITE : OP_READ;
       issue_op.set = req_set;
@@ -262,9 +278,9 @@ module slc_tagpipe
   logic [REPLAYS-1:0][REPLAYS-1:0] replay_older;
   hazard_t             t1_hazard;
 
-  // The scheduled set write takes the port first, then a T2 re-read, then the T1 read.
-  assign plru_re    = t2_reread || (t1_move && t1_reads);
-  assign plru_raddr = t2_reread ? t2_op_q.set : t1_op_q.set;
+  // The scheduled set write takes the port ahead of the T1 read.
+  assign plru_re    = t1_move && t1_reads;
+  assign plru_raddr = t1_op_q.set;
   assign tag_req    = sw_valid_q || plru_re;
   assign tag_addr   = sw_valid_q ? sw_set_q : plru_raddr;
 
@@ -318,22 +334,17 @@ module slc_tagpipe
       t1_hazard.wb_full_line      = wb_cam_i.full_line;
       t1_hazard.parked            = replay_match;
     end
+    if (op_is_maint(t1_op_q.op)) t1_hazard.fill_pending = mshr_cam_i.fill_pending;
     t1_hazard = track(t1_hazard);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t2_valid_q <= 1'b0;
-      t2_fresh_q <= 1'b0;
+      t2_first_q <= 1'b0;
     end else begin
       if (t2_free) t2_valid_q <= t1_move;
-      if (t1_move) begin
-        t2_fresh_q <= 1'b1;
-      end else if (sw_valid_q) begin
-        t2_fresh_q <= 1'b0;
-      end else if (t2_reread) begin
-        t2_fresh_q <= 1'b1;
-      end
+      t2_first_q <= plru_re;
     end
   end
 
@@ -346,6 +357,22 @@ module slc_tagpipe
     end
   end
 
+  // T2 READ CAPTURE
+  // A macro output is only valid in the cycle after its read, so an op held in T2 keeps
+  // its words in flops.
+  logic [SetWordW-1:0] t2_tag_word;
+  logic [PLRU_W-1:0]   t2_plru;
+
+  always_ff @(posedge clk_i) begin
+    if (t2_first_q && !t2_move) begin
+      t2_tag_hold_q  <= tag_rdata;
+      t2_plru_hold_q <= plru_rdata;
+    end
+  end
+
+  assign t2_tag_word = t2_first_q ? tag_rdata : t2_tag_hold_q;
+  assign t2_plru     = t2_first_q ? plru_rdata : t2_plru_hold_q;
+
   // T2 TAG SECDED
   tag_set_t                          t2_entries;
   logic [WAYS-1:0]                   t2_ce;
@@ -357,7 +384,7 @@ module slc_tagpipe
     tag_entry_t corrected;
 
     slc_ecc_tag_dec u_dec (
-      .word_i     (tag_rdata[way*TAG_ENTRY_W+:TAG_ENTRY_W]),
+      .word_i     (t2_tag_word[way*TAG_ENTRY_W+:TAG_ENTRY_W]),
       .data_o     (corrected),
       .syndrome_o (t2_syndrome[way]),
       .ce_o       (t2_ce[way]),
@@ -399,7 +426,7 @@ module slc_tagpipe
       t3_op_q      <= t2_op_q;
       t3_hazard_q  <= track(t2_hazard_q);
       t3_entries_q <= t2_entries;
-      t3_plru_q    <= plru_rdata;
+      t3_plru_q    <= t2_plru;
       t3_err_q     <= t2_err;
     end else begin
       t3_hazard_q <= track(t3_hazard_q);
@@ -427,8 +454,89 @@ module slc_tagpipe
     end
   end
 
+  // EPOCH VIEW AND DEAD TEST
+  // A walk step of set 0 still in T4 has not latched its epochs yet, so a walk step behind
+  // it takes the new pass's pair from T4.
+  logic [PARTS-1:0][EPOCH_W-1:0] t3_view;
+  logic [PARTS-1:0][EPOCH_W-1:0] walk_prev;
+  logic [PARTS-1:0][EPOCH_W-1:0] walk_cur;
+  logic                          pass_pending;
+  logic [WAYS-1:0]               t3_dead;
+  logic [WAYS-1:0]               t3_stale;
+  logic [WAYS-1:0]               t3_restamp;
+  logic [WAYS-1:0][STAMP_W-1:0]  t3_way_view;
+
+  assign t3_view      = ({1'b0, t3_op_q.set} < walk_ptr_q) ? e_cur_q : e_prev_q;
+  assign pass_pending = t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_op_q.set == '0);
+
+  always_comb begin
+    if (t3_op_q.set == '0) begin
+      walk_prev = e_cur_q;
+      walk_cur  = tables_i.epoch;
+    end else if (pass_pending) begin
+      walk_prev = e_cur_q;
+      walk_cur  = t4_lookup_q.epochs;
+    end else begin
+      walk_prev = e_prev_q;
+      walk_cur  = e_cur_q;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      logic [PART_W-1:0]  owner;
+      logic [STAMP_W-1:0] stamp;
+      logic               decay;
+      owner = t3_entries_q[way].part;
+      stamp = t3_entries_q[way].key[STAMP_W-1:0];
+      decay = tables_i.entry[owner].decay;
+      t3_way_view[way] = t3_view[owner];
+      t3_dead[way]     = t3_entries_q[way].valid && decay && tables_i.armed[owner] &&
+                         (stamp == t3_view[owner] + 1'b1);
+      t3_stale[way]    = decay && (stamp != t3_view[owner]);
+      t3_restamp[way]  = (t3_op_q.op == OP_WALK) && t3_entries_q[way].valid &&
+                         (walk_prev[owner] != walk_cur[owner]) &&
+                         (stamp == walk_prev[owner] + 1'b1);
+      if (!HAS_STAMP) begin
+        t3_way_view[way] = '0;
+        t3_dead[way]     = 1'b0;
+        t3_stale[way]    = 1'b0;
+        t3_restamp[way]  = 1'b0;
+      end
+    end
+  end
+
+  // FLUSH MATCH
+  // The range end is registered from the held selector. A flush step reaches T3 at least
+  // three cycles after the flush starts, so the register is always current by then.
+  logic [WAYS-1:0] t3_flush_match;
+
+  always_ff @(posedge clk_i) begin
+    range_end_q <= {1'b0, flush_sel_i.base} + {1'b0, flush_sel_i.lines};
+  end
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      tag_entry_t entry;
+      line_addr_t line;
+      logic       selected;
+      entry = t3_entries_q[way];
+      line  = line_of(slice_index_i, t3_op_q.set, key_tag(entry.key, HAS_STAMP), SLICE_BITS);
+      unique case (flush_sel_i.sel)
+        SEL_PART:  selected = entry.part == flush_sel_i.part;
+        SEL_RANGE: selected = (line >= flush_sel_i.base) && ({1'b0, line} < range_end_q);
+        SEL_WAY:   selected = flush_sel_i.ways[way];
+        default:   selected = 1'b0;
+      endcase
+      t3_flush_match[way] = (t3_op_q.op == OP_FLUSH) && (flush_sel_i.op != FLUSH_NONE) &&
+                            entry.valid && !t3_hazard_q.fill_pending[way] && selected &&
+                            (entry.dirty || (flush_sel_i.op != FLUSH_CLEAN));
+    end
+  end
+
   slc_repl u_repl (
     .valid_i        (t3_valid_ways),
+    .dead_i         (t3_dead),
     .fill_pending_i (t3_hazard_q.fill_pending),
     .mask_i         (tables_i.entry[t3_op_q.req.part].ways),
     .plru_i         (t3_plru_q),
@@ -472,6 +580,13 @@ module slc_tagpipe
     end
     t3_lookup.version      = tables_i.version;
     t3_lookup.plru         = t3_plru_q;
+    t3_lookup.epochs       = HAS_STAMP ? tables_i.epoch : '0;
+    t3_lookup.armed        = HAS_STAMP ? tables_i.armed : '0;
+    t3_lookup.alloc_stamp  = HAS_STAMP ? t3_view[t3_op_q.req.part] : '0;
+    t3_lookup.way_view     = t3_way_view;
+    t3_lookup.stale        = t3_stale;
+    t3_lookup.restamp      = t3_restamp;
+    t3_lookup.flush_match  = t3_flush_match;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -505,7 +620,7 @@ module slc_tagpipe
   logic      wb_conflict;
 
   assign t4_hazard  = track(t4_hazard_q);
-  assign t4_request = op_is_request(t4_op_q.op);
+  assign t4_request = op_is_request(t4_op_q.op) || (t4_op_q.op == OP_FLUSH);
 
   slc_tagpipe_decide #(
     .SLICE_BITS (SLICE_BITS),
@@ -515,6 +630,8 @@ module slc_tagpipe
     .hazard_i            (t4_hazard),
     .lookup_i            (t4_lookup_q),
     .tag_err_i           (t4_err_q),
+    .entries_i           (t4_entries_q),
+    .flush_sel_i         (flush_sel_i),
     .mshr_free_valid_i   (mshr_free_valid_i),
     .mshr_free_index_i   (mshr_free_index_i),
     .wb_free_valid_i     (wb_free_valid_i),
@@ -538,9 +655,52 @@ module slc_tagpipe
 
   always_comb begin
     new_entries = t4_entries_q;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      if (decision.restamp && t4_lookup_q.restamp[way]) begin
+        new_entries[way].key[STAMP_W-1:0] = t4_entries_q[way].key[STAMP_W-1:0] + 1'b1;
+      end
+    end
     if (decision.entry_write) new_entries[decision.way] = decision.new_entry;
     if (decision.clear_set) new_entries = '0;
   end
+
+  // Line of the way a walk or flush step worked on
+  logic [MAX_TAG_W-1:0] step_key;
+  line_addr_t step_line;
+  logic       step_names_line;
+  logic       names_way;
+
+  assign step_key        = t4_entries_q[decision.way].key;
+  assign step_line       = line_of(slice_index_i, t4_op_q.set, key_tag(step_key, HAS_STAMP),
+                                   SLICE_BITS);
+  assign step_names_line = decision.scrub ||
+                           (decision.outcome inside {OUT_FLUSH_CLEAN, OUT_FLUSH_INV});
+  assign names_way       = decision.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_RD_MISS,
+                                                    OUT_WR_MISS_FULL, OUT_WR_MISS_PARTIAL,
+                                                    OUT_RD_MERGE, OUT_WR_MERGE, OUT_INSTALL,
+                                                    OUT_RCW, OUT_FLUSH_CLEAN} || decision.scrub;
+
+  // EPOCH VIEW
+  // The walk step of set 0 starts a pass: the epochs it read at T3 become E_cur.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      e_cur_q      <= '0;
+      e_prev_q     <= '0;
+      walk_ptr_q   <= (SET_W + 1)'(SETS);
+      pass_start_q <= 1'b0;
+    end else begin
+      pass_start_q <= HAS_STAMP && t3_move && (t3_op_q.op == OP_WALK) && (t3_op_q.set == '0);
+      if (HAS_STAMP && commit_fire && (t4_op_q.op == OP_WALK)) begin
+        walk_ptr_q <= {1'b0, t4_op_q.set} + 1'b1;
+        if (t4_op_q.set == '0) begin
+          e_prev_q <= e_cur_q;
+          e_cur_q  <= t4_lookup_q.epochs;
+        end
+      end
+    end
+  end
+
+  assign pass_start_o = pass_start_q;
 
   assign plru_we    = commit_fire && decision.plru_write;
   assign plru_wdata = decision.plru_touch ? plru_update(t4_lookup_q.plru, decision.way) : '0;
@@ -650,10 +810,10 @@ module slc_tagpipe
       commit_q.valid       <= 1'b1;
       commit_q.op          <= t4_op_q.op;
       commit_q.outcome     <= decision.outcome;
-      commit_q.line        <= t4_op_q.req.line;
+      commit_q.line        <= step_names_line ? step_line : t4_op_q.req.line;
       commit_q.set         <= t4_op_q.set;
       commit_q.way         <= decision.way;
-      commit_q.part        <= t4_op_q.req.part;
+      commit_q.part        <= (t4_op_q.op == OP_FLUSH) ? decision.part : t4_op_q.req.part;
       commit_q.hint        <= t4_op_q.req.hint;
       commit_q.excl        <= t4_op_q.req.excl;
       commit_q.beat_mask   <= t4_op_q.req.beat_mask;
@@ -665,11 +825,12 @@ module slc_tagpipe
       commit_q.wdb_slot    <= t4_op_q.req.wdb_slot;
       commit_q.mshr        <= decision.mshr;
       commit_q.victim      <= decision.victim;
-      commit_q.victim_line <= t4_lookup_q.victim_line;
+      commit_q.victim_line <= (t4_op_q.op == OP_FLUSH) ? (step_names_line ? step_line : '0) :
+                              t4_lookup_q.victim_line;
       commit_q.wb          <= decision.wb;
       commit_q.ack_resp    <= decision.ack_resp;
-      commit_q.again       <= 1'b0;
-      commit_q.scrub       <= 1'b0;
+      commit_q.again       <= decision.again;
+      commit_q.scrub       <= decision.scrub;
 
       ack_q.port <= t4_op_q.req.port;
       ack_q.slot <= t4_op_q.req.wr_slot;
@@ -687,24 +848,26 @@ module slc_tagpipe
       trace_q.slice        <= slice_index_i;
       trace_q.op           <= t4_op_q.op;
       trace_q.outcome      <= decision.outcome;
-      trace_q.line         <= t4_op_q.req.line;
+      trace_q.line         <= step_names_line ? step_line : t4_op_q.req.line;
       trace_q.set          <= t4_op_q.set;
       trace_q.way          <= decision.way;
-      trace_q.part         <= t4_op_q.req.part;
+      trace_q.part         <= (t4_op_q.op == OP_FLUSH) ? decision.part : t4_op_q.req.part;
       trace_q.hint         <= t4_op_q.req.hint;
       trace_q.excl         <= t4_op_q.req.excl;
       trace_q.port         <= t4_op_q.req.port;
       trace_q.id           <= t4_op_q.req.id;
       trace_q.victim_valid <= decision.evict;
       trace_q.victim_dirty <= decision.victim;
-      trace_q.victim_line  <= t4_lookup_q.victim_line;
-      trace_q.victim_part  <= t4_lookup_q.victim_part;
+      trace_q.victim_line  <= (t4_op_q.op == OP_FLUSH) ? (step_names_line ? step_line : '0) :
+                              t4_lookup_q.victim_line;
+      trace_q.victim_part  <= (t4_op_q.op == OP_FLUSH) ? decision.part : t4_lookup_q.victim_part;
       trace_q.tbl_version  <= t4_lookup_q.version;
-      trace_q.epochs       <= '0;
-      trace_q.armed        <= '0;
-      trace_q.stamp        <= '0;
-      trace_q.again        <= 1'b0;
-      trace_q.scrub        <= 1'b0;
+      trace_q.epochs       <= t4_lookup_q.epochs;
+      trace_q.armed        <= t4_lookup_q.armed;
+      trace_q.stamp        <= (HAS_STAMP && names_way && new_entries[decision.way].valid) ?
+                              new_entries[decision.way].key[STAMP_W-1:0] : '0;
+      trace_q.again        <= decision.again;
+      trace_q.scrub        <= decision.scrub;
     end
   end
 

@@ -12,6 +12,8 @@ module slc_tagpipe_decide
   input  hazard_t             hazard_i,        // already current against releases
   input  lookup_t             lookup_i,
   input  tag_err_t            tag_err_i,
+  input  tag_set_t            entries_i,       // corrected entries read at T2
+  input  flush_cmd_t          flush_sel_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                mshr_free_valid_i,
   input  logic [MSHR_W-1:0]   mshr_free_index_i,
@@ -28,6 +30,9 @@ module slc_tagpipe_decide
   logic       full_line;
   logic       excl_fail;
   tag_entry_t fresh_entry;
+  tag_entry_t hit_entry;
+  tag_entry_t touched_entry;  // hit entry with its stamp brought up to the owner's view
+  logic       stale;
 
   assign is_read   = op_i.op == OP_READ;
   assign is_write  = op_i.op == OP_WRITE;
@@ -39,7 +44,19 @@ module slc_tagpipe_decide
     fresh_entry.valid = 1'b1;
     fresh_entry.dirty = is_write || op_i.fill_dirty;
     fresh_entry.part  = op_i.req.part;
-    fresh_entry.key   = make_key(tag_of(op_i.req.line, SLICE_BITS), '0, HAS_STAMP);
+    fresh_entry.key   = make_key(tag_of(op_i.req.line, SLICE_BITS), lookup_i.alloc_stamp,
+                                 HAS_STAMP);
+  end
+
+  // Hit stamp refresh
+  assign hit_entry = entries_i[lookup_i.hit_way];
+  assign stale     = HAS_STAMP && lookup_i.stale[lookup_i.hit_way];
+
+  always_comb begin
+    touched_entry = hit_entry;
+    if (stale) begin
+      touched_entry.key[STAMP_W-1:0] = lookup_i.way_view[lookup_i.hit_way];
+    end
   end
 
   function automatic decision_t park(decision_t base, wait_e kind, logic [WAIT_INDEX_W-1:0] index,
@@ -110,9 +127,9 @@ module slc_tagpipe_decide
         result.outcome     = OUT_WR_MERGE;
         result.mshr        = hazard_i.mshr_index;
         result.way         = lookup_i.hit_way;
-        result.entry_write = lookup_i.hit && !lookup_i.hit_dirty;
-        result.new_entry   = '{valid: 1'b1, dirty: 1'b1, part: lookup_i.hit_part,
-                               key: fresh_entry.key};
+        result.entry_write     = lookup_i.hit && !lookup_i.hit_dirty;
+        result.new_entry       = hit_entry;
+        result.new_entry.dirty = 1'b1;
       end
     end else if (hazard_i.wb_hit) begin
       if (is_read && hazard_i.wb_full_line && !hazard_i.wb_freed) begin
@@ -125,13 +142,14 @@ module slc_tagpipe_decide
       result.way        = lookup_i.hit_way;
       result.plru_write = !excl_fail;
       result.plru_touch = !excl_fail;
+      result.new_entry  = touched_entry;
       if (is_read) begin
-        result.outcome = OUT_RD_HIT;
+        result.outcome     = OUT_RD_HIT;
+        result.entry_write = stale;
       end else if (!excl_fail) begin
-        result.outcome     = OUT_WR_HIT;
-        result.entry_write = !lookup_i.hit_dirty;
-        result.new_entry   = '{valid: 1'b1, dirty: 1'b1, part: lookup_i.hit_part,
-                               key: fresh_entry.key};
+        result.outcome         = OUT_WR_HIT;
+        result.entry_write     = !lookup_i.hit_dirty || stale;
+        result.new_entry.dirty = 1'b1;
       end
     end else if (is_read) begin
       if (lookup_i.can_alloc) begin
@@ -179,7 +197,47 @@ module slc_tagpipe_decide
     return result;
   endfunction
 
-  // INSTALL, INITIALIZATION AND REWRITE
+  // FLUSH STEP
+  // The lowest matching way is processed. A dirty line needs a write-back entry unless it
+  // is only dropped, and without one the step does nothing and asks for another visit.
+  function automatic decision_t decide_flush(decision_t base);
+    decision_t       result;
+    logic [WAY_W-1:0] way;
+    tag_entry_t      entry;
+    logic            write_back;
+    logic            clean;
+    result = base;
+    way    = '0;
+    for (int index = WAYS - 1; index >= 0; index--) begin
+      if (lookup_i.flush_match[index]) way = WAY_W'(index);
+    end
+    entry      = entries_i[way];
+    clean      = flush_sel_i.op == FLUSH_CLEAN;
+    write_back = entry.dirty && (flush_sel_i.op != FLUSH_INV);
+    result.way = way;
+    if (lookup_i.flush_match == '0) begin
+      result.outcome = OUT_SKIP;
+    end else if (write_back && !wb_free_valid_i) begin
+      result.outcome = OUT_SKIP;
+      result.again   = 1'b1;
+    end else begin
+      result.outcome     = clean ? OUT_FLUSH_CLEAN : OUT_FLUSH_INV;
+      result.entry_write = 1'b1;
+      result.new_entry   = clean ? entry : '0;
+      result.new_entry.dirty = 1'b0;
+      result.victim      = write_back;
+      result.alloc_wb    = write_back;
+      result.wb          = wb_free_index_i;
+      result.evict       = !clean;
+      result.ev_remove   = !clean;
+      result.remove_part = entry.part;
+      result.again       = !$onehot(lookup_i.flush_match);
+    end
+    result.part = entry.part;
+    return result;
+  endfunction
+
+  // INSTALL, INITIALIZATION, REWRITE AND WALK
   function automatic decision_t decide_other();
     decision_t result;
     logic      holds;
@@ -204,6 +262,10 @@ module slc_tagpipe_decide
           result.outcome     = OUT_INSTALL;
           result.entry_write = !holds || (op_i.fill_dirty && !lookup_i.hit_dirty);
           result.new_entry   = fresh_entry;
+          if (holds) begin
+            result.new_entry       = hit_entry;
+            result.new_entry.dirty = 1'b1;
+          end
         end
       end
       OP_INIT: begin
@@ -213,6 +275,16 @@ module slc_tagpipe_decide
       end
       OP_RCW: begin
         result.outcome = holds ? OUT_RCW : OUT_SKIP;
+      end
+      OP_WALK: begin
+        result.outcome = OUT_WALK;
+        result.restamp = HAS_STAMP && (lookup_i.restamp != '0);
+        result.scrub   = op_i.scrub && entries_i[op_i.way].valid &&
+                         !hazard_i.fill_pending[op_i.way];
+        result.way     = result.scrub ? op_i.way : '0;
+      end
+      OP_FLUSH: begin
+        result = decide_flush(result);
       end
       default: begin
         result.outcome = OUT_SKIP;
@@ -227,8 +299,8 @@ module slc_tagpipe_decide
     end else begin
       decision_o = decide_other();
     end
-    decision_o.set_write = decision_o.entry_write || decision_o.clear_set || tag_err_i.ce ||
-                           tag_err_i.ue;
+    decision_o.set_write = decision_o.entry_write || decision_o.clear_set || decision_o.restamp ||
+                           tag_err_i.ce || tag_err_i.ue;
   end
 
 endmodule

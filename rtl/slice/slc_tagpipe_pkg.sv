@@ -14,7 +14,8 @@ package slc_tagpipe_pkg;
     logic                 replay;      // issued from the replay queue
     logic [REPLAY_W-1:0]  entry;       // its replay entry
     logic [SET_W-1:0]     set;
-    logic [WAY_W-1:0]     way;         // install or rewrite way
+    logic [WAY_W-1:0]     way;         // install, rewrite or scrub way
+    logic                 scrub;       // walk step with a scrub due
     logic [MSHR_W-1:0]    mshr;        // installing entry
     logic                 fill_dirty;
     logic                 fill_error;
@@ -62,6 +63,13 @@ package slc_tagpipe_pkg;
     logic [REPLAY_W-1:0]  line_entry;    // youngest such op
     logic [TBL_VER_W-1:0] version;
     logic [PLRU_W-1:0]    plru;
+    logic [PARTS-1:0][EPOCH_W-1:0] epochs;  // global epochs read at T3
+    logic [PARTS-1:0]     armed;
+    logic [STAMP_W-1:0]   alloc_stamp;   // requester's view
+    logic [WAYS-1:0][STAMP_W-1:0] way_view;  // view of each way's owner
+    logic [WAYS-1:0]      stale;         // owner has decay on and the stamp differs from its view
+    logic [WAYS-1:0]      restamp;       // walk step moves the stamp one epoch on
+    logic [WAYS-1:0]      flush_match;
   } lookup_t;
 
   // T4 decision
@@ -93,6 +101,10 @@ package slc_tagpipe_pkg;
     logic [PART_W-1:0]    remove_part;
     logic                 ev_rd_hit;
     logic                 ev_rd_miss;
+    logic                 restamp;       // walk step applies lookup restamps
+    logic                 again;
+    logic                 scrub;
+    logic [PART_W-1:0]    part;          // owner of the line a flush step processed
   } decision_t;
 
   function automatic logic op_reads_tags(op_e op);
@@ -101,6 +113,10 @@ package slc_tagpipe_pkg;
 
   function automatic logic op_is_request(op_e op);
     return (op == OP_READ) || (op == OP_WRITE);
+  endfunction
+
+  function automatic logic op_is_maint(op_e op);
+    return (op == OP_WALK) || (op == OP_FLUSH);
   endfunction
 
   // PLRU
