@@ -9,5 +9,4 @@ rtl/slice/slc_excl.sv
 rtl/slice/slc_replay.sv
 rtl/slice/slc_tagpipe_decide.sv
 rtl/slice/slc_tagpipe.sv
-rtl/slice/slc_maint.sv
 dv/unit/tagpipe/tb_tagpipe.sv

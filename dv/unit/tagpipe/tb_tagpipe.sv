@@ -50,7 +50,8 @@ module tb_tagpipe;
   trace_t             trace;
   logic               data_ready;
   logic               init_done;
-  logic               flush_busy;
+  flush_cmd_t         flush_sel;
+  logic               pass_start;
 
   slc_tagpipe #(
     .NUM_PORTS   (NumPorts),
@@ -72,6 +73,8 @@ module tb_tagpipe;
     .maint_valid_i     (maint_valid),
     .maint_ready_o     (maint_ready),
     .maint_i           (maint),
+    .flush_sel_i       (flush_sel),
+    .pass_start_o      (pass_start),
     .lookup_line_o     (lookup_line),
     .lookup_set_o      (lookup_set),
     .lookup_valid_o    (lookup_valid),
@@ -93,19 +96,6 @@ module tb_tagpipe;
     .trace_o           (trace),
     .data_ready_i      (data_ready),
     .init_done_i       (init_done)
-  );
-
-  slc_maint #(
-    .HAS_STAMP (HasStamp)
-  ) u_maint (
-    .clk_i         (clk),
-    .rst_ni        (rst_n),
-    .maint_valid_o (maint_valid),
-    .maint_ready_i (maint_ready),
-    .maint_o       (maint),
-    .init_done_o   (init_done),
-    .flush_i       ('0),
-    .flush_busy_o  (flush_busy)
   );
 
   initial clk = 1'b0;
@@ -133,6 +123,7 @@ module tb_tagpipe;
     bit         dirty;
     bit [3:0]   part;
     line_addr_t line;
+    bit [1:0]   stamp;
   } model_tag_t;
 
   typedef struct {
@@ -176,6 +167,32 @@ module tb_tagpipe;
   int          wb_freed_at [line_addr_t];
   int          wb_full_cycle [WBS];
   bit [15:0]   mask_history [int][PARTS];
+  bit          decay_history [int][PARTS];
+  bit          armed_history [int][PARTS];
+  bit [1:0]    epoch_history [int][PARTS];
+
+  // Epoch view of the slice, rebuilt from the walk commits
+  bit [1:0]    view_cur [PARTS];
+  bit [1:0]    view_prev [PARTS];
+  int          walk_pointer;
+  int          pass_starts;
+  int          walk_zero_commits;
+
+  // Maintenance steps: queued by the tests, issued in order, committed in order
+  maint_op_t   maint_queue [$];
+  maint_op_t   maint_issued [$];
+  int          init_commits;
+  int          init_done_at;
+  bit          flush_revisit;    // a flush step with again set queues its set once more
+  int          flush_steps;
+  int          flush_again;
+  int          walk_scrubs;
+  int          dead_victims;
+
+  // RAM outputs are scrambled in every cycle after which they carry no read
+  bit          scramble;
+  bit          tag_read_next, tag_read_last;
+  bit          plru_read_next, plru_read_last;
 
   typedef struct {
     bit         valid;
@@ -219,6 +236,19 @@ module tb_tagpipe;
   function automatic void fail(string text);
     errors++;
     $display("%0d: ERROR %s", cycle_count, text);
+  endfunction
+
+  function automatic bit [1:0] view_of(int set, int part);
+    return (set < walk_pointer) ? view_cur[part] : view_prev[part];
+  endfunction
+
+  // Dead: decay on and armed for the owner, and (view - stamp) mod 4 = 3
+  function automatic bit model_dead(int set, int way, int version);
+    model_tag_t entry;
+    entry = model_tags[set][way];
+    if (!HasStamp || !entry.valid) return 1'b0;
+    if (!decay_history[version][entry.part] || !armed_history[version][entry.part]) return 1'b0;
+    return 2'(view_of(set, entry.part) - entry.stamp) == 2'd3;
   endfunction
 
   function automatic int key_of(req_t request);
@@ -432,6 +462,11 @@ module tb_tagpipe;
     for (int index = WAYS - 1; index >= 0; index--) begin
       if (invalid[index]) result.way = index;
     end
+    if (result.way < 0) begin
+      for (int index = WAYS - 1; index >= 0; index--) begin
+        if (candidates[index] && model_dead(set, index, version)) result.way = index;
+      end
+    end
     if (result.way < 0) result.way = model_plru_victim(candidates, model_plru[set]);
     if ((is_read || !op.req.full_line) && !decide_mshr_free_valid) begin
       result.way = -1;
@@ -525,6 +560,7 @@ module tb_tagpipe;
     bit        write_outcome;
     bit        excl_ok;
     int        set;
+    int        version;
     key = int'({observed.rb_slot, observed.wr_slot});
     if (!model_ops.exists(key)) begin
       fail($sformatf("commit of unknown op key %0d", key));
@@ -535,7 +571,8 @@ module tb_tagpipe;
         (observed.op == OP_WRITE) != op.req.write) begin
       fail($sformatf("commit fields differ from request seq %0d", op.seq));
     end
-    want = expected(op, int'(trace.tbl_version));
+    version = int'(trace.tbl_version);
+    want = expected(op, version);
     set = set_index(op.req.line);
 
     // A write-back released or completed after the lookup still parks the op.
@@ -600,16 +637,24 @@ module tb_tagpipe;
                  want.evict, want.victim_part, want.outcome == OUT_RD_HIT,
                  want.outcome inside {OUT_RD_MISS, OUT_RD_MISS_NOALLOC, OUT_RD_MERGE, OUT_RD_FORWARD});
 
+    if (want.evict && want.outcome != OUT_PARK && model_dead(set, want.way, version)) dead_victims++;
+
     // Apply
     case (want.outcome)
       OUT_RD_HIT, OUT_WR_HIT: begin
+        int owner;
         if (want.outcome == OUT_WR_HIT) model_tags[set][want.way].dirty = 1'b1;
         model_plru[set] = model_plru_touch(model_plru[set], want.way);
+        owner = model_tags[set][want.way].part;
+        if (HasStamp && decay_history[version][owner]) begin
+          model_tags[set][want.way].stamp = view_of(set, owner);
+        end
       end
       OUT_RD_MISS, OUT_WR_MISS_FULL, OUT_WR_MISS_PARTIAL: begin
         if (want.dirty_victim) allocate_wb(want.wb, want.victim_line, 1'b1);
         model_tags[set][want.way] = '{valid: 1, dirty: want.outcome != OUT_RD_MISS,
-                                      part: op.req.part, line: op.req.line};
+                                      part: op.req.part, line: op.req.line,
+                                      stamp: HasStamp ? view_of(set, op.req.part) : 2'd0};
         model_plru[set] = model_plru_touch(model_plru[set], want.way);
         if (want.outcome == OUT_RD_MISS) allocate_mshr(want.mshr, op.req.line, want.way, 0, 1, 0);
         if (want.outcome == OUT_WR_MISS_PARTIAL) begin
@@ -625,6 +670,12 @@ module tb_tagpipe;
       end
       default: ;
     endcase
+    if (want.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_RD_MISS, OUT_WR_MISS_FULL,
+                             OUT_WR_MISS_PARTIAL} &&
+        trace.stamp != model_tags[set][want.way].stamp) begin
+      fail($sformatf("seq %0d %s: stamp %0d, model %0d", op.seq, want.outcome.name(), trace.stamp,
+                     model_tags[set][want.way].stamp));
+    end
     if (observed.outcome != OUT_PARK && op.req.excl && !op.req.write) reserve(op.req);
     if (write_outcome) clear_reservations(op.req.line);
 
@@ -660,7 +711,10 @@ module tb_tagpipe;
       model_tags[set][model_mshr[index].way] = '{valid: 1, dirty: model_mshr[index].dirty ||
                                                  model_tags[set][model_mshr[index].way].dirty,
                                                  part: model_tags[set][model_mshr[index].way].part,
-                                                 line: model_mshr[index].line};
+                                                 line: model_mshr[index].line,
+                                                 stamp: holds ?
+                                                   model_tags[set][model_mshr[index].way].stamp :
+                                                   view_of(set, observed.part)};
     end
     if (int'(observed.way) != model_mshr[index].way) fail("install way");
     model_mshr[index].closed = 1'b1;
@@ -697,14 +751,177 @@ module tb_tagpipe;
     end else if (occ_evt.inexact) begin
       fail("inexact pulse without an error");
     end
+    check_tables_read();
     case (commit.op)
       OP_READ, OP_WRITE: check_request(commit);
       OP_INSTALL: check_install(commit);
       OP_INIT: begin
         if (commit.outcome != OUT_INIT) fail("init outcome");
+        void'(next_maint(OP_INIT, commit.set));
+        init_commits++;
+        if (init_commits == SETS) init_done_at = cycle_count + 8;
       end
+      OP_WALK: check_walk(commit);
+      OP_FLUSH: check_flush(commit);
       default: fail($sformatf("unexpected op %s", commit.op.name()));
     endcase
+  endfunction
+
+  function automatic void check_tables_read();
+    int version;
+    version = int'(trace.tbl_version);
+    if (!epoch_history.exists(version)) return;
+    for (int part = 0; part < PARTS; part++) begin
+      if (trace.epochs[part] != (HasStamp ? epoch_history[version][part] : 2'd0) ||
+          trace.armed[part] != (HasStamp ? armed_history[version][part] : 1'b0)) begin
+        fail($sformatf("trace epochs or armed flags of partition %0d", part));
+      end
+    end
+  endfunction
+
+  function automatic maint_op_t next_maint(op_e op, logic [SET_W-1:0] set);
+    maint_op_t step;
+    if (maint_issued.size() == 0) begin
+      fail($sformatf("%s commit with no step issued", op.name()));
+      return '0;
+    end
+    step = maint_issued.pop_front();
+    if (step.op != op || step.set != set) begin
+      fail($sformatf("%s commit on set %0d, oldest step is %s on set %0d", op.name(), set,
+                     step.op.name(), step.set));
+    end
+    return step;
+  endfunction
+
+  function automatic line_addr_t model_line(int set, int way);
+    return model_tags[set][way].line;
+  endfunction
+
+  // WALK STEP
+  // For set 0 the pass starts first, so its restamp already compares the new pair.
+  function automatic void check_walk(commit_t observed);
+    maint_op_t step;
+    int        set;
+    int        version;
+    bit        scrub;
+    bit [15:0] pending;
+    set = int'(observed.set);
+    version = int'(trace.tbl_version);
+    step = next_maint(OP_WALK, observed.set);
+    if (observed.outcome != OUT_WALK) fail($sformatf("walk outcome %s", observed.outcome.name()));
+    check_events(observed, 0, 0, 0, 0, 0);
+    if (ack_valid) fail("walk step acknowledged a write");
+    if (HasStamp) begin
+      if (set == 0) begin
+        walk_zero_commits++;
+        view_prev = view_cur;
+        foreach (view_cur[part]) view_cur[part] = epoch_history[version][part];
+      end
+      walk_pointer = set + 1;
+      for (int way = 0; way < WAYS; way++) begin
+        int owner;
+        owner = model_tags[set][way].part;
+        if (model_tags[set][way].valid && view_cur[owner] != view_prev[owner] &&
+            2'(view_prev[owner] - model_tags[set][way].stamp) == 2'd3) begin
+          model_tags[set][way].stamp++;
+        end
+      end
+    end
+    pending = fill_pending_of(set);
+    scrub = step.scrub && model_tags[set][step.scrub_way].valid && !pending[step.scrub_way];
+    if (observed.scrub != scrub || trace.scrub != scrub) begin
+      fail($sformatf("walk of set %0d way %0d: scrub %b, model %b", set, step.scrub_way,
+                     observed.scrub, scrub));
+    end
+    if (scrub && (observed.way != step.scrub_way || observed.line != model_line(set, step.scrub_way))) begin
+      fail($sformatf("walk of set %0d: scrub way %0d line %h", set, observed.way, observed.line));
+    end
+    if (observed.again) fail("walk step with again set");
+    if (observed.scrub) walk_scrubs++;
+  endfunction
+
+  // FLUSH STEP
+  function automatic bit flush_selects(int set, int way);
+    model_tag_t entry;
+    longint     line;
+    entry = model_tags[set][way];
+    line = longint'(entry.line);
+    case (flush_sel.sel)
+      SEL_PART:  return entry.part == flush_sel.part;
+      SEL_RANGE: return line >= longint'(flush_sel.base) &&
+                        line < longint'(flush_sel.base) + longint'(flush_sel.lines);
+      SEL_WAY:   return flush_sel.ways[way];
+      default:   return 1'b0;
+    endcase
+  endfunction
+
+  function automatic bit [15:0] flush_matches(int set);
+    bit [15:0] matching;
+    bit [15:0] pending;
+    pending = fill_pending_of(set);
+    matching = '0;
+    for (int way = 0; way < WAYS; way++) begin
+      matching[way] = model_tags[set][way].valid && !pending[way] && flush_selects(set, way) &&
+                     (model_tags[set][way].dirty || flush_sel.op != FLUSH_CLEAN);
+    end
+    return matching;
+  endfunction
+
+  function automatic void check_flush(commit_t observed);
+    maint_op_t step;
+    int        set;
+    int        way;
+    bit [15:0] matching;
+    bit        write_back;
+    bit        again;
+    outcome_e  outcome;
+    set = int'(observed.set);
+    step = next_maint(OP_FLUSH, observed.set);
+    flush_steps++;
+    matching = flush_matches(set);
+    way = -1;
+    for (int index = WAYS - 1; index >= 0; index--) if (matching[index]) way = index;
+    write_back = way >= 0 && model_tags[set][way].dirty && flush_sel.op != FLUSH_INV;
+    again = 1'b0;
+    if (way < 0) begin
+      outcome = OUT_SKIP;
+    end else if (write_back && !decide_wb_free_valid) begin
+      outcome = OUT_SKIP;
+      again = 1'b1;
+    end else begin
+      outcome = (flush_sel.op == FLUSH_CLEAN) ? OUT_FLUSH_CLEAN : OUT_FLUSH_INV;
+      again = $countones(matching) > 1;
+    end
+    if (observed.outcome != outcome || observed.again != again || trace.again != again) begin
+      fail($sformatf("flush of set %0d: %s again %b, model %s again %b", set,
+                     observed.outcome.name(), observed.again, outcome.name(), again));
+      return;
+    end
+    if (ack_valid) fail("flush step acknowledged a write");
+    if (observed.scrub) fail("flush step with scrub set");
+    if (outcome == OUT_SKIP) begin
+      check_events(observed, 0, 0, 0, 0, 0);
+      if (observed.victim) fail("skipped flush step wrote back");
+    end else begin
+      if (int'(observed.way) != way || observed.line != model_line(set, way) ||
+          observed.victim_line != model_line(set, way) ||
+          int'(observed.part) != int'(model_tags[set][way].part)) begin
+        fail($sformatf("flush of set %0d: way %0d line %h, model way %0d line %h", set,
+                       observed.way, observed.line, way, model_line(set, way)));
+      end
+      if (observed.victim != write_back) fail($sformatf("flush of set %0d: write-back %b",
+                                                        set, observed.victim));
+      if (write_back && int'(observed.wb) != decide_wb_free_index) begin
+        fail($sformatf("flush of set %0d: write-back entry %0d, model %0d", set, observed.wb,
+                       decide_wb_free_index));
+      end
+      check_events(observed, 0, outcome == OUT_FLUSH_INV, model_tags[set][way].part, 0, 0);
+      if (write_back) allocate_wb(decide_wb_free_index, model_line(set, way), 1'b1);
+      if (outcome == OUT_FLUSH_CLEAN) model_tags[set][way].dirty = 1'b0;
+      else model_tags[set][way].valid = 1'b0;
+    end
+    if (again) flush_again++;
+    if (again && flush_revisit) maint_queue.push_back(step);
   endfunction
 
   // AGENTS
@@ -806,6 +1023,24 @@ module tb_tagpipe;
     end
   endfunction
 
+  function automatic void drive_maint();
+    maint_valid = maint_queue.size() > 0;
+    maint = maint_valid ? maint_queue[0] : '0;
+  endfunction
+
+  function automatic logic [575:0] random_word();
+    logic [575:0] word;
+    for (int chunk = 0; chunk < 18; chunk++) word[chunk*32+:32] = $urandom;
+    return word;
+  endfunction
+
+  // A RAM output is trusted only in the cycle after its read.
+  function automatic void scramble_outputs();
+    if (!scramble) return;
+    if (!tag_read_last) dut.u_tag_ram.rdata_q = random_word();
+    if (!plru_read_last) dut.u_plru_ram.rdata_q = 15'($urandom);
+  endfunction
+
   function automatic void drive_request();
     if (pending.size() > 0 && ($urandom % 100) >= gap_percent) begin
       req_valid = 1'b1;
@@ -830,15 +1065,26 @@ module tb_tagpipe;
       decide_wb_free_index = drive_wb_free_index;
       // The CAMs see a commit one cycle after it is presented, as the MSHRs and write-back
       // entries register it.
+      tag_read_last = tag_read_next;
+      plru_read_last = plru_read_next;
+      scramble_outputs();
       drive_cams();
       if (rst_n) check_commit();
+      if (pass_start) pass_starts++;
+      if (init_done_at != 0 && cycle_count >= init_done_at) init_done = 1'b1;
       release_entries();
       drive_free_lists();
       snapshot_busy();
       drive_install();
       drive_request();
+      drive_maint();
       data_ready = ($urandom % 100) >= stall_percent;
       #1;
+      tag_read_next = dut.tag_req && !dut.sw_valid_q;
+      plru_read_next = dut.plru_re;
+      if (maint_valid && maint_ready) begin
+        maint_issued.push_back(maint_queue.pop_front());
+      end
       if (req_valid && req_ready) begin
         model_op_t op;
         op.seq = seq_next++;
@@ -908,13 +1154,58 @@ module tb_tagpipe;
          int'($urandom % 4));
   endfunction
 
-  task automatic set_masks(bit [15:0] masks [PARTS]);
+  // Every table change takes a new version, so a commit's version names what it read.
+  task automatic commit_tables();
     tables.version = tables.version + 1'b1;
     for (int part = 0; part < PARTS; part++) begin
-      tables.entry[part].ways = masks[part];
-      mask_history[int'(tables.version)][part] = masks[part];
+      mask_history[int'(tables.version)][part] = tables.entry[part].ways;
+      decay_history[int'(tables.version)][part] = tables.entry[part].decay;
+      armed_history[int'(tables.version)][part] = tables.armed[part];
+      epoch_history[int'(tables.version)][part] = tables.epoch[part];
     end
   endtask
+
+  task automatic set_masks(bit [15:0] masks [PARTS]);
+    for (int part = 0; part < PARTS; part++) tables.entry[part].ways = masks[part];
+    commit_tables();
+  endtask
+
+  task automatic set_decay(int part, bit decay, bit armed);
+    tables.entry[part].decay = decay;
+    tables.armed[part] = armed;
+    commit_tables();
+  endtask
+
+  task automatic step_epoch(int part);
+    tables.epoch[part] = tables.epoch[part] + 1'b1;
+    commit_tables();
+  endtask
+
+  // Whole tag array against the model; corrupt or fill-pending entries are compared too.
+  function automatic void check_tag_array();
+    int mismatches;
+    mismatches = 0;
+    for (int set = 0; set < SETS; set++) begin
+      for (int way = 0; way < WAYS; way++) begin
+        tag_entry_t entry;
+        model_tag_t want;
+        entry = tag_entry_t'(dut.u_tag_ram.memory_q[set][way*TAG_ENTRY_W+:TAG_DATA_W]);
+        want = model_tags[set][way];
+        if (entry.valid != want.valid ||
+            (want.valid && (entry.dirty != want.dirty || entry.part != want.part ||
+                            key_tag(entry.key, HasStamp) != tag_of(want.line, SliceBits) ||
+                            (HasStamp && entry.key[1:0] != want.stamp)))) begin
+          if (mismatches < 10) begin
+            fail($sformatf("tag array set %0d way %0d: %b%b part %0d key %h, model %b%b part %0d line %h stamp %0d",
+                           set, way, entry.valid, entry.dirty, entry.part, entry.key, want.valid,
+                           want.dirty, want.part, want.line, want.stamp));
+          end
+          mismatches++;
+        end
+      end
+    end
+    if (mismatches > 0) fail($sformatf("%0d tag entries differ from the model", mismatches));
+  endfunction
 
   task automatic wait_idle(int limit = 20000);
     int start;
@@ -943,8 +1234,13 @@ module tb_tagpipe;
 
   task automatic finish();
     if (outcome_count[OUT_INIT] != SETS) fail($sformatf("%0d init steps", outcome_count[OUT_INIT]));
+    if (pass_starts != walk_zero_commits) begin
+      fail($sformatf("%0d pass start pulses for %0d walk steps of set 0", pass_starts,
+                     walk_zero_commits));
+    end
     foreach (outcome_count[outcome]) $display("  %-22s %0d", outcome.name(), outcome_count[outcome]);
-    $display("commits %0d, parks %0d, cycles %0d", commits, parks, cycle_count);
+    $display("commits %0d, parks %0d, cycles %0d, dead victims %0d", commits, parks, cycle_count,
+             dead_victims);
     if (errors == 0) $display("RESULT: PASS %s", test_name);
     else $display("RESULT: FAIL %s with %0d errors", test_name, errors);
     $finish;
@@ -979,7 +1275,7 @@ module tb_tagpipe;
     foreach (model_resv[index]) model_resv[index].valid = 1'b0;
     for (int set = 0; set < SETS; set++) begin
       model_plru[set] = '0;
-      for (int way = 0; way < WAYS; way++) model_tags[set][way] = '{0, 0, 0, '0};
+      for (int way = 0; way < WAYS; way++) model_tags[set][way] = '{0, 0, 0, '0, 0};
     end
 
     rst_n = 1'b0;
@@ -995,6 +1291,19 @@ module tb_tagpipe;
     mshr_cam = '0;
     wb_cam = '0;
     data_ready = 1'b1;
+    maint_valid = 1'b0;
+    maint = '0;
+    init_done = 1'b0;
+    init_done_at = 0;
+    flush_sel = '0;
+    flush_revisit = 1'b1;
+    scramble = 1'b1;
+    walk_pointer = SETS;
+    foreach (view_cur[part]) begin
+      view_cur[part] = '0;
+      view_prev[part] = '0;
+    end
+    for (int set = 0; set < SETS; set++) maint_queue.push_back('{op: OP_INIT, set: SET_W'(set), default: '0});
     tables = '0;
     tables.version = '1;
     foreach (masks[part]) masks[part] = 16'hFFFF;
@@ -1005,6 +1314,9 @@ module tb_tagpipe;
     running = 1'b1;
     while (!init_done) step();
     run_test();
+    wait_maint();
+    run_cycles(20);
+    check_tag_array();
     finish();
   end
 

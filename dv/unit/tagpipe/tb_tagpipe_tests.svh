@@ -400,6 +400,446 @@ task automatic test_targets_full();
   end
 endtask
 
+// MAINTENANCE STEP HELPERS
+task automatic wait_maint(int limit = 40000);
+  int start;
+  start = cycle_count;
+  while ((maint_queue.size() > 0 || maint_issued.size() > 0) && cycle_count - start < limit) step();
+  if (maint_queue.size() > 0 || maint_issued.size() > 0) fail("maintenance steps never finished");
+endtask
+
+function automatic void push_walk(int set, bit urgent = 0, bit scrub = 0, int scrub_way = 0);
+  maint_queue.push_back('{op: OP_WALK, set: SET_W'(set), urgent: urgent, scrub: scrub,
+                          scrub_way: WAY_W'(scrub_way)});
+endfunction
+
+task automatic walk_pass(bit urgent = 0);
+  for (int set = 0; set < SETS; set++) push_walk(set, urgent);
+  wait_maint();
+endtask
+
+function automatic void push_flush(int set);
+  maint_queue.push_back('{op: OP_FLUSH, set: SET_W'(set), default: '0});
+endfunction
+
+task automatic run_flush(flush_op_e op, flush_sel_e sel, int sets [$], int part = 0,
+                         line_addr_t base = '0, line_addr_t lines = '0, bit [15:0] ways = '0);
+  flush_sel = '{start: 1'b0, op: op, sel: sel, part: PART_W'(part), base: base, lines: lines,
+                ways: ways};
+  run_cycles(2);
+  foreach (sets[index]) push_flush(sets[index]);
+  wait_maint();
+  flush_sel = '0;
+endtask
+
+// Stamp of a way as stored in the tag array
+function automatic int ram_stamp(int set, int way);
+  tag_entry_t entry;
+  entry = tag_entry_t'(dut.u_tag_ram.memory_q[set][way*TAG_ENTRY_W+:TAG_DATA_W]);
+  return int'(entry.key[1:0]);
+endfunction
+
+// Fill all 16 ways of a set with dirty lines of one partition, tags first_tag and up.
+task automatic fill_set(int set, int part, int first_tag = 1, bit dirty = 1);
+  for (int tag = first_tag; tag < first_tag + WAYS; tag++) begin
+    push(make_line(set, tag), dirty, dirty, HINT_NORMAL, part);
+  end
+  wait_idle();
+  drain_resources();
+endtask
+
+// One epoch step of a partition followed by a full walker pass, as slc_part allows.
+task automatic epoch_and_pass(int part);
+  step_epoch(part);
+  walk_pass();
+endtask
+
+// DECAY TESTS
+// Victim order: an invalid way first, then the lowest dead way, then PLRU.
+task automatic test_decay_victim();
+  int         set;
+  line_addr_t line;
+  bit [15:0]  masks [PARTS];
+  stall_percent = 0;
+  error_percent = 0;
+  set = 20;
+  set_decay(1, 1, 1);
+  fill_set(set, 1);
+  epoch_and_pass(1);
+  epoch_and_pass(1);
+  for (int way = 0; way < 8; way++) push(model_tags[set][way].line, 0, 0, HINT_NORMAL, 1);
+  wait_idle();
+  epoch_and_pass(1);
+
+  // Ways 8-15 are three epochs old, ways 0-7 were touched one epoch ago.
+  if (HasStamp) begin
+    for (int way = 0; way < WAYS; way++) begin
+      if (ram_stamp(set, way) != (way < 8 ? 2 : 0)) fail($sformatf("stamp of way %0d", way));
+    end
+  end
+  run_flush(FLUSH_INV, SEL_WAY, '{set}, 0, '0, '0, 16'h0008);
+  if (model_tags[set][3].valid) fail("way 3 was not dropped");
+  line = make_line(set, 100);
+  push(line, 0, 0, HINT_NORMAL, 1);
+  wait_idle();
+  if (hit_way(line) != 3) fail($sformatf("invalid way 3 not chosen, got %0d", hit_way(line)));
+  line = make_line(set, 101);
+  push(line, 0, 0, HINT_NORMAL, 2);
+  wait_idle();
+  if (HasStamp && hit_way(line) != 8) fail($sformatf("dead way 8 not chosen, got %0d", hit_way(line)));
+
+  // With the dead ways outside the mask the choice falls to PLRU.
+  masks_all(masks, 16'hFFFF);
+  masks[2] = 16'h00F7;
+  set_masks(masks);
+  line = make_line(set, 102);
+  push(line, 0, 0, HINT_NORMAL, 2);
+  wait_idle();
+  drain_resources();
+  if (outcome_count[OUT_RD_MISS] < 3) fail("the misses did not allocate");
+endtask
+
+// A partition with decay off never has dead lines, nor one that is not armed.
+task automatic test_decay_off();
+  int         set;
+  line_addr_t line;
+  int         want;
+  stall_percent = 0;
+  error_percent = 0;
+  set = 30;
+  set_decay(2, 0, 1);
+  fill_set(set, 2);
+  for (int count = 0; count < 3; count++) epoch_and_pass(2);
+  want = model_plru_victim(16'hFFFF, model_plru[set]);
+  line = make_line(set, 200);
+  push(line, 0, 0, HINT_NORMAL, 2);
+  wait_idle();
+  if (hit_way(line) != want) fail($sformatf("decay off: way %0d, PLRU way %0d", hit_way(line), want));
+
+  // Decay on but not armed: still PLRU
+  set_decay(2, 1, 0);
+  want = model_plru_victim(16'hFFFF, model_plru[set]);
+  line = make_line(set, 201);
+  push(line, 0, 0, HINT_NORMAL, 2);
+  wait_idle();
+  if (hit_way(line) != want) fail($sformatf("not armed: way %0d, PLRU way %0d", hit_way(line), want));
+
+  // Armed: the lowest line stamped in epoch 0 is dead under view 3
+  set_decay(2, 1, 1);
+  want = -1;
+  for (int way = WAYS - 1; way >= 0; way--) if (model_tags[set][way].stamp == 0) want = way;
+  if (!HasStamp) want = model_plru_victim(16'hFFFF, model_plru[set]);
+  line = make_line(set, 202);
+  push(line, 0, 0, HINT_NORMAL, 2);
+  wait_idle();
+  if (hit_way(line) != want) fail($sformatf("armed: way %0d, expected %0d", hit_way(line), want));
+  drain_resources();
+endtask
+
+// Lines touched in every epoch stay live, the one line left alone dies and stays dead.
+// Without the walker's restamp its stamp would alias back to live after four steps.
+task automatic test_decay_alias();
+  int         set;
+  int         epoch;
+  int         stamp;
+  line_addr_t line;
+  stall_percent = 0;
+  error_percent = 0;
+  set = 40;
+  set_decay(1, 1, 1);
+  fill_set(set, 1);
+  for (int round = 1; round <= 8; round++) begin
+    for (int way = 1; way < WAYS; way++) push(model_tags[set][way].line, 0, 0, HINT_NORMAL, 1);
+    wait_idle();
+    epoch_and_pass(1);
+    epoch = round % 4;
+    if (HasStamp) begin
+      stamp = ram_stamp(set, 0);
+      if (round >= 3 && 2'(epoch - stamp) != 2'd3) begin
+        fail($sformatf("step %0d: untouched line stamp %0d is not dead under epoch %0d", round,
+                       stamp, epoch));
+      end
+      if (round < 3 && stamp != 0) fail($sformatf("step %0d: untouched stamp %0d", round, stamp));
+      for (int way = 1; way < WAYS; way++) begin
+        if (2'(epoch - ram_stamp(set, way)) != 2'd1) fail($sformatf("step %0d: way %0d stamp", round, way));
+      end
+    end
+  end
+  line = make_line(set, 300);
+  push(line, 0, 0, HINT_NORMAL, 3);
+  wait_idle();
+  if (HasStamp && hit_way(line) != 0) fail($sformatf("dead way 0 not chosen, got %0d", hit_way(line)));
+  drain_resources();
+endtask
+
+// A hit on a stale stamp writes the set, unless the owner has decay off.
+task automatic test_decay_stale_hit();
+  line_addr_t lines [$];
+  int         set;
+  stall_percent = 0;
+  error_percent = 0;
+  set = 50;
+  set_decay(1, 1, 1);
+  lines_in_set(lines, set, 4, 9);
+  push(lines[0], 1, 1, HINT_NORMAL, 1);
+  push(lines[1], 0, 0, HINT_NORMAL, 1);
+  push(lines[2], 1, 1, HINT_NORMAL, 2);
+  push(lines[3], 0, 0, HINT_NORMAL, 1);
+  wait_idle();
+  drain_resources();
+  epoch_and_pass(1);
+  step_epoch(2);
+  walk_pass();
+  run_cycles(10);
+  push(lines[0], 0, 0, HINT_NORMAL, 1);
+  push(lines[1], 1, 0, HINT_NORMAL, 1);
+  push(lines[2], 0, 0, HINT_NORMAL, 2);
+  push(lines[3], 0, 0, HINT_NORMAL, 3);
+  wait_idle();
+  drain_resources();
+  run_cycles(10);
+  if (HasStamp) begin
+    if (ram_stamp(set, hit_way(lines[0])) != 1) fail("read hit on a dirty line kept its stale stamp");
+    if (ram_stamp(set, hit_way(lines[1])) != 1) fail("write hit kept its stale stamp");
+    if (ram_stamp(set, hit_way(lines[2])) != 0) fail("decay-off line was restamped");
+    if (ram_stamp(set, hit_way(lines[3])) != 1) fail("hit by another partition kept the stale stamp");
+  end
+endtask
+
+// Random traffic on decaying partitions, with epochs stepping and passes under load.
+task automatic test_decay_random();
+  line_addr_t lines [$];
+  bit [15:0]  masks [PARTS];
+  for (int set = 0; set < 3; set++) lines_in_set(lines, 1 + set * 300, 28, 5);
+  mshr_limit = 8;
+  wb_limit = 6;
+  stall_percent = 10;
+  gap_percent = 40;
+  set_decay(0, 1, 1);
+  set_decay(1, 1, 0);
+  masks_all(masks, 16'hFFFF);
+  masks[0] = 16'h0FFF;
+  masks[1] = 16'hFF00;
+  set_masks(masks);
+  for (int round = 0; round < 12; round++) begin
+    for (int count = 0; count < 250; count++) begin
+      push_random(lines, 3);
+      if (pending.size() > 8) wait_idle_some(8);
+      if (count == 100) begin
+        for (int set = 0; set < SETS; set++) push_walk(set, set % 3 == 0);
+      end
+    end
+    wait_idle();
+    wait_maint();
+    step_epoch(round % 2);
+    if (round == 5) set_decay(1, 1, 1);
+    if (round == 9) set_decay(0, 0, 0);
+  end
+  for (int set = 0; set < SETS; set++) push_walk(set);
+  wait_maint();
+  wait_idle();
+  drain_resources();
+  if (HasStamp && walk_zero_commits != 13) fail($sformatf("%0d passes", walk_zero_commits));
+  if (HasStamp && dead_victims == 0) fail("no dead line was evicted");
+endtask
+
+// WALK STEP TESTS
+// A scrub is queued only for a valid way that is not fill-pending.
+task automatic test_walk_scrub();
+  int set;
+  int walks_before;
+  int want;
+  stall_percent = 0;
+  error_percent = 0;
+  set = 60;
+  for (int tag = 1; tag <= 10; tag++) push(make_line(set, tag), 1, 1, HINT_NORMAL, 0);
+  wait_idle();
+  drain_resources();
+  run_flush(FLUSH_INV, SEL_WAY, '{set}, 0, '0, '0, 16'h0006);
+  // Way 1 gets a fill that stays pending.
+  fill_min = 3000;
+  fill_max = 3000;
+  push(make_line(set, 50), 0, 0, HINT_NORMAL, 0);
+  wait_idle();
+  if (hit_way(make_line(set, 50)) != 1) fail("the pending fill did not take way 1");
+  want = 0;
+  for (int way = 0; way < WAYS; way++) begin
+    if (model_tags[set][way].valid && way != 1) want++;
+  end
+  walks_before = outcome_count[OUT_WALK];
+  for (int way = 0; way < WAYS; way++) push_walk(set, way % 2, 1, way);
+  push_walk(set + 1, 0, 0, 0);
+  wait_maint();
+  if (outcome_count[OUT_WALK] - walks_before != 17) fail("walk steps missing");
+  if (walk_scrubs != want) fail($sformatf("%0d scrubs queued, expected %0d", walk_scrubs, want));
+  fill_min = 4;
+  fill_max = 40;
+  wait_idle();
+  drain_resources();
+endtask
+
+// New requests keep the slot from walk steps on schedule, urgent steps go first.
+task automatic test_walk_priority();
+  line_addr_t lines [$];
+  int         walks_before;
+  stall_percent = 0;
+  gap_percent = 0;
+  for (int set = 0; set < 64; set++) lines.push_back(make_line(set * 16 + 1, 2));
+  foreach (lines[index]) push(lines[index], 1, 1, HINT_NORMAL, 0);
+  wait_idle();
+  drain_resources();
+  for (int count = 0; count < 1000; count++) push(lines[count % 64], 0, 0, HINT_NORMAL, 0);
+  run_cycles(20);
+  walks_before = outcome_count[OUT_WALK];
+  for (int set = 0; set < 50; set++) push_walk(set * 16 + 3);
+  run_cycles(400);
+  if (outcome_count[OUT_WALK] != walks_before) fail("a walk step on schedule took a request slot");
+  // The walker falls behind: its steps turn urgent and take the slots ahead of requests.
+  foreach (maint_queue[index]) maint_queue[index].urgent = 1'b1;
+  run_cycles(150);
+  if (pending.size() == 0) fail("the request stream ended too early");
+  if (outcome_count[OUT_WALK] - walks_before != 50) fail("urgent walk steps did not go ahead");
+  wait_idle();
+  wait_maint();
+endtask
+
+// FLUSH TESTS
+// Four sets of mixed lines: partitions 0-3, dirty and clean.
+task automatic fill_flush_sets(int sets [$]);
+  error_percent = 0;
+  foreach (sets[index]) begin
+    for (int tag = 1; tag <= 14; tag++) begin
+      push(make_line(sets[index], tag * 37), $urandom % 2, 1, HINT_NORMAL, int'($urandom % 4));
+    end
+  end
+  wait_idle();
+  drain_resources();
+endtask
+
+function automatic int matching_lines(int sets [$], bit clean_op);
+  int count;
+  count = 0;
+  foreach (sets[index]) begin
+    for (int way = 0; way < WAYS; way++) begin
+      if (model_tags[sets[index]][way].valid && flush_selects(sets[index], way) &&
+          (!clean_op || model_tags[sets[index]][way].dirty)) begin
+        count++;
+      end
+    end
+  end
+  return count;
+endfunction
+
+task automatic flush_each_selector(flush_op_e op);
+  int         sets [$];
+  line_addr_t first;
+  int         left;
+  stall_percent = 10;
+  sets = '{70, 71, 72, 73};
+  for (int round = 0; round < 3; round++) begin
+    fill_flush_sets(sets);
+    first = model_tags[71][3].line;
+    case (round)
+      0: run_flush(op, SEL_PART, sets, 2);
+      1: run_flush(op, SEL_RANGE, sets, 0, first, 34'h0_0010_0000);
+      default: run_flush(op, SEL_WAY, sets, 0, '0, '0, 16'hA5C3);
+    endcase
+    flush_sel.op = op;
+    flush_sel.sel = flush_sel_e'(round);
+    flush_sel.part = 2;
+    flush_sel.base = first;
+    flush_sel.lines = 34'h0_0010_0000;
+    flush_sel.ways = 16'hA5C3;
+    left = matching_lines(sets, op == FLUSH_CLEAN);
+    flush_sel = '0;
+    if (left != 0) fail($sformatf("%s round %0d: %0d matching lines left", op.name(), round, left));
+    drain_resources();
+  end
+  if (outcome_count[OUT_FLUSH_CLEAN] + outcome_count[OUT_FLUSH_INV] == 0) fail("nothing flushed");
+endtask
+
+task automatic test_flush_clean();
+  flush_each_selector(FLUSH_CLEAN);
+  if (outcome_count[OUT_FLUSH_INV] != 0) fail("CLEAN dropped a line");
+endtask
+
+task automatic test_flush_inv();
+  flush_each_selector(FLUSH_INV);
+  if (outcome_count[OUT_FLUSH_CLEAN] != 0) fail("INV cleaned a line");
+endtask
+
+task automatic test_flush_clean_inv();
+  flush_each_selector(FLUSH_CLEAN_INV);
+endtask
+
+// Range edges: the base line is in, the line at base + size is out, size 0 selects nothing
+// and a range past the top of the address space is cut there.
+task automatic test_flush_range();
+  line_addr_t lines [$];
+  line_addr_t sorted [$];
+  int         set;
+  set = 80;
+  stall_percent = 0;
+  error_percent = 0;
+  for (int tag = 0; tag < 15; tag++) lines.push_back(make_line(set, tag * 1001 + 7));
+  lines.push_back(make_line(set, (1 << tag_width(HasStamp ? VARIANT_SLC8 : VARIANT_SLC2)) - 1));
+  foreach (lines[index]) push(lines[index], index % 2, 1, HINT_NORMAL, 0);
+  wait_idle();
+  drain_resources();
+  sorted = lines;
+  sorted.sort();
+
+  run_flush(FLUSH_INV, SEL_RANGE, '{set}, 0, sorted[0], '0);
+  foreach (sorted[index]) if (hit_way(sorted[index]) < 0) fail("size 0 dropped a line");
+
+  run_flush(FLUSH_INV, SEL_RANGE, '{set}, 0, sorted[3], sorted[6] - sorted[3]);
+  foreach (sorted[index]) begin
+    if ((hit_way(sorted[index]) < 0) != (index >= 3 && index < 6)) begin
+      fail($sformatf("range [3, 6): line %0d held %b", index, hit_way(sorted[index]) >= 0));
+    end
+  end
+
+  run_flush(FLUSH_CLEAN_INV, SEL_RANGE, '{set}, 0, sorted[8] + 1'b1, sorted[9] - sorted[8]);
+  if (hit_way(sorted[8]) < 0) fail("the line just below the base was dropped");
+  if (hit_way(sorted[9]) >= 0) fail("the last line of the range was kept");
+
+  run_flush(FLUSH_INV, SEL_RANGE, '{set}, 0, sorted[14], '1);
+  if (hit_way(sorted[14]) >= 0 || hit_way(sorted[15]) >= 0) fail("range past the top kept a line");
+  if (hit_way(sorted[13]) < 0) fail("range past the top dropped a lower line");
+  drain_resources();
+endtask
+
+// A write-back entry is needed and none is free: the step skips and asks again.
+task automatic test_flush_nowb();
+  int set;
+  int again_before;
+  set = 90;
+  stall_percent = 0;
+  error_percent = 0;
+  for (int tag = 1; tag <= 6; tag++) push(make_line(set, tag), 1, 1, HINT_NORMAL, 1);
+  push(make_line(set, 7), 0, 0, HINT_NORMAL, 1);
+  wait_idle();
+  drain_resources();
+  wb_limit = 1;
+  wb_hold = 1'b1;
+  push(make_line(set + 1, 3), 1, 0, HINT_NOALLOC, 0);
+  wait_idle();
+  flush_sel = '{start: 1'b0, op: FLUSH_CLEAN, sel: SEL_PART, part: 1, base: '0, lines: '0,
+                ways: '0};
+  run_cycles(2);
+  again_before = flush_again;
+  push_flush(set);
+  run_cycles(200);
+  if (flush_again - again_before < 10) fail("the step did not skip and ask again");
+  if (outcome_count[OUT_FLUSH_CLEAN] != 0) fail("a line was cleaned with no write-back entry");
+  wb_hold = 1'b0;
+  wait_maint();
+  flush_sel = '0;
+  if (outcome_count[OUT_FLUSH_CLEAN] != 6) fail($sformatf("%0d lines cleaned, expected 6",
+                                                          outcome_count[OUT_FLUSH_CLEAN]));
+  drain_resources();
+endtask
+
 task automatic run_test();
   case (test_name)
     "random_set":  test_random_set();
@@ -417,6 +857,18 @@ task automatic run_test();
     "ord_o3":      test_ord_o3();
     "ord_l2":      test_ord_l2();
     "targets_full": test_targets_full();
+    "decay_victim": test_decay_victim();
+    "decay_off":    test_decay_off();
+    "decay_alias":  test_decay_alias();
+    "decay_stale_hit": test_decay_stale_hit();
+    "decay_random": test_decay_random();
+    "walk_scrub":   test_walk_scrub();
+    "walk_priority": test_walk_priority();
+    "flush_clean":  test_flush_clean();
+    "flush_inv":    test_flush_inv();
+    "flush_clean_inv": test_flush_clean_inv();
+    "flush_range":  test_flush_range();
+    "flush_nowb":   test_flush_nowb();
     default:       fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
