@@ -18,6 +18,11 @@ While decay is off the counter is held at 0 and the epoch does not move.
 
 A step of partition ``p`` is held until every slice has started a new walker
 pass since the previous step of ``p``. A held step only stretches the epoch.
+A slice reports a pass start with a one-cycle pulse (``pass_start_o``) in
+the cycle after the walk step of set 0 read the global epochs. A pulse that
+arrives in the cycle of a step of ``p`` or in the cycle after it may carry
+epochs read before that step, so it does not count as a start since that
+step.
 The counter stops at 2^EPOCH_LOG2 and the step is taken in the first cycle in
 which it is allowed, after which the counter starts again from 0. Because of
 the hold, a slice's latched epochs never fall more than one step behind.
@@ -35,9 +40,9 @@ same cycle to every slice.
 Stamps and the epoch view
 -------------------------
 
-Every tag entry in slc8 holds a 2-bit stamp. A slice does not use the global
-epochs directly. At the start of each walker pass it latches them, so it
-holds two copies per partition:
+Every tag entry in slc8 holds a 2-bit stamp in the low bits of its key. A
+slice does not use the global epochs directly. At the start of each walker
+pass its tag pipeline latches them, so it holds two copies per partition:
 
 - ``E_cur``, the epochs latched at the start of the current pass;
 - ``E_prev``, the epochs latched at the start of the previous pass.
@@ -62,9 +67,14 @@ Stamps are written from the view of the line's owner:
 - a read hit or a write hit on a line whose owner has decay on and whose
   stamp differs from ``V[owner]`` rewrites the stamp to ``V[owner]``, in the
   set write of a write hit or in a set write of its own for a read hit;
-- an install leaves the stamp written at miss commit.
+- an install leaves the stamp written at miss commit, unless an
+  uncorrectable tag error removed the line in between, in which case the
+  install writes ``V[p]`` of the MSHR's partition;
+- a write that merges into an open MSHR sets the dirty bit and keeps the
+  stamp.
 
-A hit never changes the owner, so the stamp always follows the owner's epoch.
+The refresh on a hit needs decay on for the owner but not ``A[p]``. A hit
+never changes the owner, so the stamp always follows the owner's epoch.
 
 The dead rule
 -------------
@@ -108,7 +118,9 @@ behind a linear schedule that would finish the pass 256 cycles early (fewer
 than ``(t + 256) / 4`` sets done after ``t`` cycles of the pass). Installs, replays and correctable-error
 rewrites always come first.
 
-At the walk step of set ``s`` the tag pipeline does the following:
+At the walk step of set ``s`` the tag pipeline does the following, with the
+``E_cur`` and ``E_prev`` of the pass the step belongs to (for set 0 the
+pair latched by the step itself):
 
 - every valid line whose owner ``p`` stepped (``E_cur[p] != E_prev[p]``) and
   for which ``(E_prev[p] - stamp) mod 4 = 3`` gets ``stamp + 1``, so a line
@@ -118,8 +130,9 @@ At the walk step of set ``s`` the tag pipeline does the following:
   any other lookup (Tag pipeline, Tag errors);
 - if a data scrub is due, a read-correct-write of one line is queued.
 
-The set is written only if one of the first two applies. In slc2 the walker
-scrubs and rewrites tag errors only.
+The set is written only if one of the first three applies. The restamp does
+not depend on the decay enable or on ``A[p]``. In slc2 the walker scrubs and
+rewrites tag errors only.
 
 Data scrub
 ----------

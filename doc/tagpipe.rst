@@ -6,8 +6,9 @@ is decided. It reads the tags and PLRU bits of one set, checks the line
 against the MSHRs, the write-back entries and the replay queue, and commits
 exactly one decision per op at stage T4. It contains the victim choice
 (``slc_repl``), the replay queue (``slc_replay``), the exclusive monitor
-(``slc_excl``) and the commit decision (``slc_tagpipe_decide``). The
-maintenance unit (``slc_maint``) feeds it initialization steps after reset.
+(``slc_excl``), the commit decision (``slc_tagpipe_decide``) and the epoch
+view of the slice. The maintenance unit (``slc_maint``) feeds it
+initialization, walk and flush steps.
 
 The rules of order and replay that this pipeline implements are those of the
 Slice ordering, merging and replay notes. This document describes the
@@ -27,8 +28,8 @@ PLRU   1024 x 15 bits    ``slc_ram_1r1w``, read at T1, written at commit
 Way *w* of a tag word occupies bits ``[36w+35:36w]`` and holds a
 ``tag_word_t``: seven SECDED check bits above the 29-bit ``tag_entry_t``
 (valid, dirty, partition, key). The key is ``{tag, stamp}`` in slc8 and the
-23-bit tag in slc2. Stamps are written as zero everywhere, because the epoch
-logic is not built yet, and the compare ignores them.
+23-bit tag in slc2. The compare ignores the stamp. Stamps are written and
+read as the Decay and the walker notes describe.
 
 Pipeline
 --------
@@ -38,9 +39,11 @@ Stage     Work
 ========  ====================================================================
 T0        Pick one op: install, replay, correctable-data rewrite, maintenance, new request
 T1        Tag and PLRU read, MSHR and write-back CAMs (``lookup_*_o``), replay-queue CAM
-T2        SECDED decode and correction of the 16 ways (16 ``slc_ecc_tag_dec``)
-T3        Tag compare, victim choice, partition tables, exclusive lookup, youngest parked op
-T4        Decision, replay queue and exclusive monitor update, PLRU write, set write scheduled
+T2        Read data captured, SECDED decode and correction of the 16 ways (16 ``slc_ecc_tag_dec``)
+T3        Tag compare, epoch view, dead, stale and restamp tests, flush match, victim
+          choice, partition tables, exclusive lookup, youngest parked op
+T4        Decision, lowest flush match, replay queue and exclusive monitor update, PLRU
+          write, set write scheduled
 ========  ====================================================================
 
 Each stage holds one op and moves when the next stage is free. T4 commits
@@ -50,23 +53,27 @@ events and the trace are registered, so they appear one cycle after the
 commit cycle. ``data_ready_i`` therefore promises room for a commit that
 ``slc_data`` will see in the next cycle.
 
-The tag port is shared as follows, in priority order:
+The set write scheduled by the previous commit takes the tag port first,
+always in the cycle after that commit. The read of the op in T1 comes second
+and moves the op to T2 in the same cycle. An op in T1 waits while a set
+write uses the port. T0 may still issue in that cycle, because the op reads
+only when it leaves T1, after the write. Initialization steps do not read
+the tags, so one set is initialized every cycle.
 
-- the set write scheduled by the previous commit, always performed in the
-  cycle after that commit;
-- a re-read for the op in T2 (see below);
-- the read of the op in T1, which moves to T2 in the same cycle.
+The tag and PLRU outputs are used only in the cycle right after their read,
+because a macro may drive unknown data while it is idle or being written.
+T2 decodes straight from the RAM outputs in that cycle. If T3 is busy, the
+raw words (576 tag bits and 15 PLRU bits) are also copied into hold flops,
+and T2 decodes from those until it moves. This adds no cycle to a read hit.
 
-An op in T1 waits while a set write uses the port. T0 may still issue in
-that cycle, because the op reads only when it leaves T1, after the write.
-Initialization steps do not read the tags, so one set is initialized every
-cycle.
-
-The read data of the tag and PLRU arrays are not copied into flops at T2.
-They are decoded from the RAM outputs, which hold while the RAM is idle. A
-set write can replace the output word of some macros, so an op held in T2
-across a set write reads its set again before it moves on. The set cannot
-have changed in between, because of the hold below.
+The per-way work is placed as follows. T3 holds the tag compare, and next
+to it the dead, stale and restamp tests, which compare the 2-bit stamp with
+a per-partition value selected by the entry's partition, and the flush
+match. The range test of a flush is two 35-bit magnitude compares per way,
+in parallel, against ``base`` and a registered ``base + lines``, after the
+line rebuild (an XOR fold of the tag for the slice hash). The pick of the
+lowest matching way, the read of its entry and the rebuild of its line
+address for the commit record are done at T4, off the decision path.
 
 Hazards and holds
 -----------------
@@ -100,7 +107,11 @@ Issue order at T0
 -----------------
 
 Installs come first, then the oldest woken replay, then correctable-data
-rewrites, then maintenance steps, then new requests. New requests are
+rewrites, then maintenance steps, then new requests. A walk step with
+``urgent`` clear is the exception: it is issued only in a cycle in which no
+new request can issue (none valid, held by its set, no park credit, or
+initialization not done). Initialization and flush steps, and urgent walk
+steps, go ahead of new requests. New requests are
 accepted only after ``init_done_i`` and only while the park credit allows:
 the allocated replay entries plus the new requests in T1-T4 must be fewer
 than 16. A full replay queue therefore stops only new requests, while
@@ -169,8 +180,39 @@ Install, fill error, clean  ``OUT_INSTALL_DROP``, way invalidated if it still ho
 Install, otherwise          ``OUT_INSTALL``, tags rewritten only if the way no longer holds the line or must turn dirty
 Initialization step         ``OUT_INIT``, set written invalid, PLRU cleared
 Rewrite (``rcw_i``)         ``OUT_RCW`` if the way still holds the line, else ``OUT_SKIP``
-Walker or flush step        ``OUT_SKIP`` (not built yet)
+Walk step                   ``OUT_WALK``, set written only for a restamp or a tag error
+Flush step                  ``OUT_FLUSH_CLEAN``, ``OUT_FLUSH_INV`` or ``OUT_SKIP``, see below
 ==========================  ===========================================================
+
+A walk step restamps and scrubs as the Decay and the walker notes describe.
+Its scrub is queued (``commit_o.scrub``) when ``maint_i.scrub`` is set and
+way ``scrub_way`` is valid and not fill-pending, as seen by the MSHR CAM at
+T1. The commit then carries that way and its line address. Otherwise ``way``
+and ``line`` are zero.
+
+A flush step reads the selector on ``flush_sel_i``, which ``slc_maint``
+holds for the whole flush. A way matches when it is valid, not fill-pending,
+selected, and dirty if the operation is CLEAN. The lowest matching way is
+processed:
+
+==================  ================================  ===================  ========================
+Operation           Lowest match                      Outcome              Action
+==================  ================================  ===================  ========================
+CLEAN               dirty (clean lines do not match)  ``OUT_FLUSH_CLEAN``  written back, kept clean
+INV                 dirty or clean                    ``OUT_FLUSH_INV``    dropped, no write-back
+CLEAN_INV           dirty                             ``OUT_FLUSH_INV``    written back and dropped
+CLEAN_INV           clean                             ``OUT_FLUSH_INV``    dropped
+CLEAN or CLEAN_INV  dirty, no free write-back entry   ``OUT_SKIP``         nothing, ``again`` set
+any                 none                              ``OUT_SKIP``         nothing
+==================  ================================  ===================  ========================
+
+A write-back takes a write-back entry and sets ``victim``, so ``slc_wb`` and
+``slc_data`` treat it as the eviction of a dirty victim. ``again`` is also
+set when more than one way matched. The commit carries the processed way,
+its line in both ``line`` and ``victim_line``, and its owner in ``part``.
+The write-back entry is taken live at T4 and waits a cycle for a lagging
+free list as a request does. Flush and walk steps never change the PLRU
+bits.
 
 Write acks and events
 ---------------------
@@ -184,7 +226,8 @@ One commit sends at most one install and one removal on ``occ_evt_o``.
 - Install: ``OUT_RD_MISS``, ``OUT_WR_MISS_FULL``, ``OUT_WR_MISS_PARTIAL``,
   for the requester's partition.
 - Removal: the valid victim of those outcomes, for the victim's partition,
-  and ``OUT_INSTALL_DROP`` of a line still held.
+  ``OUT_INSTALL_DROP`` of a line still held, and ``OUT_FLUSH_INV`` for the
+  owner of the dropped line.
 - Read hit: ``OUT_RD_HIT``.
 - Read miss: ``OUT_RD_MISS``, ``OUT_RD_MISS_NOALLOC``, ``OUT_RD_MERGE`` and
   ``OUT_RD_FORWARD``. A park counts nothing, and the commit of its replay
@@ -195,9 +238,10 @@ Victim choice
 -------------
 
 The candidates are the ways of the requester's mask that are not
-fill-pending. The lowest invalid candidate is taken if there is one.
-Otherwise a masked walk of the PLRU tree picks the victim. Hits ignore the
-mask and never change the owner of a line.
+fill-pending. The lowest invalid candidate is taken if there is one, then
+the lowest dead candidate of any owner (slc8 only). Otherwise a masked walk
+of the PLRU tree picks the victim. Hits ignore the mask and never change the
+owner of a line.
 
 The 15 PLRU bits of a set form a heap. Node 0 is the root, node *n* has
 children 2n+1 (the lower half of its ways) and 2n+2 (the upper half), and
@@ -224,15 +268,15 @@ the lowest free entry and becomes the youngest. A replaying op keeps its
 entry and age until it commits and, if it parks again, waits in the same
 entry for its new event. Each entry waits for one event:
 
-============  ========================================
-Wait          Event
-============  ========================================
-WAIT_MSHR     that MSHR retires
-WAIT_WB       that write-back entry is released
-WAIT_LINE     that replay entry commits
-WAIT_SET      any MSHR retires
-WAIT_ANY_MSHR any MSHR or write-back entry is released
-============  ========================================
+=============  ========================================
+Wait           Event
+=============  ========================================
+WAIT_MSHR      that MSHR retires
+WAIT_WB        that write-back entry is released
+WAIT_LINE      that replay entry commits
+WAIT_SET       any MSHR retires
+WAIT_ANY_MSHR  any MSHR or write-back entry is released
+=============  ========================================
 
 Of the woken entries, the oldest is offered to T0. The replay CAM at T1
 matches valid entries on the same line that are older than the op (every
@@ -275,8 +319,27 @@ Initialization
 After reset ``slc_maint`` issues one ``OP_INIT`` step per set, 1024 in
 all, which commit ``OUT_INIT`` and write the set as 16 zero entries (a valid
 SECDED code word) and the PLRU as zero. ``init_done_o`` rises eight cycles
-after the last step is accepted. The flush engine and the walker are not
-built yet: ``flush_i`` is ignored and ``flush_busy_o`` is 0.
+after the last step is accepted.
+
+Maintenance ports
+-----------------
+
+================  =========  ================================================================
+Port              Direction  Meaning
+================  =========  ================================================================
+``maint_i``       in         step with ``op``, ``set``, ``urgent``, ``scrub`` and ``scrub_way``
+``flush_sel_i``   in         active flush selector, stable for the whole flush (``start`` unused)
+``pass_start_o``  out        one-cycle pulse from a flop, in the cycle after the walk step of
+                             set 0 moved from T3 to T4 (zero in slc2)
+``tables_i``      in         ``epoch`` and ``armed`` are read at T3 with the masks
+================  =========  ================================================================
+
+The epoch view (``E_cur``, ``E_prev`` and the walker pointer ``P``) is held
+in ``slc_tagpipe`` and updated by walk commits. A walk step of set 0 that is
+still in T4 has not latched its epochs yet, so the walk step behind it in
+T3 takes the new pass's pair from T4. Other ops need no such forwarding,
+because a pass start changes the view of set 0 only, and set 0 is held at
+T0 while that step is in the pipe.
 
 Commit trace
 ------------
@@ -290,25 +353,40 @@ Field         Value
 cycle         ``cycle_i`` in the commit cycle
 slice         ``SLICE_INDEX``
 op, outcome   as on ``commit_o``
-line, set     line of the op (zero for initialization steps) and its set
-way           hit, allocated, merged or installed way (zero where none)
-part          requester's partition, or the installing MSHR's partition
-victim_valid  a valid line was evicted
-victim_dirty  the victim went to a write-back entry
-victim_line   line of the victim
-victim_part   partition of the victim
+line, set     line of the op and its set, the processed line of a flush step or the
+              scrubbed line of a walk step (zero for initialization steps and for
+              maintenance steps that name no line)
+way           hit, allocated, merged, installed, flushed or scrubbed way (zero where none)
+part          requester's partition, the installing MSHR's partition, or the owner of
+              the line a flush step processed
+victim_valid  a valid line was evicted, or dropped by a flush step
+victim_dirty  the victim or flushed line went to a write-back entry
+victim_line   line of the victim or of the flushed line
+victim_part   partition of the victim or of the flushed line
 tbl_version   version of the partition tables read at T3
+epochs        global epochs read at T3 (zero in slc2)
+armed         armed flags read at T3 (zero in slc2)
+stamp         stamp left in ``way`` when the outcome names a way that is valid after
+              the commit (hit, allocation, merge, install, rewrite,
+              ``OUT_FLUSH_CLEAN``, a scrub), else zero; always zero in slc2
+again         flush step: the set must be visited again
+scrub         walk step: a scrub was queued
 ============  ==========================================================
 
 Testbench
 ---------
 
-The unit testbench (``dv/unit/tagpipe``) drives the pipeline with
-``slc_maint`` and models the MSHRs, write-back entries and free lists. Its
-reference model applies the outcome table, the victim order and the PLRU
-encoding above to every commit and checks outcome, way, MSHR and write-back
-index, victim, events, acks and per-line commit order. The CAM models see a
-commit one cycle late, as the real units do.
+The unit testbench (``dv/unit/tagpipe``) issues the initialization, walk
+and flush steps itself, so it does not depend on ``slc_maint``, and models
+the MSHRs, write-back entries and free lists. Its reference model applies
+the outcome table, the victim order, the PLRU encoding, the stamp and
+restamp rules and the flush table above to every commit. It rebuilds the
+epoch view from the walk commits and the tables it drove, and checks
+outcome, way, MSHR and write-back index, victim, events, acks, stamps,
+``again``, ``scrub`` and per-line commit order. The CAM models see a commit
+one cycle late, as the real units do. Every test ends by comparing the
+whole tag array with the model. In every cycle after which a RAM carries no
+read, the testbench overwrites that RAM's output with random data.
 
 ==================  ============================================================
 Test                Covers
@@ -327,6 +405,19 @@ ord_o1              ORD-O1 stimulus: read behind a no-allocate write of its line
 ord_o2              ORD-O2 stimulus: partial write swept over 32 cycles around an install
 ord_o3              ORD-O3 stimulus: read issued behind a write parked on a no-allocate MSHR
 ord_l2              ORD-L2 stimulus: fifteen parked ops, then two reads in consecutive cycles
+targets_full        read behind a full target list parks once until its MSHR frees
+decay_victim        invalid way before the lowest dead way, PLRU when no dead way is a candidate
+decay_off           decay off or not armed: no dead line, then armed: lowest stale way
+decay_alias         untouched line stays dead over eight steps, touched lines stay live
+decay_stale_hit     read and write hits rewrite a stale stamp, not for a decay-off owner
+decay_random        random traffic over three sets while epochs step and passes run
+walk_scrub          scrub queued only for valid ways that are not fill-pending
+walk_priority       walk steps on schedule wait for idle slots, urgent ones go first
+flush_clean         CLEAN by partition, range and way over four mixed sets
+flush_inv           INV by partition, range and way over four mixed sets
+flush_clean_inv     CLEAN_INV by partition, range and way over four mixed sets
+flush_range         range edges, size 0 and a range past the top of the address space
+flush_nowb          no free write-back entry: steps skip with ``again`` until one frees
 ==================  ============================================================
 
 The ``ord_*`` tests replay, at the unit level, the counterexamples of the

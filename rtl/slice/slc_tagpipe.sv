@@ -889,6 +889,16 @@ module slc_tagpipe
 
   assign t4_victim_ways = WAYS'(1) << decision.way;
 
+  logic [WAYS-1:0] t4_valid_ways;
+  logic [WAYS-1:0] new_valid_ways;
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      t4_valid_ways[way]  = t4_entries_q[way].valid;
+      new_valid_ways[way] = new_entries[way].valid;
+    end
+  end
+
   `SLC_ASSERT(one_way_per_line_a, t3_valid_q && op_reads_tags(t3_op_q.op) |-> $onehot0(t3_hit_ways))
   `SLC_ASSERT(victim_not_fill_pending_a,
               commit_fire && decision.ev_install |->
@@ -903,5 +913,13 @@ module slc_tagpipe
   `SLC_ASSERT(new_park_has_entry_a,
               commit_fire && decision.park && !t4_op_q.replay |-> replay_count < (REPLAY_W + 1)'(REPLAYS))
   `SLC_ASSERT(no_request_before_init_a, !init_done_i |-> !req_ready_o)
+  `SLC_ASSERT(flush_sel_stable_a, t3_valid_q && (t3_op_q.op == OP_FLUSH) |-> $stable(flush_sel_i))
+  `SLC_ASSERT(walk_pointer_range_a, walk_ptr_q <= (SET_W + 1)'(SETS))
+  `SLC_ASSERT(pass_start_in_t4_a,
+              pass_start_o |-> t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_op_q.set == '0))
+  `SLC_ASSERT(walk_on_schedule_idle_a,
+              maint_ready_o && (maint_i.op == OP_WALK) && !maint_i.urgent |-> !new_go)
+  `SLC_ASSERT(flush_removes_one_a,
+              commit_fire && (t4_op_q.op == OP_FLUSH) |-> $onehot0(t4_valid_ways & ~new_valid_ways))
 
 endmodule

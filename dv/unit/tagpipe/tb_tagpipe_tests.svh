@@ -456,41 +456,45 @@ endtask
 
 // DECAY TESTS
 // Victim order: an invalid way first, then the lowest dead way, then PLRU.
+// The touch order leaves PLRU pointing into ways 12-15, away from the lowest dead way.
 task automatic test_decay_victim();
   int         set;
+  int         touched [$];
   line_addr_t line;
   bit [15:0]  masks [PARTS];
   stall_percent = 0;
   error_percent = 0;
   set = 20;
+  touched = '{8, 9, 10, 11, 0, 1, 2, 3};
   set_decay(1, 1, 1);
   fill_set(set, 1);
   epoch_and_pass(1);
   epoch_and_pass(1);
-  for (int way = 0; way < 8; way++) push(model_tags[set][way].line, 0, 0, HINT_NORMAL, 1);
+  foreach (touched[index]) push(model_tags[set][touched[index]].line, 0, 0, HINT_NORMAL, 1);
   wait_idle();
   epoch_and_pass(1);
 
-  // Ways 8-15 are three epochs old, ways 0-7 were touched one epoch ago.
+  // Ways 4-7 and 12-15 are three epochs old, the others were touched one epoch ago.
   if (HasStamp) begin
     for (int way = 0; way < WAYS; way++) begin
-      if (ram_stamp(set, way) != (way < 8 ? 2 : 0)) fail($sformatf("stamp of way %0d", way));
+      if (ram_stamp(set, way) != ((way % 8) < 4 ? 2 : 0)) fail($sformatf("stamp of way %0d", way));
     end
   end
-  run_flush(FLUSH_INV, SEL_WAY, '{set}, 0, '0, '0, 16'h0008);
-  if (model_tags[set][3].valid) fail("way 3 was not dropped");
+  if (model_plru_victim(16'hFFFF, model_plru[set]) < 12) fail("PLRU does not point into ways 12-15");
+  run_flush(FLUSH_INV, SEL_WAY, '{set}, 0, '0, '0, 16'h0020);
+  if (model_tags[set][5].valid) fail("way 5 was not dropped");
   line = make_line(set, 100);
   push(line, 0, 0, HINT_NORMAL, 1);
   wait_idle();
-  if (hit_way(line) != 3) fail($sformatf("invalid way 3 not chosen, got %0d", hit_way(line)));
+  if (hit_way(line) != 5) fail($sformatf("invalid way 5 not chosen, got %0d", hit_way(line)));
   line = make_line(set, 101);
   push(line, 0, 0, HINT_NORMAL, 2);
   wait_idle();
-  if (HasStamp && hit_way(line) != 8) fail($sformatf("dead way 8 not chosen, got %0d", hit_way(line)));
+  if (HasStamp && hit_way(line) != 4) fail($sformatf("dead way 4 not chosen, got %0d", hit_way(line)));
 
   // With the dead ways outside the mask the choice falls to PLRU.
   masks_all(masks, 16'hFFFF);
-  masks[2] = 16'h00F7;
+  masks[2] = 16'h0F0F;
   set_masks(masks);
   line = make_line(set, 102);
   push(line, 0, 0, HINT_NORMAL, 2);
@@ -607,10 +611,12 @@ task automatic test_decay_stale_hit();
 endtask
 
 // Random traffic on decaying partitions, with epochs stepping and passes under load.
+// Each round works on a moving window of lines, so lines left behind die and get evicted.
 task automatic test_decay_random();
+  line_addr_t pool [3][$];
   line_addr_t lines [$];
   bit [15:0]  masks [PARTS];
-  for (int set = 0; set < 3; set++) lines_in_set(lines, 1 + set * 300, 28, 5);
+  for (int set = 0; set < 3; set++) lines_in_set(pool[set], 1 + set * 300, 48, 5);
   mshr_limit = 8;
   wb_limit = 6;
   stall_percent = 10;
@@ -621,7 +627,11 @@ task automatic test_decay_random();
   masks[0] = 16'h0FFF;
   masks[1] = 16'hFF00;
   set_masks(masks);
-  for (int round = 0; round < 12; round++) begin
+  for (int round = 0; round < 14; round++) begin
+    lines.delete();
+    for (int set = 0; set < 3; set++) begin
+      for (int index = 0; index < 20; index++) lines.push_back(pool[set][(round * 8 + index) % 48]);
+    end
     for (int count = 0; count < 250; count++) begin
       push_random(lines, 3);
       if (pending.size() > 8) wait_idle_some(8);
@@ -631,15 +641,16 @@ task automatic test_decay_random();
     end
     wait_idle();
     wait_maint();
-    step_epoch(round % 2);
+    step_epoch(0);
+    step_epoch(1);
     if (round == 5) set_decay(1, 1, 1);
-    if (round == 9) set_decay(0, 0, 0);
+    if (round == 11) set_decay(0, 0, 0);
   end
   for (int set = 0; set < SETS; set++) push_walk(set);
   wait_maint();
   wait_idle();
   drain_resources();
-  if (HasStamp && walk_zero_commits != 13) fail($sformatf("%0d passes", walk_zero_commits));
+  if (HasStamp && walk_zero_commits != 15) fail($sformatf("%0d passes", walk_zero_commits));
   if (HasStamp && dead_victims == 0) fail("no dead line was evicted");
 endtask
 
