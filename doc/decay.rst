@@ -18,14 +18,15 @@ While decay is off the counter is held at 0 and the epoch does not move.
 
 A step of partition ``p`` is held until every slice has started a new walker
 pass since the previous step of ``p``. A held step only stretches the epoch.
+The counter stops at 2^EPOCH_LOG2 and the step is taken in the first cycle in
+which it is allowed, after which the counter starts again from 0. Because of
+the hold, a slice's latched epochs never fall more than one step behind.
+
 A slice reports a pass start with a one-cycle pulse (``pass_start_o``) in
 the cycle after the walk step of set 0 read the global epochs. A pulse that
 arrives in the cycle of a step of ``p`` or in the cycle after it may carry
 epochs read before that step, so it does not count as a start since that
 step.
-The counter stops at 2^EPOCH_LOG2 and the step is taken in the first cycle in
-which it is allowed, after which the counter starts again from 0. Because of
-the hold, a slice's latched epochs never fall more than one step behind.
 
 Each generator also keeps an armed flag ``A[p]``. A commit that turns decay on
 for ``p``, or changes its EPOCH_LOG2 while decay stays on, clears ``A[p]`` and

@@ -611,7 +611,8 @@ task automatic test_decay_stale_hit();
 endtask
 
 // Random traffic on decaying partitions, with epochs stepping and passes under load.
-// Each round works on a moving window of lines, so lines left behind die and get evicted.
+// Each round works on a small moving window of lines, so lines left behind stay long
+// enough to die and are then evicted.
 task automatic test_decay_random();
   line_addr_t pool [3][$];
   line_addr_t lines [$];
@@ -630,7 +631,7 @@ task automatic test_decay_random();
   for (int round = 0; round < 14; round++) begin
     lines.delete();
     for (int set = 0; set < 3; set++) begin
-      for (int index = 0; index < 20; index++) lines.push_back(pool[set][(round * 8 + index) % 48]);
+      for (int index = 0; index < 6; index++) lines.push_back(pool[set][(round * 3 + index) % 48]);
     end
     for (int count = 0; count < 250; count++) begin
       push_random(lines, 3);
