@@ -231,7 +231,7 @@ module slc_tagpipe_decide
       result.evict       = !clean;
       result.ev_remove   = !clean;
       result.remove_part = entry.part;
-      result.again       = !$onehot(lookup_i.flush_match);
+      result.again       = (lookup_i.flush_match & (lookup_i.flush_match - 1'b1)) != '0;
     end
     result.part = entry.part;
     return result;
