@@ -15,6 +15,7 @@ package tb_model_pkg;
     bit dirty[NWAYS];
     bit pending[NWAYS];
     int part[NWAYS];
+    logic [1:0] stamp[NWAYS];
     la_t line[NWAYS];
     logic [14:0] plru;
   endclass
@@ -31,9 +32,30 @@ package tb_model_pkg;
 
   class table_rec;
     logic [15:0] ways[16];
+    bit decay[16];
+    int epoch_log2[16];
+    int arm_version[16];  // version of the commit that last restarted the generator
+    longint cycle;
+  endclass
+
+  class flush_rec;
+    flush_op_e op;
+    flush_sel_e sel;
+    int part;
+    la_t base;
+    longint lines;
+    logic [15:0] ways;
+    longint start_cycle;
+    la_t selected[$];     // lines and marked fetches held at the start
   endclass
 
   // MODEL STATE
+  localparam bit HAS_DECAY = (NSLICES == 8);
+  localparam int WALK_PERIOD = 4096;
+  // A T4 held by the data queue can commit well after its T3 read, so epoch
+  // observations taken from commit cycles are allowed this much slack.
+  localparam int T3_SLACK = 64;
+
   set_state sets[int];
   mshr_rec mshr_open[la_t];
   mshr_rec mshr_list[NSLICES][$];
@@ -44,6 +66,8 @@ package tb_model_pkg;
   op_fifo parked[la_t];
   table_rec tables[int];
   logic [15:0] shadow_ways[16];
+  bit shadow_decay[16];
+  int shadow_log2[16];
   int version;
   int last_version[NSLICES];
   longint occ[16];
@@ -57,6 +81,56 @@ package tb_model_pkg;
   longint writes_committed;
   longint reads_committed;
   bit undefined_seen;
+
+  // Epoch view per slice, rebuilt from the walk records
+  int e_cur[NSLICES][16];
+  int e_prev[NSLICES][16];
+  int walk_p[NSLICES];
+  longint passes[NSLICES];
+  longint pass_start[NSLICES];
+  longint pass_late[NSLICES];
+  longint pass_longest[NSLICES];
+  longint walk_steps[NSLICES];
+  longint restamps;
+
+  // Global generators as the records show them
+  int epoch_now[16];
+  longint epoch_last_old[16];
+  longint epoch_step_lo[16];
+  longint epoch_restart[16];
+  longint epoch_steps[16];
+  longint epoch_step_cycle[16][$];
+  bit epoch_decay_seen[16];
+  int arm_base[int];            // (arm version, partition) -> epoch at the restart
+  bit arm_done[int];
+  bit armed_now[16];
+  int epoch_min_log2[16];
+  int arm_serial;
+
+  // Victim and stamp statistics for the directed tests
+  longint dead_victims;
+  longint dead_victims_part[16];
+  longint live_victims;
+
+  // Walker settings as last written, for the scrub rule
+  bit walk_scrub_en;
+  int walk_scrub_shift;
+  longint walk_cfg_cycle = -1;
+  longint scrubs_queued[NSLICES];
+
+  // Flush
+  flush_rec flush_now;
+  bit flush_running;
+  bit flush_touched[la_t];
+  wb_rec flush_wbs[$];
+  longint flush_steps;
+  longint flush_removed;
+  longint flush_cleaned;
+
+  // Errors planted through the back doors
+  logic [15:0] tag_ue_plant[int];
+  bit inexact_expected;
+  longint rcw_records;
 
   // PLRU
   // Heap-ordered tree, node 0 at the root and children 2n+1 (lower ways) and
@@ -149,10 +223,55 @@ package tb_model_pkg;
     end
     begin
       table_rec first = new;
-      foreach (first.ways[p]) first.ways[p] = 16'hFFFF;
+      foreach (first.ways[p]) begin
+        first.ways[p] = 16'hFFFF;
+        first.decay[p] = 0;
+        first.epoch_log2[p] = 12;
+        first.arm_version[p] = -1;
+      end
+      first.cycle = cycle;
       tables[0] = first;
     end
-    foreach (shadow_ways[p]) shadow_ways[p] = 16'hFFFF;
+    foreach (shadow_ways[p]) begin
+      shadow_ways[p] = 16'hFFFF;
+      shadow_decay[p] = 0;
+      shadow_log2[p] = 12;
+    end
+    for (int sl = 0; sl < NSLICES; sl++) begin
+      for (int p = 0; p < 16; p++) begin
+        e_cur[sl][p] = 0;
+        e_prev[sl][p] = 0;
+      end
+      walk_p[sl] = NSETS;
+      passes[sl] = 0;
+      pass_start[sl] = -1;
+      pass_late[sl] = 0;
+      pass_longest[sl] = 0;
+      walk_steps[sl] = 0;
+      scrubs_queued[sl] = 0;
+    end
+    for (int p = 0; p < 16; p++) begin
+      epoch_now[p] = 0;
+      epoch_last_old[p] = cycle;
+      epoch_step_lo[p] = cycle;
+      epoch_restart[p] = cycle;
+      epoch_steps[p] = 0;
+      epoch_step_cycle[p].delete();
+      epoch_decay_seen[p] = 0;
+      epoch_min_log2[p] = 12;
+      armed_now[p] = 0;
+    end
+    arm_base.delete();
+    arm_done.delete();
+    walk_scrub_en = 0;
+    walk_scrub_shift = 0;
+    walk_cfg_cycle = cycle;
+    flush_now = null;
+    flush_running = 0;
+    flush_touched.delete();
+    flush_wbs.delete();
+    tag_ue_plant.delete();
+    inexact_expected = 0;
     version = 0;
     for (int p = 0; p < 16; p++) begin
       occ[p] = 0;
@@ -183,9 +302,85 @@ package tb_model_pkg;
 
   function automatic void commit_table(logic [15:0] ways[16]);
     table_rec next = new;
-    foreach (next.ways[p]) next.ways[p] = ways[p];
-    version = (version + 1) % 256;
+    table_rec last;
+    int next_version;
+    last = tables[version];
+    next_version = (version + 1) % 256;
+    foreach (next.ways[p]) begin
+      bit decay;
+      decay = HAS_DECAY && shadow_decay[p];
+      next.ways[p] = ways[p];
+      next.decay[p] = decay;
+      next.epoch_log2[p] = shadow_log2[p];
+      next.arm_version[p] = last.arm_version[p];
+
+      // Turning decay on, or a new length while it stays on, restarts the generator
+      if (decay && (!last.decay[p] || last.epoch_log2[p] != shadow_log2[p])) begin
+        arm_serial++;
+        next.arm_version[p] = arm_serial;
+        epoch_restart[p] = cycle;
+        epoch_min_log2[p] = shadow_log2[p];
+        epoch_decay_seen[p] = 1;
+      end
+      if (!decay) next.arm_version[p] = -1;
+    end
+    next.cycle = cycle;
+    version = next_version;
     tables[version] = next;
+  endfunction
+
+  // Shadow decay fields, kept beside the shadow masks
+  function automatic void shadow_part(int part, bit decay, int epoch_log2);
+    shadow_decay[part] = decay;
+    shadow_log2[part] = (epoch_log2 < 12) ? 12 : ((epoch_log2 > 26) ? 26 : epoch_log2);
+  endfunction
+
+  // EPOCH VIEW AND DEAD RULE
+  function automatic int epoch_view(int slice, int set, int part);
+    return (set < walk_p[slice]) ? e_cur[slice][part] : e_prev[slice][part];
+  endfunction
+
+  function automatic table_rec table_at(int table_version);
+    if (tables.exists(table_version)) return tables[table_version];
+    return tables[version];
+  endfunction
+
+  function automatic bit line_dead(int slice, int set, set_state s, int way, int table_version,
+                                   logic [15:0] armed);
+    int part;
+    if (!HAS_DECAY || !s.valid[way]) return 0;
+    part = s.part[way];
+    if (!table_at(table_version).decay[part] || !armed[part]) return 0;
+    return ((epoch_view(slice, set, part) - int'(s.stamp[way])) & 3) == 3;
+  endfunction
+
+  // Dead under the current view, for tests that wait for a line to decay
+  function automatic bit model_line_dead(la_t line);
+    set_state s;
+    int way;
+    logic [15:0] armed;
+    s = get_set(slice_of(line), set_of_line(line));
+    way = find_way(s, line);
+    if (way < 0) return 0;
+    foreach (armed_now[p]) armed[p] = armed_now[p];
+    return line_dead(slice_of(line), set_of_line(line), s, way, version, armed);
+  endfunction
+
+  // Lowest invalid, then lowest dead of any owner, then tree PLRU, inside the mask
+  function automatic int choose_victim_decay(int slice, int set, set_state s, logic [15:0] mask,
+                                             int table_version, logic [15:0] armed, output bit by_dead);
+    logic [15:0] candidates;
+    by_dead = 0;
+    candidates = mask & ~pending_ways(s);
+    if (candidates == 0) return -1;
+    for (int w = 0; w < NWAYS; w++) if (candidates[w] && !s.valid[w]) return w;
+    for (int w = 0; w < NWAYS; w++) begin
+      if (candidates[w] && line_dead(slice, set, s, w, table_version, armed)) begin
+        by_dead = 1;
+        return w;
+      end
+    end
+    return plru_pick(s.plru, candidates);
   endfunction
 
   // RESOURCE BOUNDS
@@ -429,6 +624,7 @@ package tb_model_pkg;
     bit w_sure;
     logic [15:0] mask;
     int victim;
+    bit by_dead;
     bit needs_wb;
     outcome_e out;
 
@@ -463,7 +659,7 @@ package tb_model_pkg;
     w = wb_open.exists(op.line) ? wb_open[op.line] : null;
     m_sure = (m != null) && mshr_surely_open(m);
     w_sure = (w != null) && w.b_cycle < 0;
-    victim = choose_victim(s, mask);
+    victim = choose_victim_decay(slice, set, s, mask, int'(t.tbl_version), t.armed, by_dead);
     needs_wb = (victim >= 0) && s.valid[victim] && s.dirty[victim];
 
     // PARK
@@ -530,8 +726,12 @@ package tb_model_pkg;
         if (m_sure) tb_error($sformatf("hit while the line's fetch is open: %s", describe(t)));
         if (w_sure) tb_error($sformatf("hit while the line's write-back is pending: %s", describe(t)));
         if (hit_way >= 0) begin
+          int owner;
           s.plru = plru_touch(s.plru, hit_way);
           if (write) s.dirty[hit_way] = 1;
+          owner = s.part[hit_way];
+          if (HAS_DECAY && table_at(int'(t.tbl_version)).decay[owner]) s.stamp[hit_way] = 2'(epoch_view(slice, set, owner));
+          check_stamp(t, s, hit_way);
         end
         if (!write) hits[op.part]++;
       end
@@ -552,11 +752,22 @@ package tb_model_pkg;
         if (victim < 0) begin
           tb_error($sformatf("allocation although every way of mask %04h is fill-pending: %s", mask, describe(t)));
         end else if (int'(t.way) != victim) begin
-          tb_error($sformatf("victim way %0d, model chooses way %0d (mask %04h, plru %04h): %s",
-                             t.way, victim, mask, s.plru, describe(t)));
+          tb_error($sformatf("victim way %0d, model chooses way %0d%s (mask %04h, plru %04h, ways %s): %s",
+                             t.way, victim, by_dead ? " as dead" : "", mask, s.plru,
+                             describe_ways(slice, set, s, int'(t.tbl_version), t.armed), describe(t)));
+        end
+        if (victim >= 0 && int'(t.way) == victim && s.valid[victim]) begin
+          if (by_dead) begin
+            dead_victims++;
+            dead_victims_part[s.part[victim]]++;
+          end else begin
+            live_victims++;
+          end
         end
         evict(s, slice, int'(t.way), t);
         allocate(s, slice, int'(t.way), op.line, op.part, write, out != OUT_WR_MISS_FULL);
+        s.stamp[t.way] = 2'(epoch_view(slice, set, op.part));
+        check_stamp(t, s, int'(t.way));
         if (out != OUT_WR_MISS_FULL) begin
           op.mshr = new_mshr(slice, op.line, int'(t.way), 0);
           if (write) begin
@@ -636,6 +847,8 @@ package tb_model_pkg;
       default: tb_error($sformatf("outcome not expected for a request: %s", describe(t)));
     endcase
 
+    if (flush_running) flush_touched[op.line] = 1;
+
     // Data image and reservations at commit
     if (write) begin
       image[op.line] = merge_bytes(image_get(op.line), op.data, op.strb, op.poison);
@@ -671,8 +884,12 @@ package tb_model_pkg;
       end
     end else begin
       if (t.outcome != OUT_INSTALL) tb_error($sformatf("fill not installed: %s", describe(t)));
-      if (s.valid[m.way] && s.line[m.way] == t.line) s.pending[m.way] = 0;
-      else tb_error($sformatf("installed line is no longer in its way: %s", describe(t)));
+      if (s.valid[m.way] && s.line[m.way] == t.line) begin
+        s.pending[m.way] = 0;
+        check_stamp(t, s, m.way);
+      end else begin
+        tb_error($sformatf("installed line is no longer in its way: %s", describe(t)));
+      end
       if (m.err != 0) begin
         line_val_t value;
         value = image_get(t.line);
@@ -684,6 +901,406 @@ package tb_model_pkg;
     m.install_cycle = cycle;
     mshr_open.delete(t.line);
     outcome_count[t.outcome]++;
+  endfunction
+
+  // STAMPS
+  function automatic string describe_ways(int slice, int set, set_state s, int table_version, logic [15:0] armed);
+    string text;
+    text = "";
+    for (int w = 0; w < NWAYS; w++) begin
+      if (!s.valid[w]) text = {text, " -"};
+      else text = {text, $sformatf(" p%0d/s%0d%s%s", s.part[w], s.stamp[w], s.pending[w] ? "f" : "",
+                                   line_dead(slice, set, s, w, table_version, armed) ? "d" : "")};
+    end
+    return text;
+  endfunction
+
+  function automatic void check_stamp(trace_t t, set_state s, int way);
+    if (!HAS_DECAY) return;
+    if (t.stamp != s.stamp[way]) begin
+      tb_error($sformatf("stamp %0d left in way %0d, model expects %0d (owner %0d, view %0d): %s", t.stamp, way,
+                         s.stamp[way], s.part[way], epoch_view(int'(t.slice), int'(t.set), s.part[way]), describe(t)));
+    end
+  endfunction
+
+  // GLOBAL EPOCHS AND ARMED FLAGS
+  function automatic void check_epochs(trace_t t);
+    table_rec tbl;
+    if (!HAS_DECAY) return;
+    tbl = table_at(int'(t.tbl_version));
+    for (int p = 0; p < 16; p++) begin
+      int seen;
+      int ahead;
+      seen = int'(t.epochs[p]);
+      ahead = (seen - epoch_now[p]) & 3;
+      if (ahead == 0) begin
+        if (cycle > epoch_last_old[p]) epoch_last_old[p] = cycle;
+      end else if (ahead == 1) begin
+        longint low;
+        longint length;
+        low = (epoch_step_lo[p] > epoch_restart[p]) ? epoch_step_lo[p] : epoch_restart[p];
+        length = longint'(1) << epoch_min_log2[p];
+        if (cycle - low + T3_SLACK <= length) begin
+          tb_error($sformatf("partition %0d epoch stepped to %0d at most %0d cycles after its last step or restart, epoch length %0d",
+                             p, seen, cycle - low + T3_SLACK, length));
+        end
+        if (!epoch_decay_seen[p]) tb_error($sformatf("partition %0d epoch stepped to %0d with decay off", p, seen));
+        for (int sl = 0; sl < NSLICES; sl++) begin
+          if (passes[sl] > 0 && ((seen - e_cur[sl][p]) & 3) >= 2) begin
+            tb_error($sformatf("partition %0d stepped twice since slice %0d last started a walker pass", p, sl));
+          end
+        end
+        epoch_now[p] = seen;
+        epoch_steps[p]++;
+        epoch_step_cycle[p].push_back(cycle);
+        epoch_step_lo[p] = epoch_last_old[p];
+        epoch_last_old[p] = cycle;
+        epoch_decay_seen[p] = tables[version].decay[p];
+        epoch_min_log2[p] = tables[version].epoch_log2[p];
+      end else if (ahead == 3) begin
+        longint last_step;
+        last_step = (epoch_step_cycle[p].size() > 0) ? epoch_step_cycle[p][$] : 0;
+        if (cycle - last_step > T3_SLACK) tb_error($sformatf("partition %0d epoch went back to %0d: %s", p, seen, describe(t)));
+      end else begin
+        tb_error($sformatf("partition %0d epoch jumped from %0d to %0d: %s", p, epoch_now[p], seen, describe(t)));
+        epoch_now[p] = seen;
+      end
+
+      // Armed again by the third step after the restart, cleared while decay is off
+      if (!tbl.decay[p]) begin
+        if (t.armed[p]) tb_error($sformatf("partition %0d armed with decay off: %s", p, describe(t)));
+      end else begin
+        int key;
+        bit expect_armed;
+        key = tbl.arm_version[p] * 16 + p;
+        if (!arm_base.exists(key)) arm_base[key] = seen;
+        if (((seen - arm_base[key]) & 3) == 3) arm_done[key] = 1;
+        expect_armed = arm_done.exists(key);
+        if (t.armed[p] != expect_armed) begin
+          tb_error($sformatf("partition %0d armed flag %0d, expected %0d at epoch %0d (restart at epoch %0d): %s", p,
+                             t.armed[p], expect_armed, seen, arm_base[key], describe(t)));
+        end
+      end
+      if (int'(t.tbl_version) == version) armed_now[p] = t.armed[p];
+    end
+  endfunction
+
+  // WALKER
+  function automatic void check_walk(trace_t t);
+    int slice;
+    int set;
+    set_state s;
+    slice = int'(t.slice);
+    set = int'(t.set);
+    s = get_set(slice, set);
+    walk_steps[slice]++;
+    outcome_count[t.outcome]++;
+    if (t.outcome != OUT_WALK && t.outcome != OUT_SKIP) tb_error($sformatf("walk step with outcome %s", t.outcome.name()));
+
+    // Pass start latches the epochs, later steps move the pointer
+    if (set == 0 && walk_p[slice] == NSETS) begin
+      if (pass_start[slice] >= 0 && cycle - pass_start[slice] < WALK_PERIOD - T3_SLACK) begin
+        tb_error($sformatf("slice %0d started a walker pass %0d cycles after the previous one", slice, cycle - pass_start[slice]));
+      end
+      if (HAS_DECAY) begin
+        for (int p = 0; p < 16; p++) begin
+          if (((int'(t.epochs[p]) - e_cur[slice][p]) & 3) > 1) begin
+            tb_error($sformatf("slice %0d latched partition %0d epoch %0d over %0d, more than one step", slice, p,
+                               t.epochs[p], e_cur[slice][p]));
+          end
+          e_prev[slice][p] = e_cur[slice][p];
+          e_cur[slice][p] = int'(t.epochs[p]);
+        end
+      end
+      walk_p[slice] = 1;
+      passes[slice]++;
+      pass_start[slice] = cycle;
+    end else if (set == walk_p[slice] && set != 0) begin
+      walk_p[slice] = set + 1;
+      if (walk_p[slice] == NSETS) begin
+        longint span;
+        span = cycle - pass_start[slice];
+        if (span > pass_longest[slice]) pass_longest[slice] = span;
+        if (span > WALK_PERIOD + 16) pass_late[slice]++;
+      end
+    end else begin
+      tb_error($sformatf("slice %0d walk step of set %0d, expected set %0d", slice, set, walk_p[slice] % NSETS));
+      walk_p[slice] = set + 1;
+    end
+
+    // Lines dead under E_prev move up one so they stay dead under E_cur
+    if (HAS_DECAY) begin
+      for (int w = 0; w < NWAYS; w++) begin
+        int part;
+        if (!s.valid[w]) continue;
+        part = s.part[w];
+        if (e_cur[slice][part] != e_prev[slice][part] && ((e_prev[slice][part] - int'(s.stamp[w])) & 3) == 3) begin
+          s.stamp[w] = s.stamp[w] + 2'd1;
+          restamps++;
+        end
+      end
+    end
+
+    // Data scrub of way (n >> k) mod 16 when s mod 2^k = n mod 2^k
+    if (passes[slice] > 0 && cycle - walk_cfg_cycle > T3_SLACK) begin
+      longint n;
+      int k;
+      int way;
+      bit expect_scrub;
+      n = passes[slice] - 1;
+      k = walk_scrub_shift;
+      way = int'((n >> k) % 16);
+      expect_scrub = walk_scrub_en && (longint'(set) % (longint'(1) << k)) == (n % (longint'(1) << k)) &&
+                     s.valid[way] && !s.pending[way];
+      if (t.scrub != expect_scrub) begin
+        tb_error($sformatf("walk step scrub flag %0d, expected %0d for way %0d of pass %0d: %s", t.scrub, expect_scrub,
+                           way, n, describe(t)));
+      end
+    end
+    if (t.scrub) scrubs_queued[slice]++;
+  endfunction
+
+  function automatic void set_walk_cfg(bit scrub_en, int scrub_shift);
+    walk_scrub_en = scrub_en;
+    walk_scrub_shift = (scrub_shift > 10) ? 10 : scrub_shift;
+    walk_cfg_cycle = cycle;
+  endfunction
+
+  // REWRITES AND PLANTED ERRORS
+  function automatic void check_rcw(trace_t t);
+    set_state s;
+    bit holds;
+    s = get_set(int'(t.slice), int'(t.set));
+    holds = s.valid[t.way] && s.line[t.way] == t.line;
+    outcome_count[t.outcome]++;
+    rcw_records++;
+    if (t.outcome == OUT_RCW && !holds) tb_error($sformatf("rewrite of a way that no longer holds its line: %s", describe(t)));
+    else if (t.outcome == OUT_SKIP && holds) tb_error($sformatf("rewrite skipped while the way holds its line: %s", describe(t)));
+    else if (t.outcome != OUT_RCW && t.outcome != OUT_SKIP) tb_error($sformatf("rewrite with outcome %s", t.outcome.name()));
+  endfunction
+
+  // An uncorrectable tag entry is dropped by the next op on its set, with no removal event
+  function automatic void plant_tag_ue(int slice, int set, int way);
+    int key;
+    key = slice * NSETS + set;
+    if (!tag_ue_plant.exists(key)) tag_ue_plant[key] = '0;
+    tag_ue_plant[key][way] = 1'b1;
+  endfunction
+
+  function automatic void apply_tag_ue(int slice, int set);
+    int key;
+    set_state s;
+    key = slice * NSETS + set;
+    if (!tag_ue_plant.exists(key)) return;
+    s = get_set(slice, set);
+    for (int w = 0; w < NWAYS; w++) begin
+      if (!tag_ue_plant[key][w] || !s.valid[w]) continue;
+      if (s.dirty[w]) begin
+        line_val_t value;
+        value = image_get(s.line[w]);
+        value.undef = 1;
+        image[s.line[w]] = value;
+        undefined_seen = 1;
+      end
+      s.valid[w] = 0;
+      inexact_expected = 1;
+    end
+    tag_ue_plant.delete(key);
+  endfunction
+
+  // A double flip in a data word reads as poison from then on
+  function automatic void plant_data_ue(la_t line, int word);
+    line_val_t value;
+    value = image_get(line);
+    value.poison[word] = 1;
+    image[line] = value;
+  endfunction
+
+  // FLUSH
+  function automatic bit flush_selects(flush_rec f, la_t line, int part, int way);
+    case (f.sel)
+      SEL_PART: return part == f.part;
+      SEL_RANGE: return f.lines != 0 && line >= f.base && longint'(line) - longint'(f.base) < f.lines;
+      SEL_WAY: return f.ways[way];
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic logic [15:0] flush_matches(flush_rec f, set_state s);
+    logic [15:0] ways;
+    ways = '0;
+    for (int w = 0; w < NWAYS; w++) begin
+      ways[w] = s.valid[w] && !s.pending[w] && flush_selects(f, s.line[w], s.part[w], w) &&
+                (f.op != FLUSH_CLEAN || s.dirty[w]);
+    end
+    return ways;
+  endfunction
+
+  function automatic void flush_begin(flush_op_e op, flush_sel_e sel, int part, logic [39:0] base,
+                                      logic [40:0] size, logic [15:0] ways);
+    flush_rec f = new;
+    f.op = op;
+    f.sel = sel;
+    f.part = part;
+    f.base = base[39:6];
+    f.lines = longint'(size >> 6);
+    f.ways = ways;
+    f.start_cycle = cycle;
+    foreach (sets[key]) begin
+      set_state s = sets[key];
+      for (int w = 0; w < NWAYS; w++) begin
+        if (s.valid[w] && flush_selects(f, s.line[w], s.part[w], w) && (op != FLUSH_CLEAN || s.dirty[w] || s.pending[w])) begin
+          f.selected.push_back(s.line[w]);
+        end
+      end
+    end
+    flush_now = f;
+    flush_running = 1;
+    flush_touched.delete();
+  endfunction
+
+  function automatic void flush_writeback(int slice, la_t line);
+    wb_rec w = new;
+    w.line = line;
+    w.slice = slice;
+    w.around = 0;
+    w.value = image_get(line);
+    w.strb = '1;
+    w.alloc_cycle = cycle;
+    if (wb_open.exists(line) && wb_open[line].b_cycle < 0) tb_error($sformatf("second write-back entry for line %09h", line));
+    wb_open[line] = w;
+    wb_list[slice].push_back(w);
+    flush_wbs.push_back(w);
+  endfunction
+
+  function automatic void check_flush(trace_t t);
+    int slice;
+    int set;
+    set_state s;
+    flush_rec f;
+    logic [15:0] match;
+    int lowest;
+    slice = int'(t.slice);
+    set = int'(t.set);
+    s = get_set(slice, set);
+    f = flush_now;
+    outcome_count[t.outcome]++;
+    flush_steps++;
+    if (f == null) begin
+      tb_error($sformatf("flush step without a flush command: %s", describe(t)));
+      return;
+    end
+    match = flush_matches(f, s);
+    lowest = -1;
+    for (int w = NWAYS - 1; w >= 0; w--) if (match[w]) lowest = w;
+
+    case (t.outcome)
+      OUT_SKIP: begin
+        if (lowest >= 0 && !(t.again && s.dirty[lowest] && f.op != FLUSH_INV)) begin
+          tb_error($sformatf("flush step passed over set %0d with way %0d selected: %s", set, lowest, describe(t)));
+        end
+      end
+      OUT_FLUSH_CLEAN, OUT_FLUSH_INV: begin
+        int way;
+        bit write_back;
+        way = int'(t.way);
+        if ((f.op == FLUSH_CLEAN) != (t.outcome == OUT_FLUSH_CLEAN)) begin
+          tb_error($sformatf("flush outcome does not fit operation %s: %s", f.op.name(), describe(t)));
+        end
+        if (lowest < 0) begin
+          tb_error($sformatf("flush step on set %0d where no line is selected: %s", set, describe(t)));
+          return;
+        end
+        if (way != lowest) begin
+          tb_error($sformatf("flush step took way %0d, lowest selected way is %0d: %s", way, lowest, describe(t)));
+          way = lowest;
+        end
+        if (t.victim_valid && t.victim_line != s.line[way]) begin
+          tb_error($sformatf("flush step names line %09h, way %0d holds %09h", t.victim_line, way, s.line[way]));
+        end
+        write_back = s.dirty[way] && f.op != FLUSH_INV;
+        if (t.victim_dirty != write_back) begin
+          tb_error($sformatf("flush step write-back flag %0d, expected %0d: %s", t.victim_dirty, write_back, describe(t)));
+        end
+        if (write_back) flush_writeback(slice, s.line[way]);
+        if (t.outcome == OUT_FLUSH_CLEAN) begin
+          s.dirty[way] = 0;
+          flush_cleaned++;
+        end else begin
+          // INV discards dirty data, so the line reads as memory holds it
+          if (s.dirty[way] && f.op == FLUSH_INV) image.delete(s.line[way]);
+          occ[s.part[way]]--;
+          s.valid[way] = 0;
+          flush_removed++;
+        end
+      end
+      default: tb_error($sformatf("flush step with outcome %s", t.outcome.name()));
+    endcase
+    if (flush_matches(f, s) != 0 && !t.again) begin
+      tb_error($sformatf("flush step left a selected line in set %0d without visiting it again: %s", set, describe(t)));
+    end
+  endfunction
+
+  function automatic bit memory_holds_image(la_t line, output string why);
+    line_val_t want;
+    line_val_t have;
+    want = image_get(line);
+    have = mem_get(line);
+    why = "";
+    if (want.undef) return 1;
+    for (int word = 0; word < 8; word++) begin
+      if (want.poison[word] != have.poison[word]) begin
+        why = $sformatf("word %0d poison %0d, image %0d", word, have.poison[word], want.poison[word]);
+        return 0;
+      end
+      if (!want.poison[word] && want.data[64*word +: 64] !== have.data[64*word +: 64]) begin
+        why = $sformatf("word %0d is %016h, image %016h", word, have.data[64*word +: 64], want.data[64*word +: 64]);
+        return 0;
+      end
+    end
+    return 1;
+  endfunction
+
+  // Checks once the flush reports done
+  function automatic void flush_finish();
+    flush_rec f;
+    f = flush_now;
+    flush_running = 0;
+    if (f == null) return;
+    foreach (f.selected[i]) begin
+      la_t line;
+      set_state s;
+      int way;
+      string why;
+      line = f.selected[i];
+      if (flush_touched.exists(line)) continue;
+      s = get_set(slice_of(line), set_of_line(line));
+      way = find_way(s, line);
+      if (f.op == FLUSH_CLEAN) begin
+        if (way >= 0 && s.dirty[way]) tb_error($sformatf("line %09h still dirty after a CLEAN flush", line));
+      end else if (way >= 0) begin
+        tb_error($sformatf("line %09h still held in way %0d after a %s flush", line, way, f.op.name()));
+      end
+      if (f.op != FLUSH_INV && !memory_holds_image(line, why)) begin
+        tb_error($sformatf("memory does not hold line %09h after the flush: %s", line, why));
+      end
+    end
+
+    // Write-backs pending at the start, and those the flush made, must have their B
+    for (int sl = 0; sl < NSLICES; sl++) begin
+      foreach (wb_list[sl][i]) begin
+        wb_rec w = wb_list[sl][i];
+        if (w.b_cycle < 0 && w.alloc_cycle <= f.start_cycle) begin
+          tb_error($sformatf("flush done while the %s of line %09h from before the flush waits for its B response",
+                             w.around ? "write-around" : "write-back", w.line));
+        end
+      end
+    end
+    foreach (flush_wbs[i]) begin
+      if (flush_wbs[i].b_cycle < 0) tb_error($sformatf("flush done while its write-back of line %09h waits for B", flush_wbs[i].line));
+    end
+    flush_wbs.delete();
+    flush_now = null;
   endfunction
 
   bit trace_print = $test$plusargs("trace_print");
@@ -706,6 +1323,8 @@ package tb_model_pkg;
       tb_error($sformatf("trace cycle stamp %0d not after %0d in slice %0d", t.cycle, trace_cycle[index], index));
     end
     trace_cycle[index] = longint'(t.cycle);
+    if (t.op != OP_INIT) apply_tag_ue(index, int'(t.set));
+    if (t.op inside {OP_READ, OP_WRITE, OP_WALK, OP_FLUSH}) check_epochs(t);
     case (t.op)
       OP_INIT: begin
         if (t.outcome != OUT_INIT) tb_error($sformatf("initialization step with outcome %s", t.outcome.name()));
@@ -716,7 +1335,9 @@ package tb_model_pkg;
         check_request(t);
       end
       OP_INSTALL: check_install(t);
-      OP_WALK, OP_RCW: outcome_count[t.outcome]++;
+      OP_WALK: check_walk(t);
+      OP_FLUSH: check_flush(t);
+      OP_RCW: check_rcw(t);
       default: tb_error($sformatf("unexpected trace record: %s", describe(t)));
     endcase
   endfunction
