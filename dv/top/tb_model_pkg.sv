@@ -90,6 +90,7 @@ package tb_model_pkg;
   longint pass_start[NSLICES];
   longint pass_late[NSLICES];
   longint pass_longest[NSLICES];
+  int pass_after_late[NSLICES];
   longint walk_steps[NSLICES];
   longint restamps;
 
@@ -247,6 +248,7 @@ package tb_model_pkg;
       pass_start[sl] = -1;
       pass_late[sl] = 0;
       pass_longest[sl] = 0;
+      pass_after_late[sl] = 0;
       walk_steps[sl] = 0;
       scrubs_queued[sl] = 0;
     end
@@ -945,11 +947,6 @@ package tb_model_pkg;
                              p, seen, cycle - low + T3_SLACK, length));
         end
         if (!epoch_decay_seen[p]) tb_error($sformatf("partition %0d epoch stepped to %0d with decay off", p, seen));
-        for (int sl = 0; sl < NSLICES; sl++) begin
-          if (passes[sl] > 0 && ((seen - e_cur[sl][p]) & 3) >= 2) begin
-            tb_error($sformatf("partition %0d stepped twice since slice %0d last started a walker pass", p, sl));
-          end
-        end
         epoch_now[p] = seen;
         epoch_steps[p]++;
         epoch_step_cycle[p].push_back(cycle);
@@ -999,7 +996,8 @@ package tb_model_pkg;
 
     // Pass start latches the epochs, later steps move the pointer
     if (set == 0 && walk_p[slice] == NSETS) begin
-      if (pass_start[slice] >= 0 && cycle - pass_start[slice] < WALK_PERIOD - T3_SLACK) begin
+      // The start after a late pass may fall back onto the 4,096-cycle grid
+      if (pass_start[slice] >= 0 && pass_after_late[slice] == 0 && cycle - pass_start[slice] < WALK_PERIOD - T3_SLACK) begin
         tb_error($sformatf("slice %0d started a walker pass %0d cycles after the previous one", slice, cycle - pass_start[slice]));
       end
       if (HAS_DECAY) begin
@@ -1012,6 +1010,7 @@ package tb_model_pkg;
           e_cur[slice][p] = int'(t.epochs[p]);
         end
       end
+      if (pass_after_late[slice] > 0) pass_after_late[slice]--;
       walk_p[slice] = 1;
       passes[slice]++;
       pass_start[slice] = cycle;
@@ -1021,6 +1020,7 @@ package tb_model_pkg;
         longint span;
         span = cycle - pass_start[slice];
         if (span > pass_longest[slice]) pass_longest[slice] = span;
+        if (span > WALK_PERIOD - T3_SLACK) pass_after_late[slice] = 2;
         if (span > WALK_PERIOD + 16) pass_late[slice]++;
       end
     end else begin

@@ -52,9 +52,16 @@
     run_txn(line_read(0, 1, lines[2], 1));
     run_txn(line_read(0, 1, lines[1], 2));
     wait_quiet();
+    // The view of the set moves only when the walker passes it after a step
     if (decay) begin
-      bit reached;
-      wait_steps(2, 1, 2 << 12, reached);
+      set_state s;
+      int stamp_b;
+      longint start;
+      s = get_set(slice, set);
+      stamp_b = int'(s.stamp[model_way(lines[1])]);
+      start = cycle;
+      while (epoch_view(slice, set, 2) == stamp_b && cycle - start < 3 * 4096) wait_cycles(32);
+      if (epoch_view(slice, set, 2) == stamp_b) tb_error("the view of partition 2 did not move within three epochs");
     end
     run_txn(line_read(0, 1, lines[3], 2));
     wait_quiet();
