@@ -2,10 +2,12 @@ VARIANT ?= slc8
 SEED    ?= 11
 TESTS   ?=
 UNITS   ?=
+SEEDS   ?= 1 2 3 4 5 6 7 8 9 10
 VARIANTS := slc8 slc2
+RANDOM_TESTS := @(smoke_random|top_random_mix|top_random_clean|top_one_set|top_reset|top_commit_stream)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test elab model mutants synth synth-slice pnr clean
+.PHONY: all lint test seeds elab model mutants synth synth-slice pnr clean
 
 all: lint test elab
 
@@ -19,6 +21,10 @@ lint:
 
 test:
 	bash dv/run_tests.sh $(VARIANT) $(SEED) "$(TESTS)"
+
+# Random tests over further seeds, outside CI
+seeds:
+	bash dv/run_tests.sh $(VARIANT) "$(SEEDS)" '$(if $(TESTS),$(TESTS),$(RANDOM_TESTS))'
 
 elab:
 	@for v in $(VARIANTS); do bash syn/elab.sh $$v || exit 1; done

@@ -12,10 +12,12 @@ the model and the data image, never from the design.
 Environment
 -----------
 
-The testbench is ``tb_top`` in ``dv/top``. One binary per variant holds every
-test, and ``+test=NAME`` selects one. The variant is chosen with
-``+define+SLC_VARIANT_SLC2``, which sets the ``VARIANT`` parameter of
-``slc_top``.
+Every top-level test runs on one testbench, ``tb_top`` in ``dv/top``. The
+smoke, performance and design review tests are lines of one list
+(``dv/top/tests.txt``), and one binary per variant holds all of them.
+``+test=NAME`` selects the test and further plusargs set its shape. The
+variant is chosen with ``+define+SLC_VARIANT_SLC2``, which sets the
+``VARIANT`` parameter of ``slc_top``.
 
 .. list-table::
    :header-rows: 1
@@ -32,7 +34,8 @@ test, and ``+test=NAME`` selects one. The variant is chosen with
      - one AXI4 slave per memory port with programmable latency, random
        ready and valid gaps on every channel, reordering across IDs,
        injected SLVERR and DECERR on reads and writes, poison per 64-bit word,
-       held or youngest-first responses for the ordering cases
+       held or youngest-first responses for the ordering cases, and counts
+       of reads per line and of fills in flight
    * - Registers
      - ``tb_top.sv``
      - APB4 driver and the software tasks ``slc_part_set``, ``slc_commit``,
@@ -44,10 +47,14 @@ test, and ``+test=NAME`` selects one. The variant is chosen with
    * - Data image and bursts
      - ``tb_pkg.sv``
      - flat image of every line (data and poison per word), memory contents,
-       burst split into line ops, slice hash
+       burst split into line ops, slice hash, figure lines
    * - Tests
      - ``tb_tests.svh``
      - requester models (CPU cluster, GPU, I/O stash) and the tests below
+
+The reference model and the data image are the only source of expected
+values. No test keeps its own copy of memory or its own scoreboard, and the
+smoke and performance tests are checked beat by beat like every other test.
 
 The requester models are tasks that submit bursts:
 
@@ -57,6 +64,41 @@ The requester models are tasks that submit bursts:
 - The GPU streams 512 B INCR reads and writes.
 - The I/O stash agent writes full lines and partial lines with the stash
   hint, and mixes in no-allocate writes and reads.
+
+Figures
+~~~~~~~
+
+A test that measures a target prints one line per figure, for example::
+
+   FIGURE read_hit_latency_32b 14 cycles target <= 16
+
+The line gives the figure's name, its value and unit, and the target from
+the requirements (``none`` where the requirements set no figure). The name
+carries the shape of the stimulus, such as the burst size, the start offset
+and the address pattern. The test fails when the value misses its target.
+``make test`` collects the lines of every test into
+``build/<variant>/figures.txt``, each with its test name and seed.
+
+Shared tests
+~~~~~~~~~~~~
+
+Tests that measure the same thing run one implementation with different
+plusargs:
+
+- ``hit_bandwidth`` serves ``top_hit_bandwidth`` (128 B reads over line
+  pairs), ``perf_read_bw``, ``perf_read_bw_32b`` and ``perf_read_bw_offset``
+  (a sweep over 256 lines per port with 8 IDs and four reads queued ahead of
+  AR), and ``top_beat_mask_bandwidth``.
+- ``hit_latency`` serves ``top_hit_latency`` and ``smoke_latency`` (one bus
+  beat) and ``perf_latency`` (64 B reads).
+- ``memory_bandwidth`` serves ``top_memory_bandwidth`` (128 B reads, memory
+  latency 140 to 160, 40 reads open per port) and ``perf_mem_bw`` (64 B
+  reads, latency 150, open reads left to the block).
+- ``isolation`` serves ``top_isolation`` and ``perf_isolation``.
+
+Where two names carry the same plusargs (``smoke_latency`` and
+``top_hit_latency``, ``perf_isolation`` and ``top_isolation``), the runner
+runs the line once and reports both names from that run.
 
 How the model is fed
 ~~~~~~~~~~~~~~~~~~~~
@@ -139,7 +181,11 @@ Tests
 
 Every test starts from random initial state (``+verilator+rand+reset+2``)
 with assertions on. ``make test VARIANT=slc8 SEED=11`` runs the list in
-``dv/top/tests.txt``.
+``dv/top/tests.txt`` with the unit tests, and CI runs it with seed 11 only.
+The random tests (``smoke_random``, ``top_random_mix``, ``top_random_clean``,
+``top_one_set``, ``top_reset`` and ``top_commit_stream``) are also run over
+further seeds outside CI with ``make seeds VARIANT=slc8 SEEDS="1 2 3"``,
+which writes one log per test and seed to ``build/<variant>/seeds``.
 
 .. list-table::
    :header-rows: 1
@@ -152,6 +198,22 @@ with assertions on. ``make test VARIANT=slc8 SEED=11`` runs the list in
      - both
      - ID and CONFIG, then full-line, partial, narrow and no-allocate reads
        and writes on every port, counters at the end
+   * - ``smoke_basic``
+     - both
+     - read miss then hit, full-line and narrow partial writes, no-allocate
+       writes and reads, WRAP and long INCR bursts, one line read and one
+       written by every port together, poisoned writes and a write stream
+       into a line whose fill is in flight; each step also checks how often
+       memory was read for its line
+   * - ``smoke_random``
+     - both
+     - 300 random INCR, WRAP and FIXED bursts of every size over every
+       partition and hint, with 20% RREADY and BREADY gaps and 5% poisoned
+       beats, on lines of one set shared by the ports; every written line is
+       read back at the end
+   * - ``smoke_latency``
+     - both
+     - the same run as ``top_hit_latency``
    * - ``top_wrap_split``
      - both
      - WRAP bursts within one line give one read op, or two write ops cut
@@ -234,6 +296,27 @@ with assertions on. ``make test VARIANT=slc8 SEED=11`` runs the list in
    * - ``top_ord_o1`` to ``top_ord_l2``
      - slc8
      - the four ordering counterexamples, stimulus as the ordering notes give
+   * - ``perf_read_bw``
+     - both
+     - 64 B reads swept over 256 resident lines per port, read-hit bandwidth
+       over a 3,000-cycle window, no miss and no memory read
+   * - ``perf_read_bw_32b``
+     - slc2
+     - the same sweep with 32 B reads, each half of a line in turn
+   * - ``perf_read_bw_offset``
+     - slc8
+     - the same sweep with 64 B reads that start 32 B into a line
+   * - ``perf_latency``
+     - both
+     - as ``top_hit_latency`` with 64 B reads
+   * - ``perf_mem_bw``
+     - both
+     - as ``top_memory_bandwidth`` with 64 B reads, memory latency 150 and
+       no limit on open reads; fills in flight stay within the MSHRs and
+       memory reads equal the fetching misses
+   * - ``perf_isolation``
+     - both
+     - the same run as ``top_isolation``
 
 The reference stream test replays the example of Section 2.2 (Figure 1) of
 "A Comparison of Capacity Management Schemes for Shared CMP Caches". Lines A,
@@ -245,7 +328,9 @@ tree PLRU).
 
 The isolation test passes only if partition 1 counts the same number of hits
 with and without the aggressors, every one of its reads hits, RD_HITS1 moves
-by the same amount, and none of its lines is evicted after warm-up.
+by the same amount, none of its lines is evicted after warm-up and
+OCCUPANCY1 equals its working set at the end. The aggressors must evict at
+least 100 of their own lines, so that the sets are known to be thrashed.
 
 Cover points
 ------------

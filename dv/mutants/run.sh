@@ -117,7 +117,7 @@ run_one() {
   fi
   [ "$at" != "$line" ] && verdict="$verdict, line moved to $at"
   printf '%s\t%s\n' "$id" "$verdict" >"$dest/result"
-  find "$dest/build/$variant" -mindepth 1 -maxdepth 1 -type d -exec rm -rf {} +
+  find "$dest/build" -mindepth 2 -maxdepth 2 -type d -exec rm -rf {} +
 }
 
 # SELECTION
@@ -140,20 +140,26 @@ done < <(rows)
 
 # BASELINE
 # Every named test must pass on the unchanged design before a mutant counts.
+# The baseline runs in the tree itself in one call, so it reuses the benches
+# that make test built there.
 if [ ${#runnable[@]} -gt 0 ]; then
-  copy_tree "$out/base"
-  index=0
+  patterns=$(printf '%s|' "${!baseline_of[@]}")
+  (cd "$root" && timeout "$limit" bash dv/run_tests.sh "$variant" "$seed" "@(${patterns%|})") >"$out/baseline.log" 2>&1
+  declare -A passed_test
+  for name in $(sed -n 's/^PASS \([^ ]*\).*/\1/p' "$out/baseline.log"); do passed_test[$name]=1; done
   for test in "${!baseline_of[@]}"; do
-    index=$((index + 1))
-    if (cd "$out/base" && timeout "$limit" bash dv/run_tests.sh "$variant" "$seed" "$test") \
-         >"$out/base/run$index.log" 2>&1; then
-      baseline_of[$test]=pass
-    else
-      baseline_of[$test]=fail
-      echo "baseline fails for $test, see $out/base/run$index.log"
-    fi
+    baseline_of[$test]=fail
+    for name in "${all_tests[@]}"; do
+      [[ "$name" == $test ]] || continue
+      if [ -n "${passed_test[$name]:-}" ]; then
+        baseline_of[$test]=pass
+      else
+        baseline_of[$test]=fail
+        break
+      fi
+    done
+    [ "${baseline_of[$test]}" = pass ] || echo "baseline fails for $test, see $out/baseline.log"
   done
-  find "$out/base/build/$variant" -mindepth 1 -maxdepth 1 -type d -exec rm -rf {} +
 fi
 
 # MUTANTS

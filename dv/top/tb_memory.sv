@@ -145,8 +145,16 @@ module tb_memory
     check_line_rules(line, 0);
     mem_rd_busy[line] = (mem_rd_busy.exists(line) ? mem_rd_busy[line] : 0) + 1;
     mem_jobs++;
+    mem_reads++;
+    mem_line_reads[line] = mem_reads_of(line) + 1;
     mem_rd_inflight[MPORT]++;
     if (mem_rd_inflight[MPORT] > mem_rd_inflight_max) mem_rd_inflight_max = mem_rd_inflight[MPORT];
+    begin
+      int total;
+      total = 0;
+      for (int m = 0; m < NMEM; m++) total += mem_rd_inflight[m];
+      if (total > mem_rd_inflight_total_max) mem_rd_inflight_total_max = total;
+    end
     if (!mshr_open.exists(line) || mshr_open[line].fetched) begin
       tb_error($sformatf("memory read of line %09h without an open fetch in the model", line));
     end else begin

@@ -470,6 +470,19 @@ package tb_pkg;
   longint mem_r_beats[NMEM];
   longint mem_w_beats[NMEM];
   int mem_rd_inflight[NMEM];
-  int mem_rd_inflight_max;
+  int mem_rd_inflight_max;        // per memory port
+  int mem_rd_inflight_total_max;  // over every memory port
+  longint mem_reads;
+  int mem_line_reads[la_t];
+
+  function automatic int mem_reads_of(la_t line);
+    return mem_line_reads.exists(line) ? mem_line_reads[line] : 0;
+  endfunction
+
+  // FIGURES
+  // One line per measured figure, e.g. "FIGURE read_hit_latency_32b 14 cycles target <= 16".
+  function automatic void figure(string name, string value, string unit, string target);
+    $display("FIGURE %s %s %s target %s", name, value, unit, target);
+  endfunction
 
 endpackage

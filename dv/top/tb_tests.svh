@@ -319,6 +319,282 @@
     cover_need(OUT_WR_MISS_PARTIAL, "WRAP write cut at the wrap");
   endtask
 
+  // SMOKE DIRECTED TRAFFIC
+  // Every port works in its own 64 KiB of the private region. Reads and
+  // writes use the port number as their ID.
+  localparam logic [39:0] SMOKE_PRIVATE = 40'h00_8000_0000;
+  localparam logic [39:0] SMOKE_SHARED = 40'h00_4000_0000;  // read only
+
+  function automatic logic [39:0] private_base(int port);
+    return SMOKE_PRIVATE + 40'(port) * 40'h1_0000;
+  endfunction
+
+  task automatic smoke_read(int port, logic [39:0] addr, int len, int size, int burst = 1, int part = 0, int hint = 0);
+    run_txn(make_read(port, port, addr, len, size, burst, part, hint));
+  endtask
+
+  task automatic smoke_write(int port, logic [39:0] addr, int len, int size, bit full, int part = 0, int hint = 0);
+    run_txn(make_write(port, port, addr, len, size, 1, part, hint, 0, !full));
+  endtask
+
+  task automatic smoke_line(int port, logic [39:0] addr, int part = 0, int hint = 0);
+    smoke_read(port, addr, MEM_BEATS - 1, BUS_SIZE, 1, part, hint);
+  endtask
+
+  task automatic expect_mem_reads(logic [39:0] addr, int expected, string what);
+    if (mem_reads_of(addr[39:6]) != expected) begin
+      tb_error($sformatf("%s: line %010h read from memory %0d times, expected %0d", what, addr, mem_reads_of(addr[39:6]), expected));
+    end
+  endtask
+
+  task automatic test_smoke_basic();
+    logic [39:0] addr;
+    axi_txn burst;
+    axi_txn group[$];
+    wait_init();
+
+    // Read miss, then hit
+    for (int port = 0; port < NPORTS; port++) begin
+      addr = private_base(port) + 40'h40;
+      smoke_line(port, addr);
+      expect_mem_reads(addr, 1, "read miss");
+      smoke_line(port, addr);
+      expect_mem_reads(addr, 1, "read hit");
+    end
+
+    // Full-line write miss
+    for (int port = 0; port < NPORTS; port++) begin
+      addr = private_base(port) + 40'h1000;
+      smoke_write(port, addr, MEM_BEATS - 1, BUS_SIZE, 1);
+      smoke_line(port, addr);
+      expect_mem_reads(addr, 0, "full-line write miss");
+    end
+
+    // Narrow partial writes
+    for (int port = 0; port < NPORTS; port++) begin
+      addr = private_base(port) + 40'h2000;
+      smoke_write(port, addr + 40'h4, 2, 2, 0);
+      smoke_line(port, addr);
+      expect_mem_reads(addr, 1, "partial write miss");
+      smoke_write(port, addr + 40'h23, 0, 0, 1);
+      smoke_write(port, addr + 40'h30, 3, 1, 0);
+      smoke_line(port, addr);
+      expect_mem_reads(addr, 1, "partial write hit");
+    end
+
+    // No-allocate write and reads
+    for (int port = 0; port < NPORTS; port++) begin
+      addr = private_base(port) + 40'h3000;
+      smoke_write(port, addr + 40'h8, 1, 3, 0, port, HINT_NOALLOC);
+      smoke_line(port, addr);
+      expect_mem_reads(addr, 1, "read after write-around");
+      smoke_line(port, addr + 40'h40, port, HINT_NOALLOC);
+      smoke_line(port, addr + 40'h40, port, HINT_NOALLOC);
+      expect_mem_reads(addr + 40'h40, 2, "no-allocate read miss");
+    end
+
+    // WRAP reads, critical word first
+    for (int port = 0; port < NPORTS; port++) begin
+      addr = private_base(port) + 40'h4000;
+      smoke_read(port, addr + 40'h40 - 40'(BUS_BYTES), MEM_BEATS - 1, BUS_SIZE, 2);
+      smoke_read(port, addr + 40'h80 + 40'h18, 7, 3, 2);
+      smoke_read(port, addr + 40'h100 + 40'h60, 3, (BUS_SIZE > 5) ? 5 : BUS_SIZE, 2);
+    end
+
+    // INCR bursts across lines and slices
+    for (int port = 0; port < NPORTS; port++) begin
+      addr = private_base(port) + 40'h5000;
+      smoke_write(port, addr + 40'h20, 19, BUS_SIZE, 0);
+      smoke_read(port, addr + 40'h10, 21, BUS_SIZE);
+      smoke_read(port, addr + 40'h7, 40, 3);
+    end
+
+    // One line read by every port together
+    addr = SMOKE_PRIVATE + 40'h8_0000;
+    group.delete();
+    for (int port = 0; port < NPORTS; port++) begin
+      group.push_back(make_read(port, 3, addr, MEM_BEATS - 1, BUS_SIZE, 1, 0, 0));
+      submit(group[$]);
+    end
+    wait_all(group);
+    expect_mem_reads(addr, 1, "reads of one line from every port");
+
+    // One line written by every port together, each to its own word
+    addr = SMOKE_PRIVATE + 40'h8_0040;
+    group.delete();
+    for (int port = 0; port < NPORTS; port++) begin
+      group.push_back(make_write(port, 3, addr + 40'(8 * port), 0, 3, 1, 0, 0));
+      submit(group[$]);
+    end
+    wait_all(group);
+    for (int port = 0; port < NPORTS; port++) smoke_line(port, addr);
+
+    // Poisoned writes: hit, write-around and write-back
+    for (int port = 0; port < NPORTS; port++) begin
+      addr = private_base(port) + 40'h7000;
+      burst = make_write(port, port, addr, MEM_BEATS - 1, BUS_SIZE, 1, 0, 0);
+      burst.wuser[0][0] = 1'b1;
+      run_txn(burst);
+      smoke_line(port, addr);
+      burst = make_write(port, port, addr + 40'h40, 0, 2, 1, port, HINT_NOALLOC);
+      burst.wuser[0] = '1;
+      run_txn(burst);
+      smoke_line(port, addr + 40'h40);
+      smoke_write(port, addr + 40'h40, 0, 3, 1);
+      smoke_line(port, addr + 40'h40);
+    end
+
+    // Writes to a line while its fill is in flight. The fill arrives early in
+    // the stream, so the line must install and later writes hit.
+    addr = SMOKE_PRIVATE + 40'h9_0000;
+    group.delete();
+    for (int n = 0; n < 40; n++) begin
+      group.push_back(make_write(n % NPORTS, 5, addr + 40'(8 * (n % 8)), 0, 3, 1, 0, 0));
+      submit(group[$]);
+    end
+    wait_all(group);
+    begin
+      int write_hits;
+      write_hits = 0;
+      foreach (group[i]) if (group[i].ops[0].outcome == OUT_WR_HIT) write_hits++;
+      if (write_hits == 0) tb_error("no write of the stream hit its line, so the install waited for the whole stream");
+    end
+    smoke_line(0, addr);
+
+    wait_quiet();
+    check_counters();
+  endtask
+
+  // SMOKE RANDOM MIX
+  // Lines of one set of slice 0 are dealt out to the ports, and every port
+  // writes lines of one set of slice 1, so victims, write-backs and merges
+  // occur. A port holds back a write that overlaps one of its own open bursts.
+  function automatic axi_txn smoke_burst(int port, la_t alias_lines[$], la_t shared_lines[$], int poison_pct);
+    bit write;
+    logic [39:0] addr;
+    int size;
+    int pick;
+    int len;
+    int burst;
+    axi_txn t;
+    write = chance(50);
+    if (!write && urange(0, 3) == 0) begin
+      addr = SMOKE_SHARED + 40'(urange(0, 'h1fff));
+    end else begin
+      pick = urange(0, 5);
+      if (pick < 2) addr = {alias_lines[urange(0, alias_lines.size() - 1)], 6'(urange(0, 63))};
+      else if (pick < 4) addr = {shared_lines[urange(0, shared_lines.size() - 1)], 6'(urange(0, 63))};
+      else addr = SMOKE_PRIVATE + 40'(port) * 40'h10_0000 + 40'(urange(0, 'h3fff));
+    end
+    size = urange(0, BUS_SIZE);
+    pick = urange(0, 9);
+    if (pick < 6) begin
+      burst = 1;
+      len = (pick < 3) ? urange(0, 3) : urange(0, 15);
+      if (pick == 0) begin
+        size = BUS_SIZE;
+        addr &= ~40'h3F;
+        len = MEM_BEATS - 1;
+      end
+      if (int'(addr[11:0]) + ((len + 1) << size) > 4096) addr &= ~40'hFFF;
+    end else if (pick < 9) begin
+      burst = 2;
+      len = (1 << urange(1, 4)) - 1;
+      addr &= ~((40'd1 << size) - 1);
+    end else begin
+      burst = 0;
+      len = urange(0, 3);
+    end
+    if (!write) return make_read(port, urange(0, 3), addr, len, size, burst, urange(0, 15), urange(0, 3));
+    t = make_write(port, urange(0, 3), addr, len, size, burst, urange(0, 15), urange(0, 3), 0, urange(0, 2) != 0);
+    foreach (t.wuser[beat]) if (chance(poison_pct)) t.wuser[beat][urange(0, LANES - 1)] = 1'b1;
+    return t;
+  endfunction
+
+  function automatic bit shares_line(axi_txn a, axi_txn b);
+    foreach (a.ops[i]) foreach (b.ops[j]) if (a.ops[i].line == b.ops[j].line) return 1;
+    return 0;
+  endfunction
+
+  axi_txn smoke_written[$];
+
+  task automatic smoke_random_port(int port, int count, int max_live, int poison_pct, la_t alias_lines[$],
+                                   la_t shared_lines[$]);
+    axi_txn live[$];
+    for (int n = 0; n < count; n++) begin
+      axi_txn t;
+      bit blocked;
+      t = smoke_burst(port, alias_lines, shared_lines, poison_pct);
+      clip_4k(t);
+      build_ops(t);
+      do begin
+        blocked = open_count(live) >= max_live;
+        foreach (live[i]) if ((t.write || live[i].write) && shares_line(t, live[i])) blocked = 1;
+        if (blocked) @(posedge clk);
+      end while (blocked);
+      submit(t);
+      live.push_back(t);
+      if (t.write) smoke_written.push_back(t);
+    end
+    wait_all(live);
+  endtask
+
+  task automatic test_smoke_random();
+    la_t alias_lines[NPORTS][$];
+    la_t shared_lines[$];
+    la_t pool[$];
+    axi_txn checks[$];
+    bit shared[la_t];
+    bit seen[la_t];
+    int count;
+    int max_live;
+    int poison_pct;
+    count = knob("bursts", 300) / NPORTS;
+    max_live = knob("live", 8);
+    poison_pct = knob("poison", 5);
+    wait_init();
+    set_lines(0, 37, 20 * NPORTS, 600, pool);
+    foreach (pool[i]) alias_lines[i % NPORTS].push_back(pool[i]);
+    set_lines(1 % NSLICES, 38, 24, 700, shared_lines);
+    req_ready_gap = 100 - knob("ready", 80);
+
+    fork
+      for (int port = 0; port < NPORTS; port++) begin
+        automatic int p = port;
+        workers++;
+        fork
+          begin
+            smoke_random_port(p, count, max_live, poison_pct, alias_lines[p], shared_lines);
+            workers--;
+          end
+        join_none
+      end
+    join
+    wait_workers();
+    req_ready_gap = 0;
+
+    // Read back every line written, shared lines from every port
+    foreach (shared_lines[i]) shared[shared_lines[i]] = 1;
+    foreach (smoke_written[i]) begin
+      foreach (smoke_written[i].ops[j]) begin
+        la_t line;
+        line = smoke_written[i].ops[j].line;
+        if (seen.exists(line)) continue;
+        seen[line] = 1;
+        for (int port = 0; port < NPORTS; port++) begin
+          if (port == smoke_written[i].port || shared.exists(line)) begin
+            checks.push_back(line_read(port, 1, line, 0));
+            submit(checks[$]);
+          end
+        end
+      end
+    end
+    tb_note($sformatf("random mix done, %0d writes, %0d lines read back", smoke_written.size(), seen.size()));
+    wait_all(checks);
+    wait_quiet();
+    check_counters();
+  endtask
+
   // RANDOM MIX
   // Pools overlap so that the requesters meet on lines, sets and resources.
   task automatic random_mix(int count, bit errors);
@@ -504,12 +780,17 @@
   endtask
 
   // ISOLATION
-  task automatic victim_rounds(int rounds, la_t lines[$], output longint hit_delta, output longint reg_delta);
+  // Partition 1 owns ways 0-3 and reads a resident working set, alone and then
+  // while partitions 2 and 3 thrash the same sets.
+  task automatic victim_rounds(int rounds, la_t lines[$], output longint hit_delta, output longint reg_delta,
+                               output longint miss_delta);
     longint model_before;
+    longint miss_before;
     longint reg_before;
     longint reg_after;
     axi_txn open_list[$];
     model_before = hits[1];
+    miss_before = misses[1];
     slc_hits(1, reg_before);
     for (int round = 0; round < rounds; round++) begin
       foreach (lines[i]) begin
@@ -524,6 +805,7 @@
     wait_cycles(20);
     slc_hits(1, reg_after);
     hit_delta = hits[1] - model_before;
+    miss_delta = misses[1] - miss_before;
     reg_delta = reg_after - reg_before;
   endtask
 
@@ -532,9 +814,16 @@
     la_t aggressor[$];
     longint alone;
     longint alone_reg;
+    longint alone_misses;
     longint shared;
     longint shared_reg;
+    longint shared_misses;
     longint evicted_before;
+    longint thrash_before;
+    longint thrash;
+    longint occupancy;
+    longint evicted;
+    longint expected;
     wait_init();
     slc_part_set(1, 16'h000F);
     slc_part_set(2, 16'h0FF0);
@@ -549,18 +838,31 @@
     foreach (victim[i]) run_txn(line_read(0, 0, victim[i], 1));
     wait_quiet();
     evicted_before = evicted_part[1];
-    victim_rounds(4, victim, alone, alone_reg);
+    thrash_before = evicted_part[2] + evicted_part[3];
+
+    // Alone, then with aggressors
+    victim_rounds(4, victim, alone, alone_reg, alone_misses);
     set_backpressure(10);
     for (int port = 1; port < NPORTS; port++) spawn_cpu(port, 300, aggressor, 2 + (port % 2), 8);
-    victim_rounds(4, victim, shared, shared_reg);
+    victim_rounds(4, victim, shared, shared_reg, shared_misses);
     wait_workers();
     wait_quiet();
-    tb_note($sformatf("isolation: partition 1 hits %0d alone, %0d with aggressors (registers %0d, %0d), %0d evictions",
-                      alone, shared, alone_reg, shared_reg, evicted_part[1] - evicted_before));
-    if (alone != shared || alone_reg != shared_reg || alone != longint'(4 * victim.size())) begin
-      tb_error("partition 1 hit count changed under aggressor traffic");
+
+    evicted = evicted_part[1] - evicted_before;
+    thrash = evicted_part[2] + evicted_part[3] - thrash_before;
+    expected = longint'(4 * victim.size());
+    slc_occupancy(1, occupancy);
+    tb_note($sformatf("isolation: partition 1 hits %0d alone, %0d with aggressors (registers %0d, %0d), %0d evictions, aggressors evicted %0d of their own lines",
+                      alone, shared, alone_reg, shared_reg, evicted, thrash));
+    figure("isolation_hit_change", $sformatf("%0d", (alone > shared) ? alone - shared : shared - alone), "hits", "== 0");
+    figure("isolation_evictions", $sformatf("%0d", evicted), "lines", "== 0");
+    if (alone != shared || alone_reg != shared_reg || alone != expected) begin
+      tb_error($sformatf("partition 1 hit count changed under aggressor traffic, expected %0d in both runs", expected));
     end
-    if (evicted_part[1] != evicted_before) tb_error("partition 1 lines were evicted by other partitions");
+    if (alone_misses != 0 || shared_misses != 0) tb_error($sformatf("partition 1 missed %0d times alone and %0d with aggressors", alone_misses, shared_misses));
+    if (evicted != 0) tb_error("partition 1 lines were evicted by other partitions");
+    if (occupancy != longint'(victim.size())) tb_error($sformatf("OCCUPANCY1 reads %0d, expected %0d", occupancy, victim.size()));
+    if (thrash < 100) tb_error($sformatf("aggressors evicted only %0d of their own lines, too few to thrash the sets", thrash));
     check_counters();
   endtask
 
@@ -570,30 +872,77 @@
   bit stream_stop;
   bit commits_stop;
 
-  function automatic string make_target();
-    return $sformatf("make test VARIANT=%s SEED=%0d", VARIANT_NAME, seed);
+  function automatic int knob(string name, int fallback);
+    int value;
+    if ($value$plusargs({name, "=%d"}, value)) return value;
+    return fallback;
   endfunction
 
-  // Every port streams reads of bursts bytes from offset over its own resident lines
-  task automatic hit_stream(int bytes, int offset, output real bandwidth);
-    la_t lines[NPORTS][$];
-    longint start_beats;
-    longint start_cycle;
-    int window;
+  // Size and length of a read of bytes, in the widest beats that fit
+  function automatic axi_txn sized_read(int port, int id, logic [39:0] addr, int bytes, int part);
+    int size;
+    size = (bytes < BUS_BYTES) ? $clog2(bytes) : BUS_SIZE;
+    return make_read(port, id, addr, bytes / (1 << size) - 1, size, 1, part, 0);
+  endfunction
+
+  function automatic int fetch_misses();
+    return int'(outcome_count[OUT_RD_MISS] + outcome_count[OUT_RD_MISS_NOALLOC] + outcome_count[OUT_WR_MISS_PARTIAL]);
+  endfunction
+
+  // READ-HIT BANDWIDTH
+  // The pair pattern reads lines 2i and 2i+1 of 128 resident lines per port,
+  // with up to 24 reads open on 16 IDs. The sweep pattern walks 256 resident
+  // lines per port on 8 IDs and keeps at most four reads queued ahead of AR.
+  function automatic logic [39:0] sweep_base(int port);
+    return 40'h00_1000_0000 + (40'(port) << 20) + 40'(64 * 37 * port);
+  endfunction
+
+  // An offset sweep reads the even line starts first and the odd ones in a
+  // second pass, because two ops on one line back to back would measure the
+  // same-set hold of the tag pipeline instead of the data path.
+  function automatic logic [39:0] stream_addr(bit sweep, int port, int n, int bytes, int offset);
+    int line;
+    int half;
+    if (!sweep) return {la_t'(34'h20000 + port * 256 + (n % 64) * 2), 6'd0} + 40'(offset);
+    line = (offset != 0) ? (2 * n) % 256 + ((2 * n) / 256) % 2 : n % 256;
+    half = (bytes < 64) ? (n / 256) % 2 : 0;
+    return sweep_base(port) + 40'(64 * line + 32 * half + offset);
+  endfunction
+
+  task automatic hit_stream(int bytes, int offset, bit sweep, output real bandwidth);
+    longint start_beats[NPORTS];
     longint misses_before;
+    longint reads_before;
+    int window;
+    int ramp;
+    int ids;
     window = 3000;
+    ramp = sweep ? 300 : 400;
+    ids = sweep ? 8 : 16;
+
+    // Warm-up
     for (int port = 0; port < NPORTS; port++) begin
-      for (int i = 0; i < 64; i++) lines[port].push_back(la_t'(34'h20000 + port * 256 + i * 2));
-      foreach (lines[port][i]) begin
-        submit(line_read(port, 0, lines[port][i], 0));
-        submit(line_read(port, 1, lines[port][i] + 1, 0));
+      if (!sweep) begin
+        for (int i = 0; i < 64; i++) begin
+          submit(line_read(port, 0, la_t'(34'h20000 + port * 256 + i * 2), 0));
+          submit(line_read(port, 1, la_t'(34'h20000 + port * 256 + i * 2 + 1), 0));
+        end
+      end
+    end
+    if (sweep) begin
+      for (int line = 0; line < 256 + ((offset != 0) ? 1 : 0); line++) begin
+        for (int port = 0; port < NPORTS; port++) begin
+          while (ar_queue[port].size() >= 8) @(posedge clk);
+          submit(line_read(port, line % 8, la_t'(sweep_base(port) >> 6) + la_t'(line), 0));
+        end
       end
     end
     wait_quiet();
     misses_before = 0;
     for (int part = 0; part < 16; part++) misses_before += misses[part];
-    start_beats = 0;
-    start_cycle = 0;
+    reads_before = mem_reads;
+
+    // Stream and measure
     stream_stop = 0;
     fork
       for (int port = 0; port < NPORTS; port++) begin
@@ -605,14 +954,20 @@
             int n;
             n = 0;
             while (!stream_stop) begin
-              while (open_count(open_list) >= 24) @(posedge clk);
-              begin
-                axi_txn t;
-                t = make_read(p, n % 16, {lines[p][n % 64], 6'(offset)}, bytes / BUS_BYTES - 1, BUS_SIZE, 1, 0, 0);
-                submit(t);
-                open_list.push_back(t);
+              logic [39:0] addr;
+              int id;
+              axi_txn t;
+              if (open_count(open_list) >= (sweep ? 256 : 24) || (sweep && ar_queue[p].size() >= 4)) begin
+                @(posedge clk);
+                continue;
               end
+              addr = stream_addr(sweep, p, n, bytes, offset);
+              id = n % ids;
               n++;
+              if (int'(addr[11:0]) + bytes > 4096) continue;
+              t = sized_read(p, id, addr, bytes, 0);
+              submit(t);
+              open_list.push_back(t);
             end
             wait_all(open_list);
             workers--;
@@ -620,87 +975,124 @@
         join_none
       end
       begin
-        wait_cycles(400);
-        start_cycle = cycle;
-        start_beats = 0;
-        for (int port = 0; port < NPORTS; port++) start_beats += req_r_beats[port];
+        wait_cycles(ramp);
+        for (int port = 0; port < NPORTS; port++) start_beats[port] = req_r_beats[port];
         wait_cycles(window);
         bandwidth = 0;
-        for (int port = 0; port < NPORTS; port++) bandwidth += real'(req_r_beats[port]);
-        bandwidth = (bandwidth - real'(start_beats)) * BUS_BYTES / window;
+        for (int port = 0; port < NPORTS; port++) begin
+          real port_bw;
+          port_bw = real'(req_r_beats[port] - start_beats[port]) * BUS_BYTES / window;
+          tb_note($sformatf("port %0d read %.1f B/cycle", port, port_bw));
+          bandwidth += port_bw;
+        end
         stream_stop = 1;
       end
     join
     wait_workers();
     wait_quiet();
+
+    // Every read of the stream must hit
     begin
       longint misses_after;
       misses_after = 0;
       for (int part = 0; part < 16; part++) misses_after += misses[part];
       if (misses_after != misses_before) tb_error($sformatf("%0d read misses in the resident stream", misses_after - misses_before));
+      if (mem_reads != reads_before) tb_error($sformatf("%0d memory reads in the resident stream", mem_reads - reads_before));
     end
+  endtask
+
+  task automatic report_hit_stream(int bytes, int offset, bit sweep, real bandwidth);
+    real target;
+    string name;
+    target = (NPORTS == 4) ? 115.0 : 29.0;
+    name = $sformatf("read_hit_bw_%0db%s_%s", bytes, (offset != 0) ? $sformatf("_at%0d", offset) : "", sweep ? "sweep" : "pairs");
+    figure(name, $sformatf("%.1f", bandwidth), "B/cycle", $sformatf(">= %0.0f", target));
+    if (bandwidth < target) tb_error($sformatf("read-hit bandwidth %.1f B/cycle misses the target of %.0f", bandwidth, target));
   endtask
 
   task automatic test_hit_bandwidth();
     real bandwidth;
-    real target;
+    int bytes;
+    int offset;
+    bit sweep;
+    bytes = knob("burst_bytes", 128);
+    offset = knob("offset", 0);
+    sweep = $test$plusargs("sweep");
     wait_init();
-    target = (NPORTS == 4) ? 115.0 : 29.0;
-    hit_stream(128, 0, bandwidth);
-    tb_note($sformatf("read-hit bandwidth %.1f B/cycle (%s), target at least %.0f", bandwidth, make_target(), target));
-    if (bandwidth < target) tb_error($sformatf("read-hit bandwidth %.1f B/cycle misses the target of %.0f", bandwidth, target));
+    hit_stream(bytes, offset, sweep, bandwidth);
+    report_hit_stream(bytes, offset, sweep, bandwidth);
   endtask
 
   // B2: slc8 streams 2-beat bursts starting 32 B into a line, slc2 streams 32 B bursts
   task automatic test_beat_mask_bandwidth();
     real bandwidth;
-    real target;
+    int bytes;
     wait_init();
-    target = (NPORTS == 4) ? 115.0 : 29.0;
-    if (NPORTS == 4) hit_stream(64, 32, bandwidth);
-    else hit_stream(32, 32, bandwidth);
-    tb_note($sformatf("read-hit bandwidth with %0d B bursts at offset 32 %.1f B/cycle (%s), target at least %.0f",
-                      (NPORTS == 4) ? 64 : 32, bandwidth, make_target(), target));
-    if (bandwidth < target) tb_error($sformatf("read-hit bandwidth %.1f B/cycle misses the target of %.0f", bandwidth, target));
+    bytes = (NPORTS == 4) ? 64 : 32;
+    hit_stream(bytes, 32, 0, bandwidth);
+    report_hit_stream(bytes, 32, 0, bandwidth);
   endtask
 
+  // READ-HIT LATENCY
   task automatic test_hit_latency();
     longint worst;
     longint total;
     int samples;
+    int bytes;
+    int lines;
+    bytes = knob("burst_bytes", BUS_BYTES);
+    lines = knob("lines", 8);
     wait_init();
     worst = 0;
     total = 0;
     samples = 0;
     for (int port = 0; port < NPORTS; port++) begin
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < lines; i++) begin
         la_t line;
         axi_txn t;
         line = la_t'(34'h30000 + port * 64 + i);
         run_txn(line_read(port, 0, line, 0));
         wait_quiet();
-        t = make_read(port, 1, {line, 6'd0}, 0, BUS_SIZE, 1, 0, 0);
+        t = sized_read(port, 1, {line, 6'd0}, bytes, 0);
         run_txn(t);
+        foreach (t.ops[j]) if (t.ops[j].outcome != OUT_RD_HIT) tb_error($sformatf("latency read of resident line %09h did not hit", line));
         if (t.t_first - t.t_addr > worst) worst = t.t_first - t.t_addr;
         total += t.t_first - t.t_addr;
         samples++;
         wait_cycles(20);
       end
     end
-    tb_note($sformatf("unloaded read-hit latency %0d cycles worst, %.1f mean, AR handshake to first R beat (%s), target at most 16",
-                      worst, real'(total) / samples, make_target()));
+    tb_note($sformatf("unloaded read-hit latency of %0d B reads, AR handshake to first R beat: %0d cycles worst, %.1f mean over %0d reads",
+                      bytes, worst, real'(total) / samples, samples));
+    figure($sformatf("read_hit_latency_%0db", bytes), $sformatf("%0d", worst), "cycles", "<= 16");
     if (worst > 16) tb_error($sformatf("read-hit latency %0d cycles misses the target of 16", worst));
   endtask
 
+  // MEMORY BANDWIDTH
+  // Every port streams reads of new lines. A read limit of zero leaves the
+  // number of open reads to the block.
   task automatic test_memory_bandwidth();
     longint start_beats;
+    longint misses_before;
+    longint reads_before;
     int window;
+    int bytes;
+    int max_open;
+    int max_queued;
+    int fixed;
     real bandwidth;
     real peak;
+    bytes = knob("burst_bytes", 128);
+    max_open = knob("max_open", 40);
+    max_queued = knob("max_queued", 0);
+    fixed = knob("latency", 0);
     wait_init();
-    set_latency(140, 160);
+    if (fixed > 0) set_latency(fixed, fixed);
+    else set_latency(140, 160);
     window = 4000;
-    mem_rd_inflight_max = 0;
+    misses_before = fetch_misses();
+    reads_before = mem_reads;
+    stream_stop = 0;
     fork
       for (int port = 0; port < NPORTS; port++) begin
         automatic int p = port;
@@ -708,14 +1100,19 @@
         fork
           begin
             axi_txn open_list[$];
-            for (int n = 0; n < 1200; n++) begin
-              while (open_count(open_list) >= 40) @(posedge clk);
-              begin
-                axi_txn t;
-                t = make_read(p, n % 16, {la_t'(34'h100000 + (p * 4096 + n) * 2), 6'd0}, 128 / BUS_BYTES - 1, BUS_SIZE, 1, 0, 0);
-                submit(t);
-                open_list.push_back(t);
+            int n;
+            n = 0;
+            while (!stream_stop) begin
+              axi_txn t;
+              if ((max_open > 0 && open_count(open_list) >= max_open) || (max_queued > 0 && ar_queue[p].size() >= max_queued)) begin
+                @(posedge clk);
+                continue;
               end
+              t = sized_read(p, n % 16, {la_t'(34'h100000 + p * 8192 + n * ((bytes + 63) / 64)), 6'd0}, bytes, 0);
+              submit(t);
+              open_list.push_back(t);
+              n++;
+              if (max_open == 0) void'(open_count(open_list));
             end
             wait_all(open_list);
             workers--;
@@ -727,17 +1124,27 @@
         start_beats = 0;
         for (int m = 0; m < NMEM; m++) start_beats += mem_r_beats[m];
         mem_rd_inflight_max = 0;
+        mem_rd_inflight_total_max = 0;
         wait_cycles(window);
         bandwidth = 0;
         for (int m = 0; m < NMEM; m++) bandwidth += real'(mem_r_beats[m]);
         bandwidth = (bandwidth - real'(start_beats)) * BUS_BYTES / window;
+        stream_stop = 1;
       end
     join
     wait_workers();
-    peak = real'(NMEM * BUS_BYTES);
-    tb_note($sformatf("memory read bandwidth %.1f B/cycle of %.0f under a miss stream, up to %0d fills in flight per port, latency 140-160 (%s)",
-                      bandwidth, peak, mem_rd_inflight_max, make_target()));
     wait_quiet();
+    peak = real'(NMEM * BUS_BYTES);
+    tb_note($sformatf("memory read bandwidth with %0d B reads %.1f B/cycle of %.0f, up to %0d fills in flight per port and %0d in all, latency %0d-%0d",
+                      bytes, bandwidth, peak, mem_rd_inflight_max, mem_rd_inflight_total_max, mem_lat_min, mem_lat_max));
+    figure($sformatf("memory_read_bw_%0db", bytes), $sformatf("%.1f", bandwidth), "B/cycle", "none");
+    if (bandwidth <= 0) tb_error("no memory read data in the window");
+    if (bandwidth > peak) tb_error($sformatf("%.1f B/cycle exceeds the memory ports", bandwidth));
+    if (mem_rd_inflight_total_max > NSLICES * NMSHR) tb_error($sformatf("%0d reads in flight exceeds the MSHRs", mem_rd_inflight_total_max));
+    if (fetch_misses() - misses_before != mem_reads - reads_before) begin
+      tb_error($sformatf("%0d fetching misses in the trace against %0d memory reads", fetch_misses() - misses_before,
+                         mem_reads - reads_before));
+    end
   endtask
 
   // DESIGN REVIEW CASES
@@ -1215,9 +1622,11 @@
   // TEST SELECTION
   // Each test runs from its own initial block, so Verilator builds one coroutine
   // per test instead of inlining every test into a single huge function.
-  localparam string TEST_NAMES = "smoke wrap_split random_mix random_clean one_set reset paper_fig1 isolation hit_bandwidth beat_mask_bandwidth hit_latency memory_bandwidth excl_race excl_evict victim_reread fill_write_stream park_order replay_fill fill_error wb_error commit_stream ord_o1 ord_o2 ord_o3 ord_l2";
+  localparam string TEST_NAMES = "smoke smoke_basic smoke_random wrap_split random_mix random_clean one_set reset paper_fig1 isolation hit_bandwidth beat_mask_bandwidth hit_latency memory_bandwidth excl_race excl_evict victim_reread fill_write_stream park_order replay_fill fill_error wb_error commit_stream ord_o1 ord_o2 ord_o3 ord_l2";
 
   `TB_TEST(smoke)
+  `TB_TEST(smoke_basic)
+  `TB_TEST(smoke_random)
   `TB_TEST(wrap_split)
   `TB_TEST(random_mix)
   `TB_TEST(random_clean)

@@ -489,7 +489,7 @@ module tb_top;
         if (word != "" && word == name) return 1;
         word = "";
       end else begin
-        word = {word, names[i]};
+        word = {word, names.substr(i, i)};
       end
     end
     return 0;

@@ -1,2 +1,0 @@
--f rtl/slc8.f
-dv/perf/tb_perf.sv
