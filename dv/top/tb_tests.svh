@@ -329,138 +329,164 @@
     return SMOKE_PRIVATE + 40'(port) * 40'h1_0000;
   endfunction
 
-  task automatic smoke_read(int port, logic [39:0] addr, int len, int size, int burst = 1, int part = 0, int hint = 0);
-    run_txn(make_read(port, port, addr, len, size, burst, part, hint));
-  endtask
+  // The steps are built as data and run by one loop, because Verilator inlines
+  // every task call of a test into its coroutine and a long list of calls
+  // makes a function that takes the C++ compiler most of an hour.
+  class smoke_step;
+    axi_txn group[$];     // submitted together
+    logic [39:0] addr;
+    int reads = -1;       // memory reads of the line at addr once the group is done
+    bit need_hit;         // some write of the group must hit
+    string what;
+  endclass
 
-  task automatic smoke_write(int port, logic [39:0] addr, int len, int size, bit full, int part = 0, int hint = 0);
-    run_txn(make_write(port, port, addr, len, size, 1, part, hint, 0, !full));
-  endtask
+  function automatic smoke_step new_step(ref smoke_step steps[$]);
+    smoke_step step = new;
+    steps.push_back(step);
+    return step;
+  endfunction
 
-  task automatic smoke_line(int port, logic [39:0] addr, int part = 0, int hint = 0);
-    smoke_read(port, addr, MEM_BEATS - 1, BUS_SIZE, 1, part, hint);
-  endtask
+  function automatic void step_read(ref smoke_step steps[$], input int port, logic [39:0] addr, int len, int size,
+                                    int burst = 1, int part = 0, int hint = 0);
+    smoke_step step = new_step(steps);
+    step.group.push_back(make_read(port, port, addr, len, size, burst, part, hint));
+  endfunction
 
-  task automatic expect_mem_reads(logic [39:0] addr, int expected, string what);
+  function automatic void step_line(ref smoke_step steps[$], input int port, logic [39:0] addr, int part = 0, int hint = 0);
+    step_read(steps, port, addr, MEM_BEATS - 1, BUS_SIZE, 1, part, hint);
+  endfunction
+
+  function automatic void step_write(ref smoke_step steps[$], input int port, logic [39:0] addr, int len, int size, bit full,
+                                     int part = 0, int hint = 0);
+    smoke_step step = new_step(steps);
+    step.group.push_back(make_write(port, port, addr, len, size, 1, part, hint, 0, !full));
+  endfunction
+
+  function automatic void step_expect(ref smoke_step steps[$], input logic [39:0] addr, int reads, string what);
+    smoke_step step = new_step(steps);
+    step.addr = addr;
+    step.reads = reads;
+    step.what = what;
+  endfunction
+
+  function automatic void expect_mem_reads(logic [39:0] addr, int expected, string what);
     if (mem_reads_of(addr[39:6]) != expected) begin
       tb_error($sformatf("%s: line %010h read from memory %0d times, expected %0d", what, addr, mem_reads_of(addr[39:6]), expected));
     end
-  endtask
+  endfunction
 
-  task automatic test_smoke_basic();
+  function automatic void smoke_steps(ref smoke_step steps[$]);
     logic [39:0] addr;
+    smoke_step step;
     axi_txn burst;
-    axi_txn group[$];
-    wait_init();
 
     // Read miss, then hit
     for (int port = 0; port < NPORTS; port++) begin
       addr = private_base(port) + 40'h40;
-      smoke_line(port, addr);
-      expect_mem_reads(addr, 1, "read miss");
-      smoke_line(port, addr);
-      expect_mem_reads(addr, 1, "read hit");
+      step_line(steps, port, addr);
+      step_expect(steps, addr, 1, "read miss");
+      step_line(steps, port, addr);
+      step_expect(steps, addr, 1, "read hit");
     end
 
     // Full-line write miss
     for (int port = 0; port < NPORTS; port++) begin
       addr = private_base(port) + 40'h1000;
-      smoke_write(port, addr, MEM_BEATS - 1, BUS_SIZE, 1);
-      smoke_line(port, addr);
-      expect_mem_reads(addr, 0, "full-line write miss");
+      step_write(steps, port, addr, MEM_BEATS - 1, BUS_SIZE, 1);
+      step_line(steps, port, addr);
+      step_expect(steps, addr, 0, "full-line write miss");
     end
 
     // Narrow partial writes
     for (int port = 0; port < NPORTS; port++) begin
       addr = private_base(port) + 40'h2000;
-      smoke_write(port, addr + 40'h4, 2, 2, 0);
-      smoke_line(port, addr);
-      expect_mem_reads(addr, 1, "partial write miss");
-      smoke_write(port, addr + 40'h23, 0, 0, 1);
-      smoke_write(port, addr + 40'h30, 3, 1, 0);
-      smoke_line(port, addr);
-      expect_mem_reads(addr, 1, "partial write hit");
+      step_write(steps, port, addr + 40'h4, 2, 2, 0);
+      step_line(steps, port, addr);
+      step_expect(steps, addr, 1, "partial write miss");
+      step_write(steps, port, addr + 40'h23, 0, 0, 1);
+      step_write(steps, port, addr + 40'h30, 3, 1, 0);
+      step_line(steps, port, addr);
+      step_expect(steps, addr, 1, "partial write hit");
     end
 
     // No-allocate write and reads
     for (int port = 0; port < NPORTS; port++) begin
       addr = private_base(port) + 40'h3000;
-      smoke_write(port, addr + 40'h8, 1, 3, 0, port, HINT_NOALLOC);
-      smoke_line(port, addr);
-      expect_mem_reads(addr, 1, "read after write-around");
-      smoke_line(port, addr + 40'h40, port, HINT_NOALLOC);
-      smoke_line(port, addr + 40'h40, port, HINT_NOALLOC);
-      expect_mem_reads(addr + 40'h40, 2, "no-allocate read miss");
+      step_write(steps, port, addr + 40'h8, 1, 3, 0, port, HINT_NOALLOC);
+      step_line(steps, port, addr);
+      step_expect(steps, addr, 1, "read after write-around");
+      step_line(steps, port, addr + 40'h40, port, HINT_NOALLOC);
+      step_line(steps, port, addr + 40'h40, port, HINT_NOALLOC);
+      step_expect(steps, addr + 40'h40, 2, "no-allocate read miss");
     end
 
     // WRAP reads, critical word first
     for (int port = 0; port < NPORTS; port++) begin
       addr = private_base(port) + 40'h4000;
-      smoke_read(port, addr + 40'h40 - 40'(BUS_BYTES), MEM_BEATS - 1, BUS_SIZE, 2);
-      smoke_read(port, addr + 40'h80 + 40'h18, 7, 3, 2);
-      smoke_read(port, addr + 40'h100 + 40'h60, 3, (BUS_SIZE > 5) ? 5 : BUS_SIZE, 2);
+      step_read(steps, port, addr + 40'h40 - 40'(BUS_BYTES), MEM_BEATS - 1, BUS_SIZE, 2);
+      step_read(steps, port, addr + 40'h80 + 40'h18, 7, 3, 2);
+      step_read(steps, port, addr + 40'h100 + 40'h60, 3, (BUS_SIZE > 5) ? 5 : BUS_SIZE, 2);
     end
 
     // INCR bursts across lines and slices
     for (int port = 0; port < NPORTS; port++) begin
       addr = private_base(port) + 40'h5000;
-      smoke_write(port, addr + 40'h20, 19, BUS_SIZE, 0);
-      smoke_read(port, addr + 40'h10, 21, BUS_SIZE);
-      smoke_read(port, addr + 40'h7, 40, 3);
+      step_write(steps, port, addr + 40'h20, 19, BUS_SIZE, 0);
+      step_read(steps, port, addr + 40'h10, 21, BUS_SIZE);
+      step_read(steps, port, addr + 40'h7, 40, 3);
     end
 
     // One line read by every port together
     addr = SMOKE_PRIVATE + 40'h8_0000;
-    group.delete();
-    for (int port = 0; port < NPORTS; port++) begin
-      group.push_back(make_read(port, 3, addr, MEM_BEATS - 1, BUS_SIZE, 1, 0, 0));
-      submit(group[$]);
-    end
-    wait_all(group);
-    expect_mem_reads(addr, 1, "reads of one line from every port");
+    step = new_step(steps);
+    for (int port = 0; port < NPORTS; port++) step.group.push_back(make_read(port, 3, addr, MEM_BEATS - 1, BUS_SIZE, 1, 0, 0));
+    step_expect(steps, addr, 1, "reads of one line from every port");
 
     // One line written by every port together, each to its own word
     addr = SMOKE_PRIVATE + 40'h8_0040;
-    group.delete();
-    for (int port = 0; port < NPORTS; port++) begin
-      group.push_back(make_write(port, 3, addr + 40'(8 * port), 0, 3, 1, 0, 0));
-      submit(group[$]);
-    end
-    wait_all(group);
-    for (int port = 0; port < NPORTS; port++) smoke_line(port, addr);
+    step = new_step(steps);
+    for (int port = 0; port < NPORTS; port++) step.group.push_back(make_write(port, 3, addr + 40'(8 * port), 0, 3, 1, 0, 0));
+    for (int port = 0; port < NPORTS; port++) step_line(steps, port, addr);
 
     // Poisoned writes: hit, write-around and write-back
     for (int port = 0; port < NPORTS; port++) begin
       addr = private_base(port) + 40'h7000;
       burst = make_write(port, port, addr, MEM_BEATS - 1, BUS_SIZE, 1, 0, 0);
       burst.wuser[0][0] = 1'b1;
-      run_txn(burst);
-      smoke_line(port, addr);
+      step = new_step(steps);
+      step.group.push_back(burst);
+      step_line(steps, port, addr);
       burst = make_write(port, port, addr + 40'h40, 0, 2, 1, port, HINT_NOALLOC);
       burst.wuser[0] = '1;
-      run_txn(burst);
-      smoke_line(port, addr + 40'h40);
-      smoke_write(port, addr + 40'h40, 0, 3, 1);
-      smoke_line(port, addr + 40'h40);
+      step = new_step(steps);
+      step.group.push_back(burst);
+      step_line(steps, port, addr + 40'h40);
+      step_write(steps, port, addr + 40'h40, 0, 3, 1);
+      step_line(steps, port, addr + 40'h40);
     end
 
     // Writes to a line while its fill is in flight. The fill arrives early in
     // the stream, so the line must install and later writes hit.
     addr = SMOKE_PRIVATE + 40'h9_0000;
-    group.delete();
-    for (int n = 0; n < 40; n++) begin
-      group.push_back(make_write(n % NPORTS, 5, addr + 40'(8 * (n % 8)), 0, 3, 1, 0, 0));
-      submit(group[$]);
-    end
-    wait_all(group);
-    begin
-      int write_hits;
-      write_hits = 0;
-      foreach (group[i]) if (group[i].ops[0].outcome == OUT_WR_HIT) write_hits++;
-      if (write_hits == 0) tb_error("no write of the stream hit its line, so the install waited for the whole stream");
-    end
-    smoke_line(0, addr);
+    step = new_step(steps);
+    step.need_hit = 1;
+    for (int n = 0; n < 40; n++) step.group.push_back(make_write(n % NPORTS, 5, addr + 40'(8 * (n % 8)), 0, 3, 1, 0, 0));
+    step_line(steps, 0, addr);
+  endfunction
 
+  task automatic test_smoke_basic();
+    smoke_step steps[$];
+    wait_init();
+    smoke_steps(steps);
+    foreach (steps[i]) begin
+      int write_hits;
+      foreach (steps[i].group[j]) submit(steps[i].group[j]);
+      foreach (steps[i].group[j]) wait_txn(steps[i].group[j]);
+      if (steps[i].reads >= 0) expect_mem_reads(steps[i].addr, steps[i].reads, steps[i].what);
+      write_hits = 0;
+      foreach (steps[i].group[j]) if (steps[i].group[j].ops[0].outcome == OUT_WR_HIT) write_hits++;
+      if (steps[i].need_hit && write_hits == 0) tb_error("no write of the stream hit its line, so the install waited for the whole stream");
+    end
     wait_quiet();
     check_counters();
   endtask

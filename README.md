@@ -51,28 +51,53 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 |---|---|
 | `make lint` | Verilator `-Wall` and slang on both variants |
 | `make test VARIANT=slc8 SEED=11` | unit and top-level tests of one variant; closes with `N passed, N failed` |
+| `make seeds VARIANT=slc8 SEEDS="1 2 3"` | the random top-level tests over further seeds, outside CI |
 | `make elab` | Yosys `read_slang` elaboration of both variants, failing on latches, loops, undriven or multiply driven nets |
 | `make model` | Murphi models of the slice ordering rules (needs Debian's `rumur`) |
 | `make mutants` | runs the 30 drawn one-line mutants (deliberate test bugs, applied to copies) against their tests |
 | `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
 
+`make test` builds each testbench once per variant (the top-level testbench
+holds every top-level test, and the ECC and MSHR unit benches, which do not
+depend on the variant, are shared by both) and then runs the tests in
+parallel, one per core. `TESTS='top_*'` selects tests by name. Logs go to
+`build/<variant>/`, and the measured figures of a run are collected in
+`build/<variant>/figures.txt`.
+
 CI runs `bash .ci/run`, which runs lint, elab, the tests of both variants and
-the mutants.
+the mutants, and prints the time of each phase.
 The tools come with the rtl-flow machine image (Verilator 5.052, slang, Yosys
 with `read_slang`); a missing tool fails the run.
 
 ## Measured results
 
-| item | target | measured | make target |
-|---|---|---|---|
-| read-hit bandwidth, 64 B reads, slc8 | at least 115 B/cycle | 127.5 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw`) |
-| read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | at least 115 B/cycle | 114.2 B/cycle, missed | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
-| read-hit bandwidth, slc2 (64 B and 32 B reads) | at least 29 B/cycle | 32.0 B/cycle | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
-| unloaded read-hit latency, AR to first R | at most 16 cycles | 14 cycles, both variants | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`) |
-| memory bandwidth under a miss stream, slc8 | none set | 63.8 B/cycle, 168 reads in flight | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
-| isolation, exclusive mask with aggressors | identical hits, no evictions | 384 and 384 hits, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
-| slice area without macros | under 60,000 cells | 135,428 cells with 191 macros, missed | `make synth-slice VARIANT=slc8` |
+Each performance test prints its figures as lines of the form
+`FIGURE <name> <value> <unit> target <op> <value>`, and `make test` collects
+them in `build/<variant>/figures.txt`.
+
+| item | figure | target | measured | make target |
+|---|---|---|---|---|
+| read-hit bandwidth, 64 B reads, slc8 | `read_hit_bw_64b_sweep` | at least 115 B/cycle | 127.5 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw`) |
+| read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 114.2 B/cycle, missed | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
+| read-hit bandwidth, slc2 (64 B and 32 B reads) | `read_hit_bw_64b_sweep`, `read_hit_bw_32b_sweep` | at least 29 B/cycle | 32.0 B/cycle | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
+| unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b` | at most 16 cycles | 14 cycles, both variants | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`) |
+| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.8 B/cycle, 168 reads in flight | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
+| isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 384 and 384 hits, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
+| slice area without macros | | under 60,000 cells | 135,428 cells with 191 macros, missed | `make synth-slice VARIANT=slc8` |
+
+The figures in the table were measured with seed 11 on the separate smoke and
+performance testbenches, before their tests moved onto the top-level
+testbench. The moved tests keep their stimulus, but they have not yet been run
+to completion on the merged testbench, so the table has not been measured
+again. `perf_isolation` now runs the same test as `top_isolation`, whose
+working set is 128 lines per slice group rather than 64.
+
+A full `.ci/run` has not been timed since the move. On the shared 8-core
+machine, under a load average of about 40, one build of the merged top-level
+testbench took over 30 minutes, and `make test VARIANT=slc8 SEED=11` on the
+previous three benches took 82 minutes on two cores. The 10-minute aim for
+lint, test and elab is not shown to be met.
 
 Timing at 600 MHz has not been checked: no placement or static timing
 analysis has been run yet.
