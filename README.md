@@ -91,7 +91,7 @@ performance testbenches, before their tests moved onto the top-level
 testbench. The moved tests keep their stimulus, but they have not yet been run
 to completion on the merged testbench, so the table has not been measured
 again. `perf_isolation` now runs the same test as `top_isolation`, whose
-working set is 128 lines per slice group rather than 64.
+working set on slc8 is 128 lines rather than 64.
 
 A full `.ci/run` has not been timed since the move. On the shared 8-core
 machine, under a load average of about 40, one build of the merged top-level
