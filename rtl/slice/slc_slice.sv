@@ -126,7 +126,6 @@ module slc_slice
   logic [MSHRS-1:0]   mshr_marked;
   logic [WBS-1:0]     wb_busy;
   logic               pass_start;
-  logic               maint_offer;
 
   slc_maint u_maint (
     .clk_i         (clk_i),
@@ -149,14 +148,6 @@ module slc_slice
   assign init_done_o  = init_done;
   assign pass_start_o = pass_start;
 
-  // The tag pipeline puts every maintenance step ahead of new requests, so a walk step that is
-  // not urgent is offered only in a cycle without a waiting request.
-  assign maint_offer = maint_valid && !(maint.op == OP_WALK && !maint.urgent && req_valid);
-
-  // The tag pipeline on this branch has no flush selector input and no pass start output yet.
-  // Until it does, the pass start is held low and the selector goes to the MSHRs only.
-  assign pass_start = 1'b0;
-
   // The lookup is answered combinationally, so the valid qualifier is not needed here.
   // verilator lint_off PINCONNECTEMPTY
   slc_tagpipe #(
@@ -176,11 +167,11 @@ module slc_slice
     .rcw_valid_i       (rcw_valid),
     .rcw_ready_o       (rcw_ready),
     .rcw_i             (rcw),
-    .maint_valid_i     (maint_offer),
+    .maint_valid_i     (maint_valid),
     .maint_ready_o     (maint_ready),
     .maint_i           (maint),
-    .flush_sel_i       ('0),
-    .pass_start_o      (),
+    .flush_sel_i       (flush_sel),
+    .pass_start_o      (pass_start),
     .lookup_line_o     (lookup_line),
     .lookup_set_o      (lookup_set),
     .lookup_valid_o    (),
