@@ -288,8 +288,9 @@
     wait_quiet();
 
     slc_walk_status(walk_status);
-    tb_note($sformatf("walker starved: read-hit bandwidth into one slice %.1f B/cycle while the walker steals (%s), longest pass %0d cycles, %0d passes, %0d dead victims, %0d restamps",
-                      bandwidth, make_target(), pass_longest[slice], passes[slice], dead_victims - dead_before, restamps));
+    tb_note($sformatf("walker starved: read-hit bandwidth into one slice %.1f B/cycle while the walker steals, longest pass %0d cycles, %0d passes, %0d dead victims, %0d restamps",
+                      bandwidth, pass_longest[slice], passes[slice], dead_victims - dead_before, restamps));
+    figure("walker_starved_read_hit_bw", $sformatf("%.1f", bandwidth), "B/cycle", "none");
     if (walk_status[7:0] != 0) tb_error($sformatf("WALK_STATUS.LATE reads %02h under a hit stream", walk_status[7:0]));
     if (pass_late[slice] != 0) tb_error($sformatf("%0d walker passes of slice %0d took longer than 4,096 cycles", pass_late[slice], slice));
     if (passes[slice] < 9) tb_error($sformatf("slice %0d started only %0d walker passes", slice, passes[slice]));
@@ -424,9 +425,10 @@
       string text;
       text = "";
       for (int slice = 0; slice < NSLICES; slice++) text = {text, $sformatf(" %0d", walk_steps[slice] - start_walk[slice])};
-      tb_note($sformatf("walker slots: memory read bandwidth %.1f of %0d B/cycle under misses (%s), walk steps per slice in %0d cycles:%s, longest pass %0d cycles, %0d restamps",
-                        bandwidth, NMEM * BUS_BYTES, make_target(), window, text, pass_longest[0], restamps - restamps_before));
+      tb_note($sformatf("walker slots: memory read bandwidth %.1f of %0d B/cycle under misses, walk steps per slice in %0d cycles:%s, longest pass %0d cycles, %0d restamps",
+                        bandwidth, NMEM * BUS_BYTES, window, text, pass_longest[0], restamps - restamps_before));
     end
+    figure("walker_slots_memory_read_bw", $sformatf("%.1f", bandwidth), "B/cycle", "none");
     if (walk_status[7:0] != 0) tb_error($sformatf("WALK_STATUS.LATE reads %02h under a miss stream", walk_status[7:0]));
     for (int slice = 0; slice < NSLICES; slice++) begin
       if (pass_late[slice] != 0) tb_error($sformatf("slice %0d ran %0d late walker passes", slice, pass_late[slice]));

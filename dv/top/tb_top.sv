@@ -372,6 +372,7 @@ module tb_top;
   task automatic slc_part_set(int part, logic [15:0] ways, int epoch_log2 = 12, bit decay = 0);
     apb_write(REG_PART_CFG + 12'(4 * part), {3'b000, 5'(epoch_log2), 7'b0, decay, ways});
     shadow_ways[part] = ways;
+    shadow_part(part, decay, epoch_log2);
   endtask
 
   // The new tables hold from the cycle after the access phase
