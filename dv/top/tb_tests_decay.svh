@@ -530,6 +530,7 @@
     la_t aggressor[$];
     longint alone;
     longint alone_reg;
+    longint alone_misses;
     longint shared;
     longint shared_reg;
     longint evicted_before;
@@ -552,7 +553,7 @@
     wait_quiet();
     wait_armed(2, 12, armed);
     evicted_before = evicted_part[1];
-    victim_rounds(4, victim, alone, alone_reg);
+    victim_rounds(4, victim, alone, alone_reg, alone_misses);
     set_backpressure(10);
     shared = 0;
     shared_reg = 0;
@@ -563,7 +564,8 @@
       for (int round = 0; round < 3; round++) begin
         longint part_hits;
         longint part_reg;
-        victim_rounds(2, victim, part_hits, part_reg);
+        longint part_misses;
+        victim_rounds(2, victim, part_hits, part_reg, part_misses);
         shared += part_hits;
         shared_reg += part_reg;
       end
