@@ -167,9 +167,15 @@ Run                                Result                                       
 slc2, whole design                 338,276 cells (409 macros), worst slack -633, total          ``make synth VARIANT=slc2``
                                    negative slack -1,027,393 over 4,036 endpoints
 slc2 slice                         120,002 and 117,688 cells, one per instance                  ``make synth VARIANT=slc2``
-slc8 slice                         135,638 cells (191 macros)                                   ``make synth-slice VARIANT=slc8``
+slc8 slice                         135,638 cells (191 macros), worst slack -1,311, total        ``make synth-slice VARIANT=slc8``
+                                   negative slack -1,758,709 over 3,519 endpoints
 slc8, whole design                 stopped during mapping, no figure yet                        ``make synth VARIANT=slc8``
 =================================  ===========================================================  ==================================
+
+The slice alone carries the 30% port delays of the SDC on its own ports, so
+its paths from ``rd_rsp_ready_i`` (worst -1,311, to the data bank address)
+are pessimistic against the whole design. Its worst internal path runs from
+``u_tagpipe.trace_o`` through 40 cells to ``u_req.rd_count_q`` (-99).
 
 The slc2 run started before two fixes in the port (the drain arbiter of the
 return buffer and the burst table update) and before the slices shared one
