@@ -41,17 +41,17 @@ The tiling of each array follows. The line buffers are assumed to hold one
 calls for them. The wrapper tiles whatever shape the unit instantiates, and
 the elaboration log gives the actual macro count.
 
-=========================  =============  ==================  ===========  =======================
-Array                      Organization   Macro               Tiling       Macros
-=========================  =============  ==================  ===========  =======================
-Tag                        1024 x 576 SP  fakeram_256x64      4 x 9        36 per slice
-PLRU                       1024 x 15 1R1W fakeregfile_128x64  8 x 1        8 per slice
-Data bank                  8192 x 288 SP  fakeram7_2048x39    4 x 8        32 per bank, 128 per slice
-MSHR line buffers          48 x 292 1R1W  fakeregfile_64x64   1 x 5        5 per slice
-Write-back line buffers    32 x 292 1R1W  fakeregfile_32x46   1 x 7        7 per slice
-Slice write data buffer    32 x 292 1R1W  fakeregfile_32x46   1 x 7        7 per slice
-Port read return buffer    96 x 260 1R1W  fakeregfile_128x64  1 x 5        5 per port
-=========================  =============  ==================  ===========  =======================
+=========================  ==============  ==================  ===========  =======================
+Array                      Organization    Macro               Tiling       Macros
+=========================  ==============  ==================  ===========  =======================
+Tag                        1024 x 576 SP   fakeram_256x64      4 x 9        36 per slice
+PLRU                       1024 x 15 1R1W  fakeregfile_128x64  8 x 1        8 per slice
+Data bank                  8192 x 288 SP   fakeram7_2048x39    4 x 8        32 per bank, 128 per slice
+MSHR line buffers          48 x 292 1R1W   fakeregfile_64x64   1 x 5        5 per slice
+Write-back line buffers    32 x 292 1R1W   fakeregfile_32x46   1 x 7        7 per slice
+Slice write data buffer    32 x 292 1R1W   fakeregfile_32x46   1 x 7        7 per slice
+Port read return buffer    96 x 260 1R1W   fakeregfile_128x64  1 x 5        5 per port
+=========================  ==============  ==================  ===========  =======================
 
 Tiling is given as rows by columns. A data bank is 312 bits wide in macros, so
 24 bits per word are unused. The PLRU array fills only 15 of the 64 bits of
