@@ -41,17 +41,17 @@ The tiling of each array follows. The line buffers are assumed to hold one
 calls for them. The wrapper tiles whatever shape the unit instantiates, and
 the elaboration log gives the actual macro count.
 
-=========================  =============  ==================  ===========  =======================
-Array                      Organization   Macro               Tiling       Macros
-=========================  =============  ==================  ===========  =======================
-Tag                        1024 x 576 SP  fakeram_256x64      4 x 9        36 per slice
-PLRU                       1024 x 15 1R1W fakeregfile_128x64  8 x 1        8 per slice
-Data bank                  8192 x 288 SP  fakeram7_2048x39    4 x 8        32 per bank, 128 per slice
-MSHR line buffers          48 x 292 1R1W  fakeregfile_64x64   1 x 5        5 per slice
-Write-back line buffers    32 x 292 1R1W  fakeregfile_32x46   1 x 7        7 per slice
-Slice write data buffer    32 x 292 1R1W  fakeregfile_32x46   1 x 7        7 per slice
-Port read return buffer    96 x 260 1R1W  fakeregfile_128x64  1 x 5        5 per port
-=========================  =============  ==================  ===========  =======================
+=========================  ==============  ==================  ===========  =======================
+Array                      Organization    Macro               Tiling       Macros
+=========================  ==============  ==================  ===========  =======================
+Tag                        1024 x 576 SP   fakeram_256x64      4 x 9        36 per slice
+PLRU                       1024 x 15 1R1W  fakeregfile_128x64  8 x 1        8 per slice
+Data bank                  8192 x 288 SP   fakeram7_2048x39    4 x 8        32 per bank, 128 per slice
+MSHR line buffers          48 x 292 1R1W   fakeregfile_64x64   1 x 5        5 per slice
+Write-back line buffers    32 x 292 1R1W   fakeregfile_32x46   1 x 7        7 per slice
+Slice write data buffer    32 x 292 1R1W   fakeregfile_32x46   1 x 7        7 per slice
+Port read return buffer    96 x 260 1R1W   fakeregfile_128x64  1 x 5        5 per port
+=========================  ==============  ==================  ===========  =======================
 
 Tiling is given as rows by columns. A data bank is 312 bits wide in macros, so
 24 bits per word are unused. The PLRU array fills only 15 of the 64 bits of
@@ -167,9 +167,15 @@ Run                                Result                                       
 slc2, whole design                 338,276 cells (409 macros), worst slack -633, total          ``make synth VARIANT=slc2``
                                    negative slack -1,027,393 over 4,036 endpoints
 slc2 slice                         120,002 and 117,688 cells, one per instance                  ``make synth VARIANT=slc2``
-slc8 slice                         135,638 cells (191 macros)                                   ``make synth-slice VARIANT=slc8``
+slc8 slice                         135,638 cells (191 macros), worst slack -1,311, total        ``make synth-slice VARIANT=slc8``
+                                   negative slack -1,758,709 over 3,519 endpoints
 slc8, whole design                 stopped during mapping, no figure yet                        ``make synth VARIANT=slc8``
 =================================  ===========================================================  ==================================
+
+The slice alone carries the 30% port delays of the SDC on its own ports, so
+its paths from ``rd_rsp_ready_i`` (worst -1,311, to the data bank address)
+are pessimistic against the whole design. Its worst internal path runs from
+``u_tagpipe.trace_o`` through 40 cells to ``u_req.rd_count_q`` (-99).
 
 The slc2 run started before two fixes in the port (the drain arbiter of the
 return buffer and the burst table update) and before the slices shared one
