@@ -247,6 +247,6 @@ Test                       What it checks
 
 These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds
 11, 1 and 2 before scrubs were added, and ``data_errors`` and ``slice_smoke``
-also on 60 further seeds in each variant. With scrubs they were run on seed 11
-only. The slice test has no error injection and no exclusive accesses. Its
+also on 60 further seeds in each variant. With scrubs the ``data_*`` tests
+were run in slc8 on seed 11 only. The slice test has no error injection and no exclusive accesses. Its
 walker runs, but no flush is started.

@@ -40,8 +40,9 @@ taken.
 Walker
 ------
 
-The walker follows the schedule in the decay notes (Decay and the walker, The
-walker). Its first pass starts in the cycle after ``init_done_o`` rises.
+The walker follows the decay notes (Decay and the walker, The walker), with
+the urgency schedule given below. Its first pass starts in the cycle after
+``init_done_o`` rises.
 
 - A pass timer counts the cycles of the current pass. When it reaches 2^12
   and the pass has finished, the next pass starts in that cycle.
@@ -206,6 +207,11 @@ Test                              What it checks
 ``slice_maint_flush_r1``          a selected dirty line evicted by a replayed miss, and write-arounds to selected addresses, while the sweep is on its way, with B responses after 2,500 to 3,500 cycles
 ``slice_maint_flush_random``      eight random selectors and operations under 25 percent miss traffic
 ================================  ==============================================================
+
+The bench does not depend on the variant. Its six tests were run on seeds 1
+to 20 (126 runs with seed 11). All checks passed, but on seed 19
+``slice_maint_flush_marked`` fails its coverage check because no marked MSHR
+installs after the sweep passed its set.
 
 At done every test checks that no line present or pending at the start still
 matches, that no marked MSHR is uninstalled, and that every write-back entry

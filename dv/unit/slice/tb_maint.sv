@@ -501,6 +501,7 @@ module tb_maint;
         late_now       = 1'b0;
         urgent_rule_q  = 1'b0;
       end
+      walk_cfg_q = walk_cfg;
       return;
     end
 
