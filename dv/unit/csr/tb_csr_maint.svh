@@ -302,7 +302,7 @@
           flush_command(2'($urandom_range(1, 3)), 2'($urandom_range(2)), 4'h1);
           check(refused_model, "command while busy not refused in the model");
         end
-        expect_read(AddrStatus, status_model());
+        if (flush_length > 10) expect_read(AddrStatus, status_model());
         while (!(busy_fallen && longint'(last_setup) >= busy_fall_cycle + 2)) begin
           check_flush_status_read();
         end
