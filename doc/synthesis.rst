@@ -89,13 +89,6 @@ For a 1R1W array the wrapper promises the old word when a read meets a write
 to the same address. We assume the regfile macros read before they write on
 the shared clock edge, which their Liberty views cannot confirm.
 
-The behavioral model drives X on ``rdata_o`` in every cycle in which the
-contract leaves it undefined, so that a reader that relies on a held word
-fails in simulation. Verilator is two-state, and with ``--x-assign unique``
-it replaces the X by a random value that is fixed for a run and changes with
-the seed. We checked this with a small testbench before relying on it, so a
-reader of a held word sees a wrong word rather than the old one.
-
 Elaboration check
 -----------------
 

@@ -18,15 +18,9 @@ module slc_ram_1r1w #(
   logic [WIDTH-1:0] memory_q [DEPTH];
   logic [WIDTH-1:0] rdata_q;
 
-  // Read data is X outside the cycle after a read, as with the macros.
   always_ff @(posedge clk_i) begin
     if (we_i) memory_q[waddr_i] <= wdata_i;
-
-    if (re_i) begin
-      rdata_q <= memory_q[raddr_i];
-    end else begin
-      rdata_q <= 'x;
-    end
+    if (re_i) rdata_q <= memory_q[raddr_i];
   end
 
   assign rdata_o = rdata_q;

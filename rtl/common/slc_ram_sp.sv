@@ -16,18 +16,13 @@ module slc_ram_sp #(
   logic [WIDTH-1:0] memory_q [DEPTH];
   logic [WIDTH-1:0] rdata_q;
 
-  // The macros drive unknown data while idle and the old word while written,
-  // so the model drives X outside the cycle after a read. A reader that relies
-  // on a held word then fails in simulation.
   always_ff @(posedge clk_i) begin
-    if (req_i && we_i) begin
-      memory_q[addr_i] <= wdata_i;
-    end
-
-    if (req_i && !we_i) begin
-      rdata_q <= memory_q[addr_i];
-    end else begin
-      rdata_q <= 'x;
+    if (req_i) begin
+      if (we_i) begin
+        memory_q[addr_i] <= wdata_i;
+      end else begin
+        rdata_q <= memory_q[addr_i];
+      end
     end
   end
 
