@@ -2,7 +2,7 @@
 # follows a setup phase, and both designs start from reset.
 [gold]
 plugin -i slang
-read_slang -Igold/rtl/include gold/rtl/pkg/slc_pkg.sv gold/rtl/csr/slc_csr_pkg.sv gold/rtl/csr/slc_csr.sv csr_apb_view.sv --top csr_apb_view
+read_slang -Igold/rtl/include gold/rtl/pkg/slc_pkg.sv gold/rtl/csr/slc_csr_pkg.sv gold/rtl/csr/slc_csr_errors.sv gold/rtl/csr/slc_csr.sv csr_apb_view.sv --top csr_apb_view
 prep -top csr_apb_view
 flatten
 async2sync
@@ -10,7 +10,7 @@ sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -zinit -w
 
 [gate]
 plugin -i slang
-read_slang -Igate/rtl/include gate/rtl/pkg/slc_pkg.sv gate/rtl/csr/slc_csr_pkg.sv gate/rtl/csr/slc_csr.sv csr_apb_view.sv --top csr_apb_view
+read_slang -Igate/rtl/include gate/rtl/pkg/slc_pkg.sv gate/rtl/csr/slc_csr_pkg.sv gate/rtl/csr/slc_csr_errors.sv gate/rtl/csr/slc_csr.sv csr_apb_view.sv --top csr_apb_view
 prep -top csr_apb_view
 flatten
 async2sync
