@@ -19,8 +19,9 @@ While decay is off the counter is held at 0 and the epoch does not move.
 A step of partition ``p`` is held until every slice has started a new walker
 pass since the previous step of ``p``. A held step only stretches the epoch.
 The counter stops at 2^EPOCH_LOG2 and the step is taken in the first cycle in
-which it is allowed, after which the counter starts again from 0. Because of
-the hold, a slice's latched epochs never fall more than one step behind.
+which it is allowed, so an epoch that is not held lasts exactly 2^EPOCH_LOG2
+cycles. The first step after reset is not held. Because of the hold, a
+slice's latched epochs never fall more than one step behind.
 
 A slice reports a pass start with a one-cycle pulse (``pass_start_o``) in
 the cycle after the walk step of set 0 read the global epochs. A pulse that
@@ -115,8 +116,10 @@ previous pass has finished if that pass ran late. A pass that has not
 finished 2^12 cycles after its start is late, and STATUS of the walker
 (Registers, Walker and scrub) records that. The walker takes tag slots that no
 new request uses, and it takes the slot ahead of new requests when it falls
-behind a linear schedule that would finish the pass 256 cycles early (fewer
-than ``(t + 256) / 4`` sets done after ``t`` cycles of the pass). Installs, replays and correctable-error
+behind a linear schedule that reaches 1,024 sets 256 cycles before the end
+of the pass (``15 x issued < 4 x t`` after ``t`` cycles of the pass, with
+``issued`` the walk steps taken so far). The Maintenance notes give the
+details. Installs, replays and correctable-error
 rewrites always come first.
 
 At the walk step of set ``s`` the tag pipeline does the following, with the

@@ -62,10 +62,10 @@ schedule that reaches 1,024 sets at ``t`` = 3,840, 256 cycles before the end
 of the pass. The flag is registered, so it follows the counts of the previous
 cycle, and a step in flight counts as done.
 
-We use this schedule rather than ``(t + 256) / 4``, which already asks for 64
-sets at ``t`` = 0. That form makes the first 85 or so steps of every pass
-urgent even when the walker is alone, and a read arriving then would wait
-behind them and miss the 16-cycle hit latency.
+We chose this schedule over one with a lead at the start of the pass, because
+a lead makes the first steps of every pass urgent even when the walker is
+alone, and a read arriving then would wait behind them and miss the 16-cycle
+hit latency.
 
 A walk step that is not urgent must only take a tag slot that no new request
 wants. ``slc_slice`` offers it to the tag pipeline only in cycles in which no
