@@ -62,8 +62,8 @@ says so, and the case is in the known-issues list.
      - data corruption
      - rewrites and scrubs are read-correct-write ops in the in-order data
        queue, queued only for a valid way
-     - ``data_errors`` (correctable errors and the rewrite op); a write right
-       behind a corrected read at the top level is not yet written
+     - ``data_errors`` (correctable errors and the rewrite op); ``top_scrub``
+       (a write right behind a corrected read keeps the write)
    * - L2
      - ops already in T1-T4 overflow the replay queue and the pipe freezes
      - hang
@@ -88,8 +88,9 @@ says so, and the case is in the known-issues list.
      - an epoch step is held until every slice has started a new pass
      - ``csr_epochs`` (the generators in ``slc_part`` against a cycle model,
        with a slice starved for two epochs and pass starts in a step cycle
-       and the cycle after it); the starved walker at the top level is not
-       yet written
+       and the cycle after it); ``top_epoch_hold`` (a step held while one
+       slice's pass is late); ``top_walker_starved`` (every port streaming
+       hits into one slice at the minimum epoch for nine epochs)
    * - L6
      - one set write can remove several lines, and a tag UE has no
        trustworthy partition
@@ -97,7 +98,9 @@ says so, and the case is in the known-issues list.
      - at most one removal per set write; a tag UE sends no event and sets a
        sticky inexact status
      - ``tagpipe_ecc`` (tag UE sends no event and flags inexact);
-       occupancy under a flush is not yet testable
+       ``top_flush_shrink_inflight``, ``top_flush_range``, ``top_flush_way``
+       (occupancy against the model after flushes); ``top_err_log`` (tag UE
+       sets STATUS.INEXACT)
    * - L7
      - a write-back error drops the only copy of dirty data silently
      - requirement missed
@@ -136,14 +139,17 @@ says so, and the case is in the known-issues list.
      - budget broken
      - new tag written at miss commit, installs touch tags only when they
        change
-     - walker deadline run: decay and walker are not built yet
+     - ``top_walker_slots`` (misses at memory rate with a restamping
+       walker: no late pass, bandwidth and walk steps per slice printed)
    * - B5
      - the latency budget left out the return buffer and wire delay
      - requirement at risk
      - bypass for the next beat in order, two stages per crossbar hop, data
        address issued at T4
-     - ``perf_latency``, ``smoke_latency``, ``top_hit_latency``; timing
-       at 600 MHz not yet run
+     - ``perf_latency``, ``smoke_latency``, ``top_hit_latency``; timing at
+       600 MHz by ``make synth VARIANT=slc2``, which fails with a worst
+       setup slack of -633 ps before placement (Synthesis, Results), so the
+       risk stands; slc8 not yet timed
    * - R1
      - a flush reports done while a selected line's ordinary victim
        write-back (or a no-allocate write-around) is still unacknowledged,
@@ -152,8 +158,8 @@ says so, and the case is in the known-issues list.
      - the flush also waits for the B response of every write-back entry
        that was pending at flush start or allocated before the walk and the
        marked MSHRs finished
-     - flush is not built yet; the rule is in the maintenance notes and the
-       case in the test plan
+     - ``top_flush_r1_victim``, ``top_flush_r1_around``,
+       ``slice_maint_flush_r1``
    * - R2
      - a weight-2 poison mask plus one bit flip gives the syndrome of a
        single-bit error, so poisoned data is "corrected" into clean data

@@ -17,22 +17,52 @@ Failing tests
 Features not yet built
 ----------------------
 
-- Decay: stamps written from epochs, the dead step of the victim order, and
-  the walker's restamping. Stamps are written as zero.
-- Flush engine, walker and data scrub in ``slc_maint``, with the
-  ``slc_flush``/``slc_wait_idle`` testbench tasks.
-- Coverage, formal and mutant targets in CI.
+- RAM read contract: the macros give valid read data only in the cycle
+  after a read (Synthesis, RAM read contract), but the behavioural models of
+  ``slc_ram_sp`` and ``slc_ram_1r1w`` still hold the last word, so
+  simulation cannot show a reader that breaks the contract. With a model that
+  drives X outside that cycle, these readers fail: ``slc_slice_req`` (the
+  request and header RAMs, held on ``req_o`` while the tag pipeline is not
+  ready), ``slc_data`` (the write data buffer, held on ``merge_o``) and
+  ``slc_data_array`` (the bank read word). The tag pipeline already registers
+  its tag and PLRU reads. The X model waits until these readers register what
+  they need.
+- Coverage and formal targets in CI.
+- ``make pnr`` has no script yet, so nothing has been placed or routed.
 
 Missed targets
 --------------
 
 - Slice area: ``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to
-  135,428 cells, of which 191 are macros, against the target of 60,000
-  cells of logic. The largest parts are the MSHR control (25,652 cells), the
-  tag pipeline (16,861, plus 9,514 in the replay queue), the write-back
-  control (12,543) and the per-port response queues (10,948). No reduction
-  has been attempted yet.
+  135,638 cells, of which 191 are macros, against the target of 60,000
+  cells of logic. The per-unit budget that sums under 60,000 is in the
+  Synthesis notes, next to the measured figure of each unit. No redesign
+  has been made yet.
+- Timing at 600 MHz: ``make synth VARIANT=slc2`` gives a worst setup slack
+  of -633 ps with 4,036 failing endpoints at the slow corner before
+  placement. That run used the RTL from before the two port fixes and before
+  the decay and flush logic. The worst paths run from the room of the
+  per-port response queues through the data queue to the data bank address
+  pins (-633 ps), from the write-back response queue to the data bank
+  address pins (-455 ps), and from the tag pipeline's set-write flag to the
+  tag RAM address pins (-501 ps, a select that fans out to every address pin
+  of 36 macros). ``make synth VARIANT=slc8`` did not finish, so slc8 has no
+  whole-design figure.
 - Read-hit bandwidth at a 32 B offset, see ``perf_read_bw_offset`` above.
+
+Weaknesses found
+----------------
+
+- ``slice_maint_flush_marked`` fails its own cover check at seed 19,
+  because no marked MSHR installs after the sweep has passed its set. No
+  functional check failed. CI runs it at seed 11, where it passes.
+- A range flush of the whole 40-bit space is sent to the slices as the
+  every-way selector, because the range size in lines is 34 bits wide. It
+  selects the same lines and MSHRs.
+- ``slc_tagpipe.sv`` holds about 900 lines, past the point where a module
+  is split.
+- The random top-level tests have not yet been run over further seeds with
+  ``make seeds``.
 
 Flow
 ----
@@ -42,12 +72,5 @@ Flow
   arguments of the assertion macros (``$stable(x)`` becomes ``$stable``
   and ``(x)`` on two lines). The files would need format-off markers
   around their assertion sections first.
-- CI takes about 25 minutes on an 8-core machine against the 10-minute aim,
-  mutants included. Most of it is the C++ compilation of the three top-level
-  testbenches per variant and the 30 mutant builds.
-
-- ``make synth`` on a whole variant stops in Yosys, because the kept
-  hierarchy names do not match the parameterized module names. The slice is
-  synthesized alone by ``make synth-slice``.
-- ``make pnr`` has no script yet, so nothing has been placed, routed or
-  timed.
+- CI misses the 10-minute aim for lint, test and elab. Most of the time is
+  the C++ compilation of the top-level testbench, once per variant.

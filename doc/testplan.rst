@@ -317,6 +317,71 @@ which writes one log per test and seed to ``build/<variant>/seeds``.
    * - ``perf_isolation``
      - both
      - the same run as ``top_isolation``
+   * - ``top_paper_decay``
+     - slc8
+     - the decay example of Section 2.4 (Figure 5) on one set confined to
+       four ways, A B C D resident, B and D of a decaying partition, epoch
+       waits where the figure lets a line decay; the same stream with decay
+       off
+   * - ``top_decay_victim_order``
+     - slc8
+     - dead lines of any owner go before PLRU inside the mask, lowest way
+       first; a line of a partition without decay and a line read within the
+       last epoch are never dead; a commit that turns decay off revives the
+       partition's lines
+   * - ``top_walker_starved``
+     - slc8
+     - single-beat hits from every port into one slice for nine epochs at
+       2^12 with misses of a decaying partition: every victim checked,
+       WALK_STATUS.LATE stays 0, read-hit bandwidth printed
+   * - ``top_epoch_hold``
+     - slc8
+     - a CLEAN flush with every B response held starves one slice's walker;
+       the epoch steps at most once, LATE and IRQ_STATUS.WALK_LATE are set,
+       epochs resume after the release
+   * - ``top_walker_slots``
+     - slc8
+     - misses at memory rate with an idle decaying partition: no late pass,
+       restamps happen, bandwidth and walk steps per slice printed
+   * - ``top_scrub``
+     - both
+     - single-bit data and tag errors planted through the RAM back door are
+       corrected in place by the scrub, a double-bit error is counted once
+       and reads as poisoned, a write right behind a corrected read is kept
+   * - ``top_decay_isolation``
+     - slc8
+     - isolation with both aggressor partitions decaying
+   * - ``top_flush_shrink_inflight``
+     - both
+     - mask shrink and flush by partition while the partition's fills are in
+       flight; afterwards no line of the partition, occupancy 0, memory
+       holds every acknowledged write
+   * - ``top_flush_r1_victim``, ``top_flush_r1_around``
+     - both
+     - the flush stays busy while a victim write-back or a write-around
+       waits for its held B response
+   * - ``top_flush_wb_pending_read``
+     - both
+     - a read of a line whose write-back is pending, with and without a
+       flush running
+   * - ``top_flush_range``
+     - both
+     - each operation on ranges that start and end inside a slice's sets, a
+       range past the top of the address space, and size 0
+   * - ``top_flush_way``
+     - both
+     - each operation after ways 4 to 7 are handed to another partition;
+       other ways untouched
+   * - ``top_flush_refused``
+     - both
+     - a command while busy, operation 0 and selector 3 are refused, the
+       running flush completes unchanged, DONE and REFUSED behave as
+       specified
+   * - ``top_err_log``
+     - both
+     - tag CE and UE, data CE and UE, fill SLVERR and DECERR and write-back
+       SLVERR each reach their counter and interrupt bit; the log keeps the
+       first error and counts the rest; W1C clears; STATUS.INEXACT
 
 The reference stream test replays the example of Section 2.2 (Figure 1) of
 "A Comparison of Capacity Management Schemes for Shared CMP Caches". Lines A,
@@ -456,10 +521,5 @@ Open questions
 Not yet covered
 ---------------
 
-- Decay, epochs and the walker (no test yet), flush and ``slc_flush`` or
-  ``slc_wait_idle`` (R1 above), the error log and interrupt (``top_wb_error``
-  fails until they exist).
-- Correctable and uncorrectable tag and data errors, which need injection
-  inside the arrays.
 - Functional coverage from the coverage database; the cover points above are
   checked by the tests themselves.

@@ -40,6 +40,13 @@ are built from one RTL.
   further bit flip.
 - Shadowed partition tables committed in one cycle, per-partition occupancy,
   read hit and read miss counters over APB4.
+- Per-partition line decay in slc8: an epoch generator per partition, 2-bit
+  stamps, dead lines replaced ahead of PLRU, and a walker per slice that
+  visits every set within 2^12 cycles, restamps dead lines so stamps never
+  alias, rewrites correctable tag errors and scrubs data at a programmable
+  rate.
+- Flushes by partition, address range or way mask (CLEAN, INV, CLEAN_INV),
+  an error log with counters per kind, and interrupts.
 
 The specification is in `doc/` (reStructuredText), starting at
 `doc/interface.rst`. The register header is `sw/slc_regs.h`. What is not yet
