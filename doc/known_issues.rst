@@ -61,8 +61,8 @@ Weaknesses found
   selects the same lines and MSHRs.
 - ``slc_tagpipe.sv`` holds about 900 lines, past the point where a module
   is split.
-- The random top-level tests have not yet been run over further seeds with
-  ``make seeds``.
+- The mutant table holds 29 rows, one short of the 30 the flow asks for,
+  because the line of m12 is gone. No further row has been drawn yet.
 
 Flow
 ----

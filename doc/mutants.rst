@@ -8,10 +8,13 @@ operator. It is applied only to a copy of the design under
 Mutants are never applied to ``rtl/`` and are not switches, options or modes
 of the product.
 
-The set has 30 mutants, 15 in control logic and 15 in datapath logic, on
-lines drawn once across every unit. The table in ``dv/mutants/mutants.tsv``
-holds each mutant's line, old text, new text and test. It was committed
-before any mutant was run.
+The set was drawn as 30 mutants, 15 in control logic and 15 in datapath
+logic, on lines drawn once across every unit. The table in
+``dv/mutants/mutants.tsv`` holds each mutant's line, old text, new text and
+test. It was committed before any mutant was run. Row m12 (a control line of
+the tag pipeline's issue logic) has left the table, because its line is gone
+after the issue logic was rewritten for walk and flush steps, so the table
+now holds 29 rows.
 
 Drawing the lines
 -----------------
@@ -207,8 +210,8 @@ The table below is rewritten from the mutant table after every run.
      - ``if (commit_fire && decision.set_write) begin``
      - ``if (commit_fire || decision.set_write) begin``
      - ``tagpipe_*``
-     - survived (waived: the set-write address and entries are read only in the cycle after a commit that writes the set, and both designs load them on that commit, so the extra loads are never seen. An eqy proof over the tag pipeline with its RAMs did not finish.)
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
+     - survived, line moved to 717 (waived: the set-write address and entries are read only in the cycle after a commit that writes the set, and both designs load them on that commit, so the extra loads are never seen. An eqy proof over the tag pipeline with its RAMs did not finish.)
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m02
      - slice
      - control
@@ -216,9 +219,9 @@ The table below is rewritten from the mutant table after every run.
      - and-to-or
      - ``assign line_done = wr_valid_i && wr_i.last;``
      - ``assign line_done = wr_valid_i || wr_i.last;``
-     - ``slice_*``
+     - ``slice_smoke``
      - killed by slice_smoke
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m03
      - slice
      - control
@@ -226,9 +229,9 @@ The table below is rewritten from the mutant table after every run.
      - fill-zero-to-one
      - ``rd_credit_o  <= '0;``
      - ``rd_credit_o  <= '1;``
-     - ``slice_*``
+     - ``slice_smoke``
      - killed by slice_smoke
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m04
      - part
      - control
@@ -237,8 +240,8 @@ The table below is rewritten from the mutant table after every run.
      - ``end else if (entry.epoch_log2 < EPOCH_LOG2_W'(EPOCH_LOG2_MIN)) begin``
      - ``end else if (entry.epoch_log2 <= EPOCH_LOG2_W'(EPOCH_LOG2_MIN)) begin``
      - ``csr_*``
-     - survived (equivalent: an epoch at the minimum is legal and keeps the same value on either branch, proved by dv/mutants/eqy/m04.eqy)
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="part csr common"``
+     - survived, line moved to 41 (equivalent: an epoch at the minimum is legal and keeps the same value on either branch, proved by dv/mutants/eqy/m04.eqy)
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m05
      - port
      - control
@@ -246,8 +249,8 @@ The table below is rewritten from the mutant table after every run.
      - and-to-or
      - ``assign b_fire   = bvalid_o && bready_i;``
      - ``assign b_fire   = bvalid_o || bready_i;``
-     - ``port_*``
-     - killed by port_random port_same_id port_backpressure port_reset
+     - ``port_reset``
+     - killed by port_reset, line moved to 84
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m06
      - mshr
@@ -256,9 +259,9 @@ The table below is rewritten from the mutant table after every run.
      - eq-to-ne
      - ``if (install_fire && select_index_q == MSHR_W'(entry)) begin``
      - ``if (install_fire && select_index_q != MSHR_W'(entry)) begin``
-     - ``@(mshr_random|mshr_fill_errors)``
-     - killed by mshr_random mshr_fill_errors, line moved to 412
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
+     - ``mshr_random``
+     - killed by mshr_random, line moved to 457
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m07
      - replay
      - control
@@ -266,8 +269,8 @@ The table below is rewritten from the mutant table after every run.
      - zero-to-one
      - ``busy_q[park_index]  <= 1'b0;``
      - ``busy_q[park_index]  <= 1'b1;``
-     - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2
+     - ``tagpipe_o1``
+     - killed by tagpipe_o1
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m08
      - data
@@ -276,9 +279,9 @@ The table below is rewritten from the mutant table after every run.
      - fill-zero-to-one
      - ``opq_count_q <= '0;``
      - ``opq_count_q <= '1;``
-     - ``data_*``
-     - killed by data_random data_install_latency2 data_errors
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
+     - ``data_install_latency2``
+     - killed by data_install_latency2, line moved to 249
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m09
      - mshr
      - control
@@ -286,9 +289,9 @@ The table below is rewritten from the mutant table after every run.
      - zero-to-one
      - ``open_q[entry]      <= 1'b0;``
      - ``open_q[entry]      <= 1'b1;``
-     - ``@(mshr_random|mshr_fill_errors)``
-     - killed by mshr_random mshr_fill_errors, line moved to 380
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
+     - ``mshr_random``
+     - killed by mshr_random, line moved to 425
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m10
      - slice
      - control
@@ -296,9 +299,9 @@ The table below is rewritten from the mutant table after every run.
      - drop-not
      - ``if (other_go) prefer_wb_q <= !other_wb;``
      - ``if (other_go) prefer_wb_q <= other_wb;``
-     - ``slice_*``
+     - ``slice_smoke``
      - killed by slice_smoke
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m11
      - mshr
      - control
@@ -306,19 +309,9 @@ The table below is rewritten from the mutant table after every run.
      - and-to-or
      - ``assign rsp_push   = valid_q && !fill_q && !merge_q && !install_q;``
      - ``assign rsp_push   = valid_q || !fill_q && !merge_q && !install_q;``
-     - ``@(mshr_random|mshr_fill_errors)``
-     - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
-   * - m12
-     - tagpipe
-     - control
-     - ``rtl/slice/slc_tagpipe.sv:200``
-     - and-to-or
-     - ``assign req_ready_o     = t1_free && !install_go && !replay_go && !rcw_go && !maint_go && new_go;``
-     - ``assign req_ready_o     = t1_free || !install_go && !replay_go && !rcw_go && !maint_go && new_go;``
-     - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_bandwidth tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
+     - ``mshr_random``
+     - killed by mshr_random
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m13
      - mshr
      - control
@@ -326,9 +319,9 @@ The table below is rewritten from the mutant table after every run.
      - zero-to-one
      - ``inst_valid_q <= 1'b0;``
      - ``inst_valid_q <= 1'b1;``
-     - ``@(mshr_random|mshr_fill_errors)``
-     - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
+     - ``mshr_random``
+     - killed by mshr_random
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m14
      - tagpipe
      - control
@@ -336,9 +329,9 @@ The table below is rewritten from the mutant table after every run.
      - zero-to-one
      - ``t3_valid_q <= 1'b0;``
      - ``t3_valid_q <= 1'b1;``
-     - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_bandwidth tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
+     - ``tagpipe_o1``
+     - killed by tagpipe_o1, line moved to 418
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m15
      - data
      - control
@@ -346,9 +339,9 @@ The table below is rewritten from the mutant table after every run.
      - zero-to-one
      - ``victim_done_q <= 1'b0;``
      - ``victim_done_q <= 1'b1;``
-     - ``data_*``
-     - killed by data_random data_install_latency2 data_errors
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
+     - ``data_install_latency2``
+     - killed by data_install_latency2, line moved to 434
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m16
      - tagpipe
      - datapath
@@ -356,9 +349,9 @@ The table below is rewritten from the mutant table after every run.
      - drop-not
      - ``result.plru_touch = !excl_fail;``
      - ``result.plru_touch = excl_fail;``
-     - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_l8
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
+     - ``tagpipe_random_set``
+     - killed by tagpipe_random_set, line moved to 144
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m17
      - wb
      - datapath
@@ -366,8 +359,8 @@ The table below is rewritten from the mutant table after every run.
      - one-to-zero
      - ``sent_q[entry] <= 1'b1;``
      - ``sent_q[entry] <= 1'b0;``
-     - ``mshr_wb_*``
-     - killed by mshr_wb_random mshr_wb_forward_stress
+     - ``mshr_wb_random``
+     - killed by mshr_wb_random, line moved to 273
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m18
      - csr
@@ -377,8 +370,8 @@ The table below is rewritten from the mutant table after every run.
      - ``prdata_q <= '0;``
      - ``prdata_q <= '1;``
      - ``csr_*``
-     - survived (equivalent: every APB access follows a setup phase that loads PRDATA, so the reset value is never sampled, proved by dv/mutants/eqy/m18.eqy)
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="part csr common"``
+     - survived, line moved to 513 (equivalent: every APB access follows a setup phase that loads PRDATA, so the reset value is never sampled, proved by dv/mutants/eqy/m18.eqy)
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m19
      - common
      - datapath
@@ -388,7 +381,7 @@ The table below is rewritten from the mutant table after every run.
      - ``mask_q <= '0;``
      - ``@(mshr_random|mshr_fill_errors)``
      - survived (equivalent: an all-zero and an all-one mask both grant the lowest request, and the first advance rebuilds the mask from the grant, proved by dv/mutants/eqy/m19.eqy)
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="part csr common"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m20
      - tagpipe
      - datapath
@@ -396,9 +389,9 @@ The table below is rewritten from the mutant table after every run.
      - eq-to-ne
      - ``(mshr_free_index_i == mshr_alloc_q);``
      - ``(mshr_free_index_i != mshr_alloc_q);``
-     - ``tagpipe_*``
-     - killed by tagpipe_random_sets
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
+     - ``tagpipe_random_sets``
+     - killed by tagpipe_random_sets, line moved to 648
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m21
      - mshr
      - datapath
@@ -406,9 +399,9 @@ The table below is rewritten from the mutant table after every run.
      - fill-zero-to-one
      - ``served_q[entry]     <= '0;``
      - ``served_q[entry]     <= '1;``
-     - ``@(mshr_random|mshr_fill_errors)``
-     - killed by mshr_random mshr_fill_errors, line moved to 361
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
+     - ``mshr_random``
+     - killed by mshr_random, line moved to 399
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m22
      - tagpipe
      - datapath
@@ -416,9 +409,9 @@ The table below is rewritten from the mutant table after every run.
      - one-to-zero
      - ``result.clear_set  = 1'b1;``
      - ``result.clear_set  = 1'b0;``
-     - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_bandwidth tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
+     - ``tagpipe_o1``
+     - killed by tagpipe_o1, line moved to 273
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m23
      - part
      - datapath
@@ -426,9 +419,9 @@ The table below is rewritten from the mutant table after every run.
      - and-to-or
      - ``installs_d[part] += SumW'(events_q[slice].install &&``
      - ``installs_d[part] += SumW'(events_q[slice].install ||``
-     - ``csr_*``
-     - killed by csr_regs csr_counters csr_reset
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="part csr common"``
+     - ``csr_regs``
+     - killed by csr_regs
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m24
      - excl
      - datapath
@@ -436,7 +429,7 @@ The table below is rewritten from the mutant table after every run.
      - one-to-zero
      - ``older_q[entry][target_index] <= 1'b1;``
      - ``older_q[entry][target_index] <= 1'b0;``
-     - ``tagpipe_*``
+     - ``tagpipe_excl``
      - killed by tagpipe_excl
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m25
@@ -446,9 +439,9 @@ The table below is rewritten from the mutant table after every run.
      - one-to-zero
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b1;``
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b0;``
-     - ``@(mshr_random|mshr_fill_errors)``
-     - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="data mshr"``
+     - ``mshr_random``
+     - killed by mshr_random, line moved to 127
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m26
      - tagpipe
      - datapath
@@ -456,9 +449,9 @@ The table below is rewritten from the mutant table after every run.
      - eq-to-ne
      - ``(t3_valid_q && t3_op_q.set == set) || (t4_valid_q && t4_op_q.set == set);``
      - ``(t3_valid_q && t3_op_q.set != set) || (t4_valid_q && t4_op_q.set == set);``
-     - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
+     - ``tagpipe_o1``
+     - killed by tagpipe_o1, line moved to 185
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m27
      - tagpipe
      - datapath
@@ -466,9 +459,9 @@ The table below is rewritten from the mutant table after every run.
      - zero-to-one
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
-     - ``tagpipe_*``
-     - killed by tagpipe_targets_full
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
+     - ``tagpipe_targets_full``
+     - killed by tagpipe_targets_full, line moved to 116
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m28
      - tagpipe
      - datapath
@@ -477,8 +470,8 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_write = 1'b1;``
      - ``result.plru_write = 1'b0;``
      - ``tagpipe_*``
-     - survived (waived: the masked PLRU walk reads a node only where both subtrees hold candidates, and a victim is chosen by PLRU only when every candidate way was installed, and so touched, since init. The bits left from before init are never read. A proof needs an invariant over the PLRU RAM and was not finished.)
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
+     - survived, line moved to 274 (waived: the masked PLRU walk reads a node only where both subtrees hold candidates, and a victim is chosen by PLRU only when every candidate way was installed, and so touched, since init. The bits left from before init are never read. A proof needs an invariant over the PLRU RAM and was not finished.)
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m29
      - port
      - datapath
@@ -486,8 +479,8 @@ The table below is rewritten from the mutant table after every run.
      - plus-to-minus
      - ``bytes   = (13'(len) + 13'd1) << size;``
      - ``bytes   = (13'(len) - 13'd1) << size;``
-     - ``port_*``
-     - killed by port_random port_same_id port_backpressure port_reset
+     - ``port_reset``
+     - killed by port_reset
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m30
      - tagpipe
@@ -496,8 +489,8 @@ The table below is rewritten from the mutant table after every run.
      - zero-to-one
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
-     - ``tagpipe_*``
-     - killed by tagpipe_ord_o3
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe slice"``
+     - ``tagpipe_ord_o3``
+     - killed by tagpipe_ord_o3, line moved to 124
+     - ``make mutants VARIANT=slc8 SEED=11``
 
 .. mutant rows end
