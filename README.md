@@ -61,7 +61,7 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make seeds VARIANT=slc8 SEEDS="1 2 3"` | the random top-level tests over further seeds, outside CI |
 | `make elab` | Yosys `read_slang` elaboration of both variants, failing on latches, loops, undriven or multiply driven nets |
 | `make model` | Murphi models of the slice ordering rules (needs Debian's `rumur`) |
-| `make mutants` | runs the 30 drawn one-line mutants (deliberate test bugs, applied to copies) against their tests |
+| `make mutants` | runs the drawn one-line mutants (deliberate test bugs, applied to copies, 29 rows) against their tests |
 | `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
 
@@ -86,25 +86,23 @@ them in `build/<variant>/figures.txt`.
 | item | figure | target | measured | make target |
 |---|---|---|---|---|
 | read-hit bandwidth, 64 B reads, slc8 | `read_hit_bw_64b_sweep` | at least 115 B/cycle | 127.5 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw`) |
-| read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 114.2 B/cycle, missed | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
-| read-hit bandwidth, slc2 (64 B and 32 B reads) | `read_hit_bw_64b_sweep`, `read_hit_bw_32b_sweep` | at least 29 B/cycle | 32.0 B/cycle | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
+| read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 114.3 B/cycle, missed | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
+| read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 127.7 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
+| read-hit bandwidth, slc2 (64 B and 32 B reads) | `read_hit_bw_64b_sweep`, `read_hit_bw_32b_sweep` | at least 29 B/cycle | 32.0 B/cycle for both | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
 | unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b` | at most 16 cycles | 14 cycles, both variants | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`) |
-| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.8 B/cycle, 168 reads in flight | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
-| isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 384 and 384 hits, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
-| slice area without macros | | under 60,000 cells | 135,428 cells with 191 macros, missed | `make synth-slice VARIANT=slc8` |
+| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 62.6 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
+| isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 0 hits apart, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
+| read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.6 B/cycle, no late pass | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
+| slice area without macros | | under 60,000 cells | 135,638 cells with 191 macros, missed | `make synth-slice VARIANT=slc8` |
+| timing at 600 MHz, slow corner, before placement | | no negative slack | -633 ps worst slack, slc2, missed; slc8 not finished | `make synth VARIANT=slc2` |
 
-The figures in the table were measured with seed 11 on the separate smoke and
-performance testbenches, before their tests moved onto the top-level
-testbench. The moved tests keep their stimulus, but they have not yet been run
-to completion on the merged testbench, so the table has not been measured
-again. `perf_isolation` now runs the same test as `top_isolation`, whose
-working set on slc8 is 128 lines rather than 64.
+The test figures come from one `make test` per variant with seed 11 on a
+clean clone. The slc2 synthesis ran on the RTL from before the decay and flush
+logic and the port timing fixes.
 
-A full `.ci/run` has not been timed since the move. On the shared 8-core
-machine, under a load average of about 40, one build of the merged top-level
-testbench took over 30 minutes, and `make test VARIANT=slc8 SEED=11` on the
-previous three benches took 82 minutes on two cores. The 10-minute aim for
-lint, test and elab is not shown to be met.
-
-Timing at 600 MHz has not been checked: no placement or static timing
-analysis has been run yet.
+`.ci/run` on a clean clone with 8 cores, while other builds shared the
+machine, spent about 3 minutes in lint and elab, 14 minutes in the slc8 tests
+and 10 minutes in the slc2 tests, so lint, test and elab took about 27
+minutes against the 10-minute aim. Most of it is the C++ compilation of the
+top-level testbench, once per variant. The mutant phase took 31 minutes in a
+separate run of `make mutants VARIANT=slc8 SEED=11` under the same load.
