@@ -49,7 +49,7 @@ variant_free() {
 declare -A obj_of built
 for bench in "${benches[@]}"; do
   [ -n "${obj_of[$bench]:-}" ] && continue
-  hash=$(echo "${file_of[$bench]}" | md5sum | cut -c1-8)
+  hash=$(echo "${file_of[$bench]} ${SIM_DEFINES:-}" | md5sum | cut -c1-8)
   if variant_free "$bench"; then
     obj=$common/${top_of[$bench]}_$hash
     defines=""
@@ -63,7 +63,7 @@ for bench in "${benches[@]}"; do
   start=$SECONDS
   if verilator --binary --timing --assert --x-assign unique --x-initial unique \
        -Wno-fatal -Wno-lint -Wno-style -j "$jobs" --build-jobs "$jobs" \
-       -CFLAGS -O1 $defines -I"$root/rtl/include" -Mdir "$obj" -o sim \
+       -CFLAGS -O1 $defines ${SIM_DEFINES:-} -I"$root/rtl/include" -Mdir "$obj" -o sim \
        "$root/rtl/lint/verilator.vlt" -f "$root/${dir_of[$bench]}/${file_of[$bench]}" --top-module "${top_of[$bench]}" \
        >"$obj.build.log" 2>&1; then
     built[$bench]=ok

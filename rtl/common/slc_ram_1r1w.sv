@@ -3,6 +3,7 @@
 module slc_ram_1r1w #(
   parameter int unsigned WIDTH = 32,
   parameter int unsigned DEPTH = 64,
+  parameter bit          MACRO = 1'b0,  // map onto macros at any size
   localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk_i,
@@ -23,7 +24,16 @@ module slc_ram_1r1w #(
     if (re_i) rdata_q <= memory_q[raddr_i];
   end
 
+`ifdef SLC_RAM_X
+  // The word is driven only in the cycle after a read, as the macros promise
+  logic read_q;
+
+  always_ff @(posedge clk_i) read_q <= re_i;
+
+  assign rdata_o = read_q ? rdata_q : 'x;
+`else
   assign rdata_o = rdata_q;
+`endif
 `else
   // MACRO SELECTION
   // Candidates are ASAP7 fakeregfile macros. The one with the smallest
@@ -81,7 +91,7 @@ module slc_ram_1r1w #(
   localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
-  if (WIDTH * DEPTH <= FlopLimit) begin : g_flops
+  if (!MACRO && WIDTH * DEPTH <= FlopLimit) begin : g_flops
     logic [WIDTH-1:0] memory_q [DEPTH];
     logic [WIDTH-1:0] rdata_q;
 

@@ -2,6 +2,7 @@
 module slc_ram_sp #(
   parameter int unsigned WIDTH = 32,
   parameter int unsigned DEPTH = 64,
+  parameter bit          MACRO = 1'b0,  // map onto macros at any size
   localparam int unsigned AddrW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
   input  logic             clk_i,
@@ -26,7 +27,16 @@ module slc_ram_sp #(
     end
   end
 
+`ifdef SLC_RAM_X
+  // The word is driven only in the cycle after a read, as the macros promise
+  logic read_q;
+
+  always_ff @(posedge clk_i) read_q <= req_i && !we_i;
+
+  assign rdata_o = read_q ? rdata_q : 'x;
+`else
   assign rdata_o = rdata_q;
+`endif
 `else
   // MACRO SELECTION
   // Candidates are ASAP7 fakeram macros. The one with the smallest footprint,
@@ -91,7 +101,7 @@ module slc_ram_sp #(
   localparam int unsigned Cols = (WIDTH + MacroWidth - 1) / MacroWidth;
   localparam int unsigned RowW = (Rows > 1) ? $clog2(Rows) : 1;
 
-  if (WIDTH * DEPTH <= FlopLimit) begin : g_flops
+  if (!MACRO && WIDTH * DEPTH <= FlopLimit) begin : g_flops
     logic [WIDTH-1:0] memory_q [DEPTH];
     logic [WIDTH-1:0] rdata_q;
 
