@@ -73,7 +73,8 @@ module slc_slice_ack
 
   slc_ram_1r1w #(
     .WIDTH ($bits(entry_t)),
-    .DEPTH (NUM_PORTS * DEPTH)
+    .DEPTH (NUM_PORTS * DEPTH),
+    .MACRO (1'b1)
   ) u_ram (
     .clk_i   (clk_i),
     .we_i    (|store),
