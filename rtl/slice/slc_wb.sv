@@ -50,8 +50,6 @@ module slc_wb
   // An entry is freed this many cycles after its B response at the earliest, so a forward
   // decided on an older lookup still finds the line buffer intact.
   localparam int unsigned AckDrain = 6;
-  localparam int unsigned OutDepth = 2;
-  localparam int unsigned OutCountW = $clog2(OutDepth + 1);
 
   typedef struct packed {
     logic [WB_W-1:0]      wb;
@@ -62,26 +60,36 @@ module slc_wb
     logic                 excl;
   } forward_t;
 
-  // ENTRY STATE
-  logic       [WBS-1:0]              valid_q;
-  logic       [WBS-1:0]              around_q;     // write-around with strobes
-  logic       [WBS-1:0][BEATS-1:0]   got_q;
-  logic       [WBS-1:0]              sent_q;
-  logic       [WBS-1:0]              acked_q;
-  logic       [WBS-1:0]              drained_q;
-  logic       [WBS-1:0][FwdCountW-1:0] forwards_q;  // forwards queued or in progress
-  line_addr_t [WBS-1:0]              line_q;
+  typedef struct packed {
+    logic [WORDS_PER_BEAT-1:0] poison;
+    logic [BEAT_STRB_W-1:0]    strb;
+    logic [BEAT_W-1:0]         data;
+  } buf_word_t;
 
-  assign wb_busy_o = valid_q & ~acked_q;
+  // ENTRY STATE
+  logic       [WBS-1:0]                valid_q;
+  logic       [WBS-1:0]                around_q;    // write-around with strobes
+  logic       [WBS-1:0][BEATS-1:0]     got_q;
+  logic       [WBS-1:0]                sent_q;
+  logic       [WBS-1:0]                busy_q;      // B response not yet received
+  logic       [WBS-1:0]                drained_q;
+  logic       [WBS-1:0][FwdCountW-1:0] forwards_q;  // forwards queued or in progress
+  line_addr_t [WBS-1:0]                line_q;
+
+  assign wb_busy_o = busy_q;
 
   // COMMIT DECODE
-  logic commit_victim;
-  logic commit_around;
-  logic commit_forward;
+  logic       commit_victim;
+  logic       commit_around;
+  logic       commit_alloc;
+  logic       commit_forward;
+  line_addr_t commit_line;
 
   assign commit_victim  = commit_i.valid && commit_i.victim;
   assign commit_around  = commit_i.valid && commit_i.outcome == OUT_WR_AROUND;
+  assign commit_alloc   = commit_victim || commit_around;
   assign commit_forward = commit_i.valid && commit_i.outcome == OUT_RD_FORWARD;
+  assign commit_line    = commit_around ? commit_i.line : commit_i.victim_line;
 
   // CAM
   logic                 forward_room;
@@ -95,7 +103,7 @@ module slc_wb
     cam_o = '0;
     for (int unsigned entry = 0; entry < WBS; entry++) begin
       line_match[entry] = valid_q[entry] && line_q[entry] == lookup_line_i;
-      full_line[entry]  = !around_q[entry] && (&got_q[entry]) && !acked_q[entry];
+      full_line[entry]  = !around_q[entry] && (&got_q[entry]) && busy_q[entry];
       if (line_match[entry]) cam_o.index = WB_W'(entry);
     end
     cam_o.hit       = |line_match;
@@ -107,7 +115,7 @@ module slc_wb
 
   always_comb begin
     free_vector = ~valid_q;
-    if (commit_victim || commit_around) free_vector[commit_i.wb] = 1'b0;
+    if (commit_alloc) free_vector[commit_i.wb] = 1'b0;
     free_valid_o = |free_vector;
     free_index_o = '0;
     for (int entry = WBS - 1; entry >= 0; entry--) begin
@@ -116,12 +124,12 @@ module slc_wb
   end
 
   // SEND ORDER
-  logic            send_push;
-  logic            send_valid;
-  logic            send_pop;
-  logic [WB_W-1:0] send_entry;
-  logic [WB_W:0]   send_count;
-  logic            send_push_ready;
+  logic             send_push;
+  logic             send_valid;
+  logic             send_pop;
+  logic [WB_W-1:0]  send_entry;
+  logic [WB_W:0]    send_count;
+  logic             send_push_ready;
   logic [BEATS-1:0] wr_onehot;
 
   assign wr_ready_o = 1'b1;
@@ -174,50 +182,251 @@ module slc_wb
     .count_o     (forward_count)
   );
 
-  // READ PORT
-  // Sends and forwards alternate when both are waiting.
-  logic                 send_beat_q;
+  // SEND SOURCE
+  // A send beat is read when the output register is empty or being taken. A beat that
+  // arrives to a full register is dropped and read again, beat 1 from the retry register
+  // because its entry has already left the send queue.
+  logic            retry_valid_q;
+  logic [WB_W-1:0] retry_entry_q;
+  logic            send_beat_q;
+  logic            send_ready;
+  logic [WB_W-1:0] send_read_entry;
+  logic            send_read_beat;
+  logic            out_valid_q;
+  logic            out_free;
+  logic            land_valid_q;     // send beat read in the previous cycle
+  logic [WB_W-1:0] land_entry_q;
+  logic            land_beat_q;
+  logic            land;
+  logic            drop;
+
+  assign send_ready      = retry_valid_q || send_valid;
+  assign send_read_entry = retry_valid_q ? retry_entry_q : send_entry;
+  assign send_read_beat  = retry_valid_q || send_beat_q;
+
+  assign out_free = !out_valid_q || wb_ready_i;
+  assign land     = land_valid_q && out_free;
+  assign drop     = land_valid_q && !out_free;
+
+  // FORWARD SOURCE
+  // The forwarded beat goes out straight from the RAM word, so a beat the response queues
+  // do not take is read again before the next one.
+  logic                 shown_q;           // RAM word holds the held beat
+  logic                 held_q;            // beat read but not yet taken
+  logic [WB_W-1:0]      held_entry_q;
+  logic                 held_beat_q;
+  logic                 held_last_q;
+  logic [PORT_W-1:0]    held_port_q;
+  logic [RB_SLOT_W-1:0] held_slot_q;
+  logic                 held_excl_q;
   logic                 forward_second_q;
-  logic                 prefer_forward_q;
-  logic                 send_room;
-  logic                 rsp_room;
-  logic                 send_go;
-  logic                 forward_go;
   logic                 forward_first;
   logic                 forward_beat;
   logic                 forward_last;
+  logic                 taken;
+  logic                 forward_again;
+  logic                 forward_next;
 
   assign forward_first = forward_head.beat_mask[forward_head.crit_beat] ? forward_head.crit_beat :
                                                                           !forward_head.crit_beat;
   assign forward_beat  = forward_second_q ? !forward_first : forward_first;
   assign forward_last  = forward_second_q || !(&forward_head.beat_mask);
 
+  assign taken         = shown_q && rsp_ready_i;
+  assign forward_again = held_q && !taken;
+  assign forward_next  = forward_valid && (!held_q || taken);
+
+  // READ PORT
+  // Sends and forwards alternate when both are waiting.
+  logic            prefer_forward_q;
+  logic            send_want;
+  logic            forward_want;
+  logic            send_go;
+  logic            forward_go;
+  logic [WB_W-1:0] read_entry;
+  logic            read_beat;
+  buf_word_t       ram_word;
+
+  assign send_want    = send_ready && out_free;
+  assign forward_want = forward_again || forward_next;
+
   always_comb begin
-    send_go    = 1'b0;
-    forward_go = 1'b0;
-    if (send_valid && send_room && forward_valid && rsp_room) begin
+    if (send_want && forward_want) begin
       forward_go = prefer_forward_q;
       send_go    = !prefer_forward_q;
     end else begin
-      send_go    = send_valid && send_room;
-      forward_go = forward_valid && rsp_room;
+      send_go    = send_want;
+      forward_go = forward_want;
     end
   end
 
-  assign send_pop    = send_go && send_beat_q;
-  assign forward_pop = forward_go && forward_last;
+  always_comb begin
+    if (send_go) begin
+      read_entry = send_read_entry;
+      read_beat  = send_read_beat;
+    end else if (forward_again) begin
+      read_entry = held_entry_q;
+      read_beat  = held_beat_q;
+    end else begin
+      read_entry = forward_head.wb;
+      read_beat  = forward_beat;
+    end
+  end
+
+  assign send_pop    = send_go && !retry_valid_q && send_beat_q;
+  assign forward_pop = forward_go && !forward_again && forward_last;
+
+  slc_ram_1r1w #(
+    .WIDTH($bits(buf_word_t)),
+    .DEPTH(WBS * BEATS)
+  ) u_ram (
+    .clk_i  (clk_i),
+    .we_i   (wr_valid_i),
+    .waddr_i({wr_wb_i, wr_beat_i}),
+    .wdata_i({wr_i.poison, wr_i.strb, wr_i.data}),
+    .re_i   (send_go || forward_go),
+    .raddr_i({read_entry, read_beat}),
+    .rdata_o(ram_word)
+  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      send_beat_q      <= 1'b0;
-      forward_second_q <= 1'b0;
       prefer_forward_q <= 1'b0;
+      land_valid_q     <= 1'b0;
+      retry_valid_q    <= 1'b0;
+      send_beat_q      <= 1'b0;
+      shown_q          <= 1'b0;
+      held_q           <= 1'b0;
+      forward_second_q <= 1'b0;
     end else begin
-      if (send_go) send_beat_q <= !send_beat_q;
-      if (forward_go) forward_second_q <= !forward_last;
       if (send_go || forward_go) prefer_forward_q <= send_go;
+      land_valid_q <= send_go;
+
+      if (send_go && retry_valid_q) begin
+        retry_valid_q <= 1'b0;
+      end else if (drop && land_beat_q) begin
+        retry_valid_q <= 1'b1;
+      end
+      if (send_go && !retry_valid_q) begin
+        send_beat_q <= !send_beat_q;
+      end else if (drop && !land_beat_q) begin
+        send_beat_q <= 1'b0;
+      end
+
+      shown_q <= forward_go;
+      if (forward_go) begin
+        held_q <= 1'b1;
+      end else if (taken) begin
+        held_q <= 1'b0;
+      end
+      if (forward_go && !forward_again) forward_second_q <= !forward_last;
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (send_go) begin
+      land_entry_q <= send_read_entry;
+      land_beat_q  <= send_read_beat;
+    end
+    if (drop && land_beat_q) begin
+      retry_entry_q <= land_entry_q;
+    end
+    if (forward_go && !forward_again) begin
+      held_entry_q <= forward_head.wb;
+      held_beat_q  <= forward_beat;
+      held_last_q  <= forward_last;
+      held_port_q  <= forward_head.port;
+      held_slot_q  <= forward_head.slot;
+      held_excl_q  <= forward_head.excl;
+    end
+  end
+
+  // LINE ADDRESS COPIES
+  // Two copies of the entry lines, one read for the memory beats and one for error events.
+  line_addr_t send_line;
+  line_addr_t error_line;
+
+  slc_ram_1r1w #(
+    .WIDTH(LA_W),
+    .DEPTH(WBS),
+    .MACRO(1'b1)
+  ) u_send_line (
+    .clk_i  (clk_i),
+    .we_i   (commit_alloc),
+    .waddr_i(commit_i.wb),
+    .wdata_i(commit_line),
+    .re_i   (send_go),
+    .raddr_i(send_read_entry),
+    .rdata_o(send_line)
+  );
+
+  slc_ram_1r1w #(
+    .WIDTH(LA_W),
+    .DEPTH(WBS),
+    .MACRO(1'b1)
+  ) u_error_line (
+    .clk_i  (clk_i),
+    .we_i   (commit_alloc),
+    .waddr_i(commit_i.wb),
+    .wdata_i(commit_line),
+    .re_i   (wb_ack_valid_i),
+    .raddr_i(wb_ack_i.wb),
+    .rdata_o(error_line)
+  );
+
+  // MEMORY BEATS
+  wb_beat_t out_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (land) begin
+      out_valid_q <= 1'b1;
+    end else if (wb_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (land) begin
+      out_q <= '{
+        line:   send_line,
+        wb:     land_entry_q,
+        beat:   land_beat_q,
+        last:   land_beat_q,
+        data:   ram_word.data,
+        strb:   ram_word.strb,
+        poison: ram_word.poison
+      };
+    end
+  end
+
+  assign wb_valid_o = out_valid_q;
+  assign wb_o       = out_q;
+
+  // FORWARDED BEATS
+  axi_resp_e rsp_resp;
+
+  always_comb begin
+    if (|ram_word.poison) begin
+      rsp_resp = RESP_SLVERR;
+    end else if (held_excl_q) begin
+      rsp_resp = RESP_EXOKAY;
+    end else begin
+      rsp_resp = RESP_OKAY;
+    end
+  end
+
+  assign rsp_valid_o = shown_q;
+  assign rsp_o = '{
+    port:   held_port_q,
+    slot:   held_slot_q,
+    beat:   held_beat_q,
+    last:   held_last_q,
+    resp:   rsp_resp,
+    data:   ram_word.data,
+    poison: ram_word.poison
+  };
 
   // ENTRY UPDATE
   logic [AckDrain-1:0]           drain_valid_q;
@@ -239,9 +448,9 @@ module slc_wb
     logic forward_here;
     logic forward_done;
 
-    assign alloc        = (commit_victim || commit_around) && commit_i.wb == WB_W'(entry);
+    assign alloc        = commit_alloc && commit_i.wb == WB_W'(entry);
     assign forward_here = commit_forward && commit_i.wb == WB_W'(entry);
-    assign forward_done = forward_pop && forward_head.wb == WB_W'(entry);
+    assign forward_done = taken && held_last_q && held_entry_q == WB_W'(entry);
 
     assign release_entry[entry] = valid_q[entry] && drained_q[entry] &&
                                   forwards_q[entry] == '0 && !forward_here;
@@ -252,7 +461,7 @@ module slc_wb
         around_q[entry]   <= 1'b0;
         got_q[entry]      <= '0;
         sent_q[entry]     <= 1'b0;
-        acked_q[entry]    <= 1'b0;
+        busy_q[entry]     <= 1'b0;
         drained_q[entry]  <= 1'b0;
         forwards_q[entry] <= '0;
       end else begin
@@ -261,7 +470,7 @@ module slc_wb
           around_q[entry]  <= commit_around;
           got_q[entry]     <= '0;
           sent_q[entry]    <= 1'b0;
-          acked_q[entry]   <= 1'b0;
+          busy_q[entry]    <= 1'b1;
           drained_q[entry] <= 1'b0;
         end else if (release_entry[entry]) begin
           valid_q[entry] <= 1'b0;
@@ -269,11 +478,11 @@ module slc_wb
         if (wr_valid_i && wr_wb_i == WB_W'(entry)) begin
           got_q[entry][wr_beat_i] <= 1'b1;
         end
-        if (send_pop && send_entry == WB_W'(entry)) begin
+        if (land && land_beat_q && land_entry_q == WB_W'(entry)) begin
           sent_q[entry] <= 1'b1;
         end
         if (wb_ack_valid_i && wb_ack_i.wb == WB_W'(entry)) begin
-          acked_q[entry] <= 1'b1;
+          busy_q[entry] <= 1'b0;
         end
         if (drain_valid_q[AckDrain-1] && drain_entry_q[AckDrain-1] == WB_W'(entry)) begin
           drained_q[entry] <= 1'b1;
@@ -285,162 +494,30 @@ module slc_wb
 
     always_ff @(posedge clk_i) begin
       if (alloc) begin
-        line_q[entry] <= commit_around ? commit_i.line : commit_i.victim_line;
+        line_q[entry] <= commit_line;
       end
     end
   end
 
   assign freed_o = release_entry;
 
-  // LINE BUFFER
-  typedef struct packed {
-    logic [WORDS_PER_BEAT-1:0] poison;
-    logic [BEAT_STRB_W-1:0]    strb;
-    logic [BEAT_W-1:0]         data;
-  } buf_word_t;
-
-  logic                   read_valid_q;
-  logic                   read_send_q;
-  logic [WB_W-1:0]        read_entry_q;
-  logic                   read_beat_q;
-  logic                   read_last_q;
-  line_addr_t             read_line_q;
-  logic [PORT_W-1:0]      read_port_q;
-  logic [RB_SLOT_W-1:0]   read_slot_q;
-  logic                   read_excl_q;
-  buf_word_t              ram_word;
-  logic [WB_W-1:0]        read_entry;
-  logic                   read_beat;
-
-  assign read_entry = send_go ? send_entry : forward_head.wb;
-  assign read_beat  = send_go ? send_beat_q : forward_beat;
-
-  slc_ram_1r1w #(
-    .WIDTH($bits(buf_word_t)),
-    .DEPTH(WBS * BEATS)
-  ) u_ram (
-    .clk_i  (clk_i),
-    .we_i   (wr_valid_i),
-    .waddr_i({wr_wb_i, wr_beat_i}),
-    .wdata_i({wr_i.poison, wr_i.strb, wr_i.data}),
-    .re_i   (send_go || forward_go),
-    .raddr_i({read_entry, read_beat}),
-    .rdata_o(ram_word)
-  );
+  // WRITE-BACK ERROR EVENT
+  logic error_valid_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_valid_q <= 1'b0;
+      error_valid_q <= 1'b0;
     end else begin
-      read_valid_q <= send_go || forward_go;
+      error_valid_q <= wb_ack_valid_i && wb_ack_i.resp[1];
     end
   end
-
-  always_ff @(posedge clk_i) begin
-    if (send_go || forward_go) begin
-      read_send_q    <= send_go;
-      read_entry_q   <= read_entry;
-      read_beat_q    <= read_beat;
-      read_last_q    <= send_go ? send_beat_q : forward_last;
-      read_line_q    <= line_q[read_entry];
-      read_port_q    <= forward_head.port;
-      read_slot_q    <= forward_head.slot;
-      read_excl_q    <= forward_head.excl;
-    end
-  end
-
-  // MEMORY BEATS
-  wb_beat_t              out_beat;
-  logic                  out_push;
-  logic                  out_push_ready;
-  logic [OutCountW-1:0]  out_count;
-
-  assign out_push = read_valid_q && read_send_q;
-  assign out_beat = '{
-    line:   read_line_q,
-    wb:     read_entry_q,
-    beat:   read_beat_q,
-    last:   read_last_q,
-    data:   ram_word.data,
-    strb:   ram_word.strb,
-    poison: ram_word.poison
-  };
-  assign send_room = 32'(out_count) + 32'(out_push) < OutDepth + 32'(wb_valid_o && wb_ready_i);
-
-  slc_fifo #(
-    .T    (wb_beat_t),
-    .DEPTH(OutDepth)
-  ) u_out_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(out_push),
-    .push_ready_o(out_push_ready),
-    .push_data_i (out_beat),
-    .pop_valid_o (wb_valid_o),
-    .pop_ready_i (wb_ready_i),
-    .pop_data_o  (wb_o),
-    .count_o     (out_count)
-  );
-
-  // FORWARDED BEATS
-  rd_rsp_t              rsp_beat;
-  logic                 rsp_push;
-  logic                 rsp_push_ready;
-  logic [OutCountW-1:0] rsp_count;
-  axi_resp_e            rsp_resp;
 
   always_comb begin
-    if (|ram_word.poison) begin
-      rsp_resp = RESP_SLVERR;
-    end else if (read_excl_q) begin
-      rsp_resp = RESP_EXOKAY;
-    end else begin
-      rsp_resp = RESP_OKAY;
-    end
+    err_evt_o       = '0;
+    err_evt_o.valid = error_valid_q;
+    err_evt_o.kind  = ERR_WB_RESP;
+    err_evt_o.line  = error_line;
   end
-
-  assign rsp_push = read_valid_q && !read_send_q;
-  assign rsp_beat = '{
-    port:   read_port_q,
-    slot:   read_slot_q,
-    beat:   read_beat_q,
-    last:   read_last_q,
-    resp:   rsp_resp,
-    data:   ram_word.data,
-    poison: ram_word.poison
-  };
-  assign rsp_room = 32'(rsp_count) + 32'(rsp_push) < OutDepth + 32'(rsp_valid_o && rsp_ready_i);
-
-  slc_fifo #(
-    .T    (rd_rsp_t),
-    .DEPTH(OutDepth)
-  ) u_rsp_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(rsp_push),
-    .push_ready_o(rsp_push_ready),
-    .push_data_i (rsp_beat),
-    .pop_valid_o (rsp_valid_o),
-    .pop_ready_i (rsp_ready_i),
-    .pop_data_o  (rsp_o),
-    .count_o     (rsp_count)
-  );
-
-  // WRITE-BACK ERROR EVENT
-  err_evt_t err_evt_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_evt_q <= '0;
-    end else begin
-      err_evt_q       <= '0;
-      err_evt_q.valid <= wb_ack_valid_i && wb_ack_i.resp[1];
-      err_evt_q.kind  <= ERR_WB_RESP;
-      err_evt_q.line  <= line_q[wb_ack_i.wb];
-    end
-  end
-
-  assign err_evt_o = err_evt_q;
 
   // ASSERTIONS
 `ifndef SYNTHESIS
@@ -455,7 +532,7 @@ module slc_wb
 
   `SLC_ASSERT(lines_unique_a, !line_shared())
   `SLC_ASSERT(victim_or_around_a, !(commit_victim && commit_around))
-  `SLC_ASSERT(alloc_free_a, commit_victim || commit_around |-> !valid_q[commit_i.wb])
+  `SLC_ASSERT(alloc_free_a, commit_alloc |-> !valid_q[commit_i.wb])
   `SLC_ASSERT(around_has_beats_a, commit_around |-> commit_i.beat_mask != '0)
   `SLC_ASSERT(wr_expected_a,
               wr_valid_i |-> valid_q[wr_wb_i] && !got_q[wr_wb_i][wr_beat_i])
@@ -466,11 +543,29 @@ module slc_wb
   `SLC_ASSERT(forward_room_a, commit_forward |-> forward_push_ready)
   `SLC_ASSERT(ack_expected_a,
               wb_ack_valid_i |-> valid_q[wb_ack_i.wb] && sent_q[wb_ack_i.wb] &&
-                                 !acked_q[wb_ack_i.wb])
+                                 busy_q[wb_ack_i.wb])
   `SLC_ASSERT(send_room_a, send_push |-> send_push_ready)
   `SLC_ASSERT(send_count_a, 32'(send_count) <= $countones(valid_q))
-  `SLC_ASSERT(out_room_a, out_push |-> out_push_ready)
-  `SLC_ASSERT(rsp_room_a, rsp_push |-> rsp_push_ready)
+  `SLC_ASSERT(drop_alone_a, drop |-> !send_go)
+  `SLC_ASSERT(shown_held_a, shown_q |-> held_q)
+  `SLC_ASSERT(busy_valid_a, (busy_q & ~valid_q) == '0)
+
+  // Beat 1 of an entry lands right after its beat 0
+  logic             landed_first_q;
+  logic [WB_W-1:0]  landed_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_first_q <= 1'b0;
+      landed_entry_q <= '0;
+    end else if (land) begin
+      landed_first_q <= !land_beat_q;
+      landed_entry_q <= land_entry_q;
+    end
+  end
+
+  `SLC_ASSERT(send_order_a, land |-> land_beat_q == landed_first_q &&
+                                     (!land_beat_q || land_entry_q == landed_entry_q))
   `SLC_ASSERT(wb_stable_a, wb_valid_o && !wb_ready_i |=> wb_valid_o && $stable(wb_o))
 `endif
 

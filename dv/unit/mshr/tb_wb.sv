@@ -115,6 +115,7 @@ module tb_wb;
   int forward_pct;
   int committed;
   int cov_victim, cov_around_single, cov_forward, cov_forward_after_ack, cov_b_error, cov_poison;
+  int cov_send_drop, cov_forward_again;
 
   function automatic void fail(string msg);
     errors++;
@@ -310,6 +311,10 @@ module tb_wb;
       end
       #1;
 
+      // read port retries inside the unit
+      if (u_dut.drop) cov_send_drop++;
+      if (u_dut.forward_go && u_dut.forward_again) cov_forward_again++;
+
       // handshakes at the coming edge
       if (wr_valid && wr_ready) begin
         automatic wr_item_t item = wr_items.pop_front();
@@ -398,8 +403,9 @@ module tb_wb;
     $display("ops %0d, cycles %0d", committed, cycle);
     $display("coverage: victim %0d around_single %0d forward %0d forward_after_ack %0d b_error %0d poison %0d",
              cov_victim, cov_around_single, cov_forward, cov_forward_after_ack, cov_b_error, cov_poison);
+    $display("coverage: send_drop %0d forward_again %0d", cov_send_drop, cov_forward_again);
     if (cov_victim == 0 || cov_around_single == 0 || cov_forward == 0 || cov_forward_after_ack == 0 ||
-        cov_b_error == 0 || cov_poison == 0) begin
+        cov_b_error == 0 || cov_poison == 0 || cov_send_drop == 0 || cov_forward_again == 0) begin
       fail("a required case was not reached");
     end
     if (errors == 0) $display("RESULT: PASS");
