@@ -136,10 +136,10 @@ module slc_wb
   assign wr_onehot  = BEATS'(1) << wr_beat_i;
   assign send_push  = wr_valid_i && (&(got_q[wr_wb_i] | wr_onehot));
 
-  slc_fifo #(
+  slc_wb_queue #(
     .T    (logic [WB_W-1:0]),
     .DEPTH(WBS)
-  ) u_send_fifo (
+  ) u_send_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .push_valid_i(send_push),
@@ -167,10 +167,10 @@ module slc_wb
     excl:      commit_i.excl
   };
 
-  slc_fifo #(
+  slc_wb_queue #(
     .T    (forward_t),
     .DEPTH(FwdDepth)
-  ) u_forward_fifo (
+  ) u_forward_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .push_valid_i(commit_forward),
@@ -341,10 +341,39 @@ module slc_wb
     end
   end
 
+  // MEMORY BEATS
+  logic [WB_W-1:0] out_entry_q;
+  logic            out_beat_q;
+  buf_word_t       out_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (land) begin
+      out_valid_q <= 1'b1;
+    end else if (wb_ready_i) begin
+      out_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (land) begin
+      out_entry_q <= land_entry_q;
+      out_beat_q  <= land_beat_q;
+      out_word_q  <= ram_word;
+    end
+  end
+
   // LINE ADDRESS COPIES
-  // Two copies of the entry lines, one read for the memory beats and one for error events.
+  // Two copies of the entry lines, one for the memory beats and one for error events. The
+  // line of the beat on wb_o is read again every cycle while it waits.
   line_addr_t send_line;
   line_addr_t error_line;
+  logic       send_line_read;
+  logic [WB_W-1:0] send_line_entry;
+
+  assign send_line_read  = land || (out_valid_q && !wb_ready_i);
+  assign send_line_entry = land ? land_entry_q : out_entry_q;
 
   slc_ram_1r1w #(
     .WIDTH(LA_W),
@@ -355,8 +384,8 @@ module slc_wb
     .we_i   (commit_alloc),
     .waddr_i(commit_i.wb),
     .wdata_i(commit_line),
-    .re_i   (send_go),
-    .raddr_i(send_read_entry),
+    .re_i   (send_line_read),
+    .raddr_i(send_line_entry),
     .rdata_o(send_line)
   );
 
@@ -374,35 +403,16 @@ module slc_wb
     .rdata_o(error_line)
   );
 
-  // MEMORY BEATS
-  wb_beat_t out_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (land) begin
-      out_valid_q <= 1'b1;
-    end else if (wb_ready_i) begin
-      out_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (land) begin
-      out_q <= '{
-        line:   send_line,
-        wb:     land_entry_q,
-        beat:   land_beat_q,
-        last:   land_beat_q,
-        data:   ram_word.data,
-        strb:   ram_word.strb,
-        poison: ram_word.poison
-      };
-    end
-  end
-
   assign wb_valid_o = out_valid_q;
-  assign wb_o       = out_q;
+  assign wb_o = '{
+    line:   send_line,
+    wb:     out_entry_q,
+    beat:   out_beat_q,
+    last:   out_beat_q,
+    data:   out_word_q.data,
+    strb:   out_word_q.strb,
+    poison: out_word_q.poison
+  };
 
   // FORWARDED BEATS
   axi_resp_e rsp_resp;

@@ -7,6 +7,7 @@ slc_tagpipe.sv
 slc_maint.sv
 slc_mshr_buf.sv
 slc_mshr.sv
+slc_wb_queue.sv
 slc_wb.sv
 slc_data_array.sv
 slc_data.sv
