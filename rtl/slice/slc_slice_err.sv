@@ -15,36 +15,83 @@ module slc_slice_err
   `include "slc_assert.svh"
 
   localparam int unsigned IdxW = (SOURCES > 1) ? $clog2(SOURCES) : 1;
+  localparam int unsigned PtrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+  localparam int unsigned CountW = $clog2(DEPTH + 1);
 
-  logic     [SOURCES-1:0] push_ready;
+  // The valid bit is not stored
+  typedef struct packed {
+    err_kind_e          kind;
+    logic [SET_W-1:0]   set;
+    logic [WAY_W-1:0]   way;
+    line_addr_t         line;
+    logic [7:0]         syndrome;
+  } payload_t;
+
   logic     [SOURCES-1:0] pending;
   logic     [SOURCES-1:0] grant;
   logic     [SOURCES-1:0] lost;
-  err_evt_t [SOURCES-1:0] head;
+  payload_t [SOURCES-1:0] head;
   logic     [IdxW-1:0]    grant_index;
   logic                   grant_valid;
 
   // SOURCE QUEUES
+  // Each queue keeps its events in its own RAM and reads the head again every cycle, because
+  // the word is valid only in the cycle after its read. An event written into an empty queue
+  // reaches the head one cycle later than the pointers.
   for (genvar source = 0; source < SOURCES; source++) begin : g_source
-    assign lost[source] = evt_i[source].valid && !push_ready[source];
+    logic [PtrW-1:0]   head_q;
+    logic [PtrW-1:0]   head_d;
+    logic [PtrW-1:0]   tail_q;
+    logic [CountW-1:0] count_q;
+    logic              fresh_q;   // the only event was written in the previous cycle
+    logic              push;
+    logic              pop;
+    payload_t          payload;
 
-    slc_fifo #(
-      .T     (err_evt_t),
-      .DEPTH (DEPTH)
-    ) u_fifo (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .push_valid_i (evt_i[source].valid && push_ready[source]),
-      .push_ready_o (push_ready[source]),
-      .push_data_i  (evt_i[source]),
-      .pop_valid_o  (pending[source]),
-      .pop_ready_i  (grant[source]),
-      .pop_data_o   (head[source]),
-      // verilator lint_off PINCONNECTEMPTY
-      // Fullness is taken from push_ready.
-      .count_o      ()
-      // verilator lint_on PINCONNECTEMPTY
+    assign push    = evt_i[source].valid && count_q != CountW'(DEPTH);
+    assign pop     = grant[source];
+    assign lost[source] = evt_i[source].valid && count_q == CountW'(DEPTH);
+    assign pending[source] = count_q != '0 && !(fresh_q && count_q == CountW'(1));
+
+    assign head_d  = (pop && head_q == PtrW'(DEPTH - 1)) ? '0 : head_q + PtrW'(pop);
+    assign payload = '{
+      kind:     evt_i[source].kind,
+      set:      evt_i[source].set,
+      way:      evt_i[source].way,
+      line:     evt_i[source].line,
+      syndrome: evt_i[source].syndrome
+    };
+
+    slc_ram_1r1w #(
+      .WIDTH ($bits(payload_t)),
+      .DEPTH (DEPTH),
+      .MACRO (1'b1)
+    ) u_ram (
+      .clk_i   (clk_i),
+      .we_i    (push),
+      .waddr_i (tail_q),
+      .wdata_i (payload),
+      .re_i    (count_q != '0 || evt_i[source].valid),
+      .raddr_i (head_d),
+      .rdata_o (head[source])
     );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        head_q  <= '0;
+        tail_q  <= '0;
+        count_q <= '0;
+        fresh_q <= 1'b0;
+      end else begin
+        head_q  <= head_d;
+        count_q <= count_q + CountW'(push) - CountW'(pop);
+        fresh_q <= push && count_q == CountW'(pop);
+        if (push) tail_q <= (tail_q == PtrW'(DEPTH - 1)) ? '0 : tail_q + 1'b1;
+      end
+    end
+
+    `SLC_ASSERT(count_in_range_a, count_q <= CountW'(DEPTH))
+    `SLC_ASSERT(pop_pending_a, pop |-> pending[source])
   end
 
   // OUTPUT
@@ -75,9 +122,13 @@ module slc_slice_err
       evt_o    <= '0;
       losses_q <= '0;
     end else begin
-      evt_o       <= head[grant_index];
-      evt_o.valid <= grant_valid;
-      losses_q    <= losses_sum[LossW] ? '1 : losses_sum[LossW-1:0];
+      evt_o.valid    <= grant_valid;
+      evt_o.kind     <= head[grant_index].kind;
+      evt_o.set      <= head[grant_index].set;
+      evt_o.way      <= head[grant_index].way;
+      evt_o.line     <= head[grant_index].line;
+      evt_o.syndrome <= head[grant_index].syndrome;
+      losses_q       <= losses_sum[LossW] ? '1 : losses_sum[LossW-1:0];
     end
   end
 
