@@ -71,7 +71,7 @@ module slc_slice_err
       .we_i    (push),
       .waddr_i (tail_q),
       .wdata_i (payload),
-      .re_i    (count_q != '0 || evt_i[source].valid),
+      .re_i    (count_q != '0),
       .raddr_i (head_d),
       .rdata_o (head[source])
     );

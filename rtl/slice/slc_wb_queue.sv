@@ -54,7 +54,7 @@ module slc_wb_queue #(
     .we_i   (push),
     .waddr_i(tail_q),
     .wdata_i(push_data_i),
-    .re_i   (count_q != '0 || push_valid_i),
+    .re_i   (count_q != '0),
     .raddr_i(head_d),
     .rdata_o(pop_data_o)
   );
