@@ -211,6 +211,56 @@ The entry hits the CAM from allocation until it frees, so every op on its line
 parks until then and the line is never read and written, or written twice, at
 memory. ``lines_unique_a`` checks that no two valid entries hold one line.
 
+Storage
+~~~~~~~
+
+Only what is compared or decided on every cycle stays in flops. Everything
+else is placed in ``slc_ram_1r1w`` arrays mapped onto macros.
+
+==================  ===========  ====================================================
+State               Kept in      Read by
+==================  ===========  ====================================================
+line (CAM copy)     flops        the T1 lookup
+entry state         flops        CAM, free index, release
+line buffer         32 x 292     sends and forwards, one read per cycle
+line (send copy)    16 x 34      the line of the beat on ``wb_o``
+line (error copy)   16 x 34      the ``ERR_WB_RESP`` event
+send queue          16 x 4       entries in completion order
+forward queue       8 x 16       committed forwards
+memory beat         flops        ``wb_o`` except its line
+==================  ===========  ====================================================
+
+The two queues (``slc_wb_queue``) read their head word again in every cycle
+that they hold an entry, because a word is valid only in the cycle after its
+read. An entry pushed into an empty queue therefore reaches the head one cycle
+after the push.
+
+Every output that ``slc_data`` or ``slc_slice_rsp`` decides on is a register:
+``wb_valid_o``, ``rsp_valid_o``, ``rsp_o.port`` and ``wb_busy_o``. The data
+and response code of a forwarded beat come from the line buffer word, and
+the line on ``wb_o`` comes from the send copy, which is read again while the
+beat waits.
+
+Read port
+~~~~~~~~~
+
+The line buffer has one read port. Sends and forwards alternate when both
+wait.
+
+- A send beat is read when the memory beat register is empty or is being
+  taken. Its word lands in the register in the next cycle. If memory did not
+  take the previous beat in that cycle, the word is dropped and the beat is
+  read again later. A dropped beat 1 waits in a retry register, because its
+  entry has already left the send queue, and it goes ahead of the queue so
+  that beat 1 always follows beat 0.
+- A forwarded beat is shown on ``rsp_o`` in the cycle after its read. A beat
+  that ``slc_slice_rsp`` does not take is read again before the next one, so
+  ``rsp_valid_o`` can drop for a cycle when a send has the port.
+
+With empty queues and a free port, the first beat of a forward is on
+``rsp_o`` three cycles after its commit, and beat 0 of a line is on ``wb_o``
+four cycles after the ``wr_*`` beat that completes the line.
+
 Forwarding
 ~~~~~~~~~~
 
@@ -218,15 +268,15 @@ Forwarding
 B response yet. ``OUT_RD_FORWARD`` queues the read in an 8-entry forward
 queue. Forwarded beats follow the target rules of the MSHR: the beats of the
 mask, critical beat first, SLVERR with the poison bits when a word is
-poisoned, EXOKAY for an exclusive read, OKAY otherwise. The read port of the
-buffer alternates between sends and forwards when both wait.
+poisoned, EXOKAY for an exclusive read, OKAY otherwise.
 
 ``full_line`` is withheld while the forward queue holds more than two reads,
 so the up to five reads between a T1 lookup and ``commit_i`` always fit, and
 from the B response on. A read that finds ``full_line`` low parks until the
 entry frees. The six-cycle delay before freeing covers the lookup-to-commit
 latency, so a forward decided on a lookup before the B response still finds
-the line in the buffer.
+the line in the buffer. A forward counts against its entry until its last
+beat is taken.
 
 Verification notes
 ------------------
@@ -241,8 +291,11 @@ Verification notes
   forwards committed four cycles after their lookup (some after the B
   response), B errors and poison. It compares ``wb_busy_o`` with the model
   every cycle and checks the line of every ``ERR_WB_RESP`` event. A stress run with a slow response side
-  checks that committed forwards always fit the forward queue.
+  checks that committed forwards always fit the forward queue. Both runs fail
+  unless a send beat was dropped at the memory beat register and a forwarded
+  beat was read again, and both are run with ``SLC_RAM_X`` as well.
 - The MSHR asserts that no two open entries hold one line, that merges owed
   never underflow or overflow, and the retirement bound. The write-back buffer
-  asserts line uniqueness, queue room and the protocol of ``wr_*`` and
-  ``wb_ack_i``.
+  asserts line uniqueness, queue room, the protocol of ``wr_*`` and
+  ``wb_ack_i``, and that beat 1 of a line reaches the memory beat register
+  right after its beat 0.
