@@ -232,8 +232,9 @@ memory beat         flops        ``wb_o`` except its line
 
 The two queues (``slc_wb_queue``) read their head word again in every cycle
 that they hold an entry, because a word is valid only in the cycle after its
-read. An entry pushed into an empty queue therefore reaches the head one cycle
-after the push.
+read. An entry pushed into an empty forward queue therefore reaches the head
+one cycle after the push. The send queue keeps a register copy of such an
+entry, so the entry is at its head in the next cycle.
 
 Every output that ``slc_data`` or ``slc_slice_rsp`` decides on is a register:
 ``wb_valid_o``, ``rsp_valid_o``, ``rsp_o.port`` and ``wb_busy_o``. The data
@@ -259,7 +260,7 @@ wait.
 
 With empty queues and a free port, the first beat of a forward is on
 ``rsp_o`` three cycles after its commit, and beat 0 of a line is on ``wb_o``
-four cycles after the ``wr_*`` beat that completes the line.
+three cycles after the ``wr_*`` beat that completes the line.
 
 Forwarding
 ~~~~~~~~~~

@@ -138,7 +138,8 @@ module slc_wb
 
   slc_wb_queue #(
     .T    (logic [WB_W-1:0]),
-    .DEPTH(WBS)
+    .DEPTH(WBS),
+    .EARLY(1'b1)
   ) u_send_queue (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),

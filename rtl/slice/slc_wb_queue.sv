@@ -2,6 +2,7 @@
 module slc_wb_queue #(
   parameter type         T     = logic [7:0],
   parameter int unsigned DEPTH = 8,
+  parameter bit          EARLY = 1'b0,  // entry pushed into an empty queue is at the head next cycle
   localparam int unsigned CountW = $clog2(DEPTH + 1)
 ) (
   input  logic              clk_i,
@@ -26,6 +27,7 @@ module slc_wb_queue #(
   logic              fresh_q;     // the only entry was written in the previous cycle
   logic              push;
   logic              pop;
+  T                  ram_word;
 
   function automatic logic [PtrW-1:0] next_ptr(logic [PtrW-1:0] ptr);
     return (ptr == PtrW'(DEPTH - 1)) ? '0 : ptr + 1'b1;
@@ -35,8 +37,12 @@ module slc_wb_queue #(
   assign count_o      = count_q;
 
   // A word written in one cycle can be read from the next, so an entry pushed into an empty
-  // queue is a cycle late at the head.
-  assign pop_valid_o = count_q != '0 && !(fresh_q && count_q == CountW'(1));
+  // queue is a cycle late at the head unless EARLY keeps a copy of it.
+  if (EARLY) begin : g_early
+    assign pop_valid_o = count_q != '0;
+  end else begin : g_late
+    assign pop_valid_o = count_q != '0 && !(fresh_q && count_q == CountW'(1));
+  end
 
   assign push   = push_valid_i && push_ready_o;
   assign pop    = pop_valid_o && pop_ready_i;
@@ -56,8 +62,20 @@ module slc_wb_queue #(
     .wdata_i(push_data_i),
     .re_i   (count_q != '0),
     .raddr_i(head_d),
-    .rdata_o(pop_data_o)
+    .rdata_o(ram_word)
   );
+
+  if (EARLY) begin : g_copy
+    T fresh_word_q;
+
+    always_ff @(posedge clk_i) begin
+      if (push) fresh_word_q <= push_data_i;
+    end
+
+    assign pop_data_o = fresh_q ? fresh_word_q : ram_word;
+  end else begin : g_no_copy
+    assign pop_data_o = ram_word;
+  end
 
   // POINTERS
   always_ff @(posedge clk_i or negedge rst_ni) begin
