@@ -184,8 +184,8 @@ module slc_wb
   );
 
   // SEND SOURCE
-  // A send beat is read when the output register is empty or being taken. A beat that
-  // arrives to a full register is dropped and read again, beat 1 from the retry register
+  // A send beat is read when the output register is empty or being taken. A word that
+  // arrives at a full register is dropped and read again, beat 1 from the retry register
   // because its entry has already left the send queue.
   logic            retry_valid_q;
   logic [WB_W-1:0] retry_entry_q;
