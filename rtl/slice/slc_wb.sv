@@ -368,9 +368,9 @@ module slc_wb
   // LINE ADDRESS COPIES
   // Two copies of the entry lines, one for the memory beats and one for error events. The
   // line of the beat on wb_o is read again every cycle while it waits.
-  line_addr_t send_line;
-  line_addr_t error_line;
-  logic       send_line_read;
+  line_addr_t      send_line;
+  line_addr_t      error_line;
+  logic            send_line_read;
   logic [WB_W-1:0] send_line_entry;
 
   assign send_line_read  = land || (out_valid_q && !wb_ready_i);
