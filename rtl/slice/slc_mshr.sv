@@ -73,17 +73,26 @@ module slc_mshr
   // Counted cycles from the last fill beat to retirement; see the retirement bound notes.
   localparam int unsigned RetireBound = MSHRS * (BEATS * MSHR_TARGETS + 1) + 8;
 
+  // The fill queue holds at most one request per entry. A power of two lets the pointers wrap.
+  localparam int unsigned FillDepth = 32;
+  localparam int unsigned FillPtrW = $clog2(FillDepth);
+
   typedef struct packed {
     logic [PORT_W-1:0]    port;
     logic [RB_SLOT_W-1:0] slot;
-    logic [BEATS-1:0]     beat_mask;
-    logic                 crit_beat;
     logic                 excl;
   } target_t;
 
+  typedef struct packed {
+    line_addr_t        line;
+    logic [SET_W-1:0]  set;
+    logic [WAY_W-1:0]  way;
+    logic [PART_W-1:0] part;
+  } place_t;
+
   // ENTRY STATE
   logic       [MSHRS-1:0]              valid_q;
-  logic       [MSHRS-1:0]              open_q;         // matchable by the CAM
+  logic       [MSHRS-1:0]              open_q;         // matchable by the CAM, implies valid
   logic       [MSHRS-1:0]              noalloc_q;
   logic       [MSHRS-1:0]              dirty_q;        // writes merged
   logic       [MSHRS-1:0]              error_q;        // fill answered with an error
@@ -100,12 +109,15 @@ module slc_mshr
   logic       [MSHRS-1:0][BEATS-1:0]   inst_read_q;
   logic       [MSHRS-1:0]              marked_q;       // matched a flush selector at its start
 
+  // Compared fields stay in flops. The rest of each entry is in the arrays further down.
   line_addr_t [MSHRS-1:0]              line_q;
   logic       [MSHRS-1:0][SET_W-1:0]   set_q;
   logic       [MSHRS-1:0][WAY_W-1:0]   way_q;
   logic       [MSHRS-1:0][PART_W-1:0]  part_q;
-  logic       [MSHRS-1:0]              crit_q;
-  target_t    [MSHRS-1:0][MSHR_TARGETS-1:0] targets_q;
+
+  // Beat order of each target, needed in the cycle the response beat is chosen
+  logic       [MSHRS-1:0][MSHR_TARGETS-1:0] first_beat_q;
+  logic       [MSHRS-1:0][MSHR_TARGETS-1:0] both_beats_q;
 
   // COMMIT DECODE
   logic             commit_alloc;
@@ -114,7 +126,9 @@ module slc_mshr
   logic             commit_install;
   logic             commit_write;
   logic [OwedW-1:0] commit_beats;
+  logic             commit_first_beat;
   target_t          commit_target;
+  place_t           commit_place;
 
   always_comb begin
     commit_alloc    = 1'b0;
@@ -140,13 +154,19 @@ module slc_mshr
     end
   end
 
-  assign commit_beats  = OwedW'(commit_i.beat_mask[0]) + OwedW'(commit_i.beat_mask[1]);
+  assign commit_beats      = OwedW'(commit_i.beat_mask[0]) + OwedW'(commit_i.beat_mask[1]);
+  assign commit_first_beat = commit_i.beat_mask[commit_i.crit_beat] ? commit_i.crit_beat :
+                                                                     !commit_i.crit_beat;
   assign commit_target = '{
-    port:      commit_i.port,
-    slot:      commit_i.rb_slot,
-    beat_mask: commit_i.beat_mask,
-    crit_beat: commit_i.crit_beat,
-    excl:      commit_i.excl
+    port: commit_i.port,
+    slot: commit_i.rb_slot,
+    excl: commit_i.excl
+  };
+  assign commit_place = '{
+    line: commit_i.line,
+    set:  commit_i.set,
+    way:  commit_i.way,
+    part: commit_i.part
   };
 
   // CAM
@@ -159,11 +179,9 @@ module slc_mshr
     for (int unsigned entry = 0; entry < MSHRS; entry++) begin
       has_reads[entry]    = count_q[entry] != '0;
       targets_full[entry] = count_q[entry] == CountW'(MSHR_TARGETS);
-      line_match[entry]   = valid_q[entry] && open_q[entry] && line_q[entry] == lookup_line_i;
-      if (line_match[entry]) begin
-        cam_o.index = MSHR_W'(entry);
-      end
-      if (valid_q[entry] && open_q[entry] && !noalloc_q[entry] && set_q[entry] == lookup_set_i) begin
+      line_match[entry]   = open_q[entry] && line_q[entry] == lookup_line_i;
+      cam_o.index         = cam_o.index | (MSHR_W'(entry) & {MSHR_W{line_match[entry]}});
+      if (open_q[entry] && !noalloc_q[entry] && set_q[entry] == lookup_set_i) begin
         cam_o.fill_pending[way_q[entry]] = 1'b1;
       end
     end
@@ -173,21 +191,6 @@ module slc_mshr
     cam_o.noalloc      = |(line_match & noalloc_q);
   end
 
-  // FREE ENTRY
-  // The entry named by this cycle's allocation is already taken, because commit_i trails the
-  // T4 decision by a cycle and the next decision reads the free index now.
-  logic [MSHRS-1:0] free_vector;
-
-  always_comb begin
-    free_vector = ~valid_q;
-    if (commit_alloc) free_vector[commit_i.mshr] = 1'b0;
-    free_valid_o = |free_vector;
-    free_index_o = '0;
-    for (int entry = MSHRS - 1; entry >= 0; entry--) begin
-      if (free_vector[entry]) free_index_o = MSHR_W'(entry);
-    end
-  end
-
   // LINE BUFFER PORT ARBITRATION
   // Fills are always accepted, so they take the read port first; merges and install reads come
   // from the in-order data queue and go ahead of target responses.
@@ -195,15 +198,16 @@ module slc_mshr
   logic [MSHRS-1:0]    rsp_requests;
   logic [MSHRS-1:0]    rsp_grant;
   logic [MSHR_W-1:0]   rsp_entry;
+  logic [TargetW-1:0]  rsp_index;
   logic                rsp_room;
   logic                fill_go;
   logic                merge_go;
   logic                inst_go;
   logic                rsp_go;
-  target_t             rsp_target;
   logic                rsp_first_beat;
   logic                rsp_beat;
   logic                rsp_last;
+  target_t             rsp_target;      // in the cycle after rsp_go
 
   assign merge_ready_o   = !fill_valid_i;
   assign inst_rd_ready_o = !fill_valid_i && !merge_valid_i;
@@ -234,11 +238,33 @@ module slc_mshr
   );
 
   // Critical beat first, then the other beat if the target asked for it
-  assign rsp_target     = targets_q[rsp_entry][served_q[rsp_entry][TargetW-1:0]];
-  assign rsp_first_beat = rsp_target.beat_mask[rsp_target.crit_beat] ? rsp_target.crit_beat :
-                                                                      !rsp_target.crit_beat;
+  assign rsp_index      = served_q[rsp_entry][TargetW-1:0];
+  assign rsp_first_beat = first_beat_q[rsp_entry][rsp_index];
   assign rsp_beat       = second_q[rsp_entry] ? !rsp_first_beat : rsp_first_beat;
-  assign rsp_last       = second_q[rsp_entry] || !(&rsp_target.beat_mask);
+  assign rsp_last       = second_q[rsp_entry] || !both_beats_q[rsp_entry][rsp_index];
+
+  // TARGET ARRAY
+  // The port and slot of a target are needed only when the beat leaves the buffer access stage,
+  // so they are read with the beat and reach the buffer a cycle later.
+  logic               target_write;
+  logic [TargetW-1:0] target_write_index;
+
+  assign target_write       = (commit_alloc && !commit_write) || commit_rd_merge;
+  assign target_write_index = commit_alloc ? '0 : count_q[commit_i.mshr][TargetW-1:0];
+
+  slc_ram_1r1w #(
+    .WIDTH($bits(target_t)),
+    .DEPTH(MSHRS * MSHR_TARGETS),
+    .MACRO(1'b1)
+  ) u_targets (
+    .clk_i  (clk_i),
+    .we_i   (target_write),
+    .waddr_i({commit_i.mshr, target_write_index}),
+    .wdata_i(commit_target),
+    .re_i   (rsp_go),
+    .raddr_i({rsp_entry, rsp_index}),
+    .rdata_o(rsp_target)
+  );
 
   // INSTALL SELECTION
   // The selected entry is held in a register until the tag pipeline takes it, so the request
@@ -251,6 +277,7 @@ module slc_mshr
   logic [MSHR_W-1:0] select_index_q;
   logic              select_load;
   logic              install_fire;
+  place_t            install_place;
 
   // Merges still owed do not hold the install back. The data array performs them ahead of the
   // install reads because its op queue is in commit order, and waiting for them would let a
@@ -279,12 +306,28 @@ module slc_mshr
   assign install_fire    = install_valid_o && install_ready_i;
   assign select_load     = !select_valid_q || install_fire;
 
+  // The place of the selected entry is read again every cycle, so the word stays valid while
+  // the request waits.
+  slc_ram_1r1w #(
+    .WIDTH($bits(place_t)),
+    .DEPTH(MSHRS),
+    .MACRO(1'b1)
+  ) u_install_place (
+    .clk_i  (clk_i),
+    .we_i   (commit_alloc),
+    .waddr_i(commit_i.mshr),
+    .wdata_i(commit_place),
+    .re_i   (1'b1),
+    .raddr_i(select_load ? install_select : select_index_q),
+    .rdata_o(install_place)
+  );
+
   always_comb begin
     install_o.mshr  = select_index_q;
-    install_o.line  = line_q[select_index_q];
-    install_o.set   = set_q[select_index_q];
-    install_o.way   = way_q[select_index_q];
-    install_o.part  = part_q[select_index_q];
+    install_o.line  = install_place.line;
+    install_o.set   = install_place.set;
+    install_o.way   = install_place.way;
+    install_o.part  = install_place.part;
     // A write merge committed in this cycle is not yet in the dirty flag. Withdrawing the
     // request instead would lose the one cycle in which a stream of merges leaves T0 free.
     install_o.dirty = dirty_q[select_index_q] || (commit_write && commit_i.mshr == select_index_q);
@@ -322,18 +365,111 @@ module slc_mshr
 
   assign freed_o = retire;
 
+  // FREE ENTRY
+  // The two lowest free entries of the next cycle are kept in registers. The entry that
+  // commit_i allocates is already taken, because commit_i trails the T4 decision by a cycle and
+  // the next decision reads the free index now, so the second one stands in for it.
+  logic [MSHRS-1:0]  valid_next;
+  logic [MSHRS-1:0]  free_next;
+  logic [MSHRS-1:0]  free_rest;
+  logic              first_valid_q;
+  logic [MSHR_W-1:0] first_index_q;
+  logic              second_valid_q;
+  logic [MSHR_W-1:0] second_index_q;
+  logic              first_taken;
+
+  function automatic logic [MSHR_W-1:0] lowest(logic [MSHRS-1:0] vector);
+    lowest = '0;
+    for (int entry = MSHRS - 1; entry >= 0; entry--) begin
+      if (vector[entry]) lowest = MSHR_W'(entry);
+    end
+  endfunction
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < MSHRS; entry++) begin
+      valid_next[entry] = (commit_alloc && commit_i.mshr == MSHR_W'(entry)) ||
+                          (valid_q[entry] && !retire[entry]);
+    end
+    free_next = ~valid_next;
+    free_rest = free_next & (free_next - 1'b1);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_valid_q  <= 1'b1;
+      first_index_q  <= MSHR_W'(0);
+      second_valid_q <= 1'b1;
+      second_index_q <= MSHR_W'(1);
+    end else begin
+      first_valid_q  <= |free_next;
+      first_index_q  <= lowest(free_next);
+      second_valid_q <= |free_rest;
+      second_index_q <= lowest(free_rest);
+    end
+  end
+
+  assign first_taken  = commit_alloc && commit_i.mshr == first_index_q;
+  assign free_valid_o = first_taken ? second_valid_q : first_valid_q;
+  assign free_index_o = first_taken ? second_index_q : first_index_q;
+
   // FLUSH SELECTOR
+  // The selector is registered in the mark cycle with the range end precomputed, and entries
+  // are compared in the next cycle. The output ORs in that compare, so a mark shows in the same
+  // cycle as it would from a compare in the mark cycle.
+  logic              mark_pending_q;
+  logic [MSHRS-1:0]  mark_candidates_q;
+  logic [MSHRS-1:0]  mark_candidates;
+  logic [MSHRS-1:0]  mark_new;
+  flush_sel_e        mark_sel_q;
+  logic [PART_W-1:0] mark_part_q;
+  logic [WAYS-1:0]   mark_ways_q;
+  line_addr_t        mark_base_q;
+  logic [LA_W:0]     mark_end_q;       // base plus lines, one bit wider
+
   function automatic logic flush_selects(line_addr_t line, logic [WAY_W-1:0] way,
                                          logic [PART_W-1:0] part);
-    unique case (flush_sel_i.sel)
-      SEL_PART:  return part == flush_sel_i.part;
-      SEL_RANGE: return line >= flush_sel_i.base && line - flush_sel_i.base < flush_sel_i.lines;
-      SEL_WAY:   return flush_sel_i.ways[way];
+    unique case (mark_sel_q)
+      SEL_PART:  return part == mark_part_q;
+      SEL_RANGE: return line >= mark_base_q && {1'b0, line} < mark_end_q;
+      SEL_WAY:   return mark_ways_q[way];
       default:   return 1'b0;
     endcase
   endfunction
 
-  assign mshr_marked_o = marked_q;
+  // An allocation committed in the mark cycle is a candidate too, because its tag is already in
+  // the set as fill-pending and the sweep would pass it by.
+  always_comb begin
+    for (int unsigned entry = 0; entry < MSHRS; entry++) begin
+      mark_candidates[entry] =
+          (open_q[entry] && !noalloc_q[entry] &&
+           !(commit_install && commit_i.mshr == MSHR_W'(entry))) ||
+          (commit_alloc && commit_i.mshr == MSHR_W'(entry) &&
+           commit_i.outcome != OUT_RD_MISS_NOALLOC);
+      mark_new[entry] = mark_pending_q && mark_candidates_q[entry] &&
+                        flush_selects(line_q[entry], way_q[entry], part_q[entry]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mark_pending_q <= 1'b0;
+    end else begin
+      mark_pending_q <= flush_mark_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (flush_mark_i) begin
+      mark_candidates_q <= mark_candidates;
+      mark_sel_q        <= flush_sel_i.sel;
+      mark_part_q       <= flush_sel_i.part;
+      mark_ways_q       <= flush_sel_i.ways;
+      mark_base_q       <= flush_sel_i.base;
+      mark_end_q        <= {1'b0, flush_sel_i.base} + {1'b0, flush_sel_i.lines};
+    end
+  end
+
+  assign mshr_marked_o = marked_q | mark_new;
 
   // ENTRY UPDATE
   for (genvar entry = 0; entry < MSHRS; entry++) begin : gen_entry
@@ -345,8 +481,6 @@ module slc_mshr
     logic             rsp_here;
     logic [OwedW-1:0] owed_add;
     logic [BEATS-1:0] fill_onehot;
-    logic             mark_open;
-    logic             mark_alloc;
 
     assign mine        = commit_i.mshr == MSHR_W'(entry);
     assign alloc       = commit_alloc && mine;
@@ -356,14 +490,6 @@ module slc_mshr
     assign rsp_here    = rsp_go && rsp_grant[entry];
     assign owed_add    = (commit_write && mine) ? commit_beats : '0;
     assign fill_onehot = BEATS'(1) << fill_i.beat;
-
-    // An allocation committed in the mark cycle is marked too, because its tag is already in the
-    // set as fill-pending and the sweep would pass it by.
-    assign mark_open  = valid_q[entry] && open_q[entry] && !noalloc_q[entry] &&
-                        !(commit_install && mine) &&
-                        flush_selects(line_q[entry], way_q[entry], part_q[entry]);
-    assign mark_alloc = alloc && commit_i.outcome != OUT_RD_MISS_NOALLOC &&
-                        flush_selects(commit_i.line, commit_i.way, commit_i.part);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -408,7 +534,7 @@ module slc_mshr
         end
 
         // Flush marks
-        if (flush_mark_i && (mark_open || mark_alloc)) begin
+        if (mark_new[entry]) begin
           marked_q[entry] <= 1'b1;
         end else if (retire[entry]) begin
           marked_q[entry] <= 1'b0;
@@ -463,70 +589,120 @@ module slc_mshr
       end
     end
 
-    // Payload
+    // Compared fields and beat order
     always_ff @(posedge clk_i) begin
       if (alloc) begin
         line_q[entry] <= commit_i.line;
         set_q[entry]  <= commit_i.set;
         way_q[entry]  <= commit_i.way;
         part_q[entry] <= commit_i.part;
-        crit_q[entry] <= commit_write ? 1'b0 : commit_i.crit_beat;
-        targets_q[entry][0] <= commit_target;
       end
-      if (commit_rd_merge && mine) begin
-        targets_q[entry][count_q[entry][TargetW-1:0]] <= commit_target;
+      if (target_write && mine) begin
+        first_beat_q[entry][target_write_index] <= commit_first_beat;
+        both_beats_q[entry][target_write_index] <= &commit_i.beat_mask;
       end
     end
   end
 
   // FILL REQUESTS
-  logic              fill_fifo_ready;
-  logic [MSHR_W-1:0] fill_head;
-  logic [MSHR_W-1:0] fill_count;   // at most one request per entry
+  // Requests leave in allocation order from a queue in an array. The head is read every cycle;
+  // a push into the word being read is taken from a register, because that read returns the
+  // old word.
+  logic [FillPtrW-1:0] fill_head_q;
+  logic [FillPtrW-1:0] fill_tail_q;
+  logic [FillPtrW-1:0] fill_head_next;
+  logic                fill_pop;
+  fill_req_t           fill_push;
+  fill_req_t           fill_read;
+  fill_req_t           fill_bypass_q;
+  logic                fill_bypass_valid_q;
 
-  slc_fifo #(
-    .T    (logic [MSHR_W-1:0]),
-    .DEPTH(MSHRS)
-  ) u_fill_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(commit_alloc),
-    .push_ready_o(fill_fifo_ready),
-    .push_data_i (commit_i.mshr),
-    .pop_valid_o (fill_req_valid_o),
-    .pop_ready_i (fill_req_ready_i),
-    .pop_data_o  (fill_head),
-    .count_o     (fill_count)
-  );
-
-  assign fill_req_o = '{
-    line:      line_q[fill_head],
-    crit_beat: crit_q[fill_head],
-    mshr:      fill_head
+  assign fill_push = '{
+    line:      commit_i.line,
+    crit_beat: commit_write ? 1'b0 : commit_i.crit_beat,
+    mshr:      commit_i.mshr
   };
 
+  assign fill_req_valid_o = fill_head_q != fill_tail_q;
+  assign fill_pop         = fill_req_valid_o && fill_req_ready_i;
+  assign fill_head_next   = fill_head_q + FillPtrW'(fill_pop);
+
+  slc_ram_1r1w #(
+    .WIDTH($bits(fill_req_t)),
+    .DEPTH(FillDepth),
+    .MACRO(1'b1)
+  ) u_fill_queue (
+    .clk_i  (clk_i),
+    .we_i   (commit_alloc),
+    .waddr_i(fill_tail_q),
+    .wdata_i(fill_push),
+    .re_i   (1'b1),
+    .raddr_i(fill_head_next),
+    .rdata_o(fill_read)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_head_q         <= '0;
+      fill_tail_q         <= '0;
+      fill_bypass_valid_q <= 1'b0;
+    end else begin
+      fill_head_q         <= fill_head_next;
+      fill_tail_q         <= fill_tail_q + FillPtrW'(commit_alloc);
+      fill_bypass_valid_q <= commit_alloc && fill_tail_q == fill_head_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    fill_bypass_q <= fill_push;
+  end
+
+  assign fill_req_o = fill_bypass_valid_q ? fill_bypass_q : fill_read;
+
   // FILL ERROR EVENT
-  logic     fill_complete;
-  logic     fill_failed;
-  err_evt_t err_evt_q;
+  // The place of the filling entry is read with every fill beat and used in the next cycle.
+  logic   fill_complete;
+  logic   fill_failed;
+  logic   err_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  place_t fill_place;     // the partition is not reported
+  // verilator lint_on UNUSEDSIGNAL
 
   assign fill_complete = &(filled_q[fill_i.mshr] | (BEATS'(1) << fill_i.beat));
   assign fill_failed   = error_q[fill_i.mshr] || fill_i.resp[1];
 
+  slc_ram_1r1w #(
+    .WIDTH($bits(place_t)),
+    .DEPTH(MSHRS),
+    .MACRO(1'b1)
+  ) u_fill_place (
+    .clk_i  (clk_i),
+    .we_i   (commit_alloc),
+    .waddr_i(commit_i.mshr),
+    .wdata_i(commit_place),
+    .re_i   (fill_valid_i),
+    .raddr_i(fill_i.mshr),
+    .rdata_o(fill_place)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_evt_q <= '0;
+      err_valid_q <= 1'b0;
     end else begin
-      err_evt_q       <= '0;
-      err_evt_q.valid <= fill_valid_i && fill_complete && fill_failed;
-      err_evt_q.kind  <= ERR_FILL;
-      err_evt_q.set   <= set_q[fill_i.mshr];
-      err_evt_q.way   <= way_q[fill_i.mshr];
-      err_evt_q.line  <= line_q[fill_i.mshr];
+      err_valid_q <= fill_valid_i && fill_complete && fill_failed;
     end
   end
 
-  assign err_evt_o = err_evt_q;
+  always_comb begin
+    err_evt_o = '0;
+    if (err_valid_q) begin
+      err_evt_o.valid = 1'b1;
+      err_evt_o.kind  = ERR_FILL;
+      err_evt_o.set   = fill_place.set;
+      err_evt_o.way   = fill_place.way;
+      err_evt_o.line  = fill_place.line;
+    end
+  end
 
   // LINE BUFFER ACCESS
   logic [MSHR_W-1:0]         access_entry;
@@ -564,13 +740,13 @@ module slc_mshr
     .touched_i       (touched_q[access_entry][access_beat]),
     .error_i         (error_q[access_entry]),
     .error_resp_i    (error_resp_q[access_entry]),
-    .port_i          (rsp_target.port),
-    .slot_i          (rsp_target.slot),
-    .excl_i          (rsp_target.excl),
     .last_i          (rsp_last),
     .data_i          (access_data),
     .strb_i          (merge_i.strb),
     .poison_i        (access_poison),
+    .port_i          (rsp_target.port),
+    .slot_i          (rsp_target.slot),
+    .excl_i          (rsp_target.excl),
     .rsp_room_o      (rsp_room),
     .rsp_valid_o     (rsp_valid_o),
     .rsp_ready_i     (rsp_ready_i),
@@ -628,8 +804,12 @@ module slc_mshr
               inst_go |-> valid_q[inst_rd_mshr_i] && installed_q[inst_rd_mshr_i] &&
                           !dropped_q[inst_rd_mshr_i] &&
                           !inst_read_q[inst_rd_mshr_i][inst_rd_beat_i])
-  `SLC_ASSERT(fill_fifo_room_a, commit_alloc |-> fill_fifo_ready)
-  `SLC_ASSERT(fill_count_a, 32'(fill_count) <= $countones(valid_q))
+  `SLC_ASSERT(fill_count_a,
+              32'(FillPtrW'(fill_tail_q - fill_head_q)) <= $countones(valid_q))
+  `SLC_ASSERT(open_valid_a, (open_q & ~valid_q) == '0)
+  `SLC_ASSERT(free_index_a,
+              free_valid_o |-> !valid_q[free_index_o] &&
+                               !(commit_alloc && commit_i.mshr == free_index_o))
   `SLC_ASSERT(install_grant_a, (install_grant & ~install_requests) == '0)
   `SLC_ASSERT(install_stable_a,
               install_valid_o && !install_ready_i |=> select_valid_q &&

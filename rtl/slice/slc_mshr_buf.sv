@@ -16,13 +16,15 @@ module slc_mshr_buf
   input  logic                      touched_i,     // beat holds data of the current allocation
   input  logic                      error_i,
   input  axi_resp_e                 error_resp_i,
-  input  logic [PORT_W-1:0]         port_i,
-  input  logic [RB_SLOT_W-1:0]      slot_i,
-  input  logic                      excl_i,
   input  logic                      last_i,
   input  logic [BEAT_W-1:0]         data_i,
   input  logic [BEAT_STRB_W-1:0]    strb_i,
   input  logic [WORDS_PER_BEAT-1:0] poison_i,
+
+  // TARGET (in the cycle after its response access)
+  input  logic [PORT_W-1:0]         port_i,
+  input  logic [RB_SLOT_W-1:0]      slot_i,
+  input  logic                      excl_i,
 
   // OUTPUTS
   output logic                      rsp_room_o,
@@ -57,9 +59,6 @@ module slc_mshr_buf
   logic                      touched_q;
   logic                      error_q;
   axi_resp_e                 error_resp_q;
-  logic [PORT_W-1:0]         port_q;
-  logic [RB_SLOT_W-1:0]      slot_q;
-  logic                      excl_q;
   logic                      last_q;
   logic [BEAT_W-1:0]         data_q;
   logic [BEAT_STRB_W-1:0]    strb_q;
@@ -88,25 +87,19 @@ module slc_mshr_buf
   end
 
   // A read of the word written in the same cycle returns the old word, so the access that
-  // follows a write to its own address takes the written word from a register instead.
+  // follows a write to its own address takes the written word from a register instead. These
+  // registers load in every cycle and are used only behind valid_q and forward_q.
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      addr_q       <= addr_i;
-      forward_q    <= write && addr_q == addr_i;
-      touched_q    <= touched_i;
-      error_q      <= error_i;
-      error_resp_q <= error_resp_i;
-      port_q       <= port_i;
-      slot_q       <= slot_i;
-      excl_q       <= excl_i;
-      last_q       <= last_i;
-      data_q       <= data_i;
-      strb_q       <= strb_i;
-      poison_q     <= poison_i;
-    end
-    if (write) begin
-      forward_word_q <= new_word;
-    end
+    addr_q         <= addr_i;
+    forward_q      <= write && addr_q == addr_i;
+    touched_q      <= touched_i;
+    error_q        <= error_i;
+    error_resp_q   <= error_resp_i;
+    last_q         <= last_i;
+    data_q         <= data_i;
+    strb_q         <= strb_i;
+    poison_q       <= poison_i;
+    forward_word_q <= new_word;
   end
 
   slc_ram_1r1w #(
@@ -179,7 +172,7 @@ module slc_mshr_buf
       rsp_resp = error_resp_q;
     end else if (|held_poison) begin
       rsp_resp = RESP_SLVERR;
-    end else if (excl_q) begin
+    end else if (excl_i) begin
       rsp_resp = RESP_EXOKAY;
     end else begin
       rsp_resp = RESP_OKAY;
@@ -187,8 +180,8 @@ module slc_mshr_buf
   end
 
   assign rsp_word = '{
-    port:   port_q,
-    slot:   slot_q,
+    port:   port_i,
+    slot:   slot_i,
     beat:   addr_q[0],
     last:   last_q,
     resp:   rsp_resp,
@@ -233,9 +226,7 @@ module slc_mshr_buf
   end
 
   always_ff @(posedge clk_i) begin
-    if (install_q) begin
-      inst_q <= '{data: old_word.data, strb: '1, poison: install_poison};
-    end
+    inst_q <= '{data: old_word.data, strb: '1, poison: install_poison};
   end
 
   assign inst_valid_o = inst_valid_q;
