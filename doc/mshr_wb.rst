@@ -11,7 +11,23 @@ MSHR entries
 
 An entry holds the line, set, allocated way, partition, the no-allocate flag,
 a target list of up to four reads and the progress of its fill and install.
-The line buffer is a 48 x 300 bit RAM with one word per entry and beat:
+Only what is compared or scanned every cycle is kept in flops: the line
+(which also gives the set), the way and partition, the control state, and the
+beat order of each target. Everything else is in 1R1W arrays mapped onto
+macros:
+
+==================  ========  ===========================================
+Array               Words     Contents
+==================  ========  ===========================================
+Targets             96 x 9    Port, read return slot and exclusive flag
+Install place       24 x 52   Line, set, way and partition
+Fill place          24 x 52   The same, for the fill error event
+Fill queue          32 x 40   Fill requests in allocation order
+Line buffer         48 x 300  One word per entry and beat (below)
+==================  ========  ===========================================
+
+We keep two copies of the place because the install request and the error
+event read it at unrelated times. The line buffer word has these fields:
 
 ================  =====  ====================================================
 Field             Bits   Meaning
@@ -64,10 +80,18 @@ install commit. ``fill_pending`` has the allocated way of every open
 allocating entry whose set equals ``lookup_set_i``. The CAM sees a commit from
 the cycle after ``commit_i`` carries it.
 
+``fill_pending`` compares the set bits of the stored line
+(``SLICE_BITS`` up), so the set is not stored separately in flops.
+``alloc_set_a`` checks that every allocation carries the set of its line.
+
 ``free_index_o`` is the lowest free entry, leaving out the entry that
 ``commit_i`` allocates in the same cycle. The decision in T4 therefore never
-picks an entry that is about to be taken, but ``commit_i`` must come from a
-register, or the free index and the commit form a combinational loop.
+picks an entry that is about to be taken. The two lowest free entries of the
+next cycle are computed ahead and registered, and the output picks the second
+only when ``commit_i`` allocates the first. The path from ``commit_i`` to T4
+is the outcome decode, a 5-bit compare and a 2:1 mux. ``commit_i`` must still
+come from a register, or the free index and the commit form a combinational
+loop.
 
 Merge rules and poison
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -113,7 +137,10 @@ Responses and install reads
 
 A target gets only the beats in its beat mask, critical beat first, and
 ``last`` on its final beat. Targets of different entries are served round
-robin, one beat at a time. The line buffer read port goes to a fill beat
+robin, one beat at a time. The beat order of every target is in flops because
+it picks the buffer address. Port, slot and exclusive flag are read from the
+target array together with the buffer word and join the beat in the buffer's
+access stage. The line buffer read port goes to a fill beat
 first, then a merge, then an install read, then a response. Merges and
 install reads are therefore held off (``merge_ready_o``, ``inst_rd_ready_o``)
 only in a cycle with a fill beat, or, for install reads, a merge.
@@ -165,6 +192,15 @@ WAY        bit ``way`` of ``ways`` is set, for the way the entry will fill
 The flush operation does not change what is marked, and no-allocate entries
 are never marked. A mark clears when its entry retires, so
 ``mshr_marked_o`` stays set from the mark until after the install commit.
+
+To keep the range compare off the input path, the selector is registered in
+the mark cycle together with the range end (``base + lines``, 35 bits), and
+the open entries of that cycle are kept as candidates. The candidates are
+compared in the next cycle, and ``mshr_marked_o`` includes the result in that
+same cycle, so a mark is visible exactly when a compare in the mark cycle
+would have shown it. The comparison uses two 34-bit magnitude compares per
+entry (``base <= line`` and ``line < base + lines``), which is the same
+selection as the table above.
 
 Timing relations the slice relies on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~

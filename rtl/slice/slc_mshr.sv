@@ -2,7 +2,8 @@
 module slc_mshr
   import slc_pkg::*;
 #(
-  parameter int unsigned NUM_PORTS = 4
+  parameter int unsigned NUM_PORTS  = 4,
+  parameter int unsigned SLICE_BITS = 3
 ) (
   input  logic              clk_i,
   input  logic              rst_ni,
@@ -110,8 +111,7 @@ module slc_mshr
   logic       [MSHRS-1:0]              marked_q;       // matched a flush selector at its start
 
   // Compared fields stay in flops. The rest of each entry is in the arrays further down.
-  line_addr_t [MSHRS-1:0]              line_q;
-  logic       [MSHRS-1:0][SET_W-1:0]   set_q;
+  line_addr_t [MSHRS-1:0]              line_q;         // holds the set as well
   logic       [MSHRS-1:0][WAY_W-1:0]   way_q;
   logic       [MSHRS-1:0][PART_W-1:0]  part_q;
 
@@ -181,7 +181,8 @@ module slc_mshr
       targets_full[entry] = count_q[entry] == CountW'(MSHR_TARGETS);
       line_match[entry]   = open_q[entry] && line_q[entry] == lookup_line_i;
       cam_o.index         = cam_o.index | (MSHR_W'(entry) & {MSHR_W{line_match[entry]}});
-      if (open_q[entry] && !noalloc_q[entry] && set_q[entry] == lookup_set_i) begin
+      if (open_q[entry] && !noalloc_q[entry] &&
+          set_of(line_q[entry], SLICE_BITS) == lookup_set_i) begin
         cam_o.fill_pending[way_q[entry]] = 1'b1;
       end
     end
@@ -593,7 +594,6 @@ module slc_mshr
     always_ff @(posedge clk_i) begin
       if (alloc) begin
         line_q[entry] <= commit_i.line;
-        set_q[entry]  <= commit_i.set;
         way_q[entry]  <= commit_i.way;
         part_q[entry] <= commit_i.part;
       end
@@ -807,6 +807,7 @@ module slc_mshr
   `SLC_ASSERT(fill_count_a,
               32'(FillPtrW'(fill_tail_q - fill_head_q)) <= $countones(valid_q))
   `SLC_ASSERT(open_valid_a, (open_q & ~valid_q) == '0)
+  `SLC_ASSERT(alloc_set_a, commit_alloc |-> commit_i.set == set_of(commit_i.line, SLICE_BITS))
   `SLC_ASSERT(free_index_a,
               free_valid_o |-> !valid_q[free_index_o] &&
                                !(commit_alloc && commit_i.mshr == free_index_o))

@@ -213,7 +213,8 @@ module slc_slice
   rd_rsp_t           mshr_rsp;
 
   slc_mshr #(
-    .NUM_PORTS (NUM_PORTS)
+    .NUM_PORTS  (NUM_PORTS),
+    .SLICE_BITS (SLICE_BITS)
   ) u_mshr (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),

@@ -48,7 +48,8 @@ module tb_mshr;
   logic [MSHRS-1:0]  mshr_marked;
 
   slc_mshr #(
-    .NUM_PORTS(4)
+    .NUM_PORTS (4),
+    .SLICE_BITS(0)
   ) u_dut (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
