@@ -17,7 +17,7 @@ beat order of each target. Everything else is in 1R1W arrays mapped onto
 macros:
 
 ==================  ========  ===========================================
-Array               Words     Contents
+Array               Size      Contents
 ==================  ========  ===========================================
 Targets             96 x 9    Port, read return slot and exclusive flag
 Install place       24 x 52   Line, set, way and partition
@@ -27,7 +27,13 @@ Line buffer         48 x 300  One word per entry and beat (below)
 ==================  ========  ===========================================
 
 We keep two copies of the place because the install request and the error
-event read it at unrelated times. The line buffer word has these fields:
+event read it at unrelated times. The install place and the head of the fill
+queue are read again in every cycle, so their words stay valid while the
+request waits. A fill request pushed into the word that is being read in the
+same cycle is taken from a bypass register instead, because that read returns
+the old word.
+
+The line buffer word has these fields:
 
 ================  =====  ====================================================
 Field             Bits   Meaning
