@@ -93,7 +93,6 @@ module slc_tagpipe
   logic [EXCL_ENTRIES-1:0] t4_excl_q;
 
   logic            sw_valid_q;
-  logic [SET_W-1:0] sw_set_q;
   tag_set_t        sw_entries_q;
 
   logic            mshr_alloc_valid_q;
@@ -117,7 +116,6 @@ module slc_tagpipe
   logic [PARTS-1:0][EPOCH_W-1:0] e_prev_q;
   logic [SET_W:0]  walk_ptr_q;              // sets walked in this pass
   logic            pass_start_q;
-  logic [LA_W:0]   range_end_q;             // flush range end, saturated by the extra bit
 
   // PIPE FLOW
   logic t1_move;
@@ -265,8 +263,14 @@ module slc_tagpipe
   end
 
   // T1 TAG AND PLRU READ, HAZARD LOOKUP
-  logic                tag_req;
-  logic [SET_W-1:0]    tag_addr;
+  logic                tag_req_q;
+  logic [SET_W-1:0]    tag_addr_q;
+  logic                tag_read_q;  // the op in T1 reads in this cycle
+  logic                set_write;
+  logic                t1_valid_next;
+  logic                t1_reads_next;
+  logic [SET_W-1:0]    t1_set_next;
+  logic                tag_read_next;
   logic [SetWordW-1:0] tag_wdata;
   logic [SetWordW-1:0] tag_rdata;
   logic                plru_re;
@@ -278,11 +282,29 @@ module slc_tagpipe
   logic [REPLAYS-1:0][REPLAYS-1:0] replay_older;
   hazard_t             t1_hazard;
 
-  // The scheduled set write takes the port ahead of the T1 read.
-  assign plru_re    = t1_move && t1_reads;
-  assign plru_raddr = t1_op_q.set;
-  assign tag_req    = sw_valid_q || plru_re;
-  assign tag_addr   = sw_valid_q ? sw_set_q : plru_raddr;
+  // The address and enable of both arrays come straight from flops, set up a cycle early,
+  // because they load the pins of every tag macro. The op in T1 reads in every cycle that
+  // the port is free, so the word is ready whenever T1 moves, and a read made while T1 is
+  // held is simply repeated.
+  assign t1_valid_next = t1_free ? issue_valid : t1_valid_q;
+  assign t1_reads_next = (t1_free && issue_valid) ? op_reads_tags(issue_op.op) : t1_reads;
+  assign t1_set_next   = (t1_free && issue_valid) ? issue_op.set : t1_op_q.set;
+  assign tag_read_next = !set_write && t1_valid_next && t1_reads_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_req_q  <= 1'b0;
+      tag_read_q <= 1'b0;
+      tag_addr_q <= '0;
+    end else begin
+      tag_req_q  <= set_write || tag_read_next;
+      tag_read_q <= tag_read_next;
+      tag_addr_q <= set_write ? t4_op_q.set : t1_set_next;
+    end
+  end
+
+  assign plru_re    = tag_read_q;
+  assign plru_raddr = tag_addr_q;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_encode
     slc_ecc_tag_enc u_enc (
@@ -296,9 +318,9 @@ module slc_tagpipe
     .DEPTH (SETS)
   ) u_tag_ram (
     .clk_i   (clk_i),
-    .req_i   (tag_req),
+    .req_i   (tag_req_q),
     .we_i    (sw_valid_q),
-    .addr_i  (tag_addr),
+    .addr_i  (tag_addr_q),
     .wdata_i (tag_wdata),
     .rdata_o (tag_rdata)
   );
@@ -344,7 +366,7 @@ module slc_tagpipe
       t2_first_q <= 1'b0;
     end else begin
       if (t2_free) t2_valid_q <= t1_move;
-      t2_first_q <= plru_re;
+      t2_first_q <= t1_move && t1_reads;
     end
   end
 
@@ -433,161 +455,33 @@ module slc_tagpipe
     end
   end
 
-  // T3 COMPARE, VICTIM, TABLES
-  logic [WAYS-1:0]         t3_valid_ways;
-  logic [WAYS-1:0]         t3_hit_ways;
-  logic [MAX_TAG_W-1:0]    t3_tag;
+  // T3 LOOKUP
   lookup_t                 t3_lookup;
-  logic                    victim_found;
-  logic [WAY_W-1:0]        victim_way;
   logic [EXCL_ENTRIES-1:0] t3_excl_match;
   logic [EXCL_ENTRIES-1:0] excl_changed;
-  logic [REPLAYS-1:0]      youngest_parked;
 
-  assign t3_tag = tag_of(t3_op_q.req.line, SLICE_BITS);
-
-  always_comb begin
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      t3_valid_ways[way] = t3_entries_q[way].valid;
-      t3_hit_ways[way]   = t3_entries_q[way].valid &&
-                           (key_tag(t3_entries_q[way].key, HAS_STAMP) == t3_tag);
-    end
-  end
-
-  // EPOCH VIEW AND DEAD TEST
-  // A walk step of set 0 still in T4 has not latched its epochs yet, so a walk step behind
-  // it takes the new pass's pair from T4.
-  logic [PARTS-1:0][EPOCH_W-1:0] t3_view;
-  logic [PARTS-1:0][EPOCH_W-1:0] walk_prev;
-  logic [PARTS-1:0][EPOCH_W-1:0] walk_cur;
-  logic                          pass_pending;
-  logic [WAYS-1:0]               t3_dead;
-  logic [WAYS-1:0]               t3_stale;
-  logic [WAYS-1:0]               t3_restamp;
-  logic [WAYS-1:0][STAMP_W-1:0]  t3_way_view;
-
-  assign t3_view      = ({1'b0, t3_op_q.set} < walk_ptr_q) ? e_cur_q : e_prev_q;
-  assign pass_pending = t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_op_q.set == '0);
-
-  always_comb begin
-    if (t3_op_q.set == '0) begin
-      walk_prev = e_cur_q;
-      walk_cur  = tables_i.epoch;
-    end else if (pass_pending) begin
-      walk_prev = e_cur_q;
-      walk_cur  = t4_lookup_q.epochs;
-    end else begin
-      walk_prev = e_prev_q;
-      walk_cur  = e_cur_q;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      logic [PART_W-1:0]  owner;
-      logic [STAMP_W-1:0] stamp;
-      logic               decay;
-      owner = t3_entries_q[way].part;
-      stamp = t3_entries_q[way].key[STAMP_W-1:0];
-      decay = tables_i.entry[owner].decay;
-      t3_way_view[way] = t3_view[owner];
-      t3_dead[way]     = t3_entries_q[way].valid && decay && tables_i.armed[owner] &&
-                         (stamp == t3_view[owner] + 1'b1);
-      t3_stale[way]    = decay && (stamp != t3_view[owner]);
-      t3_restamp[way]  = (t3_op_q.op == OP_WALK) && t3_entries_q[way].valid &&
-                         (walk_prev[owner] != walk_cur[owner]) &&
-                         (stamp == walk_prev[owner] + 1'b1);
-      if (!HAS_STAMP) begin
-        t3_way_view[way] = '0;
-        t3_dead[way]     = 1'b0;
-        t3_stale[way]    = 1'b0;
-        t3_restamp[way]  = 1'b0;
-      end
-    end
-  end
-
-  // FLUSH MATCH
-  // The range end is registered from the held selector. A flush step reaches T3 at least
-  // three cycles after the flush starts, so the register is always current by then.
-  logic [WAYS-1:0] t3_flush_match;
-
-  always_ff @(posedge clk_i) begin
-    range_end_q <= {1'b0, flush_sel_i.base} + {1'b0, flush_sel_i.lines};
-  end
-
-  always_comb begin
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      tag_entry_t entry;
-      line_addr_t line;
-      logic       selected;
-      entry = t3_entries_q[way];
-      line  = line_of(slice_index_i, t3_op_q.set, key_tag(entry.key, HAS_STAMP), SLICE_BITS);
-      unique case (flush_sel_i.sel)
-        SEL_PART:  selected = entry.part == flush_sel_i.part;
-        SEL_RANGE: selected = (line >= flush_sel_i.base) && ({1'b0, line} < range_end_q);
-        SEL_WAY:   selected = flush_sel_i.ways[way];
-        default:   selected = 1'b0;
-      endcase
-      t3_flush_match[way] = (t3_op_q.op == OP_FLUSH) && (flush_sel_i.op != FLUSH_NONE) &&
-                            entry.valid && !t3_hazard_q.fill_pending[way] && selected &&
-                            (entry.dirty || (flush_sel_i.op != FLUSH_CLEAN));
-    end
-  end
-
-  slc_repl u_repl (
-    .valid_i        (t3_valid_ways),
-    .dead_i         (t3_dead),
-    .fill_pending_i (t3_hazard_q.fill_pending),
-    .mask_i         (tables_i.entry[t3_op_q.req.part].ways),
-    .plru_i         (t3_plru_q),
-    .found_o        (victim_found),
-    .way_o          (victim_way)
+  slc_tagpipe_lookup #(
+    .SLICE_BITS (SLICE_BITS),
+    .HAS_STAMP  (HAS_STAMP)
+  ) u_lookup (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .slice_index_i    (slice_index_i),
+    .valid_i          (t3_valid_q),
+    .op_i             (t3_op_q),
+    .hazard_i         (t3_hazard_q),
+    .tables_i         (tables_i),
+    .entries_i        (t3_entries_q),
+    .plru_i           (t3_plru_q),
+    .flush_sel_i      (flush_sel_i),
+    .replay_older_i   (replay_older),
+    .e_cur_i          (e_cur_q),
+    .e_prev_i         (e_prev_q),
+    .walk_ptr_i       (walk_ptr_q),
+    .pass_pending_i   (t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_op_q.set == '0)),
+    .pending_epochs_i (t4_lookup_q.epochs),
+    .lookup_o         (t3_lookup)
   );
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      youngest_parked[entry] = t3_hazard_q.parked[entry];
-      for (int unsigned other = 0; other < REPLAYS; other++) begin
-        if (other != entry && t3_hazard_q.parked[other] && replay_older[entry][other]) begin
-          youngest_parked[entry] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    tag_entry_t victim;
-    t3_lookup         = '0;
-    t3_lookup.hit     = |t3_hit_ways;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (t3_hit_ways[way]) t3_lookup.hit_way = WAY_W'(way);
-    end
-    t3_lookup.hit_dirty    = t3_entries_q[t3_lookup.hit_way].dirty;
-    t3_lookup.hit_part     = t3_entries_q[t3_lookup.hit_way].part;
-    t3_lookup.mask         = tables_i.entry[t3_op_q.req.part].ways;
-    t3_lookup.can_alloc    = (t3_op_q.req.hint != HINT_NOALLOC) && (|t3_lookup.mask);
-    t3_lookup.victim_found = victim_found;
-    t3_lookup.victim_way   = victim_way;
-    victim                 = t3_entries_q[victim_way];
-    t3_lookup.victim_valid = victim.valid;
-    t3_lookup.victim_dirty = victim.dirty;
-    t3_lookup.victim_part  = victim.part;
-    t3_lookup.victim_line  = line_of(slice_index_i, t3_op_q.set,
-                                     key_tag(victim.key, HAS_STAMP), SLICE_BITS);
-    t3_lookup.line_wait    = |t3_hazard_q.parked;
-    for (int entry = REPLAYS - 1; entry >= 0; entry--) begin
-      if (youngest_parked[entry]) t3_lookup.line_entry = REPLAY_W'(entry);
-    end
-    t3_lookup.version      = tables_i.version;
-    t3_lookup.plru         = t3_plru_q;
-    t3_lookup.epochs       = HAS_STAMP ? tables_i.epoch : '0;
-    t3_lookup.armed        = HAS_STAMP ? tables_i.armed : '0;
-    t3_lookup.alloc_stamp  = HAS_STAMP ? t3_view[t3_op_q.req.part] : '0;
-    t3_lookup.way_view     = t3_way_view;
-    t3_lookup.stale        = t3_stale;
-    t3_lookup.restamp      = t3_restamp;
-    t3_lookup.flush_match  = t3_flush_match;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -705,19 +599,18 @@ module slc_tagpipe
   assign plru_we    = commit_fire && decision.plru_write;
   assign plru_wdata = decision.plru_touch ? plru_update(t4_lookup_q.plru, decision.way) : '0;
 
+  assign set_write = commit_fire && decision.set_write;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sw_valid_q <= 1'b0;
     end else begin
-      sw_valid_q <= commit_fire && decision.set_write;
+      sw_valid_q <= set_write;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (commit_fire && decision.set_write) begin
-      sw_set_q     <= t4_op_q.set;
-      sw_entries_q <= new_entries;
-    end
+    if (set_write) sw_entries_q <= new_entries;
   end
 
   // REPLAY QUEUE
@@ -899,7 +792,6 @@ module slc_tagpipe
     end
   end
 
-  `SLC_ASSERT(one_way_per_line_a, t3_valid_q && op_reads_tags(t3_op_q.op) |-> $onehot0(t3_hit_ways))
   `SLC_ASSERT(victim_not_fill_pending_a,
               commit_fire && decision.ev_install |->
               (t4_victim_ways & t4_hazard_q.fill_pending) == '0)
@@ -909,6 +801,9 @@ module slc_tagpipe
   `SLC_ASSERT(one_issue_a,
               $onehot0({install_ready_o, issue_replay, rcw_ready_o, maint_ready_o, req_ready_o}))
   `SLC_ASSERT(no_read_during_set_write_a, sw_valid_q |-> !plru_re)
+  `SLC_ASSERT(t1_read_before_move_a,
+              t1_move && t1_reads |-> tag_read_q && (tag_addr_q == t1_op_q.set))
+  `SLC_ASSERT(set_write_address_a, sw_valid_q |-> tag_req_q)
   `SLC_ASSERT(request_port_in_range_a, req_valid_i |-> 32'(req_i.port) < NUM_PORTS)
   `SLC_ASSERT(new_park_has_entry_a,
               commit_fire && decision.park && !t4_op_q.replay |-> replay_count < (REPLAY_W + 1)'(REPLAYS))
