@@ -19,12 +19,13 @@ module slc_replay
   input  logic                               release_valid_i,
   input  logic [REPLAY_W-1:0]                release_entry_i,
 
-  // Issue at T0
+  // Issue at T0, the rest of the request follows a cycle later
   output logic                               issue_valid_o,
   output logic [REPLAY_W-1:0]                issue_entry_o,
-  output req_t                               issue_req_o,
+  output line_addr_t                         issue_line_o,
   output logic [SET_W-1:0]                   issue_set_o,
   input  logic                               issue_ready_i,
+  output replay_payload_t                    payload_o,
 
   // Line CAM at T1: parked ops older than the looked-up op
   input  line_addr_t                         cam_line_i,
@@ -51,7 +52,7 @@ module slc_replay
   logic [REPLAYS-1:0]                busy_q;   // replaying, between issue and commit
   logic [REPLAYS-1:0]                woken_q;
   wait_t [REPLAYS-1:0]               wait_q;
-  req_t                              req_q [REPLAYS];
+  line_addr_t [REPLAYS-1:0]          line_q;
   logic [REPLAYS-1:0][REPLAYS-1:0]   older_q;  // [i][j]: i parked before j
   logic [REPLAY_W:0]                 count_q;
 
@@ -107,9 +108,26 @@ module slc_replay
   end
 
   assign issue_valid_o = |ready;
-  assign issue_req_o   = req_q[issue_entry_o];
-  assign issue_set_o   = set_of(req_q[issue_entry_o].line, SLICE_BITS);
+  assign issue_line_o  = line_q[issue_entry_o];
+  assign issue_set_o   = set_of(line_q[issue_entry_o], SLICE_BITS);
   assign issue         = issue_valid_o && issue_ready_i;
+
+  // PAYLOAD ARRAY
+  // The candidate is read in every cycle that there is one, so the read does not wait for
+  // the issue decision at T0.
+  slc_ram_1r1w #(
+    .WIDTH ($bits(replay_payload_t)),
+    .DEPTH (REPLAYS),
+    .MACRO (1'b1)
+  ) u_payload_ram (
+    .clk_i   (clk_i),
+    .we_i    (park_valid_i && park_new_i),
+    .waddr_i (free_index),
+    .wdata_i (payload_of(park_req_i)),
+    .re_i    (issue_valid_o),
+    .raddr_i (issue_entry_o),
+    .rdata_o (payload_o)
+  );
 
   // FREE ENTRY FOR A NEW PARK
   assign free_first = ~valid_q & (valid_q + 1'b1);
@@ -126,7 +144,7 @@ module slc_replay
   // LINE CAM
   always_comb begin
     for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      cam_match_o[entry] = valid_q[entry] && (req_q[entry].line == cam_line_i) &&
+      cam_match_o[entry] = valid_q[entry] && (line_q[entry] == cam_line_i) &&
                            (!cam_replay_i ||
                             (REPLAY_W'(entry) != cam_entry_i && older_q[entry][cam_entry_i]));
     end
@@ -165,12 +183,12 @@ module slc_replay
     end
   end
 
-  // Payload and age are not reset; they are read only for valid entries.
+  // Lines and age are not reset, they are read only for valid entries.
   always_ff @(posedge clk_i) begin
     if (park_valid_i) begin
       wait_q[park_index] <= '{kind: park_wait_i, index: park_index_i};
       if (park_new_i) begin
-        req_q[park_index] <= park_req_i;
+        line_q[park_index] <= park_req_i.line;
         for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
           older_q[entry][park_index] <= 1'b1;
           older_q[park_index][entry] <= 1'b0;

@@ -73,9 +73,7 @@ module slc_tagpipe
   logic            t2_valid_q;
   pipe_op_t        t2_op_q;
   hazard_t         t2_hazard_q;
-  logic            t2_first_q;  // RAM outputs hold the T2 read in this cycle only
-  logic [WAYS*TAG_ENTRY_W-1:0] t2_tag_hold_q;
-  logic [PLRU_W-1:0] t2_plru_hold_q;
+  logic            t2_word_q;   // RAM outputs carry the words of the op in T2
 
   logic            t3_valid_q;
   pipe_op_t        t3_op_q;
@@ -150,11 +148,11 @@ module slc_tagpipe
   assign t3_free = !t3_valid_q || t3_move;
 
   assign t2_needs_data = op_reads_tags(t2_op_q.op);
-  assign t2_move       = t2_valid_q && t3_free;
+  assign t2_move       = t2_valid_q && t3_free && (!t2_needs_data || t2_word_q);
   assign t2_free       = !t2_valid_q || t2_move;
 
   assign t1_reads = op_reads_tags(t1_op_q.op);
-  assign t1_move  = t1_valid_q && t2_free && (!t1_reads || !sw_valid_q);
+  assign t1_move  = t1_valid_q && t2_free && (!t1_reads || tag_read_q);
   assign t1_free  = !t1_valid_q || t1_move;
 
   // T0 ISSUE
@@ -162,7 +160,8 @@ module slc_tagpipe
   // performed in the next cycle, before any younger op can read, so the T4 compare covers it.
   logic             replay_valid;
   logic [REPLAY_W-1:0] replay_entry;
-  req_t             replay_req;
+  line_addr_t       replay_line;
+  replay_payload_t  replay_payload;
   logic [SET_W-1:0] replay_set;
   logic [REPLAY_W:0] replay_count;
   logic [SET_W-1:0] req_set;
@@ -228,11 +227,11 @@ module slc_tagpipe
       issue_op.req.line   = install_i.line;
       issue_op.req.part   = install_i.part;
     end else if (replay_go) begin
-      issue_op.op     = replay_req.write ? OP_WRITE : OP_READ;
-      issue_op.replay = 1'b1;
-      issue_op.entry  = replay_entry;
-      issue_op.set    = replay_set;
-      issue_op.req    = replay_req;
+      issue_op.op       = OP_READ;
+      issue_op.replay   = 1'b1;
+      issue_op.entry    = replay_entry;
+      issue_op.set      = replay_set;
+      issue_op.req.line = replay_line;
     end else if (rcw_go) begin
       issue_op.op       = OP_RCW;
       issue_op.set      = rcw_i.set;
@@ -250,22 +249,43 @@ module slc_tagpipe
     end
   end
 
+  // A replay reads the rest of its request from the replay array at issue, and the word is
+  // merged into the op in its first T1 cycle. The read/write choice waits for it as well.
+  logic     t1_fill_q;
+  pipe_op_t t1_op;
+
+  always_comb begin
+    t1_op = t1_op_q;
+    if (t1_fill_q) begin
+      t1_op.op  = replay_payload.write ? OP_WRITE : OP_READ;
+      t1_op.req = request_of(t1_op_q.req.line, replay_payload);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t1_valid_q <= 1'b0;
-    end else if (t1_free) begin
-      t1_valid_q <= issue_valid;
+      t1_fill_q  <= 1'b0;
+    end else begin
+      if (t1_free) t1_valid_q <= issue_valid;
+      t1_fill_q <= t1_free && issue_replay;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (t1_free && issue_valid) t1_op_q <= issue_op;
+    if (t1_free && issue_valid) begin
+      t1_op_q <= issue_op;
+    end else if (t1_fill_q) begin
+      t1_op_q <= t1_op;
+    end
   end
 
   // T1 TAG AND PLRU READ, HAZARD LOOKUP
   logic                tag_req_q;
   logic [SET_W-1:0]    tag_addr_q;
-  logic                tag_read_q;  // the op in T1 reads in this cycle
+  logic                tag_read_q;    // the op in T1 reads in this cycle
+  logic                tag_reread_q;  // the op held in T2 reads again
+  logic                tag_reread_next;
   logic                set_write;
   logic                t1_valid_next;
   logic                t1_reads_next;
@@ -282,28 +302,40 @@ module slc_tagpipe
   logic [REPLAYS-1:0][REPLAYS-1:0] replay_older;
   hazard_t             t1_hazard;
 
+  // PORT SCHEDULE
   // The address and enable of both arrays come straight from flops, set up a cycle early,
-  // because they load the pins of every tag macro. The op in T1 reads in every cycle that
-  // the port is free, so the word is ready whenever T1 moves, and a read made while T1 is
-  // held is simply repeated.
-  assign t1_valid_next = t1_free ? issue_valid : t1_valid_q;
-  assign t1_reads_next = (t1_free && issue_valid) ? op_reads_tags(issue_op.op) : t1_reads;
-  assign t1_set_next   = (t1_free && issue_valid) ? issue_op.set : t1_op_q.set;
-  assign tag_read_next = !set_write && t1_valid_next && t1_reads_next;
+  // because they load the pins of every tag macro. The port goes to the set write first,
+  // then to an op held in T2, which reads its set again in every cycle it stays, and then
+  // to the op in T1, which reads whenever the port is free and moves only after a read.
+  // An op held in T2 thus costs one idle cycle after it moves, in exchange for no hold
+  // flops on the 591 RAM output bits.
+  assign t1_valid_next   = t1_free ? issue_valid : t1_valid_q;
+  assign t1_reads_next   = (t1_free && issue_valid) ? op_reads_tags(issue_op.op) : t1_reads;
+  assign t1_set_next     = (t1_free && issue_valid) ? issue_op.set : t1_op_q.set;
+  assign tag_reread_next = !set_write && t2_valid_q && !t2_move && t2_needs_data;
+  assign tag_read_next   = !set_write && !tag_reread_next && t1_valid_next && t1_reads_next;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_req_q  <= 1'b0;
-      tag_read_q <= 1'b0;
-      tag_addr_q <= '0;
+      tag_req_q    <= 1'b0;
+      tag_read_q   <= 1'b0;
+      tag_reread_q <= 1'b0;
+      tag_addr_q   <= '0;
     end else begin
-      tag_req_q  <= set_write || tag_read_next;
-      tag_read_q <= tag_read_next;
-      tag_addr_q <= set_write ? t4_op_q.set : t1_set_next;
+      tag_req_q    <= set_write || tag_reread_next || tag_read_next;
+      tag_read_q   <= tag_read_next;
+      tag_reread_q <= tag_reread_next;
+      if (set_write) begin
+        tag_addr_q <= t4_op_q.set;
+      end else if (tag_reread_next) begin
+        tag_addr_q <= t2_op_q.set;
+      end else begin
+        tag_addr_q <= t1_set_next;
+      end
     end
   end
 
-  assign plru_re    = tag_read_q;
+  assign plru_re    = tag_read_q || tag_reread_q;
   assign plru_raddr = tag_addr_q;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_encode
@@ -363,37 +395,21 @@ module slc_tagpipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t2_valid_q <= 1'b0;
-      t2_first_q <= 1'b0;
+      t2_word_q  <= 1'b0;
     end else begin
       if (t2_free) t2_valid_q <= t1_move;
-      t2_first_q <= t1_move && t1_reads;
+      t2_word_q <= (t1_move && t1_reads) || (tag_reread_q && !t2_move);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (t1_move) begin
-      t2_op_q     <= t1_op_q;
+      t2_op_q     <= t1_op;
       t2_hazard_q <= t1_hazard;
     end else begin
       t2_hazard_q <= track(t2_hazard_q);
     end
   end
-
-  // T2 READ CAPTURE
-  // A macro output is only valid in the cycle after its read, so an op held in T2 keeps
-  // its words in flops.
-  logic [SetWordW-1:0] t2_tag_word;
-  logic [PLRU_W-1:0]   t2_plru;
-
-  always_ff @(posedge clk_i) begin
-    if (t2_first_q && !t2_move) begin
-      t2_tag_hold_q  <= tag_rdata;
-      t2_plru_hold_q <= plru_rdata;
-    end
-  end
-
-  assign t2_tag_word = t2_first_q ? tag_rdata : t2_tag_hold_q;
-  assign t2_plru     = t2_first_q ? plru_rdata : t2_plru_hold_q;
 
   // T2 TAG SECDED
   tag_set_t                          t2_entries;
@@ -406,7 +422,7 @@ module slc_tagpipe
     tag_entry_t corrected;
 
     slc_ecc_tag_dec u_dec (
-      .word_i     (t2_tag_word[way*TAG_ENTRY_W+:TAG_ENTRY_W]),
+      .word_i     (tag_rdata[way*TAG_ENTRY_W+:TAG_ENTRY_W]),
       .data_o     (corrected),
       .syndrome_o (t2_syndrome[way]),
       .ce_o       (t2_ce[way]),
@@ -448,7 +464,7 @@ module slc_tagpipe
       t3_op_q      <= t2_op_q;
       t3_hazard_q  <= track(t2_hazard_q);
       t3_entries_q <= t2_entries;
-      t3_plru_q    <= t2_plru;
+      t3_plru_q    <= plru_rdata;
       t3_err_q     <= t2_err;
     end else begin
       t3_hazard_q <= track(t3_hazard_q);
@@ -630,9 +646,10 @@ module slc_tagpipe
     .release_entry_i (t4_op_q.entry),
     .issue_valid_o   (replay_valid),
     .issue_entry_o   (replay_entry),
-    .issue_req_o     (replay_req),
+    .issue_line_o    (replay_line),
     .issue_set_o     (replay_set),
     .issue_ready_i   (issue_replay),
+    .payload_o       (replay_payload),
     .cam_line_i      (t1_op_q.req.line),
     .cam_replay_i    (t1_op_q.replay),
     .cam_entry_i     (t1_op_q.entry),
@@ -801,6 +818,8 @@ module slc_tagpipe
   `SLC_ASSERT(one_issue_a,
               $onehot0({install_ready_o, issue_replay, rcw_ready_o, maint_ready_o, req_ready_o}))
   `SLC_ASSERT(no_read_during_set_write_a, sw_valid_q |-> !plru_re)
+  `SLC_ASSERT(one_reader_a, !(tag_read_q && tag_reread_q))
+  `SLC_ASSERT(t2_word_before_move_a, t2_move && t2_needs_data |-> t2_word_q)
   `SLC_ASSERT(t1_read_before_move_a,
               t1_move && t1_reads |-> tag_read_q && (tag_addr_q == t1_op_q.set))
   `SLC_ASSERT(set_write_address_a, sw_valid_q |-> tag_req_q)

@@ -8,6 +8,22 @@ package slc_tagpipe_pkg;
 
   typedef tag_entry_t [WAYS-1:0] tag_set_t;
 
+  // Request fields of a parked op that sit in the replay array, the line stays in flops
+  typedef struct packed {
+    logic                  write;
+    logic                  full_line;
+    logic [BEATS-1:0]      beat_mask;
+    logic                  crit_beat;
+    logic [PART_W-1:0]     part;
+    hint_e                 hint;
+    logic                  excl;
+    logic [PORT_W-1:0]     port;
+    logic [S_ID_W-1:0]     id;
+    logic [RB_SLOT_W-1:0]  rb_slot;
+    logic [WR_SLOT_W-1:0]  wr_slot;
+    logic [WDB_W-1:0]      wdb_slot;
+  } replay_payload_t;
+
   // Op carried from T1 to T4
   typedef struct packed {
     op_e                  op;
@@ -117,6 +133,41 @@ package slc_tagpipe_pkg;
 
   function automatic logic op_is_maint(op_e op);
     return (op == OP_WALK) || (op == OP_FLUSH);
+  endfunction
+
+  function automatic replay_payload_t payload_of(req_t req);
+    replay_payload_t payload;
+    payload.write     = req.write;
+    payload.full_line = req.full_line;
+    payload.beat_mask = req.beat_mask;
+    payload.crit_beat = req.crit_beat;
+    payload.part      = req.part;
+    payload.hint      = req.hint;
+    payload.excl      = req.excl;
+    payload.port      = req.port;
+    payload.id        = req.id;
+    payload.rb_slot   = req.rb_slot;
+    payload.wr_slot   = req.wr_slot;
+    payload.wdb_slot  = req.wdb_slot;
+    return payload;
+  endfunction
+
+  function automatic req_t request_of(line_addr_t line, replay_payload_t payload);
+    req_t req;
+    req.write     = payload.write;
+    req.full_line = payload.full_line;
+    req.line      = line;
+    req.beat_mask = payload.beat_mask;
+    req.crit_beat = payload.crit_beat;
+    req.part      = payload.part;
+    req.hint      = payload.hint;
+    req.excl      = payload.excl;
+    req.port      = payload.port;
+    req.id        = payload.id;
+    req.rb_slot   = payload.rb_slot;
+    req.wr_slot   = payload.wr_slot;
+    req.wdb_slot  = payload.wdb_slot;
+    return req;
   endfunction
 
   // PLRU

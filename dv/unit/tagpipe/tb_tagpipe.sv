@@ -1080,7 +1080,7 @@ module tb_tagpipe;
       drive_maint();
       data_ready = ($urandom % 100) >= stall_percent;
       #1;
-      tag_read_next = dut.tag_read_q;
+      tag_read_next = dut.tag_req_q && !dut.sw_valid_q;
       plru_read_next = dut.plru_re;
       if (maint_valid && maint_ready) begin
         maint_issued.push_back(maint_queue.pop_front());
