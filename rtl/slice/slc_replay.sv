@@ -58,7 +58,6 @@ module slc_replay
 
   logic [REPLAYS-1:0]                event_now;
   logic [REPLAYS-1:0]                ready;
-  logic [REPLAYS-1:0]                oldest_ready;
   logic [REPLAYS-1:0]                free_first;
   logic [REPLAY_W-1:0]               free_index;
   logic [REPLAY_W-1:0]               park_index;
@@ -89,25 +88,45 @@ module slc_replay
   end
 
   // OLDEST READY ENTRY
+  // The candidate is picked from the next state and registered, so the issue choice at T0
+  // starts from flops. It is the same entry the current state would give.
+  logic [REPLAYS-1:0]              valid_d;
+  logic [REPLAYS-1:0]              busy_d;
+  logic [REPLAYS-1:0]              woken_d;
+  logic [REPLAYS-1:0][REPLAYS-1:0] older_d;
+  logic [REPLAYS-1:0]              ready_d;
+  logic [REPLAYS-1:0]              oldest_d;
+  logic [REPLAY_W-1:0]             entry_d;
+  logic                            issue_valid_q;
+  logic [REPLAY_W-1:0]             issue_entry_q;
+
   assign ready = valid_q & woken_q & ~busy_q;
 
   always_comb begin
     for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      oldest_ready[entry] = ready[entry];
+      oldest_d[entry] = ready_d[entry];
       for (int unsigned other = 0; other < REPLAYS; other++) begin
-        if (other != entry && ready[other] && older_q[other][entry]) oldest_ready[entry] = 1'b0;
+        if (other != entry && ready_d[other] && older_d[other][entry]) oldest_d[entry] = 1'b0;
       end
     end
-  end
-
-  always_comb begin
-    issue_entry_o = '0;
+    entry_d = '0;
     for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      if (oldest_ready[entry]) issue_entry_o = REPLAY_W'(entry);
+      if (oldest_d[entry]) entry_d = REPLAY_W'(entry);
     end
   end
 
-  assign issue_valid_o = |ready;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issue_valid_q <= 1'b0;
+      issue_entry_q <= '0;
+    end else begin
+      issue_valid_q <= |ready_d;
+      issue_entry_q <= entry_d;
+    end
+  end
+
+  assign issue_valid_o = issue_valid_q;
+  assign issue_entry_o = issue_entry_q;
   assign issue_line_o  = line_q[issue_entry_o];
   assign issue_set_o   = set_of(line_q[issue_entry_o], SLICE_BITS);
   assign issue         = issue_valid_o && issue_ready_i;
@@ -154,6 +173,37 @@ module slc_replay
   assign count_o = count_q;
 
   // STATE
+  always_comb begin
+    valid_d = valid_q;
+    busy_d  = busy_q;
+    woken_d = woken_q;
+    older_d = older_q;
+    for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
+      if (valid_q[entry] && !busy_q[entry] && event_now[entry]) woken_d[entry] = 1'b1;
+    end
+    if (issue) begin
+      busy_d[issue_entry_o]  = 1'b1;
+      woken_d[issue_entry_o] = 1'b0;
+    end
+    if (park_valid_i) begin
+      valid_d[park_index] = 1'b1;
+      busy_d[park_index]  = 1'b0;
+      woken_d[park_index] = park_woken_i || park_event;
+      if (park_new_i) begin
+        for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
+          older_d[entry][park_index] = 1'b1;
+          older_d[park_index][entry] = 1'b0;
+        end
+      end
+    end
+    if (release_valid_i) begin
+      valid_d[release_entry_i] = 1'b0;
+      busy_d[release_entry_i]  = 1'b0;
+      woken_d[release_entry_i] = 1'b0;
+    end
+    ready_d = valid_d & woken_d & ~busy_d;
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
@@ -161,23 +211,9 @@ module slc_replay
       woken_q <= '0;
       count_q <= '0;
     end else begin
-      for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-        if (valid_q[entry] && !busy_q[entry] && event_now[entry]) woken_q[entry] <= 1'b1;
-      end
-      if (issue) begin
-        busy_q[issue_entry_o]  <= 1'b1;
-        woken_q[issue_entry_o] <= 1'b0;
-      end
-      if (park_valid_i) begin
-        valid_q[park_index] <= 1'b1;
-        busy_q[park_index]  <= 1'b0;
-        woken_q[park_index] <= park_woken_i || park_event;
-      end
-      if (release_valid_i) begin
-        valid_q[release_entry_i] <= 1'b0;
-        busy_q[release_entry_i]  <= 1'b0;
-        woken_q[release_entry_i] <= 1'b0;
-      end
+      valid_q <= valid_d;
+      busy_q  <= busy_d;
+      woken_q <= woken_d;
       count_q <= count_q + (REPLAY_W + 1)'(park_valid_i && park_new_i) -
                  (REPLAY_W + 1)'(release_valid_i);
     end
@@ -185,15 +221,10 @@ module slc_replay
 
   // Lines and age are not reset, they are read only for valid entries.
   always_ff @(posedge clk_i) begin
+    older_q <= older_d;
     if (park_valid_i) begin
       wait_q[park_index] <= '{kind: park_wait_i, index: park_index_i};
-      if (park_new_i) begin
-        line_q[park_index] <= park_req_i.line;
-        for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-          older_q[entry][park_index] <= 1'b1;
-          older_q[park_index][entry] <= 1'b0;
-        end
-      end
+      if (park_new_i) line_q[park_index] <= park_req_i.line;
     end
   end
 
@@ -207,6 +238,7 @@ module slc_replay
   `SLC_ASSERT(park_and_release_a, !(park_valid_i && release_valid_i))
   `SLC_ASSERT(issue_oldest_ready_a,
               issue |-> ((ready & ~older_q[issue_entry_o] & ~(REPLAYS'(1) << issue_entry_o)) == '0))
-  `SLC_ASSERT(issue_onehot_a, issue_valid_o |-> $onehot(oldest_ready))
+  `SLC_ASSERT(issue_candidate_a, issue_valid_o == (|ready))
+  `SLC_ASSERT(issue_ready_entry_a, issue_valid_o |-> ready[issue_entry_o])
 
 endmodule

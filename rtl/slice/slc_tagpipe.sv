@@ -286,6 +286,7 @@ module slc_tagpipe
   logic                tag_read_q;    // the op in T1 reads in this cycle
   logic                tag_reread_q;  // the op held in T2 reads again
   logic                tag_reread_next;
+  logic                plru_read_q;
   logic                set_write;
   logic                t1_valid_next;
   logic                t1_reads_next;
@@ -320,11 +321,13 @@ module slc_tagpipe
       tag_req_q    <= 1'b0;
       tag_read_q   <= 1'b0;
       tag_reread_q <= 1'b0;
+      plru_read_q  <= 1'b0;
       tag_addr_q   <= '0;
     end else begin
       tag_req_q    <= set_write || tag_reread_next || tag_read_next;
       tag_read_q   <= tag_read_next;
       tag_reread_q <= tag_reread_next;
+      plru_read_q  <= tag_reread_next || tag_read_next;
       if (set_write) begin
         tag_addr_q <= t4_op_q.set;
       end else if (tag_reread_next) begin
@@ -335,7 +338,7 @@ module slc_tagpipe
     end
   end
 
-  assign plru_re    = tag_read_q || tag_reread_q;
+  assign plru_re    = plru_read_q;
   assign plru_raddr = tag_addr_q;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_encode
