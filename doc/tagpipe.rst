@@ -4,10 +4,10 @@ Tag pipeline
 The tag pipeline (``slc_tagpipe``) is where every line operation of a slice
 is decided. It reads the tags and PLRU bits of one set, checks the line
 against the MSHRs, the write-back entries and the replay queue, and commits
-exactly one decision per op at stage T4. It contains the victim choice
-(``slc_repl``), the replay queue (``slc_replay``), the exclusive monitor
-(``slc_excl``), the commit decision (``slc_tagpipe_decide``) and the epoch
-view of the slice. The maintenance unit (``slc_maint``) feeds it
+exactly one decision per op at stage T4. It contains the T3 lookup
+(``slc_tagpipe_lookup``, with the victim choice ``slc_repl``), the replay
+queue (``slc_replay``), the exclusive monitor (``slc_excl``), the commit
+decision (``slc_tagpipe_decide``) and the epoch view of the slice. The maintenance unit (``slc_maint``) feeds it
 initialization, walk and flush steps.
 
 The rules of order and replay that this pipeline implements are those of the
@@ -39,7 +39,7 @@ Stage     Work
 ========  ====================================================================
 T0        Pick one op: install, replay, correctable-data rewrite, maintenance, new request
 T1        Tag and PLRU read, MSHR and write-back CAMs (``lookup_*_o``), replay-queue CAM
-T2        Read data captured, SECDED decode and correction of the 16 ways (16 ``slc_ecc_tag_dec``)
+T2        SECDED decode and correction of the 16 ways (16 ``slc_ecc_tag_dec``) from the RAM outputs
 T3        Tag compare, epoch view, dead, stale and restamp tests, flush match, victim
           choice, partition tables, exclusive lookup, youngest parked op
 T4        Decision, lowest flush match, replay queue and exclusive monitor update, PLRU
@@ -53,18 +53,29 @@ events and the trace are registered, so they appear one cycle after the
 commit cycle. ``data_ready_i`` therefore promises room for a commit that
 ``slc_data`` will see in the next cycle.
 
-The set write scheduled by the previous commit takes the tag port first,
-always in the cycle after that commit. The read of the op in T1 comes second
-and moves the op to T2 in the same cycle. An op in T1 waits while a set
-write uses the port. T0 may still issue in that cycle, because the op reads
-only when it leaves T1, after the write. Initialization steps do not read
-the tags, so one set is initialized every cycle.
+The address and enable of the tag and PLRU arrays come straight from flops,
+because the tag address drives the pins of all 36 tag macros. The port use
+of a cycle is therefore chosen in the cycle before, in this order:
+
+- the set write of a commit, always in the cycle after that commit;
+- a read for the op held in T2, in every cycle after one in which it stayed;
+- a read for the op in T1.
+
+The op in T1 reads in every cycle that the port is free for it, whether or
+not it can move, and it moves to T2 only in a cycle in which it reads. An op
+in T1 therefore waits while a set write uses the port. T0 may still issue in
+that cycle. Initialization steps do not read the tags, so one set is
+initialized every cycle.
 
 The tag and PLRU outputs are used only in the cycle right after their read,
 because a macro may drive unknown data while it is idle or being written.
-T2 decodes straight from the RAM outputs in that cycle. If T3 is busy, the
-raw words (576 tag bits and 15 PLRU bits) are also copied into hold flops,
-and T2 decodes from those until it moves. This adds no cycle to a read hit.
+T2 decodes straight from the RAM outputs, and it moves only in a cycle in
+which they carry its set. We keep no copy of the words. An op held in T2
+reads its set again, so it can move from the cycle after its hold ends, and
+the op behind it in T1 can move one cycle after that. A hold at T2 thus
+costs one issue cycle. Holds come from T4 (``data_ready_i`` low or a lagging
+free list), when the slice is limited by its data path and not by issue. A
+read hit that is not held takes no extra cycle.
 
 The per-way work is placed as follows. T3 holds the tag compare, and next
 to it the dead, stale and restamp tests, which compare the 2-bit stamp with
@@ -264,7 +275,14 @@ Replay queue
 ------------
 
 The queue has 16 entries and an age matrix. A new request that parks takes
-the lowest free entry and becomes the youngest. A replaying op keeps its
+the lowest free entry and becomes the youngest. The line address of each
+entry, its wait, the valid, woken and busy bits and the age matrix are
+flops, because the CAM and the wake and age logic read them every cycle. The
+rest of the request (35 bits) is held in a 16 x 35 ``slc_ram_1r1w`` on a
+macro. The oldest woken entry is picked from the next state and registered,
+so T0 sees the candidate and its set from flops. Its payload word is read
+in every cycle that there is a candidate and merged into the op in its
+first T1 cycle, where the read or write choice is also taken from it. A replaying op keeps its
 entry and age until it commits and, if it parks again, waits in the same
 entry for its new event. Each entry waits for one event:
 

@@ -67,6 +67,12 @@ module slc_tagpipe
   localparam int unsigned InflightW = 3;
 
   // STAGE REGISTERS
+  logic            tag_req_q;
+  logic [SET_W-1:0] tag_addr_q;
+  logic            tag_read_q;    // the op in T1 reads in this cycle
+  logic            tag_reread_q;  // the op held in T2 reads again
+  logic            plru_read_q;
+
   logic            t1_valid_q;
   pipe_op_t        t1_op_q;
 
@@ -281,12 +287,7 @@ module slc_tagpipe
   end
 
   // T1 TAG AND PLRU READ, HAZARD LOOKUP
-  logic                tag_req_q;
-  logic [SET_W-1:0]    tag_addr_q;
-  logic                tag_read_q;    // the op in T1 reads in this cycle
-  logic                tag_reread_q;  // the op held in T2 reads again
   logic                tag_reread_next;
-  logic                plru_read_q;
   logic                set_write;
   logic                t1_valid_next;
   logic                t1_reads_next;

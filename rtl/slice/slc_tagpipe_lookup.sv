@@ -17,10 +17,10 @@ module slc_tagpipe_lookup
   input  pipe_op_t                        op_i,
   input  hazard_t                         hazard_i,
   input  part_tables_t                    tables_i,
+  input  flush_cmd_t                      flush_sel_i,     // start is not used here
   /* verilator lint_on UNUSEDSIGNAL */
   input  tag_set_t                        entries_i,
   input  logic [PLRU_W-1:0]               plru_i,
-  input  flush_cmd_t                      flush_sel_i,
   input  logic [REPLAYS-1:0][REPLAYS-1:0] replay_older_i,
 
   // Epoch view

@@ -135,6 +135,8 @@ package slc_tagpipe_pkg;
     return (op == OP_WALK) || (op == OP_FLUSH);
   endfunction
 
+  // The line is left out, it stays in the replay queue's flops.
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic replay_payload_t payload_of(req_t req);
     replay_payload_t payload;
     payload.write     = req.write;
@@ -151,6 +153,7 @@ package slc_tagpipe_pkg;
     payload.wdb_slot  = req.wdb_slot;
     return payload;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   function automatic req_t request_of(line_addr_t line, replay_payload_t payload);
     req_t req;
