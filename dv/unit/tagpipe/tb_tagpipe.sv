@@ -176,6 +176,7 @@ module tb_tagpipe;
   bit [1:0]    view_prev [PARTS];
   int          walk_pointer;
   int          pass_starts;
+  int          rereads;       // tag reads repeated for an op held in T2
   int          walk_zero_commits;
 
   // Maintenance steps: queued by the tests, issued in order, committed in order
@@ -1071,6 +1072,7 @@ module tb_tagpipe;
       drive_cams();
       if (rst_n) check_commit();
       if (pass_start) pass_starts++;
+      if (dut.tag_reread_q) rereads++;
       if (init_done_at != 0 && cycle_count >= init_done_at) init_done = 1'b1;
       release_entries();
       drive_free_lists();

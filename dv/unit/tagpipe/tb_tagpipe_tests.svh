@@ -280,6 +280,25 @@ task automatic test_bandwidth();
   if (rate < 0.25) fail("read-hit rate below 0.25 line ops per cycle");
 endtask
 
+// Mixed hits and misses over 64 sets with the data path refusing half of the commits
+task automatic test_held_t2();
+  line_addr_t lines [$];
+  stall_percent = 50;
+  gap_percent = 0;
+  mshr_limit = 8;
+  wb_limit = 4;
+  for (int set = 0; set < 64; set++) lines.push_back(make_line(set * 16, 2));
+  for (int set = 0; set < 8; set++) lines_in_set(lines, 900 + set, 20);
+  for (int count = 0; count < 3000; count++) begin
+    push_random(lines, 3);
+    if (pending.size() > 8) wait_idle_some(8);
+  end
+  wait_idle();
+  drain_resources();
+  $display("tag rereads for held T2 ops: %0d", rereads);
+  if (rereads == 0) fail("no op was held in T2");
+endtask
+
 function automatic int parked_count();
   int count;
   count = 0;
@@ -864,6 +883,7 @@ task automatic run_test();
     "excl":        test_excl();
     "ecc":         test_ecc();
     "bandwidth":   test_bandwidth();
+    "held_t2":     test_held_t2();
     "ord_o1":      test_ord_o1();
     "ord_o2":      test_ord_o2();
     "ord_o3":      test_ord_o3();
