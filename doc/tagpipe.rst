@@ -18,12 +18,13 @@ decision.
 Arrays
 ------
 
-=====  ================  ================================================
-Array  Organization      Wrapper
-=====  ================  ================================================
-Tag    1024 x 576 bits   ``slc_ram_sp``, one read or one set write a cycle
-PLRU   1024 x 15 bits    ``slc_ram_1r1w``, read at T1, written at commit
-=====  ================  ================================================
+==============  ================  ================================================
+Array           Organization      Wrapper
+==============  ================  ================================================
+Tag             1024 x 576 bits   ``slc_ram_sp``, one read or one set write a cycle
+PLRU            1024 x 15 bits    ``slc_ram_1r1w``, read with the tags, written at commit
+Replay payload  16 x 35 bits      ``slc_ram_1r1w`` on a macro, see Replay queue
+==============  ================  ================================================
 
 Way *w* of a tag word occupies bits ``[36w+35:36w]`` and holds a
 ``tag_word_t``: seven SECDED check bits above the 29-bit ``tag_entry_t``
@@ -41,7 +42,7 @@ T0        Pick one op: install, replay, correctable-data rewrite, maintenance, n
 T1        Tag and PLRU read, MSHR and write-back CAMs (``lookup_*_o``), replay-queue CAM
 T2        SECDED decode and correction of the 16 ways (16 ``slc_ecc_tag_dec``) from the RAM outputs
 T3        Tag compare, epoch view, dead, stale and restamp tests, flush match, victim
-          choice, partition tables, exclusive lookup, youngest parked op
+          choice, partition tables, youngest parked op (``slc_tagpipe_lookup``), exclusive lookup
 T4        Decision, lowest flush match, replay queue and exclusive monitor update, PLRU
           write, set write scheduled
 ========  ====================================================================
@@ -419,6 +420,7 @@ l8                  partition masks changing every cycle during a miss stream
 excl                exclusive pairs against plain writes, table replacement
 ecc                 injected correctable and uncorrectable tag entries
 bandwidth           read hits over 64 sets, rate must reach 0.25 per cycle
+held_t2             hits and misses over 72 sets with half of the commits refused, ops held in T2
 ord_o1              ORD-O1 stimulus: read behind a no-allocate write of its line
 ord_o2              ORD-O2 stimulus: partial write swept over 32 cycles around an install
 ord_o3              ORD-O3 stimulus: read issued behind a write parked on a no-allocate MSHR
