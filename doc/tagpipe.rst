@@ -7,7 +7,8 @@ against the MSHRs, the write-back entries and the replay queue, and commits
 exactly one decision per op at stage T4. It contains the T3 lookup
 (``slc_tagpipe_lookup``, with the victim choice ``slc_repl``), the replay
 queue (``slc_replay``), the exclusive monitor (``slc_excl``), the commit
-decision (``slc_tagpipe_decide``) and the epoch view of the slice. The maintenance unit (``slc_maint``) feeds it
+decision (``slc_tagpipe_decide``), the registered commit outputs
+(``slc_tagpipe_commit``) and the epoch view of the slice. The maintenance unit (``slc_maint``) feeds it
 initialization, walk and flush steps.
 
 The rules of order and replay that this pipeline implements are those of the

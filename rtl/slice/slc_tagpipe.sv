@@ -106,15 +106,6 @@ module slc_tagpipe
   logic            mshr_freed_recent_q;
   logic            any_freed_recent_q;
 
-  logic            commit_valid_q;
-  commit_t         commit_q;
-  logic            ack_valid_q;
-  wr_ack_t         ack_q;
-  occ_evt_t        occ_evt_q;
-  logic            err_valid_q;
-  err_evt_t        err_evt_q;
-  logic            trace_valid_q;
-  trace_t          trace_q;
 
   logic [PARTS-1:0][EPOCH_W-1:0] e_cur_q;   // epochs latched at the start of this pass
   logic [PARTS-1:0][EPOCH_W-1:0] e_prev_q;
@@ -578,22 +569,6 @@ module slc_tagpipe
     if (decision.clear_set) new_entries = '0;
   end
 
-  // Line of the way a walk or flush step worked on
-  logic [MAX_TAG_W-1:0] step_key;
-  line_addr_t step_line;
-  logic       step_names_line;
-  logic       names_way;
-
-  assign step_key        = t4_entries_q[decision.way].key;
-  assign step_line       = line_of(slice_index_i, t4_op_q.set, key_tag(step_key, HAS_STAMP),
-                                   SLICE_BITS);
-  assign step_names_line = decision.scrub ||
-                           (decision.outcome inside {OUT_FLUSH_CLEAN, OUT_FLUSH_INV});
-  assign names_way       = decision.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_RD_MISS,
-                                                    OUT_WR_MISS_FULL, OUT_WR_MISS_PARTIAL,
-                                                    OUT_RD_MERGE, OUT_WR_MERGE, OUT_INSTALL,
-                                                    OUT_RCW, OUT_FLUSH_CLEAN} || decision.scrub;
-
   // EPOCH VIEW
   // The walk step of set 0 starts a pass: the epochs it read at T3 become E_cur.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -685,34 +660,15 @@ module slc_tagpipe
   // COMMIT OUTPUTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      commit_valid_q      <= 1'b0;
-      ack_valid_q         <= 1'b0;
-      occ_evt_q           <= '0;
-      err_valid_q         <= 1'b0;
-      trace_valid_q       <= 1'b0;
       mshr_alloc_valid_q  <= 1'b0;
       wb_alloc_valid_q    <= 1'b0;
       mshr_freed_recent_q <= 1'b0;
       any_freed_recent_q  <= 1'b0;
     end else begin
-      commit_valid_q      <= commit_fire;
-      ack_valid_q         <= commit_fire && decision.ack;
-      err_valid_q         <= commit_fire && (t4_err_q.ce || t4_err_q.ue);
-      trace_valid_q       <= commit_fire;
       mshr_alloc_valid_q  <= commit_fire && decision.alloc_mshr;
       wb_alloc_valid_q    <= commit_fire && decision.alloc_wb;
       mshr_freed_recent_q <= |mshr_freed_i;
       any_freed_recent_q  <= (|mshr_freed_i) || (|wb_freed_i);
-
-      occ_evt_q.install      <= commit_fire && decision.ev_install;
-      occ_evt_q.install_part <= t4_op_q.req.part;
-      occ_evt_q.remove       <= commit_fire && decision.ev_remove;
-      occ_evt_q.remove_part  <= decision.remove_part;
-      occ_evt_q.rd_hit       <= commit_fire && decision.ev_rd_hit;
-      occ_evt_q.rd_hit_part  <= t4_op_q.req.part;
-      occ_evt_q.rd_miss      <= commit_fire && decision.ev_rd_miss;
-      occ_evt_q.rd_miss_part <= t4_op_q.req.part;
-      occ_evt_q.inexact      <= commit_fire && t4_err_q.ue;
     end
   end
 
@@ -720,83 +676,31 @@ module slc_tagpipe
     if (commit_fire) begin
       mshr_alloc_q <= decision.mshr;
       wb_alloc_q   <= decision.wb;
-
-      commit_q.valid       <= 1'b1;
-      commit_q.op          <= t4_op_q.op;
-      commit_q.outcome     <= decision.outcome;
-      commit_q.line        <= step_names_line ? step_line : t4_op_q.req.line;
-      commit_q.set         <= t4_op_q.set;
-      commit_q.way         <= decision.way;
-      commit_q.part        <= (t4_op_q.op == OP_FLUSH) ? decision.part : t4_op_q.req.part;
-      commit_q.hint        <= t4_op_q.req.hint;
-      commit_q.excl        <= t4_op_q.req.excl;
-      commit_q.beat_mask   <= t4_op_q.req.beat_mask;
-      commit_q.crit_beat   <= t4_op_q.req.crit_beat;
-      commit_q.port        <= t4_op_q.req.port;
-      commit_q.id          <= t4_op_q.req.id;
-      commit_q.rb_slot     <= t4_op_q.req.rb_slot;
-      commit_q.wr_slot     <= t4_op_q.req.wr_slot;
-      commit_q.wdb_slot    <= t4_op_q.req.wdb_slot;
-      commit_q.mshr        <= decision.mshr;
-      commit_q.victim      <= decision.victim;
-      commit_q.victim_line <= (t4_op_q.op == OP_FLUSH) ? (step_names_line ? step_line : '0) :
-                              t4_lookup_q.victim_line;
-      commit_q.wb          <= decision.wb;
-      commit_q.ack_resp    <= decision.ack_resp;
-      commit_q.again       <= decision.again;
-      commit_q.scrub       <= decision.scrub;
-
-      ack_q.port <= t4_op_q.req.port;
-      ack_q.slot <= t4_op_q.req.wr_slot;
-      ack_q.resp <= decision.ack_resp;
-
-      err_evt_q.valid    <= 1'b1;
-      err_evt_q.kind     <= t4_err_q.ue ? ERR_TAG_UE : ERR_TAG_CE;
-      err_evt_q.set      <= t4_op_q.set;
-      err_evt_q.way      <= t4_err_q.way;
-      err_evt_q.line     <= '0;
-      err_evt_q.syndrome <= 8'(t4_err_q.syndrome);
-
-      trace_q.valid        <= 1'b1;
-      trace_q.cycle        <= cycle_i;
-      trace_q.slice        <= slice_index_i;
-      trace_q.op           <= t4_op_q.op;
-      trace_q.outcome      <= decision.outcome;
-      trace_q.line         <= step_names_line ? step_line : t4_op_q.req.line;
-      trace_q.set          <= t4_op_q.set;
-      trace_q.way          <= decision.way;
-      trace_q.part         <= (t4_op_q.op == OP_FLUSH) ? decision.part : t4_op_q.req.part;
-      trace_q.hint         <= t4_op_q.req.hint;
-      trace_q.excl         <= t4_op_q.req.excl;
-      trace_q.port         <= t4_op_q.req.port;
-      trace_q.id           <= t4_op_q.req.id;
-      trace_q.victim_valid <= decision.evict;
-      trace_q.victim_dirty <= decision.victim;
-      trace_q.victim_line  <= (t4_op_q.op == OP_FLUSH) ? (step_names_line ? step_line : '0) :
-                              t4_lookup_q.victim_line;
-      trace_q.victim_part  <= (t4_op_q.op == OP_FLUSH) ? decision.part : t4_lookup_q.victim_part;
-      trace_q.tbl_version  <= t4_lookup_q.version;
-      trace_q.epochs       <= t4_lookup_q.epochs;
-      trace_q.armed        <= t4_lookup_q.armed;
-      trace_q.stamp        <= (HAS_STAMP && names_way && new_entries[decision.way].valid) ?
-                              new_entries[decision.way].key[STAMP_W-1:0] : '0;
-      trace_q.again        <= decision.again;
-      trace_q.scrub        <= decision.scrub;
     end
   end
 
-  always_comb begin
-    commit_o        = commit_q;
-    commit_o.valid  = commit_valid_q;
-    err_evt_o       = err_evt_q;
-    err_evt_o.valid = err_valid_q;
-    trace_o         = trace_q;
-    trace_o.valid   = trace_valid_q;
-  end
-
-  assign ack_valid_o = ack_valid_q;
-  assign ack_o       = ack_q;
-  assign occ_evt_o   = occ_evt_q;
+  slc_tagpipe_commit #(
+    .SLICE_BITS (SLICE_BITS),
+    .HAS_STAMP  (HAS_STAMP)
+  ) u_commit (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .slice_index_i (slice_index_i),
+    .cycle_i       (cycle_i),
+    .fire_i        (commit_fire),
+    .op_i          (t4_op_q),
+    .decision_i    (decision),
+    .lookup_i      (t4_lookup_q),
+    .tag_err_i     (t4_err_q),
+    .entries_i     (t4_entries_q),
+    .way_entry_i   (new_entries[decision.way]),
+    .commit_o      (commit_o),
+    .ack_valid_o   (ack_valid_o),
+    .ack_o         (ack_o),
+    .occ_evt_o     (occ_evt_o),
+    .err_evt_o     (err_evt_o),
+    .trace_o       (trace_o)
+  );
 
   // ASSERTIONS
   logic [WAYS-1:0] t4_victim_ways;

@@ -4,6 +4,7 @@ slc_excl.sv
 slc_replay.sv
 slc_tagpipe_decide.sv
 slc_tagpipe_lookup.sv
+slc_tagpipe_commit.sv
 slc_tagpipe.sv
 slc_maint.sv
 slc_mshr_buf.sv

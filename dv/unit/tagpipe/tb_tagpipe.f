@@ -9,5 +9,6 @@ rtl/slice/slc_excl.sv
 rtl/slice/slc_replay.sv
 rtl/slice/slc_tagpipe_decide.sv
 rtl/slice/slc_tagpipe_lookup.sv
+rtl/slice/slc_tagpipe_commit.sv
 rtl/slice/slc_tagpipe.sv
 dv/unit/tagpipe/tb_tagpipe.sv
