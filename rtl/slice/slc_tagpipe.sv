@@ -67,15 +67,19 @@ module slc_tagpipe
   localparam int unsigned InflightW = 3;
 
   // STAGE REGISTERS
+  logic            tag_req_q;
+  logic [SET_W-1:0] tag_addr_q;
+  logic            tag_read_q;    // the op in T1 reads in this cycle
+  logic            tag_reread_q;  // the op held in T2 reads again
+  logic            plru_read_q;
+
   logic            t1_valid_q;
   pipe_op_t        t1_op_q;
 
   logic            t2_valid_q;
   pipe_op_t        t2_op_q;
   hazard_t         t2_hazard_q;
-  logic            t2_first_q;  // RAM outputs hold the T2 read in this cycle only
-  logic [WAYS*TAG_ENTRY_W-1:0] t2_tag_hold_q;
-  logic [PLRU_W-1:0] t2_plru_hold_q;
+  logic            t2_word_q;   // RAM outputs carry the words of the op in T2
 
   logic            t3_valid_q;
   pipe_op_t        t3_op_q;
@@ -93,7 +97,6 @@ module slc_tagpipe
   logic [EXCL_ENTRIES-1:0] t4_excl_q;
 
   logic            sw_valid_q;
-  logic [SET_W-1:0] sw_set_q;
   tag_set_t        sw_entries_q;
 
   logic            mshr_alloc_valid_q;
@@ -103,21 +106,11 @@ module slc_tagpipe
   logic            mshr_freed_recent_q;
   logic            any_freed_recent_q;
 
-  logic            commit_valid_q;
-  commit_t         commit_q;
-  logic            ack_valid_q;
-  wr_ack_t         ack_q;
-  occ_evt_t        occ_evt_q;
-  logic            err_valid_q;
-  err_evt_t        err_evt_q;
-  logic            trace_valid_q;
-  trace_t          trace_q;
 
   logic [PARTS-1:0][EPOCH_W-1:0] e_cur_q;   // epochs latched at the start of this pass
   logic [PARTS-1:0][EPOCH_W-1:0] e_prev_q;
   logic [SET_W:0]  walk_ptr_q;              // sets walked in this pass
   logic            pass_start_q;
-  logic [LA_W:0]   range_end_q;             // flush range end, saturated by the extra bit
 
   // PIPE FLOW
   logic t1_move;
@@ -152,11 +145,11 @@ module slc_tagpipe
   assign t3_free = !t3_valid_q || t3_move;
 
   assign t2_needs_data = op_reads_tags(t2_op_q.op);
-  assign t2_move       = t2_valid_q && t3_free;
+  assign t2_move       = t2_valid_q && t3_free && (!t2_needs_data || t2_word_q);
   assign t2_free       = !t2_valid_q || t2_move;
 
   assign t1_reads = op_reads_tags(t1_op_q.op);
-  assign t1_move  = t1_valid_q && t2_free && (!t1_reads || !sw_valid_q);
+  assign t1_move  = t1_valid_q && t2_free && (!t1_reads || tag_read_q);
   assign t1_free  = !t1_valid_q || t1_move;
 
   // T0 ISSUE
@@ -164,7 +157,8 @@ module slc_tagpipe
   // performed in the next cycle, before any younger op can read, so the T4 compare covers it.
   logic             replay_valid;
   logic [REPLAY_W-1:0] replay_entry;
-  req_t             replay_req;
+  line_addr_t       replay_line;
+  replay_payload_t  replay_payload;
   logic [SET_W-1:0] replay_set;
   logic [REPLAY_W:0] replay_count;
   logic [SET_W-1:0] req_set;
@@ -230,11 +224,11 @@ module slc_tagpipe
       issue_op.req.line   = install_i.line;
       issue_op.req.part   = install_i.part;
     end else if (replay_go) begin
-      issue_op.op     = replay_req.write ? OP_WRITE : OP_READ;
-      issue_op.replay = 1'b1;
-      issue_op.entry  = replay_entry;
-      issue_op.set    = replay_set;
-      issue_op.req    = replay_req;
+      issue_op.op       = OP_READ;
+      issue_op.replay   = 1'b1;
+      issue_op.entry    = replay_entry;
+      issue_op.set      = replay_set;
+      issue_op.req.line = replay_line;
     end else if (rcw_go) begin
       issue_op.op       = OP_RCW;
       issue_op.set      = rcw_i.set;
@@ -252,21 +246,44 @@ module slc_tagpipe
     end
   end
 
+  // A replay reads the rest of its request from the replay array at issue, and the word is
+  // merged into the op in its first T1 cycle. The read/write choice waits for it as well.
+  logic     t1_fill_q;
+  pipe_op_t t1_op;
+
+  always_comb begin
+    t1_op = t1_op_q;
+    if (t1_fill_q) begin
+      t1_op.op  = replay_payload.write ? OP_WRITE : OP_READ;
+      t1_op.req = request_of(t1_op_q.req.line, replay_payload);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t1_valid_q <= 1'b0;
-    end else if (t1_free) begin
-      t1_valid_q <= issue_valid;
+      t1_fill_q  <= 1'b0;
+    end else begin
+      if (t1_free) t1_valid_q <= issue_valid;
+      t1_fill_q <= t1_free && issue_replay;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (t1_free && issue_valid) t1_op_q <= issue_op;
+    if (t1_free && issue_valid) begin
+      t1_op_q <= issue_op;
+    end else if (t1_fill_q) begin
+      t1_op_q <= t1_op;
+    end
   end
 
   // T1 TAG AND PLRU READ, HAZARD LOOKUP
-  logic                tag_req;
-  logic [SET_W-1:0]    tag_addr;
+  logic                tag_reread_next;
+  logic                set_write;
+  logic                t1_valid_next;
+  logic                t1_reads_next;
+  logic [SET_W-1:0]    t1_set_next;
+  logic                tag_read_next;
   logic [SetWordW-1:0] tag_wdata;
   logic [SetWordW-1:0] tag_rdata;
   logic                plru_re;
@@ -278,11 +295,43 @@ module slc_tagpipe
   logic [REPLAYS-1:0][REPLAYS-1:0] replay_older;
   hazard_t             t1_hazard;
 
-  // The scheduled set write takes the port ahead of the T1 read.
-  assign plru_re    = t1_move && t1_reads;
-  assign plru_raddr = t1_op_q.set;
-  assign tag_req    = sw_valid_q || plru_re;
-  assign tag_addr   = sw_valid_q ? sw_set_q : plru_raddr;
+  // PORT SCHEDULE
+  // The address and enable of both arrays come straight from flops, set up a cycle early,
+  // because they load the pins of every tag macro. The port goes to the set write first,
+  // then to an op held in T2, which reads its set again in every cycle it stays, and then
+  // to the op in T1, which reads whenever the port is free and moves only after a read.
+  // An op held in T2 thus costs one idle cycle after it moves, in exchange for no hold
+  // flops on the 591 RAM output bits.
+  assign t1_valid_next   = t1_free ? issue_valid : t1_valid_q;
+  assign t1_reads_next   = (t1_free && issue_valid) ? op_reads_tags(issue_op.op) : t1_reads;
+  assign t1_set_next     = (t1_free && issue_valid) ? issue_op.set : t1_op_q.set;
+  assign tag_reread_next = !set_write && t2_valid_q && !t2_move && t2_needs_data;
+  assign tag_read_next   = !set_write && !tag_reread_next && t1_valid_next && t1_reads_next;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_req_q    <= 1'b0;
+      tag_read_q   <= 1'b0;
+      tag_reread_q <= 1'b0;
+      plru_read_q  <= 1'b0;
+      tag_addr_q   <= '0;
+    end else begin
+      tag_req_q    <= set_write || tag_reread_next || tag_read_next;
+      tag_read_q   <= tag_read_next;
+      tag_reread_q <= tag_reread_next;
+      plru_read_q  <= tag_reread_next || tag_read_next;
+      if (set_write) begin
+        tag_addr_q <= t4_op_q.set;
+      end else if (tag_reread_next) begin
+        tag_addr_q <= t2_op_q.set;
+      end else begin
+        tag_addr_q <= t1_set_next;
+      end
+    end
+  end
+
+  assign plru_re    = plru_read_q;
+  assign plru_raddr = tag_addr_q;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_encode
     slc_ecc_tag_enc u_enc (
@@ -296,9 +345,9 @@ module slc_tagpipe
     .DEPTH (SETS)
   ) u_tag_ram (
     .clk_i   (clk_i),
-    .req_i   (tag_req),
+    .req_i   (tag_req_q),
     .we_i    (sw_valid_q),
-    .addr_i  (tag_addr),
+    .addr_i  (tag_addr_q),
     .wdata_i (tag_wdata),
     .rdata_o (tag_rdata)
   );
@@ -341,37 +390,21 @@ module slc_tagpipe
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t2_valid_q <= 1'b0;
-      t2_first_q <= 1'b0;
+      t2_word_q  <= 1'b0;
     end else begin
       if (t2_free) t2_valid_q <= t1_move;
-      t2_first_q <= plru_re;
+      t2_word_q <= (t1_move && t1_reads) || (tag_reread_q && !t2_move);
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (t1_move) begin
-      t2_op_q     <= t1_op_q;
+      t2_op_q     <= t1_op;
       t2_hazard_q <= t1_hazard;
     end else begin
       t2_hazard_q <= track(t2_hazard_q);
     end
   end
-
-  // T2 READ CAPTURE
-  // A macro output is only valid in the cycle after its read, so an op held in T2 keeps
-  // its words in flops.
-  logic [SetWordW-1:0] t2_tag_word;
-  logic [PLRU_W-1:0]   t2_plru;
-
-  always_ff @(posedge clk_i) begin
-    if (t2_first_q && !t2_move) begin
-      t2_tag_hold_q  <= tag_rdata;
-      t2_plru_hold_q <= plru_rdata;
-    end
-  end
-
-  assign t2_tag_word = t2_first_q ? tag_rdata : t2_tag_hold_q;
-  assign t2_plru     = t2_first_q ? plru_rdata : t2_plru_hold_q;
 
   // T2 TAG SECDED
   tag_set_t                          t2_entries;
@@ -384,7 +417,7 @@ module slc_tagpipe
     tag_entry_t corrected;
 
     slc_ecc_tag_dec u_dec (
-      .word_i     (t2_tag_word[way*TAG_ENTRY_W+:TAG_ENTRY_W]),
+      .word_i     (tag_rdata[way*TAG_ENTRY_W+:TAG_ENTRY_W]),
       .data_o     (corrected),
       .syndrome_o (t2_syndrome[way]),
       .ce_o       (t2_ce[way]),
@@ -426,168 +459,40 @@ module slc_tagpipe
       t3_op_q      <= t2_op_q;
       t3_hazard_q  <= track(t2_hazard_q);
       t3_entries_q <= t2_entries;
-      t3_plru_q    <= t2_plru;
+      t3_plru_q    <= plru_rdata;
       t3_err_q     <= t2_err;
     end else begin
       t3_hazard_q <= track(t3_hazard_q);
     end
   end
 
-  // T3 COMPARE, VICTIM, TABLES
-  logic [WAYS-1:0]         t3_valid_ways;
-  logic [WAYS-1:0]         t3_hit_ways;
-  logic [MAX_TAG_W-1:0]    t3_tag;
+  // T3 LOOKUP
   lookup_t                 t3_lookup;
-  logic                    victim_found;
-  logic [WAY_W-1:0]        victim_way;
   logic [EXCL_ENTRIES-1:0] t3_excl_match;
   logic [EXCL_ENTRIES-1:0] excl_changed;
-  logic [REPLAYS-1:0]      youngest_parked;
 
-  assign t3_tag = tag_of(t3_op_q.req.line, SLICE_BITS);
-
-  always_comb begin
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      t3_valid_ways[way] = t3_entries_q[way].valid;
-      t3_hit_ways[way]   = t3_entries_q[way].valid &&
-                           (key_tag(t3_entries_q[way].key, HAS_STAMP) == t3_tag);
-    end
-  end
-
-  // EPOCH VIEW AND DEAD TEST
-  // A walk step of set 0 still in T4 has not latched its epochs yet, so a walk step behind
-  // it takes the new pass's pair from T4.
-  logic [PARTS-1:0][EPOCH_W-1:0] t3_view;
-  logic [PARTS-1:0][EPOCH_W-1:0] walk_prev;
-  logic [PARTS-1:0][EPOCH_W-1:0] walk_cur;
-  logic                          pass_pending;
-  logic [WAYS-1:0]               t3_dead;
-  logic [WAYS-1:0]               t3_stale;
-  logic [WAYS-1:0]               t3_restamp;
-  logic [WAYS-1:0][STAMP_W-1:0]  t3_way_view;
-
-  assign t3_view      = ({1'b0, t3_op_q.set} < walk_ptr_q) ? e_cur_q : e_prev_q;
-  assign pass_pending = t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_op_q.set == '0);
-
-  always_comb begin
-    if (t3_op_q.set == '0) begin
-      walk_prev = e_cur_q;
-      walk_cur  = tables_i.epoch;
-    end else if (pass_pending) begin
-      walk_prev = e_cur_q;
-      walk_cur  = t4_lookup_q.epochs;
-    end else begin
-      walk_prev = e_prev_q;
-      walk_cur  = e_cur_q;
-    end
-  end
-
-  always_comb begin
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      logic [PART_W-1:0]  owner;
-      logic [STAMP_W-1:0] stamp;
-      logic               decay;
-      owner = t3_entries_q[way].part;
-      stamp = t3_entries_q[way].key[STAMP_W-1:0];
-      decay = tables_i.entry[owner].decay;
-      t3_way_view[way] = t3_view[owner];
-      t3_dead[way]     = t3_entries_q[way].valid && decay && tables_i.armed[owner] &&
-                         (stamp == t3_view[owner] + 1'b1);
-      t3_stale[way]    = decay && (stamp != t3_view[owner]);
-      t3_restamp[way]  = (t3_op_q.op == OP_WALK) && t3_entries_q[way].valid &&
-                         (walk_prev[owner] != walk_cur[owner]) &&
-                         (stamp == walk_prev[owner] + 1'b1);
-      if (!HAS_STAMP) begin
-        t3_way_view[way] = '0;
-        t3_dead[way]     = 1'b0;
-        t3_stale[way]    = 1'b0;
-        t3_restamp[way]  = 1'b0;
-      end
-    end
-  end
-
-  // FLUSH MATCH
-  // The range end is registered from the held selector. A flush step reaches T3 at least
-  // three cycles after the flush starts, so the register is always current by then.
-  logic [WAYS-1:0] t3_flush_match;
-
-  always_ff @(posedge clk_i) begin
-    range_end_q <= {1'b0, flush_sel_i.base} + {1'b0, flush_sel_i.lines};
-  end
-
-  always_comb begin
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      tag_entry_t entry;
-      line_addr_t line;
-      logic       selected;
-      entry = t3_entries_q[way];
-      line  = line_of(slice_index_i, t3_op_q.set, key_tag(entry.key, HAS_STAMP), SLICE_BITS);
-      unique case (flush_sel_i.sel)
-        SEL_PART:  selected = entry.part == flush_sel_i.part;
-        SEL_RANGE: selected = (line >= flush_sel_i.base) && ({1'b0, line} < range_end_q);
-        SEL_WAY:   selected = flush_sel_i.ways[way];
-        default:   selected = 1'b0;
-      endcase
-      t3_flush_match[way] = (t3_op_q.op == OP_FLUSH) && (flush_sel_i.op != FLUSH_NONE) &&
-                            entry.valid && !t3_hazard_q.fill_pending[way] && selected &&
-                            (entry.dirty || (flush_sel_i.op != FLUSH_CLEAN));
-    end
-  end
-
-  slc_repl u_repl (
-    .valid_i        (t3_valid_ways),
-    .dead_i         (t3_dead),
-    .fill_pending_i (t3_hazard_q.fill_pending),
-    .mask_i         (tables_i.entry[t3_op_q.req.part].ways),
-    .plru_i         (t3_plru_q),
-    .found_o        (victim_found),
-    .way_o          (victim_way)
+  slc_tagpipe_lookup #(
+    .SLICE_BITS (SLICE_BITS),
+    .HAS_STAMP  (HAS_STAMP)
+  ) u_lookup (
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .slice_index_i    (slice_index_i),
+    .valid_i          (t3_valid_q),
+    .op_i             (t3_op_q),
+    .hazard_i         (t3_hazard_q),
+    .tables_i         (tables_i),
+    .entries_i        (t3_entries_q),
+    .plru_i           (t3_plru_q),
+    .flush_sel_i      (flush_sel_i),
+    .replay_older_i   (replay_older),
+    .e_cur_i          (e_cur_q),
+    .e_prev_i         (e_prev_q),
+    .walk_ptr_i       (walk_ptr_q),
+    .pass_pending_i   (t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_op_q.set == '0)),
+    .pending_epochs_i (t4_lookup_q.epochs),
+    .lookup_o         (t3_lookup)
   );
-
-  always_comb begin
-    for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      youngest_parked[entry] = t3_hazard_q.parked[entry];
-      for (int unsigned other = 0; other < REPLAYS; other++) begin
-        if (other != entry && t3_hazard_q.parked[other] && replay_older[entry][other]) begin
-          youngest_parked[entry] = 1'b0;
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    tag_entry_t victim;
-    t3_lookup         = '0;
-    t3_lookup.hit     = |t3_hit_ways;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (t3_hit_ways[way]) t3_lookup.hit_way = WAY_W'(way);
-    end
-    t3_lookup.hit_dirty    = t3_entries_q[t3_lookup.hit_way].dirty;
-    t3_lookup.hit_part     = t3_entries_q[t3_lookup.hit_way].part;
-    t3_lookup.mask         = tables_i.entry[t3_op_q.req.part].ways;
-    t3_lookup.can_alloc    = (t3_op_q.req.hint != HINT_NOALLOC) && (|t3_lookup.mask);
-    t3_lookup.victim_found = victim_found;
-    t3_lookup.victim_way   = victim_way;
-    victim                 = t3_entries_q[victim_way];
-    t3_lookup.victim_valid = victim.valid;
-    t3_lookup.victim_dirty = victim.dirty;
-    t3_lookup.victim_part  = victim.part;
-    t3_lookup.victim_line  = line_of(slice_index_i, t3_op_q.set,
-                                     key_tag(victim.key, HAS_STAMP), SLICE_BITS);
-    t3_lookup.line_wait    = |t3_hazard_q.parked;
-    for (int entry = REPLAYS - 1; entry >= 0; entry--) begin
-      if (youngest_parked[entry]) t3_lookup.line_entry = REPLAY_W'(entry);
-    end
-    t3_lookup.version      = tables_i.version;
-    t3_lookup.plru         = t3_plru_q;
-    t3_lookup.epochs       = HAS_STAMP ? tables_i.epoch : '0;
-    t3_lookup.armed        = HAS_STAMP ? tables_i.armed : '0;
-    t3_lookup.alloc_stamp  = HAS_STAMP ? t3_view[t3_op_q.req.part] : '0;
-    t3_lookup.way_view     = t3_way_view;
-    t3_lookup.stale        = t3_stale;
-    t3_lookup.restamp      = t3_restamp;
-    t3_lookup.flush_match  = t3_flush_match;
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -664,22 +569,6 @@ module slc_tagpipe
     if (decision.clear_set) new_entries = '0;
   end
 
-  // Line of the way a walk or flush step worked on
-  logic [MAX_TAG_W-1:0] step_key;
-  line_addr_t step_line;
-  logic       step_names_line;
-  logic       names_way;
-
-  assign step_key        = t4_entries_q[decision.way].key;
-  assign step_line       = line_of(slice_index_i, t4_op_q.set, key_tag(step_key, HAS_STAMP),
-                                   SLICE_BITS);
-  assign step_names_line = decision.scrub ||
-                           (decision.outcome inside {OUT_FLUSH_CLEAN, OUT_FLUSH_INV});
-  assign names_way       = decision.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_RD_MISS,
-                                                    OUT_WR_MISS_FULL, OUT_WR_MISS_PARTIAL,
-                                                    OUT_RD_MERGE, OUT_WR_MERGE, OUT_INSTALL,
-                                                    OUT_RCW, OUT_FLUSH_CLEAN} || decision.scrub;
-
   // EPOCH VIEW
   // The walk step of set 0 starts a pass: the epochs it read at T3 become E_cur.
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -705,19 +594,18 @@ module slc_tagpipe
   assign plru_we    = commit_fire && decision.plru_write;
   assign plru_wdata = decision.plru_touch ? plru_update(t4_lookup_q.plru, decision.way) : '0;
 
+  assign set_write = commit_fire && decision.set_write;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       sw_valid_q <= 1'b0;
     end else begin
-      sw_valid_q <= commit_fire && decision.set_write;
+      sw_valid_q <= set_write;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (commit_fire && decision.set_write) begin
-      sw_set_q     <= t4_op_q.set;
-      sw_entries_q <= new_entries;
-    end
+    if (set_write) sw_entries_q <= new_entries;
   end
 
   // REPLAY QUEUE
@@ -737,9 +625,10 @@ module slc_tagpipe
     .release_entry_i (t4_op_q.entry),
     .issue_valid_o   (replay_valid),
     .issue_entry_o   (replay_entry),
-    .issue_req_o     (replay_req),
+    .issue_line_o    (replay_line),
     .issue_set_o     (replay_set),
     .issue_ready_i   (issue_replay),
+    .payload_o       (replay_payload),
     .cam_line_i      (t1_op_q.req.line),
     .cam_replay_i    (t1_op_q.replay),
     .cam_entry_i     (t1_op_q.entry),
@@ -771,34 +660,15 @@ module slc_tagpipe
   // COMMIT OUTPUTS
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      commit_valid_q      <= 1'b0;
-      ack_valid_q         <= 1'b0;
-      occ_evt_q           <= '0;
-      err_valid_q         <= 1'b0;
-      trace_valid_q       <= 1'b0;
       mshr_alloc_valid_q  <= 1'b0;
       wb_alloc_valid_q    <= 1'b0;
       mshr_freed_recent_q <= 1'b0;
       any_freed_recent_q  <= 1'b0;
     end else begin
-      commit_valid_q      <= commit_fire;
-      ack_valid_q         <= commit_fire && decision.ack;
-      err_valid_q         <= commit_fire && (t4_err_q.ce || t4_err_q.ue);
-      trace_valid_q       <= commit_fire;
       mshr_alloc_valid_q  <= commit_fire && decision.alloc_mshr;
       wb_alloc_valid_q    <= commit_fire && decision.alloc_wb;
       mshr_freed_recent_q <= |mshr_freed_i;
       any_freed_recent_q  <= (|mshr_freed_i) || (|wb_freed_i);
-
-      occ_evt_q.install      <= commit_fire && decision.ev_install;
-      occ_evt_q.install_part <= t4_op_q.req.part;
-      occ_evt_q.remove       <= commit_fire && decision.ev_remove;
-      occ_evt_q.remove_part  <= decision.remove_part;
-      occ_evt_q.rd_hit       <= commit_fire && decision.ev_rd_hit;
-      occ_evt_q.rd_hit_part  <= t4_op_q.req.part;
-      occ_evt_q.rd_miss      <= commit_fire && decision.ev_rd_miss;
-      occ_evt_q.rd_miss_part <= t4_op_q.req.part;
-      occ_evt_q.inexact      <= commit_fire && t4_err_q.ue;
     end
   end
 
@@ -806,83 +676,31 @@ module slc_tagpipe
     if (commit_fire) begin
       mshr_alloc_q <= decision.mshr;
       wb_alloc_q   <= decision.wb;
-
-      commit_q.valid       <= 1'b1;
-      commit_q.op          <= t4_op_q.op;
-      commit_q.outcome     <= decision.outcome;
-      commit_q.line        <= step_names_line ? step_line : t4_op_q.req.line;
-      commit_q.set         <= t4_op_q.set;
-      commit_q.way         <= decision.way;
-      commit_q.part        <= (t4_op_q.op == OP_FLUSH) ? decision.part : t4_op_q.req.part;
-      commit_q.hint        <= t4_op_q.req.hint;
-      commit_q.excl        <= t4_op_q.req.excl;
-      commit_q.beat_mask   <= t4_op_q.req.beat_mask;
-      commit_q.crit_beat   <= t4_op_q.req.crit_beat;
-      commit_q.port        <= t4_op_q.req.port;
-      commit_q.id          <= t4_op_q.req.id;
-      commit_q.rb_slot     <= t4_op_q.req.rb_slot;
-      commit_q.wr_slot     <= t4_op_q.req.wr_slot;
-      commit_q.wdb_slot    <= t4_op_q.req.wdb_slot;
-      commit_q.mshr        <= decision.mshr;
-      commit_q.victim      <= decision.victim;
-      commit_q.victim_line <= (t4_op_q.op == OP_FLUSH) ? (step_names_line ? step_line : '0) :
-                              t4_lookup_q.victim_line;
-      commit_q.wb          <= decision.wb;
-      commit_q.ack_resp    <= decision.ack_resp;
-      commit_q.again       <= decision.again;
-      commit_q.scrub       <= decision.scrub;
-
-      ack_q.port <= t4_op_q.req.port;
-      ack_q.slot <= t4_op_q.req.wr_slot;
-      ack_q.resp <= decision.ack_resp;
-
-      err_evt_q.valid    <= 1'b1;
-      err_evt_q.kind     <= t4_err_q.ue ? ERR_TAG_UE : ERR_TAG_CE;
-      err_evt_q.set      <= t4_op_q.set;
-      err_evt_q.way      <= t4_err_q.way;
-      err_evt_q.line     <= '0;
-      err_evt_q.syndrome <= 8'(t4_err_q.syndrome);
-
-      trace_q.valid        <= 1'b1;
-      trace_q.cycle        <= cycle_i;
-      trace_q.slice        <= slice_index_i;
-      trace_q.op           <= t4_op_q.op;
-      trace_q.outcome      <= decision.outcome;
-      trace_q.line         <= step_names_line ? step_line : t4_op_q.req.line;
-      trace_q.set          <= t4_op_q.set;
-      trace_q.way          <= decision.way;
-      trace_q.part         <= (t4_op_q.op == OP_FLUSH) ? decision.part : t4_op_q.req.part;
-      trace_q.hint         <= t4_op_q.req.hint;
-      trace_q.excl         <= t4_op_q.req.excl;
-      trace_q.port         <= t4_op_q.req.port;
-      trace_q.id           <= t4_op_q.req.id;
-      trace_q.victim_valid <= decision.evict;
-      trace_q.victim_dirty <= decision.victim;
-      trace_q.victim_line  <= (t4_op_q.op == OP_FLUSH) ? (step_names_line ? step_line : '0) :
-                              t4_lookup_q.victim_line;
-      trace_q.victim_part  <= (t4_op_q.op == OP_FLUSH) ? decision.part : t4_lookup_q.victim_part;
-      trace_q.tbl_version  <= t4_lookup_q.version;
-      trace_q.epochs       <= t4_lookup_q.epochs;
-      trace_q.armed        <= t4_lookup_q.armed;
-      trace_q.stamp        <= (HAS_STAMP && names_way && new_entries[decision.way].valid) ?
-                              new_entries[decision.way].key[STAMP_W-1:0] : '0;
-      trace_q.again        <= decision.again;
-      trace_q.scrub        <= decision.scrub;
     end
   end
 
-  always_comb begin
-    commit_o        = commit_q;
-    commit_o.valid  = commit_valid_q;
-    err_evt_o       = err_evt_q;
-    err_evt_o.valid = err_valid_q;
-    trace_o         = trace_q;
-    trace_o.valid   = trace_valid_q;
-  end
-
-  assign ack_valid_o = ack_valid_q;
-  assign ack_o       = ack_q;
-  assign occ_evt_o   = occ_evt_q;
+  slc_tagpipe_commit #(
+    .SLICE_BITS (SLICE_BITS),
+    .HAS_STAMP  (HAS_STAMP)
+  ) u_commit (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .slice_index_i (slice_index_i),
+    .cycle_i       (cycle_i),
+    .fire_i        (commit_fire),
+    .op_i          (t4_op_q),
+    .decision_i    (decision),
+    .lookup_i      (t4_lookup_q),
+    .tag_err_i     (t4_err_q),
+    .entries_i     (t4_entries_q),
+    .way_entry_i   (new_entries[decision.way]),
+    .commit_o      (commit_o),
+    .ack_valid_o   (ack_valid_o),
+    .ack_o         (ack_o),
+    .occ_evt_o     (occ_evt_o),
+    .err_evt_o     (err_evt_o),
+    .trace_o       (trace_o)
+  );
 
   // ASSERTIONS
   logic [WAYS-1:0] t4_victim_ways;
@@ -899,7 +717,6 @@ module slc_tagpipe
     end
   end
 
-  `SLC_ASSERT(one_way_per_line_a, t3_valid_q && op_reads_tags(t3_op_q.op) |-> $onehot0(t3_hit_ways))
   `SLC_ASSERT(victim_not_fill_pending_a,
               commit_fire && decision.ev_install |->
               (t4_victim_ways & t4_hazard_q.fill_pending) == '0)
@@ -909,6 +726,11 @@ module slc_tagpipe
   `SLC_ASSERT(one_issue_a,
               $onehot0({install_ready_o, issue_replay, rcw_ready_o, maint_ready_o, req_ready_o}))
   `SLC_ASSERT(no_read_during_set_write_a, sw_valid_q |-> !plru_re)
+  `SLC_ASSERT(one_reader_a, !(tag_read_q && tag_reread_q))
+  `SLC_ASSERT(t2_word_before_move_a, t2_move && t2_needs_data |-> t2_word_q)
+  `SLC_ASSERT(t1_read_before_move_a,
+              t1_move && t1_reads |-> tag_read_q && (tag_addr_q == t1_op_q.set))
+  `SLC_ASSERT(set_write_address_a, sw_valid_q |-> tag_req_q)
   `SLC_ASSERT(request_port_in_range_a, req_valid_i |-> 32'(req_i.port) < NUM_PORTS)
   `SLC_ASSERT(new_park_has_entry_a,
               commit_fire && decision.park && !t4_op_q.replay |-> replay_count < (REPLAY_W + 1)'(REPLAYS))
