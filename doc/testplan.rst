@@ -28,7 +28,8 @@ variant is chosen with ``+define+SLC_VARIANT_SLC2``, which sets the
    * - Requesters
      - ``tb_requester.sv``
      - one AXI4 master per request port, driven from submission queues;
-       random gaps on AW, W and AR and random RREADY and BREADY
+       random gaps on AW, W and AR and random RREADY and BREADY, and
+       optional stall runs of many cycles on RREADY, BREADY and WVALID
    * - Memory
      - ``tb_memory.sv``
      - one AXI4 slave per memory port with programmable latency, random
@@ -51,6 +52,9 @@ variant is chosen with ``+define+SLC_VARIANT_SLC2``, which sets the
    * - Tests
      - ``tb_tests.svh``
      - requester models (CPU cluster, GPU, I/O stash) and the tests below
+   * - Stress tests
+     - ``tb_tests_stress.svh``
+     - the ``top_stress_*`` tests on the slice's queues and tables
 
 The reference model and the data image are the only source of expected
 values. No test keeps its own copy of memory or its own scoreboard, and the
@@ -396,6 +400,92 @@ with and without the aggressors, every one of its reads hits, RD_HITS1 moves
 by the same amount, none of its lines is evicted after warm-up and
 OCCUPANCY1 equals its working set at the end. The aggressors must evict at
 least 100 of their own lines, so that the sets are known to be thrashed.
+
+Stress tests
+------------
+
+The stress tests push each queue and table of a slice to its limit and past
+it, so that a slice which moves these structures into RAM can be compared with
+the one that holds them in flops. Behaviour, throughput and latency must not
+change, so every test runs unchanged on both and the model checks every
+outcome and every beat as usual. The limits they aim at are those of the
+tag pipeline and MSHR notes: 24 MSHRs of four targets, 16 write-back entries
+and 16 replay entries per slice, eight reservations per slice with the oldest
+replaced.
+
+The model keeps, per slice, the number of parked ops and the peaks of open
+fetches, busy write-back entries and parked ops, and the largest target list.
+A test fails when its stimulus did not reach the limit it is about.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Variants
+     - What it checks
+   * - ``top_stress_mshr``
+     - both
+     - misses from every port to one slice with the fills held: all 24 MSHRs
+       busy, three lines with four targets and two further reads parked on
+       the full list, write merges followed by a read and a parked write,
+       primaries with no MSHR left; read hits to the same slice must finish
+       within 200 cycles while ops stay parked; then more misses than MSHRs
+       and replay entries together, slow memory (300 to 500 cycles) with 30%
+       ready and 20% valid gaps, and every line read back
+   * - ``top_stress_replay``
+     - both
+     - eight misses to one set park behind 24 held fills, with a write, a
+       read and a full-line write parked behind two of them; after the
+       release the eight commit in the order they parked. Then 24 held fills
+       and 40 more misses: exactly 16 ops are parked at once and a read hit
+       to the slice does not commit while they are
+   * - ``top_stress_resp``
+     - both
+     - every port reads hits, fills, target list responses and write-back
+       forwards on IDs 0 to 7 with RREADY and BREADY stalled in runs of up to
+       80 cycles, B responses from memory held in waves; every port must see
+       all four sources
+   * - ``top_stress_wb``
+     - both
+     - dirty victims from full-line writes to eight sets confined to two
+       ways, with 40% memory ready gaps and B after 200 to 400 cycles: all 16
+       write-back entries busy, reads of the victims forwarded or parked, then
+       a CLEAN flush of the partition and every line compared with memory
+   * - ``top_stress_wdata``
+     - both
+     - every port writes full lines, mid-line WRAP lines, 8 B words, sparse
+       lines and 32 B runs into 16 lines of four sets confined to two ways,
+       with WVALID stalled in runs of up to 16 cycles. A quarter of the
+       writes have a second 8 B write of the line from another port right
+       behind, and half have a read of the line from the next port. Every
+       line is read back
+   * - ``top_stress_errq``
+     - both
+     - one data CE logged first, then in two or three slices at once three
+       data CEs, a data UE, a tag CE, two failed fills and a failed
+       write-back timed to report within a few cycles of each other. The
+       first error stays logged, LOST counts the burst, every ERR_COUNT and
+       IRQ_STATUS bit matches. The burst is repeated into a cleared log,
+       which must hold one of its errors with LOST one less
+   * - ``top_stress_excl``
+     - both
+     - twelve reservations in one slice leave the eight youngest, a repeated
+       read makes its entry the youngest, a second line replaces the first
+       of one port and ID, then exclusive pairs from every port on four lines
+       with plain writes between
+   * - ``top_stress_mix``
+     - both
+     - CPU, GPU and I/O stash traffic with 25% gaps on every channel, stall
+       runs, memory latency 10 to 400, 1% fill and write-back errors, poison,
+       held B waves and partition 1 switching between 2 and 4 ways; a CLEAN
+       flush of every way at the end and every CPU line compared with memory
+
+The replay order check covers one set, with no new request competing for
+the MSHRs. Otherwise a new request can take the MSHR that woke a replay, which
+then parks again behind a younger op. In ``top_stress_errq`` the ERR_COUNT values are
+exact only while no slice drops an event, which the data notes rule out for
+bursts of this size, and LOST is exact either way.
 
 Cover points
 ------------

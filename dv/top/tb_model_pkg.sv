@@ -133,6 +133,14 @@ package tb_model_pkg;
   bit inexact_expected;
   longint rcw_records;
 
+  // Resource peaks per slice, for the stress tests
+  int parked_now[NSLICES];
+  int parked_peak[NSLICES];
+  int mshr_peak[NSLICES];
+  int wb_peak[NSLICES];
+  int target_peak;
+  longint full_list_parks;      // reads parked on an MSHR with four targets
+
   // PLRU
   // Heap-ordered tree, node 0 at the root and children 2n+1 (lower ways) and
   // 2n+2 (upper ways). A node bit of 1 sends the victim search to the upper half.
@@ -215,6 +223,7 @@ package tb_model_pkg;
     parked.delete();
     tables.delete();
     for (int s = 0; s < NSLICES; s++) begin
+      parked_now[s] = 0;
       mshr_list[s].delete();
       wb_list[s].delete();
       resv[s].delete();
@@ -427,6 +436,20 @@ package tb_model_pkg;
     return count;
   endfunction
 
+  function automatic void wb_note(int slice);
+    if (wb_sure(slice) > wb_peak[slice]) wb_peak[slice] = wb_sure(slice);
+  endfunction
+
+  function automatic void clear_peaks();
+    for (int s = 0; s < NSLICES; s++) begin
+      parked_peak[s] = parked_now[s];
+      mshr_peak[s] = 0;
+      wb_peak[s] = 0;
+    end
+    target_peak = 0;
+    full_list_parks = 0;
+  endfunction
+
   // RESERVATIONS
   function automatic void resv_set(int slice, int port, int id, la_t line);
     reservation r = new;
@@ -490,6 +513,7 @@ package tb_model_pkg;
         end
         wb_open[w.line] = w;
         wb_list[slice].push_back(w);
+        wb_note(slice);
       end
     end
     s.valid[way] = 0;
@@ -523,6 +547,7 @@ package tb_model_pkg;
     end
     mshr_open[line] = m;
     mshr_list[slice].push_back(m);
+    if (mshr_sure(slice) > mshr_peak[slice]) mshr_peak[slice] = mshr_sure(slice);
     return m;
   endfunction
 
@@ -593,6 +618,7 @@ package tb_model_pkg;
     line_op keep[$];
     if (!parked.exists(op.line)) return;
     foreach (parked[op.line].q[i]) if (parked[op.line].q[i] != op) keep.push_back(parked[op.line].q[i]);
+    if (keep.size() != parked[op.line].q.size()) parked_now[op.slice]--;
     parked[op.line].q = keep;
   endfunction
 
@@ -691,7 +717,10 @@ package tb_model_pkg;
           parked[op.line] = fifo;
         end
         parked[op.line].q.push_back(op);
+        parked_now[slice]++;
+        if (parked_now[slice] > parked_peak[slice]) parked_peak[slice] = parked_now[slice];
       end
+      if (!write && m_sure && m.targets >= 4 && !older_parked(op, 0)) full_list_parks++;
       outcome_count[out]++;
       return;
     end
@@ -813,6 +842,7 @@ package tb_model_pkg;
         around.alloc_cycle = cycle;
         wb_open[op.line] = around;
         wb_list[slice].push_back(around);
+        wb_note(slice);
       end
 
       OUT_RD_MERGE: begin
@@ -822,6 +852,7 @@ package tb_model_pkg;
         end else begin
           m.targets++;
           m.has_reads = 1;
+          if (m.targets > target_peak) target_peak = m.targets;
           if (m.targets > 4) tb_error($sformatf("more than four targets on one MSHR: %s", describe(t)));
           op.mshr = m;
         end
@@ -1170,6 +1201,7 @@ package tb_model_pkg;
     if (wb_open.exists(line) && wb_open[line].b_cycle < 0) tb_error($sformatf("second write-back entry for line %09h", line));
     wb_open[line] = w;
     wb_list[slice].push_back(w);
+    wb_note(slice);
     flush_wbs.push_back(w);
   endfunction
 

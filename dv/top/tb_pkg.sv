@@ -360,6 +360,25 @@ package tb_pkg;
   int forced_rd_err[la_t];      // one-shot fill error per line
   int forced_wr_err[la_t];      // one-shot write-back error per line
 
+  // Long stalls: each cycle a run of up to *_hold_max cycles starts with *_hold_pct percent
+  int ready_hold_pct = 0;       // RREADY and BREADY, each port on its own
+  int ready_hold_max = 1;
+  int w_hold_pct = 0;           // WVALID
+  int w_hold_max = 1;
+
+  // A stall run that is going on, or one that starts now
+  function automatic bit hold_run(inout int left, input int percent, input int longest);
+    if (left > 0) begin
+      left--;
+      return 1;
+    end
+    if (percent > 0 && chance(percent)) begin
+      left = urange(0, longest - 1);
+      return 1;
+    end
+    return 0;
+  endfunction
+
   int open_txns;
   int mem_rd_busy[la_t];
   int mem_wr_busy[la_t];

@@ -55,6 +55,9 @@ module tb_requester
   txn_fifo reads_out[64];
   txn_fifo writes_out[64];
   int r_beat[64];
+  int r_hold;
+  int b_hold;
+  int w_hold;
 
   function automatic void make_fifos();
     for (int id = 0; id < 64; id++) begin
@@ -170,6 +173,9 @@ module tb_requester
       arvalid <= 0;
       bready <= 0;
       rready <= 0;
+      r_hold = 0;
+      b_hold = 0;
+      w_hold = 0;
       abort_all();
     end else begin
       // READ ADDRESS
@@ -225,7 +231,7 @@ module tb_requester
         end
         wvalid <= 0;
       end
-      if (w_queue.size() > 0 && !(wvalid && !wready) && !chance(req_valid_gap)) begin
+      if (w_queue.size() > 0 && !(wvalid && !wready) && !chance(req_valid_gap) && !hold_run(w_hold, w_hold_pct, w_hold_max)) begin
         wvalid <= 1;
         wdata <= w_queue[0].wdata[w_beat];
         wstrb <= w_queue[0].wstrb[w_beat];
@@ -255,7 +261,7 @@ module tb_requester
           end
         end
       end
-      rready <= !chance(req_ready_gap);
+      rready <= !(hold_run(r_hold, ready_hold_pct, ready_hold_max) || chance(req_ready_gap));
 
       // WRITE RESPONSE
       if (bvalid && bready) begin
@@ -269,7 +275,7 @@ module tb_requester
           txn_done(t, 0);
         end
       end
-      bready <= !chance(req_ready_gap);
+      bready <= !(hold_run(b_hold, ready_hold_pct, ready_hold_max) || chance(req_ready_gap));
     end
   end
 

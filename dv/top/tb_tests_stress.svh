@@ -1,0 +1,931 @@
+  // STRESS TESTS
+  localparam string STRESS_TEST_NAMES = "stress_mshr stress_replay stress_resp stress_wb stress_wdata stress_errq stress_excl stress_mix";
+
+  // Replay entries per slice, from the park credit of the tag pipeline
+  localparam int REPLAY_ENTRIES = 16;
+
+  bit stress_stop;
+
+  // WAITS
+  task automatic wait_mshrs(int slice, int count, int limit = 4000);
+    longint start;
+    start = cycle;
+    while (mshr_sure(slice) < count && cycle - start < limit) @(posedge clk);
+    if (mshr_sure(slice) < count) tb_error($sformatf("slice %0d holds %0d open fetches, the test needs %0d", slice, mshr_sure(slice), count));
+  endtask
+
+  task automatic wait_parked(int slice, int count, int limit = 4000);
+    longint start;
+    start = cycle;
+    while (parked_now[slice] < count && cycle - start < limit) @(posedge clk);
+    if (parked_now[slice] < count) tb_error($sformatf("slice %0d has %0d parked ops, the test needs %0d", slice, parked_now[slice], count));
+  endtask
+
+  task automatic wait_op_parked(axi_txn t, int limit = 4000);
+    longint start;
+    start = cycle;
+    while (!(t.ops[0].parked || t.ops[0].committed) && cycle - start < limit) @(posedge clk);
+    if (!t.ops[0].parked) tb_error($sformatf("port %0d id %0d line %09h did not park", t.port, t.id, t.ops[0].line));
+  endtask
+
+  task automatic wait_op_committed(axi_txn t);
+    foreach (t.ops[i]) while (!t.ops[i].committed) @(posedge clk);
+  endtask
+
+  // Wait until the slice has parked nothing new for a while
+  task automatic wait_parks_settle(int slice, int quiet = 300);
+    int last;
+    do begin
+      last = parked_now[slice];
+      wait_cycles(quiet);
+    end while (parked_now[slice] != last);
+  endtask
+
+  task automatic stress_knobs_off();
+    set_backpressure(0);
+    ready_hold_pct = 0;
+    w_hold_pct = 0;
+    mem_hold_r = 0;
+    mem_hold_b = 0;
+    mem_rd_err_pct = 0;
+    mem_wr_err_pct = 0;
+    set_latency(20, 40);
+  endtask
+
+  // Held write responses in waves, so that write-backs stay pending for forwards
+  task automatic hold_b_waves(int period, int length);
+    workers++;
+    fork
+      begin
+        while (!stress_stop) begin
+          wait_cycles(period);
+          mem_hold_b = 1;
+          wait_cycles(length);
+          mem_hold_b = 0;
+        end
+        workers--;
+      end
+    join_none
+  endtask
+
+  // Dirty victim the next miss of the set would evict, if the model knows one
+  function automatic bit next_dirty_victim(la_t line, logic [15:0] mask, output la_t victim);
+    set_state s;
+    int way;
+    s = get_set(slice_of(line), set_of_line(line));
+    way = choose_victim(s, mask);
+    victim = '0;
+    if (way < 0 || !s.valid[way] || !s.dirty[way] || s.pending[way]) return 0;
+    victim = s.line[way];
+    return 1;
+  endfunction
+
+  function automatic la_t absent_line(la_t pool[$]);
+    for (int tries = 0; tries < 8; tries++) begin
+      la_t line;
+      line = pool[urange(0, pool.size() - 1)];
+      if (model_way(line) < 0 && !mshr_open.exists(line) && !wb_open.exists(line)) return line;
+    end
+    return pool[urange(0, pool.size() - 1)];
+  endfunction
+
+  // Full-line write of a line the set does not hold, then a read of the dirty line it evicts
+  task automatic evict_and_reread(int port, int reader, la_t pool[$], int part, logic [15:0] mask, ref axi_txn open_list[$]);
+    axi_txn t;
+    la_t target;
+    la_t victim;
+    target = absent_line(pool);
+    t = line_write(port, urange(0, 3), target, part);
+    submit(t);
+    open_list.push_back(t);
+    if (next_dirty_victim(target, mask, victim)) begin
+      t = (chance(50)) ? line_read(reader, urange(0, 3), victim, part)
+                       : make_read(reader, urange(0, 3), {victim, 6'(8 * urange(0, 7))}, 0, 3, 1, part, 0);
+      submit(t);
+      open_list.push_back(t);
+    end
+  endtask
+
+  // MSHR PRESSURE
+  task automatic test_stress_mshr();
+    la_t resident[$];
+    la_t lines[$];
+    axi_txn misses[$];
+    axi_txn checks[$];
+    longint worst;
+    int slice;
+    wait_init();
+    cover_start();
+    clear_peaks();
+    slice = 2 % NSLICES;
+    set_lines(slice, 300, 8, 80, resident);
+    foreach (resident[i]) run_txn(line_read(i % NPORTS, 0, resident[i], 0));
+    wait_quiet();
+    for (int i = 0; i < 40; i++) lines.push_back(make_line(slice, 320 + i, 5));
+
+    // Fills stay in memory until the hits below have been measured
+    mem_hold_r = 1;
+    mem_ready_gap = 30;
+    mem_valid_gap = 20;
+    set_latency(300, 500);
+
+    // Primary misses from every port, the last four are partial writes
+    for (int i = 0; i < 24; i++) begin
+      axi_txn t;
+      if (i >= 20) t = partial_write(i % NPORTS, 40 + i % 4, lines[i], 8 * (i % 8), 8, 0);
+      else t = line_read(i % NPORTS, 8 + i % 8, lines[i], 0);
+      submit(t);
+      misses.push_back(t);
+    end
+    wait_mshrs(slice, NMSHR);
+
+    // Five more reads on each of three lines: three join, two park on the full list
+    for (int i = 0; i < 3; i++) begin
+      for (int k = 0; k < 5; k++) begin
+        axi_txn t;
+        t = make_read((i + k + 1) % NPORTS, 16 + k, {lines[i], 6'(8 * k)}, 0, 3, 1, 0, 0);
+        submit(t);
+        misses.push_back(t);
+      end
+    end
+
+    // Write merges, a read joining behind them, then a write that must park
+    for (int i = 20; i < 22; i++) begin
+      axi_txn t;
+      for (int k = 0; k < 2; k++) begin
+        t = partial_write((i + k + 1) % NPORTS, 24 + k, lines[i], 16 + 8 * k, 8, 0);
+        submit(t);
+        misses.push_back(t);
+        wait_op_committed(t);
+      end
+      t = line_read((i + 3) % NPORTS, 26, lines[i], 0);
+      submit(t);
+      misses.push_back(t);
+      wait_op_committed(t);
+      t = partial_write((i + 2) % NPORTS, 27, lines[i], 48, 8, 0);
+      submit(t);
+      misses.push_back(t);
+      wait_op_parked(t);
+    end
+
+    // Primaries with no MSHR left
+    for (int i = 24; i < 28; i++) begin
+      misses.push_back(line_read(i % NPORTS, 28 + i % 4, lines[i], 0));
+      submit(misses[$]);
+    end
+    wait_parked(slice, 12);
+
+    // Hits to the same slice keep flowing while misses park
+    worst = 0;
+    for (int round = 0; round < 2; round++) begin
+      axi_txn hits[$];
+      foreach (resident[i]) begin
+        axi_txn t;
+        t = (round == 0) ? line_read(i % NPORTS, 1, resident[i], 0)
+                         : make_read((i + 1) % NPORTS, 2, {resident[i], 6'(8 * (i % 8))}, 0, 3, 1, 0, 0);
+        submit(t);
+        hits.push_back(t);
+      end
+      foreach (hits[i]) begin
+        wait_txn(hits[i]);
+        if (hits[i].t_done - hits[i].t_addr > worst) worst = hits[i].t_done - hits[i].t_addr;
+        if (hits[i].ops[0].outcome != int'(OUT_RD_HIT)) tb_error($sformatf("resident line %09h did not hit", hits[i].ops[0].line));
+      end
+      if (parked_now[slice] == 0) tb_error("no op stayed parked while the hits were measured");
+    end
+    tb_note($sformatf("hits behind %0d parked ops and %0d open fetches took at most %0d cycles",
+                      parked_now[slice], mshr_sure(slice), worst));
+    if (worst > 200) tb_error($sformatf("hits waited %0d cycles behind parked misses", worst));
+
+    // Past every MSHR and the replay queue, then release memory
+    for (int i = 28; i < 40; i++) begin
+      misses.push_back(line_read(i % NPORTS, 32 + i % 8, lines[i], 0));
+      submit(misses[$]);
+    end
+    wait_cycles(200);
+    mem_hold_r = 0;
+    wait_all(misses);
+    stress_knobs_off();
+
+    foreach (lines[i]) begin
+      checks.push_back(line_read((i + 1) % NPORTS, 3, lines[i], 0));
+      submit(checks[$]);
+    end
+    wait_all(checks);
+    wait_quiet();
+    check_counters();
+    tb_note($sformatf("peaks: %0d MSHRs, %0d targets, %0d parked, %0d parks on a full target list",
+                      mshr_peak[slice], target_peak, parked_peak[slice], full_list_parks));
+    if (mshr_peak[slice] < NMSHR) tb_error($sformatf("only %0d MSHRs of slice %0d were busy at once", mshr_peak[slice], slice));
+    if (target_peak < 4) tb_error($sformatf("no MSHR reached four targets, at most %0d", target_peak));
+    if (full_list_parks == 0) tb_error("no read parked on a full target list");
+    cover_need(OUT_RD_MERGE, "read joined an open fetch");
+    cover_need(OUT_WR_MERGE, "write merged into an open fetch");
+    cover_need(OUT_PARK, "misses parked with every MSHR busy");
+  endtask
+
+  // REPLAY QUEUE
+  task automatic test_stress_replay();
+    la_t resident[$];
+    axi_txn blockers[$];
+    axi_txn group[$];
+    axi_txn behind[$];
+    axi_txn flood[$];
+    axi_txn checks[$];
+    line_op order[$];
+    axi_txn probe;
+    int slice;
+    wait_init();
+    cover_start();
+    clear_peaks();
+    slice = 3 % NSLICES;
+    set_lines(slice, 210, 4, 90, resident);
+    foreach (resident[i]) run_txn(line_read(0, 0, resident[i], 0));
+    wait_quiet();
+
+    // AGE ORDER
+    // Eight misses to one set park behind 24 held fills, and later ops on two
+    // of their lines park behind them. Only the group competes for MSHRs.
+    mem_hold_r = 1;
+    set_latency(40, 80);
+    for (int i = 0; i < NMSHR; i++) begin
+      blockers.push_back(line_read(i % NPORTS, 20 + i % 8, make_line(slice, 400 + i, 11), 0));
+      submit(blockers[$]);
+    end
+    wait_mshrs(slice, NMSHR);
+    for (int i = 0; i < 8; i++) begin
+      group.push_back(line_read(i % NPORTS, 30 + i, make_line(slice, 60, 20 + i), 0));
+      submit(group[$]);
+      wait_cycles(urange(0, 6));
+    end
+    wait_parked(slice, 8);
+    for (int i = 0; i < 2; i++) begin
+      la_t line;
+      line = group[i].ops[0].line;
+      behind.push_back(partial_write((i + 1) % NPORTS, 50, line, 8 * i, 8, 0));
+      behind.push_back(line_read((i + 2) % NPORTS, 51, line, 0));
+      behind.push_back(line_write((i + 3) % NPORTS, 52, line, 0));
+      foreach (behind[k]) if (behind[k].t_submit < 0) submit(behind[k]);
+    end
+    wait_parked(slice, 14);
+    mem_hold_r = 0;
+    wait_all(blockers);
+    wait_all(group);
+    wait_all(behind);
+
+    // Misses of one set leave the queue in the order they parked
+    foreach (group[i]) begin
+      if (!group[i].ops[0].parked) tb_error($sformatf("miss of line %09h did not park", group[i].ops[0].line));
+      else order.push_back(group[i].ops[0]);
+    end
+    order.sort(op) with (op.park_seq);
+    for (int i = 1; i < order.size(); i++) begin
+      if (order[i].commit_cycle <= order[i - 1].commit_cycle) begin
+        tb_error($sformatf("line %09h parked after line %09h but committed at %0d, not after %0d", order[i].line,
+                           order[i - 1].line, order[i].commit_cycle, order[i - 1].commit_cycle));
+      end
+    end
+    wait_quiet();
+
+    // FULL QUEUE
+    // More misses than MSHRs and replay entries together; the rest wait at T0.
+    mem_hold_r = 1;
+    blockers.delete();
+    for (int i = 0; i < NMSHR; i++) begin
+      blockers.push_back(line_read(i % NPORTS, 20 + i % 8, make_line(slice, 430 + i, 12), 0));
+      submit(blockers[$]);
+    end
+    wait_mshrs(slice, NMSHR);
+    for (int i = 0; i < 40; i++) begin
+      flood.push_back(line_read(i % NPORTS, 40 + i % 8, make_line(slice, 500 + i, 12), 0));
+      submit(flood[$]);
+    end
+    wait_parks_settle(slice);
+    tb_note($sformatf("replay queue of slice %0d holds %0d ops, peak %0d", slice, parked_now[slice], parked_peak[slice]));
+    if (parked_peak[slice] != REPLAY_ENTRIES) begin
+      tb_error($sformatf("at most %0d ops parked at once in slice %0d, the replay queue has %0d entries", parked_peak[slice],
+                         slice, REPLAY_ENTRIES));
+    end
+
+    // A hit must wait at T0 while every replay entry is taken
+    probe = line_read(NPORTS - 1, 60, resident[0], 0);
+    submit(probe);
+    wait_cycles(300);
+    if (parked_now[slice] == REPLAY_ENTRIES && probe.ops[0].committed) tb_error("a new request committed while the replay queue was full");
+    mem_hold_r = 0;
+    wait_all(blockers);
+    wait_all(flood);
+    wait_txn(probe);
+    for (int i = 0; i < 40; i++) begin
+      checks.push_back(line_read((i + 1) % NPORTS, 4, make_line(slice, 500 + i, 12), 0));
+      submit(checks[$]);
+    end
+    wait_all(checks);
+    wait_quiet();
+    check_counters();
+    cover_need(OUT_PARK, "misses parked with every MSHR busy");
+  endtask
+
+  // RESPONSE BACKPRESSURE
+  // Every port reads hits, misses, merges and forwards with its R and B channels stalled in long runs.
+  int resp_outcomes[NPORTS][32];
+
+  task automatic resp_port(int port, int count, la_t pool[$], la_t resident[$]);
+    axi_txn open_list[$];
+    axi_txn all[$];
+    for (int n = 0; n < count; n++) begin
+      int kind;
+      int id;
+      int first;
+      la_t line;
+      axi_txn t;
+      while (open_count(open_list) >= 12) @(posedge clk);
+      first = open_list.size();
+      kind = urange(0, 99);
+      id = urange(0, 3);
+      if (kind < 25) begin
+        line = resident[urange(0, resident.size() - 1)];
+        t = chance(50) ? line_read(port, id, line, 2) : make_read(port, id, {line, 6'(8 * urange(0, 3))}, urange(0, 3), 3, 1, 2, 0);
+        submit(t);
+        open_list.push_back(t);
+      end else if (kind < 45) begin
+        line = pool[urange(0, pool.size() - 1)];
+        t = chance(50) ? line_read(port, id, line, 1) : make_read(port, id, {line, 6'(8 * urange(0, 7))}, 0, 3, 1, 1, 0);
+        submit(t);
+        open_list.push_back(t);
+      end else if (kind < 60) begin
+        // Two reads of one line on different IDs, the second likely joins the fetch
+        line = absent_line(pool);
+        t = line_read(port, id, line, 1);
+        submit(t);
+        open_list.push_back(t);
+        t = make_read(port, id + 4, {line, 6'(32)}, 0, 3, 1, 1, 0);
+        submit(t);
+        open_list.push_back(t);
+      end else if (kind < 80) begin
+        line = pool[urange(0, pool.size() - 1)];
+        t = chance(50) ? line_write(port, id, line, 1) : partial_write(port, id, line, 8 * urange(0, 7), 8, 1);
+        submit(t);
+        open_list.push_back(t);
+      end else begin
+        evict_and_reread(port, port, pool, 1, 16'h000F, open_list);
+      end
+      for (int i = first; i < open_list.size(); i++) all.push_back(open_list[i]);
+      if (chance(10)) wait_cycles(urange(1, 20));
+    end
+    wait_all(open_list);
+    foreach (all[i]) begin
+      if (all[i].write) continue;
+      foreach (all[i].ops[j]) if (all[i].ops[j].outcome >= 0) resp_outcomes[port][all[i].ops[j].outcome]++;
+    end
+  endtask
+
+  task automatic test_stress_resp();
+    la_t pool[$];
+    la_t resident[$];
+    int count;
+    wait_init();
+    cover_start();
+    clear_peaks();
+    count = knob("bursts", 400);
+    slc_part_set(1, 16'h000F);
+    slc_part_set(2, 16'hFF00);
+    slc_commit();
+    for (int slice = 0; slice < NSLICES && slice < 2; slice++) begin
+      set_lines(slice, 77 + slice, 12, 30, pool);
+      set_lines(slice, 79, 8, 30, resident);
+    end
+    foreach (resident[i]) run_txn(line_read(i % NPORTS, 0, resident[i], 2));
+    wait_quiet();
+
+    set_latency(40, 300);
+    mem_ready_gap = 10;
+    req_valid_gap = 10;
+    req_ready_gap = 15;
+    ready_hold_pct = 4;
+    ready_hold_max = 80;
+    stress_stop = 0;
+    hold_b_waves(400, 150);
+    fork
+      for (int port = 0; port < NPORTS; port++) begin
+        automatic int p = port;
+        workers++;
+        fork
+          begin
+            resp_port(p, count, pool, resident);
+            workers--;
+          end
+        join_none
+      end
+    join
+    while (workers > 1) @(posedge clk);
+    stress_stop = 1;
+    wait_workers();
+    stress_knobs_off();
+    wait_quiet();
+    check_counters();
+
+    for (int port = 0; port < NPORTS; port++) begin
+      tb_note($sformatf("port %0d reads: %0d hits, %0d misses, %0d merges, %0d forwards", port,
+                        resp_outcomes[port][OUT_RD_HIT], resp_outcomes[port][OUT_RD_MISS],
+                        resp_outcomes[port][OUT_RD_MERGE], resp_outcomes[port][OUT_RD_FORWARD]));
+      if (resp_outcomes[port][OUT_RD_HIT] == 0 || resp_outcomes[port][OUT_RD_MISS] == 0 ||
+          resp_outcomes[port][OUT_RD_MERGE] == 0 || resp_outcomes[port][OUT_RD_FORWARD] == 0) begin
+        tb_error($sformatf("port %0d was not answered from every source (hit, fill, target list and forward)", port));
+      end
+    end
+  endtask
+
+  // WRITE-BACK PRESSURE
+  task automatic wb_port(int port, int count, la_t pool[$]);
+    axi_txn open_list[$];
+    for (int n = 0; n < count; n++) begin
+      int kind;
+      la_t line;
+      axi_txn t;
+      while (open_count(open_list) >= 8) @(posedge clk);
+      kind = urange(0, 99);
+      if (kind < 55) begin
+        evict_and_reread(port, (port + 1) % NPORTS, pool, 1, 16'h0003, open_list);
+      end else if (kind < 75) begin
+        t = line_write(port, urange(0, 3), pool[urange(0, pool.size() - 1)], 1);
+        submit(t);
+        open_list.push_back(t);
+      end else if (kind < 90) begin
+        t = partial_write(port, urange(0, 3), pool[urange(0, pool.size() - 1)], 8 * urange(0, 7), 8, 1);
+        submit(t);
+        open_list.push_back(t);
+      end else begin
+        t = line_read(port, urange(4, 7), pool[urange(0, pool.size() - 1)], 1);
+        submit(t);
+        open_list.push_back(t);
+      end
+    end
+    wait_all(open_list);
+  endtask
+
+  task automatic test_stress_wb();
+    la_t pool[$];
+    int slice;
+    int count;
+    wait_init();
+    cover_start();
+    clear_peaks();
+    slice = 0;
+    count = knob("bursts", 200);
+    slc_part_set(1, 16'h0003);
+    slc_commit();
+    for (int set = 0; set < 8; set++) set_lines(slice, 100 + set, 10, 40, pool);
+
+    // Slow write responses and a busy memory write channel
+    set_latency(200, 400);
+    mem_ready_gap = 40;
+    fork
+      for (int port = 0; port < NPORTS; port++) begin
+        automatic int p = port;
+        workers++;
+        fork
+          begin
+            wb_port(p, count, pool);
+            workers--;
+          end
+        join_none
+      end
+    join
+    wait_workers();
+    set_latency(20, 60);
+    mem_ready_gap = 0;
+
+    slc_flush(PARTID, CLEAN, 1);
+    slc_wait_idle();
+    wait_quiet();
+    foreach (pool[i]) begin
+      string why;
+      if (!memory_holds_image(pool[i], why)) tb_error($sformatf("memory does not hold line %09h after the flush: %s", pool[i], why));
+    end
+    tb_note($sformatf("at most %0d write-back entries of slice %0d busy at once", wb_peak[slice], slice));
+    if (wb_peak[slice] < NWB) tb_error($sformatf("only %0d of the %0d write-back entries were busy at once", wb_peak[slice], NWB));
+    check_counters();
+    cover_need(OUT_RD_FORWARD, "read forwarded from a pending write-back");
+    cover_need(OUT_PARK, "op parked on a pending write-back or a full buffer");
+    cover_need(OUT_WR_MISS_FULL, "full-line write evicting a dirty line");
+  endtask
+
+  // WRITE DATA BUFFER
+  task automatic wdata_port(int port, int count, la_t pool[$]);
+    axi_txn open_list[$];
+    for (int n = 0; n < count; n++) begin
+      la_t line;
+      axi_txn t;
+      int id;
+      while (open_count(open_list) >= 6) @(posedge clk);
+      line = pool[urange(0, pool.size() - 1)];
+      id = urange(0, 3);
+      case (urange(0, 4))
+        0: t = line_write(port, id, line, 1);
+        1: t = make_write(port, id, {line, 6'(BUS_BYTES * urange(1, MEM_BEATS - 1))}, MEM_BEATS - 1, BUS_SIZE, 2, 1, 0);
+        2: t = partial_write(port, id, line, 8 * urange(0, 7), 8, 1);
+        3: t = make_write(port, id, {line, 6'd0}, MEM_BEATS - 1, BUS_SIZE, 1, 1, 0, 0, 1);
+        default: t = make_write(port, id, {line, 6'(8 * urange(0, 4))}, 3, 3, 1, 1, 0);
+      endcase
+      submit(t);
+      open_list.push_back(t);
+
+      // A second partial write of the line from another port, likely merged into its fetch
+      if (chance(25)) begin
+        t = partial_write((port + 2) % NPORTS, 8 + id, line, 8 * urange(0, 7), 8, 1);
+        submit(t);
+        open_list.push_back(t);
+      end
+
+      // A read of the same line from the next port, right behind
+      if (chance(50)) begin
+        wait_cycles(urange(0, 2));
+        t = chance(50) ? line_read((port + 1) % NPORTS, 4 + id, line, 1)
+                       : make_read((port + 1) % NPORTS, 4 + id, {line, 6'(8 * urange(0, 7))}, 0, 3, 1, 1, 0);
+        submit(t);
+        open_list.push_back(t);
+      end
+    end
+    wait_all(open_list);
+  endtask
+
+  task automatic test_stress_wdata();
+    la_t pool[$];
+    la_t warm[$];
+    int slice;
+    int count;
+    wait_init();
+    cover_start();
+    slice = 1 % NSLICES;
+    count = knob("bursts", 150);
+    slc_part_set(1, 16'h0003);
+    slc_commit();
+    for (int set = 0; set < 4; set++) set_lines(slice, 120 + set, 4, 50, pool);
+    foreach (pool[i]) if (i % 2 == 0) warm.push_back(pool[i]);
+    foreach (warm[i]) run_txn(line_write(i % NPORTS, 0, warm[i], 1));
+    wait_quiet();
+
+    set_latency(30, 120);
+    req_valid_gap = 10;
+    w_hold_pct = 8;
+    w_hold_max = 16;
+    mem_ready_gap = 10;
+    fork
+      for (int port = 0; port < NPORTS; port++) begin
+        automatic int p = port;
+        workers++;
+        fork
+          begin
+            wdata_port(p, count, pool);
+            workers--;
+          end
+        join_none
+      end
+    join
+    wait_workers();
+    stress_knobs_off();
+    foreach (pool[i]) run_txn(line_read(i % NPORTS, 9, pool[i], 1));
+    wait_quiet();
+    check_counters();
+    cover_need(OUT_WR_HIT, "write hit");
+    cover_need(OUT_WR_MISS_FULL, "full-line write miss");
+    cover_need(OUT_WR_MISS_PARTIAL, "partial write miss with fetch and merge");
+    cover_need(OUT_WR_MERGE, "write merged into an open fetch");
+  endtask
+
+  // ERROR QUEUES
+  typedef struct {
+    int kind;
+    int slice;
+    int set;
+    int way;
+    la_t line;
+  } err_rec_t;
+
+  // Plants in a fresh group of sets and returns the errors that the next traffic will report
+  task automatic plant_burst(int round, int slice, ref err_rec_t expected[$], ref axi_txn early[$], ref axi_txn late[$]);
+    int base;
+    la_t line;
+    la_t lines[$];
+    la_t victim;
+    err_rec_t rec;
+    base = 600 + 16 * round;
+
+    // Three correctable and one uncorrectable data error
+    set_lines(slice, base, 4, 7, lines);
+    foreach (lines[i]) run_txn(line_write(0, 1, lines[i], 0));
+    wait_quiet();
+    foreach (lines[i]) begin
+      plant_data_error(lines[i], (2 * i + 1) % 8, (i == 3) ? 2 : 1);
+      rec = '{kind: (i == 3) ? 4 : 3, slice: slice, set: base, way: model_way(lines[i]), line: lines[i]};
+      expected.push_back(rec);
+      late.push_back(line_read(i % NPORTS, 2, lines[i], 0));
+    end
+
+    // A correctable tag error
+    line = make_line(slice, base + 1, 7);
+    run_txn(line_read(0, 1, line, 0));
+    wait_quiet();
+    plant_tag_error(slice, base + 1, model_way(line), 1);
+    rec = '{kind: 1, slice: slice, set: base + 1, way: model_way(line), line: '0};
+    expected.push_back(rec);
+    late.push_back(line_read(1 % NPORTS, 2, line, 0));
+
+    // Two failed fills
+    for (int i = 0; i < 2; i++) begin
+      line = make_line(slice, base + 2 + i, 7);
+      forced_rd_err[line] = 2 + i;
+      rec = '{kind: 6, slice: slice, set: base + 2 + i, way: -1, line: line};
+      expected.push_back(rec);
+      early.push_back(line_read((i + 2) % NPORTS, 3, line, 0));
+    end
+
+    // A dirty line of partition 1 evicted into a write-back that fails
+    victim = make_line(slice, base + 4, 7);
+    run_txn(line_write(0, 1, victim, 1));
+    wait_quiet();
+    forced_wr_err[victim] = 2;
+    rec = '{kind: 5, slice: slice, set: base + 4, way: -1, line: victim};
+    expected.push_back(rec);
+    early.push_back(line_read(NPORTS - 1, 3, make_line(slice, base + 4, 8), 1));
+  endtask
+
+  // Fills and write-backs fail about when the hit reads find their ECC errors
+  task automatic error_burst(int round, int slices[$], ref err_rec_t expected[$], ref longint counts[6]);
+    axi_txn early[$];
+    axi_txn late[$];
+    expected.delete();
+    foreach (slices[i]) plant_burst(round, slices[i], expected, early, late);
+    set_latency(100, 100);
+    foreach (early[i]) submit(early[i]);
+    wait_cycles(95);
+    foreach (late[i]) submit(late[i]);
+    wait_all(early);
+    wait_all(late);
+    wait_quiet();
+    wait_cycles(100);
+    foreach (expected[i]) begin
+      case (expected[i].kind)
+        1: counts[COUNT_TAG_CE]++;
+        3: counts[COUNT_DATA_CE]++;
+        4: counts[COUNT_DATA_UE]++;
+        5: counts[COUNT_WB]++;
+        default: counts[COUNT_FILL]++;
+      endcase
+    end
+  endtask
+
+  function automatic bit log_matches(err_log_t log, err_rec_t rec);
+    if (!log.valid || log.kind != rec.kind || log.slice != rec.slice) return 0;
+    if (log.fatal != (rec.kind == 2 || rec.kind == 5)) return 0;
+    if (rec.kind <= 4 && (log.set != rec.set || log.way != rec.way)) return 0;
+    if (rec.kind != 1 && log.line != rec.line) return 0;
+    return 1;
+  endfunction
+
+  task automatic check_err_counts(longint counts[6], string when);
+    for (int kind = 0; kind < 6; kind++) begin
+      longint value;
+      slc_err_count(kind, value);
+      if (value != counts[kind]) tb_error($sformatf("%s: ERR_COUNT%0d reads %0d, expected %0d", when, kind, value, counts[kind]));
+    end
+  endtask
+
+  task automatic test_stress_errq();
+    int slices[$];
+    err_rec_t expected[$];
+    err_rec_t leader;
+    longint counts[6];
+    err_log_t log;
+    logic [31:0] value;
+    la_t lines[$];
+    bit found;
+    wait_init();
+    slices.push_back(0);
+    if (NSLICES > 2) slices.push_back(3);
+    slices.push_back(NSLICES - 1);
+    slc_part_set(1, 16'h0001);
+    slc_commit();
+    foreach (counts[i]) counts[i] = 0;
+
+    // One logged error first
+    set_lines(0, 590, 1, 7, lines);
+    run_txn(line_write(0, 1, lines[0], 0));
+    wait_quiet();
+    plant_data_error(lines[0], 2, 1);
+    run_txn(line_read(1 % NPORTS, 2, lines[0], 0));
+    wait_quiet();
+    wait_cycles(10);
+    counts[COUNT_DATA_CE]++;
+    leader = '{kind: 3, slice: 0, set: 590, way: model_way(lines[0]), line: lines[0]};
+    slc_err_log(log);
+    if (!log_matches(log, leader) || log.overflow || log.lost != 0) begin
+      tb_error($sformatf("first error: log valid %0d kind %0d slice %0d set %0d way %0d line %09h overflow %0d lost %0d",
+                         log.valid, log.kind, log.slice, log.set, log.way, log.line, log.overflow, log.lost));
+    end
+
+    // A burst from several slices and sources finds the log full
+    error_burst(0, slices, expected, counts);
+    slc_err_log(log);
+    if (!log_matches(log, leader)) tb_error("the burst replaced the first error in the log");
+    if (!log.overflow || log.lost != expected.size()) begin
+      tb_error($sformatf("after %0d further errors the log shows overflow %0d lost %0d", expected.size(), log.overflow, log.lost));
+    end
+    check_err_counts(counts, "full log");
+    slc_irq_status(value);
+    if (value[5:0] != 6'h3D) tb_error($sformatf("IRQ_STATUS reads %02h, expected 3D", value[7:0]));
+    if (!irq) tb_error("irq_o low after a write-back error");
+
+    // The same burst into an empty log keeps one of its errors
+    slc_irq_clear(32'hFF);
+    slc_err_clear();
+    error_burst(1, slices, expected, counts);
+    slc_err_log(log);
+    found = 0;
+    foreach (expected[i]) if (log_matches(log, expected[i])) found = 1;
+    if (!found) begin
+      tb_error($sformatf("log holds kind %0d slice %0d set %0d way %0d line %09h, none of the burst's errors",
+                         log.kind, log.slice, log.set, log.way, log.line));
+    end
+    if (!log.overflow || log.lost != expected.size() - 1) begin
+      tb_error($sformatf("after a burst of %0d errors the log shows overflow %0d lost %0d", expected.size(), log.overflow, log.lost));
+    end
+    check_err_counts(counts, "second burst");
+    slc_irq_clear(32'hFF);
+    slc_err_clear();
+    stress_knobs_off();
+    check_counters();
+  endtask
+
+  // EXCLUSIVE MONITOR
+  // Exclusive reads of the 8 B word at offset 0 by pairs of port and ID
+  task automatic excl_read(int pair, la_t line);
+    run_txn(make_read(pair % NPORTS, 8 + pair / NPORTS, {line, 6'd0}, 0, 3, 1, 0, 0, 1));
+  endtask
+
+  task automatic excl_write(int pair, la_t line, bit succeed, string what);
+    axi_txn t;
+    t = make_write(pair % NPORTS, 8 + pair / NPORTS, {line, 6'd0}, 0, 3, 1, 0, 0, 1);
+    run_txn(t);
+    if (t.bresp != (succeed ? 1 : 0)) tb_error($sformatf("%s: exclusive write of pair %0d answered %0d", what, pair, t.bresp));
+  endtask
+
+  task automatic excl_random_port(int port, int count, la_t lines[$]);
+    axi_txn open_list[$];
+    for (int n = 0; n < count; n++) begin
+      int id;
+      int offset;
+      la_t line;
+      axi_txn t;
+      id = 8 + urange(0, 5);
+      line = lines[urange(0, lines.size() - 1)];
+      offset = 8 * urange(0, 7);
+      if (chance(15)) begin
+        t = partial_write(port, 2, line, offset, 8, 0);
+        submit(t);
+        open_list.push_back(t);
+        continue;
+      end
+      run_txn(make_read(port, id, {line, 6'(offset)}, 0, 3, 1, 0, 0, 1));
+      wait_cycles(urange(0, 30));
+      t = make_write(port, id, {line, 6'(offset)}, 0, 3, 1, 0, 0, 1);
+      submit(t);
+      open_list.push_back(t);
+    end
+    wait_all(open_list);
+  endtask
+
+  task automatic test_stress_excl();
+    la_t lines[$];
+    la_t shared[$];
+    int slice;
+    wait_init();
+    cover_start();
+    slice = 1 % NSLICES;
+    set_lines(slice, 250, 12, 3, lines);
+
+    // Twelve reservations into eight entries: the four oldest are gone
+    for (int pair = 0; pair < 12; pair++) excl_read(pair, lines[pair]);
+    for (int pair = 0; pair < 12; pair++) excl_write(pair, lines[pair], pair >= 12 - NRESV, "twelve reservations");
+
+    // A repeated read makes its entry the youngest
+    for (int pair = 0; pair < NRESV; pair++) excl_read(pair, lines[pair]);
+    excl_read(0, lines[0]);
+    excl_read(NRESV, lines[NRESV]);
+    excl_write(1, lines[1], 0, "oldest entry after a refresh");
+    for (int pair = 0; pair <= NRESV; pair++) if (pair != 1) excl_write(pair, lines[pair], 1, "refreshed table");
+
+    // One entry per port and ID, the second line replaces the first
+    excl_read(0, lines[9]);
+    excl_read(0, lines[10]);
+    excl_write(0, lines[9], 0, "replaced reservation");
+    excl_write(0, lines[10], 1, "replacing reservation");
+
+    // Every port on a few lines with plain writes between
+    for (int i = 0; i < 4; i++) shared.push_back(lines[i]);
+    fork
+      for (int port = 0; port < NPORTS; port++) begin
+        automatic int p = port;
+        workers++;
+        fork
+          begin
+            excl_random_port(p, 100, shared);
+            workers--;
+          end
+        join_none
+      end
+    join
+    wait_workers();
+    wait_quiet();
+    check_counters();
+    cover_need(OUT_EXCL_FAIL, "exclusive write without a reservation");
+  endtask
+
+  // RANDOM MIX
+  task automatic mask_churn();
+    workers++;
+    fork
+      begin
+        int step;
+        step = 0;
+        while (!stress_stop) begin
+          wait_cycles(urange(300, 900));
+          slc_part_set(1, (step % 2) ? 16'h0003 : 16'h000F);
+          slc_commit();
+          step++;
+        end
+        workers--;
+      end
+    join_none
+  endtask
+
+  task automatic test_stress_mix();
+    la_t cpu_pool[$];
+    la_t io_pool[$];
+    int count;
+    wait_init();
+    cover_start();
+    clear_peaks();
+    count = knob("bursts", 1000);
+    for (int slice = 0; slice < NSLICES; slice++) begin
+      set_lines(slice, 40, 24, 3, cpu_pool);
+      set_lines(slice, 41, 8, 3, cpu_pool);
+    end
+    for (int i = 0; i < 48; i++) io_pool.push_back(cpu_pool[urange(0, cpu_pool.size() - 1)]);
+    for (int i = 0; i < 8; i++) poison_memory(cpu_pool[urange(0, cpu_pool.size() - 1)], urange(0, 7));
+    slc_part_set(1, 16'h000F);
+    slc_part_set(2, 16'h00F0);
+    slc_part_set(3, 16'hFF00);
+    slc_part_set(4, 16'h0000);
+    slc_commit();
+
+    set_backpressure(25);
+    set_latency(10, 400);
+    ready_hold_pct = 3;
+    ready_hold_max = 40;
+    w_hold_pct = 5;
+    w_hold_max = 12;
+    mem_rd_err_pct = 1;
+    mem_wr_err_pct = 1;
+    stress_stop = 0;
+    hold_b_waves(700, 120);
+    mask_churn();
+    fork
+      cpu_traffic(0, count, cpu_pool, 1, 12, 2);
+      cpu_traffic(NPORTS - 1, count / 2, cpu_pool, 4, 6);
+      if (NPORTS == 4) cpu_traffic(1, count, cpu_pool, 0, 12);
+      gpu_traffic((NPORTS == 4) ? 2 : 1, count / 4, cpu_pool[0] & ~34'hFFF, 16, 2);
+      io_traffic(NPORTS - 1, count / 2, io_pool, 3);
+    join
+    stress_stop = 1;
+    wait_workers();
+    stress_knobs_off();
+    wait_quiet();
+
+    slc_flush(WAY, CLEAN, 0, '0, '0, 16'hFFFF);
+    slc_wait_idle();
+    wait_quiet();
+    foreach (cpu_pool[i]) begin
+      string why;
+      if (!memory_holds_image(cpu_pool[i], why)) tb_error($sformatf("memory does not hold line %09h after the flush: %s", cpu_pool[i], why));
+    end
+    check_counters();
+    tb_note($sformatf("peaks in slice 0: %0d MSHRs, %0d write-back entries, %0d parked", mshr_peak[0], wb_peak[0], parked_peak[0]));
+    cover_need(OUT_RD_MERGE, "read joined an open fetch");
+    cover_need(OUT_WR_MERGE, "write merged");
+    cover_need(OUT_RD_FORWARD, "forward from a write-back");
+    cover_need(OUT_PARK, "park");
+    cover_need(OUT_WR_AROUND, "write-around");
+    cover_need(OUT_EXCL_FAIL, "exclusive failure");
+    cover_need(OUT_INSTALL_DROP, "failed fill dropped");
+  endtask
+
+  `TB_TEST(stress_mshr)
+  `TB_TEST(stress_replay)
+  `TB_TEST(stress_resp)
+  `TB_TEST(stress_wb)
+  `TB_TEST(stress_wdata)
+  `TB_TEST(stress_errq)
+  `TB_TEST(stress_excl)
+  `TB_TEST(stress_mix)
