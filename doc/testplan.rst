@@ -436,8 +436,9 @@ A test fails when its stimulus did not reach the limit it is about.
    * - ``top_stress_replay``
      - both
      - eight misses to one set park behind 24 held fills, with a write, a
-       read and a full-line write parked behind two of them; after the
-       release the eight commit in the order they parked. Then 24 held fills
+       read and a full-line write parked behind two of them. Memory then
+       lets one fill through every 200 cycles, and the eight must commit in
+       the order they parked. Then 24 held fills
        and 40 more misses: exactly 16 ops are parked at once and a read hit
        to the slice does not commit while they are
    * - ``top_stress_resp``
@@ -482,8 +483,11 @@ A test fails when its stimulus did not reach the limit it is about.
        flush of every way at the end and every CPU line compared with memory
 
 The replay order check covers one set, with no new request competing for
-the MSHRs. Otherwise a new request can take the MSHR that woke a replay, which
-then parks again behind a younger op. In ``top_stress_errq`` the ERR_COUNT values are
+the MSHRs and one MSHR released at a time. Every release wakes every op that
+waits for an MSHR, so with releases close together an op woken early can
+replay ahead of an older op woken by the next release and take its MSHR. With
+all fills released at once, the slc2 run at seed 11 showed a younger miss of
+the set allocating first, which these rules allow. In ``top_stress_errq`` the ERR_COUNT values are
 exact only while no slice drops an event, which the data notes rule out for
 bursts of this size, and LOST is exact either way.
 

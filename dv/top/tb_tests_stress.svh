@@ -32,6 +32,15 @@
     foreach (t.ops[i]) while (!t.ops[i].committed) @(posedge clk);
   endtask
 
+  // Let memory start exactly one held fill, so that MSHRs free one at a time
+  task automatic release_one_fill();
+    longint start;
+    start = cycle;
+    mem_hold_r = 0;
+    while (m_rvalid == '0 && cycle - start < 2000) @(posedge clk);
+    mem_hold_r = 1;
+  endtask
+
   // Wait until the slice has parked nothing new for a while
   task automatic wait_parks_settle(int slice, int quiet = 300);
     int last;
@@ -246,6 +255,9 @@
     // AGE ORDER
     // Eight misses to one set park behind 24 held fills, and later ops on two
     // of their lines park behind them. Only the group competes for MSHRs.
+    // Fills are let through one at a time and far apart, because every MSHR
+    // release wakes every waiting op, and an op woken early by one release can
+    // replay ahead of an older op woken by the next.
     mem_hold_r = 1;
     set_latency(40, 80);
     for (int i = 0; i < NMSHR; i++) begin
@@ -268,6 +280,14 @@
       foreach (behind[k]) if (behind[k].t_submit < 0) submit(behind[k]);
     end
     wait_parked(slice, 14);
+    for (int step = 0; step < 2 * NMSHR; step++) begin
+      bit waiting;
+      waiting = 0;
+      foreach (group[i]) if (!group[i].ops[0].committed) waiting = 1;
+      if (!waiting) break;
+      release_one_fill();
+      wait_cycles(200);
+    end
     mem_hold_r = 0;
     wait_all(blockers);
     wait_all(group);
