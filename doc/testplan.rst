@@ -336,7 +336,8 @@ which writes one log per test and seed to ``build/<variant>/seeds``.
    * - ``top_walker_starved``
      - slc8
      - single-beat hits from every port into one slice for nine epochs at
-       2^12 with misses of a decaying partition: every victim checked,
+       2^12 with misses of a decaying partition whose sets are filled
+       first, so that the misses evict: every victim checked,
        WALK_STATUS.LATE stays 0, read-hit bandwidth printed
    * - ``top_epoch_hold``
      - slc8

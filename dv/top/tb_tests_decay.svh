@@ -229,6 +229,9 @@
     slc_part_cfg(1, 16'h00FF, 12, 1);
     slc_commit();
     foreach (hot[i]) submit(line_read(i % NPORTS, 0, hot[i], 0));
+
+    // Fill the decaying sets, so that the misses below evict rather than take invalid ways
+    foreach (decaying[i]) if (i % 12 < 8) submit(line_read(0, 41, decaying[i], 1));
     wait_quiet();
     wait_armed(1, 12, armed);
     if (!armed) return;
