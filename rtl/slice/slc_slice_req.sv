@@ -45,10 +45,11 @@ module slc_slice_req
     logic    full_line;
   } wr_entry_t;
 
+  // A bypassed read and a stalled request are both served from held_q
   typedef enum logic [1:0] {
-    SRC_READ   = 2'd0,
-    SRC_WRITE  = 2'd1,
-    SRC_BYPASS = 2'd2
+    SRC_READ  = 2'd0,
+    SRC_WRITE = 2'd1,
+    SRC_HELD  = 2'd2
   } source_e;
 
   // READ REQUEST QUEUES
@@ -86,7 +87,8 @@ module slc_slice_req
 
   slc_ram_1r1w #(
     .WIDTH ($bits(rd_req_t)),
-    .DEPTH (RdEntries)
+    .DEPTH (RdEntries),
+    .MACRO (1'b1)
   ) u_rd_ram (
     .clk_i   (clk_i),
     .we_i    (rd_req_valid_i && !bypass),
@@ -161,7 +163,8 @@ module slc_slice_req
 
   slc_ram_1r1w #(
     .WIDTH ($bits(wr_entry_t)),
-    .DEPTH (WdbLines)
+    .DEPTH (WdbLines),
+    .MACRO (1'b1)
   ) u_hdr_ram (
     .clk_i   (clk_i),
     .we_i    (line_done),
@@ -207,7 +210,7 @@ module slc_slice_req
   logic                  out_valid_q;
   source_e               out_source_q;
   logic [WDB_W-1:0]      out_slot_q;
-  rd_req_t               bypass_q;
+  req_t                  held_q;
   logic [PortIdxW-1:0]   gnt_port;
   logic                  gnt_write;
 
@@ -252,7 +255,9 @@ module slc_slice_req
       if (load) begin
         out_valid_q <= arb_valid || bypass;
         if (arb_valid) out_source_q <= gnt_write ? SRC_WRITE : SRC_READ;
-        else if (bypass) out_source_q <= SRC_BYPASS;
+        else if (bypass) out_source_q <= SRC_HELD;
+      end else begin
+        out_source_q <= SRC_HELD;
       end
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         rd_credit_o[port] <= rd_pop[port] || (bypass && (rd_req_i.port == PORT_W'(port)));
@@ -260,41 +265,56 @@ module slc_slice_req
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (bypass) bypass_q <= rd_req_i;
-    if (hdr_re) out_slot_q <= hdr_raddr;
-  end
-
   // REQUEST TO THE TAG PIPELINE
-  rd_req_t read_source;
+  // A stalled request is copied out of its RAM in the cycle the word is valid.
+  function automatic req_t read_request(rd_req_t read);
+    req_t request;
+    request           = '0;
+    request.line      = read.line;
+    request.beat_mask = read.beat_mask;
+    request.crit_beat = read.crit_beat;
+    request.part      = read.part;
+    request.hint      = read.hint;
+    request.excl      = read.excl;
+    request.port      = read.port;
+    request.id        = read.id;
+    request.rb_slot   = read.slot;
+    return request;
+  endfunction
 
-  assign read_source = (out_source_q == SRC_BYPASS) ? bypass_q : rd_ram_rdata;
-  assign req_valid_o = out_valid_q;
+  function automatic req_t write_request(wr_entry_t entry, logic [WDB_W-1:0] slot);
+    req_t request;
+    request           = '0;
+    request.write     = 1'b1;
+    request.full_line = entry.full_line;
+    request.line      = entry.hdr.line;
+    request.beat_mask = entry.hdr.beat_mask;
+    request.part      = entry.hdr.part;
+    request.hint      = entry.hdr.hint;
+    request.excl      = entry.hdr.excl;
+    request.port      = entry.hdr.port;
+    request.id        = entry.hdr.id;
+    request.wr_slot   = entry.hdr.slot;
+    request.wdb_slot  = slot;
+    return request;
+  endfunction
 
   always_comb begin
-    req_o = '0;
-    if (out_source_q == SRC_WRITE) begin
-      req_o.write     = 1'b1;
-      req_o.full_line = hdr_rdata.full_line;
-      req_o.line      = hdr_rdata.hdr.line;
-      req_o.beat_mask = hdr_rdata.hdr.beat_mask;
-      req_o.part      = hdr_rdata.hdr.part;
-      req_o.hint      = hdr_rdata.hdr.hint;
-      req_o.excl      = hdr_rdata.hdr.excl;
-      req_o.port      = hdr_rdata.hdr.port;
-      req_o.id        = hdr_rdata.hdr.id;
-      req_o.wr_slot   = hdr_rdata.hdr.slot;
-      req_o.wdb_slot  = out_slot_q;
-    end else begin
-      req_o.line      = read_source.line;
-      req_o.beat_mask = read_source.beat_mask;
-      req_o.crit_beat = read_source.crit_beat;
-      req_o.part      = read_source.part;
-      req_o.hint      = read_source.hint;
-      req_o.excl      = read_source.excl;
-      req_o.port      = read_source.port;
-      req_o.id        = read_source.id;
-      req_o.rb_slot   = read_source.slot;
+    unique case (out_source_q)
+      SRC_READ:  req_o = read_request(rd_ram_rdata);
+      SRC_WRITE: req_o = write_request(hdr_rdata, out_slot_q);
+      default:   req_o = held_q;
+    endcase
+  end
+
+  assign req_valid_o = out_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_re) out_slot_q <= hdr_raddr;
+    if (bypass) begin
+      held_q <= read_request(rd_req_i);
+    end else if (!load && out_source_q != SRC_HELD) begin
+      held_q <= req_o;
     end
   end
 
