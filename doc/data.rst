@@ -60,11 +60,22 @@ Read requests wait in per-port queues of ``RD_CREDITS`` entries kept in one
 ``slc_ram_1r1w``, since the crossbar delivers at most one per cycle. The
 arbiter is round robin over ``2 x NUM_PORTS`` requesters, the read queue and
 the write queue of every port, so no port and no kind waits behind a busy
-one. The winner
-is read from its RAM into the output stage and presented to the tag pipeline
-as ``req_t`` in the next cycle. A read that arrives when nothing is queued is
-written straight into the output stage. ``rd_credit_o[port]`` pulses in the
-cycle after a request leaves its queue.
+one. The winner is read from its RAM and presented to the tag pipeline as
+``req_t`` in the next cycle. ``rd_credit_o[port]`` pulses in the cycle after a
+request leaves its queue.
+
+Both the request RAM and the header RAM are mapped onto macros, and their
+read word is valid only in the cycle after the read. We therefore keep one
+``req_t`` hold register behind them:
+
+- A read that arrives when nothing is queued is written straight into the
+  hold register and presented from there in the next cycle.
+- When the tag pipeline is not ready in the cycle the RAM word is valid, the
+  request is copied into the hold register and presented from there until it
+  is taken.
+
+The popped entry is not read again while the request waits, because its
+credit has already gone back to the port and a new request may overwrite it.
 
 Data op queue
 -------------
