@@ -254,6 +254,7 @@ Test                       What it checks
 ``data_install_latency2``  the same with a two-cycle install read
 ``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests, scrubs (3 percent of commits in every ``data_*`` test) that repair and log what they find
 ``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
+``slice_req_random``       ``slc_slice_req`` alone: 4,000 reads and 4,000 line writes from random ports while the tag pipeline is ready in 10 to 100 percent of cycles, every request against a per-port queue of what was sent, buffer data, line reuse and the return of every credit
 =========================  =========================================================================
 
 These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds
@@ -261,3 +262,8 @@ These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds
 also on 60 further seeds in each variant. With scrubs the ``data_*`` tests
 were run in slc8 on seed 11 only. The slice test has no error injection and no exclusive accesses. Its
 walker runs, but no flush is started.
+
+``slice_req_random`` is newer than those runs. It passed in slc8 and slc2 on
+seed 11 and in slc8 on seeds 1 to 20, each with and without the ``SLC_RAM_X``
+read model. The request intake without its hold register fails it under that
+model.
