@@ -266,7 +266,6 @@ module slc_slice_req
   end
 
   // REQUEST TO THE TAG PIPELINE
-  // A stalled request is copied out of its RAM in the cycle the word is valid.
   function automatic req_t read_request(rd_req_t read);
     req_t request;
     request           = '0;
@@ -309,6 +308,7 @@ module slc_slice_req
 
   assign req_valid_o = out_valid_q;
 
+  // The RAM word is valid for one cycle only, so a stalled request is copied in that cycle.
   always_ff @(posedge clk_i) begin
     if (hdr_re) out_slot_q <= hdr_raddr;
     if (bypass) begin
