@@ -60,11 +60,22 @@ Read requests wait in per-port queues of ``RD_CREDITS`` entries kept in one
 ``slc_ram_1r1w``, since the crossbar delivers at most one per cycle. The
 arbiter is round robin over ``2 x NUM_PORTS`` requesters, the read queue and
 the write queue of every port, so no port and no kind waits behind a busy
-one. The winner
-is read from its RAM into the output stage and presented to the tag pipeline
-as ``req_t`` in the next cycle. A read that arrives when nothing is queued is
-written straight into the output stage. ``rd_credit_o[port]`` pulses in the
-cycle after a request leaves its queue.
+one. The winner is read from its RAM and presented to the tag pipeline as
+``req_t`` in the next cycle. ``rd_credit_o[port]`` pulses in the cycle after a
+request leaves its queue.
+
+Both the request RAM and the header RAM are mapped onto macros, and their
+read word is valid only in the cycle after the read. We therefore keep one
+``req_t`` hold register behind them:
+
+- A read that arrives when nothing is queued is written straight into the
+  hold register and presented from there in the next cycle.
+- When the tag pipeline is not ready in the cycle the RAM word is valid, the
+  request is copied into the hold register and presented from there until it
+  is taken.
+
+The popped entry is not read again while the request waits, because its
+credit has already gone back to the port and a new request may overwrite it.
 
 Data op queue
 -------------
@@ -243,6 +254,7 @@ Test                       What it checks
 ``data_install_latency2``  the same with a two-cycle install read
 ``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests, scrubs (3 percent of commits in every ``data_*`` test) that repair and log what they find
 ``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
+``slice_req_random``       ``slc_slice_req`` alone: 4,000 reads and 4,000 line writes from random ports while the tag pipeline is ready in 10 to 100 percent of cycles, every request against a per-port queue of what was sent, buffer data, line reuse and the return of every credit
 =========================  =========================================================================
 
 These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds
@@ -250,3 +262,8 @@ These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds
 also on 60 further seeds in each variant. With scrubs the ``data_*`` tests
 were run in slc8 on seed 11 only. The slice test has no error injection and no exclusive accesses. Its
 walker runs, but no flush is started.
+
+``slice_req_random`` is newer than those runs. It passed in slc8 and slc2 on
+seed 11 and in slc8 on seeds 1 to 20, each with and without the ``SLC_RAM_X``
+read model. The request intake without its hold register fails it under that
+model.
