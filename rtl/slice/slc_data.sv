@@ -24,6 +24,8 @@ module slc_data
 
   // HIT RESPONSES
   input  logic [NUM_PORTS-1:0]   rsp_room_i,
+  output logic                   rsp_reserve_o,
+  output logic [PORT_W-1:0]      rsp_reserve_port_o,
   input  logic                   rsp_hold_i,
   output logic                   rsp_valid_o,
   output rd_rsp_t                rsp_o,
@@ -107,7 +109,8 @@ module slc_data
     UOP_WRITE  = 3'd3,
     UOP_MERGE  = 3'd4,
     UOP_AROUND = 3'd5,
-    UOP_RCW    = 3'd6
+    UOP_RCW    = 3'd6,
+    UOP_FREE   = 3'd7   // frees the buffer line, no access
   } uop_e;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -266,23 +269,38 @@ module slc_data
   end
 
   // PIPELINE STATE
+  // S0 picks a beat and loads the bank access flops, A is the macro access, S1 takes
+  // the word, and W hands the merged beat to the array, which writes it in the cycle
+  // after.
+  typedef struct packed {
+    uop_e                  uop;
+    logic [BankW-1:0]      bank;
+    logic [RowW-1:0]       row;
+    logic                  beat;
+    logic                  last;       // last beat of its phase
+    logic                  blank;
+    logic                  wdb_read;
+    logic                  frees_line; // last access of an op that frees its buffer line
+    logic                  excl;
+    logic                  scrub;
+    logic [PORT_W-1:0]     port;
+    logic [RB_SLOT_W-1:0]  rb_slot;
+    logic [WDB_W-1:0]      wdb_slot;
+    logic [MSHR_W-1:0]     mshr;
+    logic [WB_W-1:0]       wb;
+    logic [SET_W-1:0]      set;
+    logic [WAY_W-1:0]      way;
+    line_addr_t            line;
+  } stage_t;
+
   logic                  freeze;
+  logic                  a_valid_q;
+  stage_t                a_q;
   logic                  s1_valid_q;
-  uop_e                  s1_uop_q;
-  logic [BankW-1:0]      s1_bank_q;
-  logic [RowW-1:0]       s1_row_q;
-  logic                  s1_beat_q;
-  logic                  s1_last_q;
-  logic                  s1_blank_q;
-  logic                  s1_excl_q;
-  logic                  s1_scrub_q;
-  logic [PORT_W-1:0]     s1_port_q;
-  logic [RB_SLOT_W-1:0]  s1_rb_slot_q;
-  logic [MSHR_W-1:0]     s1_mshr_q;
-  logic [WB_W-1:0]       s1_wb_q;
-  logic [SET_W-1:0]      s1_set_q;
-  logic [WAY_W-1:0]      s1_way_q;
-  line_addr_t            s1_line_q;
+  stage_t                s1_q;
+  logic                  s1_copied_q;  // victim word moved to the write stage flops
+  stage_t                s0_stage;
+  logic                  a_writes;
   logic                  s1_writes;
 
   logic                  w_valid_q;
@@ -354,7 +372,11 @@ module slc_data
       uop_bank_read = 1'b1;
       uop_last_beat = step_q;
       uop_done      = step_q && (head.kind == DOP_NONE);
-    end else if (!null_step) begin
+    end else if (null_step) begin
+      // The line is freed from S1 so that it follows the reads of earlier ops.
+      uop       = UOP_FREE;
+      uop_valid = head.frees_wdb;
+    end else begin
       unique case (head.kind)
         DOP_READ: begin
           uop           = UOP_READ;
@@ -390,11 +412,15 @@ module slc_data
 
   assign uop_row = {head.set[SET_W-1:BankW], head.way, uop_beat};
 
-  // Hold a bank access behind a pending write to the same row, and give the bank to
-  // the write stage when both want it in one cycle.
-  assign s1_writes = s1_valid_q && (s1_uop_q inside {UOP_RMW, UOP_WRITE, UOP_RCW});
+  // BANK HAZARDS
+  // A read waits for a write to its row that has not reached the macros. It also stays
+  // off the bank of a write in S1 or W, because a read held in A by a stalled S1 must
+  // keep its bank.
+  assign a_writes  = a_valid_q && (a_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
+  assign s1_writes = s1_valid_q && (s1_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   assign bank_free = !(w_valid_q && (w_bank_q == head_bank)) &&
-                     !(s1_writes && (s1_bank_q == head_bank) && (s1_row_q == uop_row));
+                     !(s1_writes && (s1_q.bank == head_bank)) &&
+                     !(a_writes && (a_q.bank == head_bank) && (a_q.row == uop_row));
 
   assign port_room = use_second ? second_room : front_room;
 
@@ -406,6 +432,9 @@ module slc_data
     end
   end
 
+  assign rsp_reserve_o      = uop_go && uop_valid && (uop == UOP_READ);
+  assign rsp_reserve_port_o = head.port;
+
   // INSTALL
   logic inst_write;
   logic inst_done;
@@ -414,7 +443,7 @@ module slc_data
   // registered the close.
   assign inst_rd_valid_o = (opq_count_q != '0) && (head.kind == DOP_INSTALL) && !in_victim &&
                            (inst_sent_q < 2'd2) &&
-                           ((inst_sent_q != '0) || (!s1_valid_q && !w_valid_q));
+                           ((inst_sent_q != '0) || (!a_valid_q && !s1_valid_q && !w_valid_q));
   assign inst_rd_mshr_o  = head.mshr;
   assign inst_rd_beat_o  = inst_sent_q[0];
   assign inst_write      = inst_rd_data_valid_i;
@@ -454,8 +483,61 @@ module slc_data
     end
   end
 
+  // STAGE RECORD
+  always_comb begin
+    s0_stage          = '0;
+    s0_stage.uop      = uop;
+    s0_stage.bank     = head_bank;
+    s0_stage.row      = uop_row;
+    s0_stage.beat     = uop_beat;
+    s0_stage.last     = uop_last_beat;
+    s0_stage.blank    = uop_blank;
+    s0_stage.wdb_read = uop_wdb_read;
+    s0_stage.frees_line = uop_done && head.frees_wdb;
+    s0_stage.excl     = head.excl;
+    s0_stage.scrub    = head.scrub;
+    s0_stage.port     = head.port;
+    s0_stage.rb_slot  = head.rb_slot;
+    s0_stage.wdb_slot = head.wdb_slot;
+    s0_stage.mshr     = head.mshr;
+    s0_stage.wb       = head.wb;
+    s0_stage.set      = head.set;
+    s0_stage.way      = head.way;
+    s0_stage.line     = head.line;
+  end
+
+  // STAGES A AND S1
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      a_valid_q  <= 1'b0;
+      s1_valid_q <= 1'b0;
+    end else if (!freeze) begin
+      a_valid_q  <= uop_go && uop_valid;
+      s1_valid_q <= a_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!freeze && uop_go && uop_valid) a_q <= s0_stage;
+    if (!freeze && a_valid_q) s1_q <= a_q;
+  end
+
   // WRITE DATA BUFFER
-  beat_t wdb_rdata;
+  // A beat is read in A for S1. While S1 stands still its beat is read again, since
+  // the read word is good for one cycle only.
+  beat_t             wdb_rdata;
+  logic              wdb_re;
+  logic [WdbAddrW-1:0] wdb_raddr;
+
+  always_comb begin
+    if (freeze) begin
+      wdb_re    = s1_q.wdb_read;
+      wdb_raddr = WdbAddrW'({s1_q.wdb_slot, s1_q.beat});
+    end else begin
+      wdb_re    = a_valid_q && a_q.wdb_read;
+      wdb_raddr = WdbAddrW'({a_q.wdb_slot, a_q.beat});
+    end
+  end
 
   slc_ram_1r1w #(
     .WIDTH ($bits(beat_t)),
@@ -465,8 +547,8 @@ module slc_data
     .we_i    (wdb_we_i),
     .waddr_i (WdbAddrW'({wdb_slot_i, wdb_beat_i})),
     .wdata_i (wdb_i),
-    .re_i    (uop_go && uop_wdb_read),
-    .raddr_i (WdbAddrW'({head.wdb_slot, uop_beat})),
+    .re_i    (wdb_re),
+    .raddr_i (wdb_raddr),
     .rdata_o (wdb_rdata)
   );
 
@@ -475,105 +557,51 @@ module slc_data
     if (wdb_we_i) wdb_full_q[WdbLineW'(wdb_slot_i)][wdb_beat_i] <= &wdb_i.strb;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      release_valid_o <= 1'b0;
-      release_slot_o  <= '0;
-      release_port_o  <= '0;
-    end else begin
-      release_valid_o <= op_done && head.frees_wdb;
-      release_slot_o  <= head.wdb_slot;
-      release_port_o  <= head.port;
-    end
-  end
-
-  // BANKS
-  logic                      bank_read;
-  logic [RowW-1:0]           inst_row;
+  // STAGE 1 OUTPUTS
+  logic s1_reads_bank;
+  logic s1_fire;
+  logic s1_any_ce;
+  logic s1_any_ue;
+  logic s1_fresh;
   logic [BEAT_W-1:0]         read_data;
   logic [WORDS_PER_BEAT-1:0][DATA_CHECK_W-1:0] read_syndrome;
   logic [WORDS_PER_BEAT-1:0] read_ce;
   logic [WORDS_PER_BEAT-1:0] read_ue;
   logic [WORDS_PER_BEAT-1:0] read_poison;
 
-  assign bank_read = uop_go && uop_bank_read;
-  assign inst_row  = {head.set[SET_W-1:BankW], head.way, inst_got_q[0]};
-
-  // The write stage and install writes never meet, and a read never goes to the bank
-  // the write stage holds.
-  slc_data_array u_array (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .read_i         (bank_read),
-    .read_bank_i    (head_bank),
-    .read_row_i     (uop_row),
-    .write_i        (w_valid_q || inst_write),
-    .write_bank_i   (w_valid_q ? w_bank_q : head_bank),
-    .write_row_i    (w_valid_q ? w_row_q : inst_row),
-    .write_data_i   (w_valid_q ? w_data_q : inst_rd_data_i.data),
-    .write_poison_i (w_valid_q ? w_poison_q : inst_rd_data_i.poison),
-    .data_o         (read_data),
-    .syndrome_o     (read_syndrome),
-    .ce_o           (read_ce),
-    .ue_o           (read_ue),
-    .poison_o       (read_poison)
-  );
-
-  // STAGE 1
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s1_valid_q <= 1'b0;
-    end else if (!freeze) begin
-      s1_valid_q <= uop_go && uop_valid;
+      release_valid_o <= 1'b0;
+      release_slot_o  <= '0;
+      release_port_o  <= '0;
+    end else begin
+      release_valid_o <= s1_fire && s1_q.frees_line;
+      release_slot_o  <= s1_q.wdb_slot;
+      release_port_o  <= s1_q.port;
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (!freeze && uop_go && uop_valid) begin
-      s1_uop_q     <= uop;
-      s1_bank_q    <= head_bank;
-      s1_row_q     <= uop_row;
-      s1_beat_q    <= uop_beat;
-      s1_last_q    <= uop_last_beat;
-      s1_blank_q   <= uop_blank;
-      s1_excl_q    <= head.excl;
-      s1_scrub_q   <= head.scrub;
-      s1_port_q    <= head.port;
-      s1_rb_slot_q <= head.rb_slot;
-      s1_mshr_q    <= head.mshr;
-      s1_wb_q      <= head.wb;
-      s1_set_q     <= head.set;
-      s1_way_q     <= head.way;
-      s1_line_q    <= head.line;
-    end
-  end
-
-  // STAGE 1 OUTPUTS
-  logic s1_reads_bank;
-  logic s1_fire;
-  logic s1_any_ce;
-  logic s1_any_ue;
-
-  assign s1_reads_bank = s1_uop_q inside {UOP_READ, UOP_VICTIM, UOP_RMW, UOP_RCW};
+  assign s1_reads_bank = s1_q.uop inside {UOP_READ, UOP_VICTIM, UOP_RMW, UOP_RCW};
+  assign s1_fresh      = s1_valid_q && !s1_copied_q;
   assign s1_any_ce     = s1_reads_bank && (|read_ce);
   assign s1_any_ue     = s1_reads_bank && (|read_ue);
 
-  assign wr_valid_o    = s1_valid_q && (s1_uop_q inside {UOP_VICTIM, UOP_AROUND});
-  assign merge_valid_o = s1_valid_q && (s1_uop_q == UOP_MERGE);
+  assign wr_valid_o    = s1_valid_q && (s1_q.uop inside {UOP_VICTIM, UOP_AROUND});
+  assign merge_valid_o = s1_valid_q && (s1_q.uop == UOP_MERGE);
   assign freeze        = (wr_valid_o && !wr_ready_i) || (merge_valid_o && !merge_ready_i);
   assign s1_fire       = s1_valid_q && !freeze;
 
   always_comb begin
-    rsp_valid_o = s1_valid_q && (s1_uop_q == UOP_READ);
-    rsp_o.port   = s1_port_q;
-    rsp_o.slot   = s1_rb_slot_q;
-    rsp_o.beat   = s1_beat_q;
-    rsp_o.last   = s1_last_q;
+    rsp_valid_o = s1_valid_q && (s1_q.uop == UOP_READ);
+    rsp_o.port   = s1_q.port;
+    rsp_o.slot   = s1_q.rb_slot;
+    rsp_o.beat   = s1_q.beat;
+    rsp_o.last   = s1_q.last;
     rsp_o.data   = read_data;
     rsp_o.poison = read_poison;
     if (|read_poison) begin
       rsp_o.resp = RESP_SLVERR;
-    end else if (s1_excl_q) begin
+    end else if (s1_q.excl) begin
       rsp_o.resp = RESP_EXOKAY;
     end else begin
       rsp_o.resp = RESP_OKAY;
@@ -581,20 +609,20 @@ module slc_data
   end
 
   always_comb begin
-    wr_wb_o   = s1_wb_q;
-    wr_beat_o = s1_beat_q;
+    wr_wb_o   = s1_q.wb;
+    wr_beat_o = s1_q.beat;
     wr_o      = wdb_rdata;
-    if (s1_uop_q == UOP_VICTIM) begin
-      wr_o.data   = read_data;
+    if (s1_q.uop == UOP_VICTIM) begin
+      wr_o.data   = s1_copied_q ? w_data_q : read_data;
       wr_o.strb   = '1;
-      wr_o.poison = read_poison;
-    end else if (s1_blank_q) begin
+      wr_o.poison = s1_copied_q ? w_poison_q : read_poison;
+    end else if (s1_q.blank) begin
       wr_o = '0;
     end
   end
 
-  assign merge_mshr_o = s1_mshr_q;
-  assign merge_beat_o = s1_beat_q;
+  assign merge_mshr_o = s1_q.mshr;
+  assign merge_beat_o = s1_q.beat;
   assign merge_o      = wdb_rdata;
 
   // Byte merge for writes and rewrites. A word keeps its poison unless all eight of
@@ -602,14 +630,15 @@ module slc_data
   logic [BEAT_W-1:0]         merged_data;
   logic [WORDS_PER_BEAT-1:0] merged_poison;
   logic                      s1_to_w;
+  logic                      s1_copy;
 
   always_comb begin
     merged_data   = read_data;
     merged_poison = read_poison;
-    if (s1_uop_q == UOP_WRITE) begin
+    if (s1_q.uop == UOP_WRITE) begin
       merged_data   = wdb_rdata.data;
       merged_poison = wdb_rdata.poison;
-    end else if (s1_uop_q == UOP_RMW) begin
+    end else if (s1_q.uop == UOP_RMW) begin
       for (int unsigned byte_index = 0; byte_index < BEAT_STRB_W; byte_index++) begin
         if (wdb_rdata.strb[byte_index]) begin
           merged_data[byte_index*8+:8] = wdb_rdata.data[byte_index*8+:8];
@@ -628,26 +657,61 @@ module slc_data
   // A rewrite finding the beat clean writes nothing. A scrub also writes a beat with an
   // uncorrectable word, so the word is stored as poison and reads stop logging it.
   assign s1_to_w = s1_fire &&
-                   ((s1_uop_q inside {UOP_RMW, UOP_WRITE}) ||
-                    ((s1_uop_q == UOP_RCW) && ((|read_ce) || (s1_scrub_q && (|read_ue)))));
+                   ((s1_q.uop inside {UOP_RMW, UOP_WRITE}) ||
+                    ((s1_q.uop == UOP_RCW) && ((|read_ce) || (s1_q.scrub && (|read_ue)))));
+
+  // A stalled victim beat keeps its word in the idle write stage flops, because the
+  // bank word is only good in its first cycle.
+  assign s1_copy = freeze && (s1_q.uop == UOP_VICTIM) && !s1_copied_q;
 
   // WRITE STAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_valid_q <= 1'b0;
+      w_valid_q   <= 1'b0;
+      s1_copied_q <= 1'b0;
     end else begin
-      w_valid_q <= s1_to_w;
+      w_valid_q   <= s1_to_w || inst_write;
+      s1_copied_q <= freeze && (s1_copied_q || s1_copy);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_to_w) begin
-      w_bank_q   <= s1_bank_q;
-      w_row_q    <= s1_row_q;
+    if (s1_to_w || s1_copy) begin
+      w_bank_q   <= s1_q.bank;
+      w_row_q    <= s1_q.row;
       w_data_q   <= merged_data;
       w_poison_q <= merged_poison;
+    end else if (inst_write) begin
+      w_bank_q   <= head_bank;
+      w_row_q    <= {head.set[SET_W-1:BankW], head.way, inst_got_q[0]};
+      w_data_q   <= inst_rd_data_i.data;
+      w_poison_q <= inst_rd_data_i.poison;
     end
   end
+
+  // BANKS
+  logic bank_read;
+
+  assign bank_read = uop_go && uop_bank_read;
+
+  slc_data_array u_array (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .read_i         (bank_read),
+    .read_bank_i    (head_bank),
+    .read_row_i     (uop_row),
+    .hold_i         (freeze),
+    .write_i        (w_valid_q),
+    .write_bank_i   (w_bank_q),
+    .write_row_i    (w_row_q),
+    .write_data_i   (w_data_q),
+    .write_poison_i (w_poison_q),
+    .data_o         (read_data),
+    .syndrome_o     (read_syndrome),
+    .ce_o           (read_ce),
+    .ue_o           (read_ue),
+    .poison_o       (read_poison)
+  );
 
   // ERROR EVENTS
   logic [DATA_CHECK_W-1:0] first_ue_syndrome;
@@ -662,17 +726,18 @@ module slc_data
     end
   end
 
-  // A rewrite does not log again the error that requested it, but a scrub logs what it finds.
+  // Events are taken in the first S1 cycle, while the bank word is good. A rewrite does
+  // not log again the error that requested it, but a scrub logs what it finds.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_evt_o <= '0;
     end else begin
-      err_evt_o.valid    <= s1_fire &&
-                            (s1_any_ue || (s1_any_ce && (s1_uop_q != UOP_RCW || s1_scrub_q)));
+      err_evt_o.valid    <= s1_fresh &&
+                            (s1_any_ue || (s1_any_ce && (s1_q.uop != UOP_RCW || s1_q.scrub)));
       err_evt_o.kind     <= s1_any_ue ? ERR_DATA_UE : ERR_DATA_CE;
-      err_evt_o.set      <= s1_set_q;
-      err_evt_o.way      <= s1_way_q;
-      err_evt_o.line     <= s1_line_q;
+      err_evt_o.set      <= s1_q.set;
+      err_evt_o.way      <= s1_q.way;
+      err_evt_o.line     <= s1_q.line;
       err_evt_o.syndrome <= s1_any_ue ? first_ue_syndrome : first_ce_syndrome;
     end
   end
@@ -683,10 +748,10 @@ module slc_data
   logic     rcw_push;
   logic     rcw_push_ready;
 
-  assign rcw_push           = s1_fire && (s1_uop_q == UOP_READ) && s1_any_ce;
-  assign rcw_push_data.set  = s1_set_q;
-  assign rcw_push_data.way  = s1_way_q;
-  assign rcw_push_data.line = s1_line_q;
+  assign rcw_push           = s1_fire && (s1_q.uop == UOP_READ) && s1_any_ce;
+  assign rcw_push_data.set  = s1_q.set;
+  assign rcw_push_data.way  = s1_q.way;
+  assign rcw_push_data.line = s1_q.line;
 
   slc_fifo #(
     .T     (rcw_req_t),
@@ -706,18 +771,19 @@ module slc_data
     // verilator lint_on PINCONNECTEMPTY
   );
 
-  assign idle_o = !head_valid && !s1_valid_q && !w_valid_q;
+  assign idle_o = !head_valid && !a_valid_q && !s1_valid_q && !w_valid_q;
 
   // ASSERTIONS
   `SLC_ASSERT(opq_overflow_a, opq_push |-> (opq_count_q < OpqCountW'(OPQ_DEPTH)))
   `SLC_ASSERT(inst_data_expected_a,
               inst_rd_data_valid_i |-> head_valid && (head.kind == DOP_INSTALL) &&
                                        (inst_got_q < inst_sent_q))
-  `SLC_ASSERT(inst_write_alone_a, inst_rd_data_valid_i |-> !w_valid_q && !s1_valid_q)
+  `SLC_ASSERT(inst_write_alone_a, inst_rd_data_valid_i |-> !a_valid_q && !s1_valid_q)
   `SLC_ASSERT(read_has_room_a, uop_go && uop_valid && (uop == UOP_READ) |-> port_room)
   `SLC_ASSERT(read_never_frozen_a, rsp_valid_o |-> !freeze)
   `SLC_ASSERT(pass_reads_only_a, use_second |-> (front.kind == DOP_READ) && (second.kind == DOP_READ))
   `SLC_ASSERT(read_mask_set_a, head_valid && (head.kind == DOP_READ) |-> head.beat_mask != '0)
+  `SLC_ASSERT(write_stage_free_a, s1_copy |-> !s1_to_w && !inst_write)
   `SLC_ASSERT(wr_stable_a, wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(wr_o))
   `SLC_ASSERT(merge_stable_a, merge_valid_o && !merge_ready_i |=> merge_valid_o && $stable(merge_o))
 

@@ -8,17 +8,18 @@ module slc_data_array
   input  logic                                     clk_i,
   input  logic                                     rst_ni,
 
-  // ACCESS
+  // ACCESS, AT THE MACROS IN THE NEXT CYCLE
   input  logic                                     read_i,
   input  logic [BankW-1:0]                         read_bank_i,
   input  logic [RowW-1:0]                          read_row_i,
+  input  logic                                     hold_i,        // repeat the last read
   input  logic                                     write_i,
   input  logic [BankW-1:0]                         write_bank_i,
   input  logic [RowW-1:0]                          write_row_i,
   input  logic [BEAT_W-1:0]                        write_data_i,
   input  logic [WORDS_PER_BEAT-1:0]                write_poison_i,
 
-  // LAST READ, CORRECTED
+  // WORD OF THE LAST MACRO READ, CORRECTED
   output logic [BEAT_W-1:0]                        data_o,
   output logic [WORDS_PER_BEAT-1:0][DATA_CHECK_W-1:0] syndrome_o,
   output logic [WORDS_PER_BEAT-1:0]                ce_o,
@@ -29,14 +30,27 @@ module slc_data_array
   `include "slc_assert.svh"
 
   localparam int unsigned Banks = 1 << BankW;
-  localparam int unsigned Rows = 1 << RowW;
+  localparam int unsigned PartW = 2;                 // one part per macro row
+  localparam int unsigned Parts = 1 << PartW;
+  localparam int unsigned PartRowW = RowW - PartW;
+  localparam int unsigned PartRows = 1 << PartRowW;
   localparam int unsigned BankWordW = WORDS_PER_BEAT * DATA_WORD_W;
   localparam int unsigned WordW = BEAT_W / WORDS_PER_BEAT;
 
-  logic [BankWordW-1:0]            write_word;
-  logic [Banks-1:0][BankWordW-1:0] bank_rdata;
-  logic [BankW-1:0]                read_bank_q;
-  logic [BankWordW-1:0]            read_word;
+  logic [BankWordW-1:0]                 write_word;
+  logic [Banks*Parts-1:0]               read_next;
+  logic [Banks*Parts-1:0]               write_next;
+
+  // MACRO INPUTS
+  // Each bank's address, part selects and write data come straight from flops. The
+  // address drives 32 macros and would miss timing behind the issue logic.
+  logic [Banks*Parts-1:0]               select_q;
+  logic [Banks-1:0]                     write_q;
+  logic [Banks-1:0][PartRowW-1:0]       addr_q;
+  logic [BankWordW-1:0]                 wdata_q;
+  logic [Banks*Parts-1:0]               read_q;       // part read in the last cycle
+  logic [Banks*Parts-1:0][BankWordW-1:0] part_rdata;
+  logic [BankWordW-1:0]                 read_word;
 
   // ENCODE
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_encode
@@ -47,39 +61,71 @@ module slc_data_array
     );
   end
 
-  // BANKS
-  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    logic read_here;
-    logic write_here;
-
-    assign read_here  = read_i && (read_bank_i == BankW'(bank));
-    assign write_here = write_i && (write_bank_i == BankW'(bank));
-
-    slc_ram_sp #(
-      .WIDTH (BankWordW),
-      .DEPTH (Rows)
-    ) u_ram (
-      .clk_i   (clk_i),
-      .req_i   (read_here || write_here),
-      .we_i    (write_here),
-      .addr_i  (write_here ? write_row_i : read_row_i),
-      .wdata_i (write_word),
-      .rdata_o (bank_rdata[bank])
-    );
-
-    `SLC_ASSERT(one_access_a, !(read_here && write_here))
+  // ACCESS REGISTERS
+  // A held read stays in its part select and address. A write never goes to the bank
+  // of a held read.
+  for (genvar part = 0; part < Banks * Parts; part++) begin : g_next
+    assign read_next[part]  = hold_i ? (select_q[part] && !write_q[part / Parts]) :
+                              (read_i && ({read_bank_i, read_row_i[RowW-1-:PartW]} ==
+                                          (BankW + PartW)'(part)));
+    assign write_next[part] = write_i && ({write_bank_i, write_row_i[RowW-1-:PartW]} ==
+                                          (BankW + PartW)'(part));
   end
 
-  // A bank keeps its read word until it is read again, so the decode holds with it.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      read_bank_q <= '0;
-    end else if (read_i) begin
-      read_bank_q <= read_bank_i;
+      select_q <= '0;
+      write_q  <= '0;
+      read_q   <= '0;
+    end else begin
+      select_q <= read_next | write_next;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        write_q[bank] <= write_i && (write_bank_i == BankW'(bank));
+        for (int unsigned part = 0; part < Parts; part++) begin
+          read_q[bank*Parts+part] <= select_q[bank*Parts+part] && !write_q[bank];
+        end
+      end
     end
   end
 
-  assign read_word = bank_rdata[read_bank_q];
+  always_ff @(posedge clk_i) begin
+    wdata_q <= write_word;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (write_i && (write_bank_i == BankW'(bank))) begin
+        addr_q[bank] <= write_row_i[PartRowW-1:0];
+      end else if (!hold_i && read_i && (read_bank_i == BankW'(bank))) begin
+        addr_q[bank] <= read_row_i[PartRowW-1:0];
+      end
+    end
+  end
+
+  // BANKS
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
+    for (genvar part = 0; part < Parts; part++) begin : g_part
+      slc_ram_sp #(
+        .WIDTH (BankWordW),
+        .DEPTH (PartRows)
+      ) u_ram (
+        .clk_i   (clk_i),
+        .req_i   (select_q[bank*Parts+part]),
+        .we_i    (write_q[bank]),
+        .addr_i  (addr_q[bank]),
+        .wdata_i (wdata_q),
+        .rdata_o (part_rdata[bank*Parts+part])
+      );
+    end
+
+  end
+
+  // READ MUX
+  // The select is one-hot, so an AND-OR replaces the bank and row muxes. Parts that were
+  // not read drive undefined data and are masked.
+  always_comb begin
+    read_word = '0;
+    for (int unsigned part = 0; part < Banks * Parts; part++) begin
+      read_word = read_word | (part_rdata[part] & {BankWordW{read_q[part]}});
+    end
+  end
 
   // DECODE
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_decode
@@ -92,5 +138,11 @@ module slc_data_array
       .poison_o   (poison_o[word])
     );
   end
+
+  // ASSERTIONS
+  `SLC_ASSERT(read_one_hot_a, $onehot0(read_q))
+  `SLC_ASSERT(one_access_a, read_i && !hold_i && write_i |-> read_bank_i != write_bank_i)
+  `SLC_ASSERT(held_bank_not_written_a, hold_i && write_i |->
+                                       !(|read_next[32'(write_bank_i)*Parts+:Parts]))
 
 endmodule

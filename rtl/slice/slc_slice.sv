@@ -290,6 +290,8 @@ module slc_slice
 
   // DATA ARRAY
   logic [NUM_PORTS-1:0] data_room;
+  logic                 data_reserve;
+  logic [PORT_W-1:0]    data_reserve_port;
   logic                 data_hold;
   logic                 data_rsp_valid;
   rd_rsp_t              data_rsp;
@@ -312,6 +314,8 @@ module slc_slice
     .release_slot_o       (release_slot),
     .release_port_o       (release_port),
     .rsp_room_i           (data_room),
+    .rsp_reserve_o        (data_reserve),
+    .rsp_reserve_port_o   (data_reserve_port),
     .rsp_hold_i           (data_hold),
     .rsp_valid_o          (data_rsp_valid),
     .rsp_o                (data_rsp),
@@ -343,21 +347,23 @@ module slc_slice
   slc_slice_rsp #(
     .NUM_PORTS (NUM_PORTS)
   ) u_rsp (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .data_valid_i   (data_rsp_valid),
-    .data_rsp_i     (data_rsp),
-    .data_room_o    (data_room),
-    .data_hold_o    (data_hold),
-    .mshr_valid_i   (mshr_rsp_valid),
-    .mshr_ready_o   (mshr_rsp_ready),
-    .mshr_rsp_i     (mshr_rsp),
-    .wb_valid_i     (wb_rsp_valid),
-    .wb_ready_o     (wb_rsp_ready),
-    .wb_rsp_i       (wb_rsp),
-    .rd_rsp_valid_o (rd_rsp_valid_o),
-    .rd_rsp_o       (rd_rsp_o),
-    .rd_rsp_ready_i (rd_rsp_ready_i)
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .data_reserve_i      (data_reserve),
+    .data_reserve_port_i (data_reserve_port),
+    .data_room_o         (data_room),
+    .data_valid_i        (data_rsp_valid),
+    .data_rsp_i          (data_rsp),
+    .data_hold_o         (data_hold),
+    .mshr_valid_i        (mshr_rsp_valid),
+    .mshr_ready_o        (mshr_rsp_ready),
+    .mshr_rsp_i          (mshr_rsp),
+    .wb_valid_i          (wb_rsp_valid),
+    .wb_ready_o          (wb_rsp_ready),
+    .wb_rsp_i            (wb_rsp),
+    .rd_rsp_valid_o      (rd_rsp_valid_o),
+    .rd_rsp_o            (rd_rsp_o),
+    .rd_rsp_ready_i      (rd_rsp_ready_i)
   );
 
   slc_slice_ack #(

@@ -12,6 +12,7 @@ module tb_data;
   localparam int unsigned UsedWays = 4;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned Rows = 8192;
+  localparam int unsigned PartRows = Rows / 4;
   // Hit reads for different ports may pass each other, so events are matched in a small window.
   localparam int unsigned Window = 4;
 
@@ -59,6 +60,8 @@ module tb_data;
   logic [WDB_W-1:0]      release_slot;
   logic [PORT_W-1:0]     release_port;
   logic [NumPorts-1:0]   rsp_room;
+  logic                  rsp_reserve;
+  logic [PORT_W-1:0]     rsp_reserve_port;
   logic                  rsp_hold;
   logic                  rsp_valid;
   rd_rsp_t               rsp;
@@ -100,6 +103,8 @@ module tb_data;
     .release_slot_o       (release_slot),
     .release_port_o       (release_port),
     .rsp_room_i           (rsp_room),
+    .rsp_reserve_o        (rsp_reserve),
+    .rsp_reserve_port_o   (rsp_reserve_port),
     .rsp_hold_i           (rsp_hold),
     .rsp_valid_o          (rsp_valid),
     .rsp_o                (rsp),
@@ -142,6 +147,7 @@ module tb_data;
   int unsigned errors;
   int unsigned cycles;
   int unsigned bank_reads;
+  int unsigned reserved [NumPorts];   // hit beats reserved and not yet returned
   int unsigned passes;
   int unsigned exp_bank_reads;
   int unsigned inst_latency;
@@ -177,21 +183,46 @@ module tb_data;
   end
 
   // BANK ACCESS FOR INJECTION
+  // Each bank is four macro rows deep, one RAM per row.
   function automatic logic [287:0] bank_row(int bank, int row);
-    case (bank)
-      0: return dut.u_array.g_bank[0].u_ram.memory_q[row];
-      1: return dut.u_array.g_bank[1].u_ram.memory_q[row];
-      2: return dut.u_array.g_bank[2].u_ram.memory_q[row];
-      default: return dut.u_array.g_bank[3].u_ram.memory_q[row];
+    case (bank * 4 + row / PartRows)
+      0: return dut.u_array.g_bank[0].g_part[0].u_ram.memory_q[row % PartRows];
+      1: return dut.u_array.g_bank[0].g_part[1].u_ram.memory_q[row % PartRows];
+      2: return dut.u_array.g_bank[0].g_part[2].u_ram.memory_q[row % PartRows];
+      3: return dut.u_array.g_bank[0].g_part[3].u_ram.memory_q[row % PartRows];
+      4: return dut.u_array.g_bank[1].g_part[0].u_ram.memory_q[row % PartRows];
+      5: return dut.u_array.g_bank[1].g_part[1].u_ram.memory_q[row % PartRows];
+      6: return dut.u_array.g_bank[1].g_part[2].u_ram.memory_q[row % PartRows];
+      7: return dut.u_array.g_bank[1].g_part[3].u_ram.memory_q[row % PartRows];
+      8: return dut.u_array.g_bank[2].g_part[0].u_ram.memory_q[row % PartRows];
+      9: return dut.u_array.g_bank[2].g_part[1].u_ram.memory_q[row % PartRows];
+      10: return dut.u_array.g_bank[2].g_part[2].u_ram.memory_q[row % PartRows];
+      11: return dut.u_array.g_bank[2].g_part[3].u_ram.memory_q[row % PartRows];
+      12: return dut.u_array.g_bank[3].g_part[0].u_ram.memory_q[row % PartRows];
+      13: return dut.u_array.g_bank[3].g_part[1].u_ram.memory_q[row % PartRows];
+      14: return dut.u_array.g_bank[3].g_part[2].u_ram.memory_q[row % PartRows];
+      default: return dut.u_array.g_bank[3].g_part[3].u_ram.memory_q[row % PartRows];
     endcase
   endfunction
 
   task automatic set_bank_row(int bank, int row, logic [287:0] value);
-    case (bank)
-      0: dut.u_array.g_bank[0].u_ram.memory_q[row] = value;
-      1: dut.u_array.g_bank[1].u_ram.memory_q[row] = value;
-      2: dut.u_array.g_bank[2].u_ram.memory_q[row] = value;
-      default: dut.u_array.g_bank[3].u_ram.memory_q[row] = value;
+    case (bank * 4 + row / PartRows)
+      0: dut.u_array.g_bank[0].g_part[0].u_ram.memory_q[row % PartRows] = value;
+      1: dut.u_array.g_bank[0].g_part[1].u_ram.memory_q[row % PartRows] = value;
+      2: dut.u_array.g_bank[0].g_part[2].u_ram.memory_q[row % PartRows] = value;
+      3: dut.u_array.g_bank[0].g_part[3].u_ram.memory_q[row % PartRows] = value;
+      4: dut.u_array.g_bank[1].g_part[0].u_ram.memory_q[row % PartRows] = value;
+      5: dut.u_array.g_bank[1].g_part[1].u_ram.memory_q[row % PartRows] = value;
+      6: dut.u_array.g_bank[1].g_part[2].u_ram.memory_q[row % PartRows] = value;
+      7: dut.u_array.g_bank[1].g_part[3].u_ram.memory_q[row % PartRows] = value;
+      8: dut.u_array.g_bank[2].g_part[0].u_ram.memory_q[row % PartRows] = value;
+      9: dut.u_array.g_bank[2].g_part[1].u_ram.memory_q[row % PartRows] = value;
+      10: dut.u_array.g_bank[2].g_part[2].u_ram.memory_q[row % PartRows] = value;
+      11: dut.u_array.g_bank[2].g_part[3].u_ram.memory_q[row % PartRows] = value;
+      12: dut.u_array.g_bank[3].g_part[0].u_ram.memory_q[row % PartRows] = value;
+      13: dut.u_array.g_bank[3].g_part[1].u_ram.memory_q[row % PartRows] = value;
+      14: dut.u_array.g_bank[3].g_part[2].u_ram.memory_q[row % PartRows] = value;
+      default: dut.u_array.g_bank[3].g_part[3].u_ram.memory_q[row % PartRows] = value;
     endcase
   endtask
 
@@ -604,7 +635,13 @@ module tb_data;
   task automatic check_outputs();
     if (dut.bank_read) bank_reads++;
     if (dut.skip_now && dut.uop_go) passes++;
+    if (rsp_reserve) begin
+      if (!rsp_room[rsp_reserve_port]) fail("reservation without room");
+      reserved[rsp_reserve_port]++;
+    end
     if (rsp_valid) begin
+      if (reserved[rsp.port] == 0) fail($sformatf("response on port %0d was not reserved", rsp.port));
+      else reserved[rsp.port]--;
       if (first_rsp_cycle == 0) first_rsp_cycle = cycles;
       if (exp_rsp[rsp.port].size() == 0) begin
         fail($sformatf("unexpected response on port %0d", rsp.port));
@@ -748,13 +785,13 @@ module tb_data;
     end
     drain();
 
-    // unloaded hit latency: commit, bank read, response one cycle after the commit
+    // unloaded hit latency: commit and access flops, macro read, response two cycles after the commit
     first_rsp_cycle = 0;
     do_read(1, 2);
     drain();
     latency = first_rsp_cycle - commit_cycle;
     $display("hit read: response %0d cycle(s) after the commit", latency);
-    if (latency != 1) fail($sformatf("hit response latency %0d, expected 1", latency));
+    if (latency != 2) fail($sformatf("hit response latency %0d, expected 2", latency));
 
     // poison plus one flip must never read as clean data
     do_install(0, 0, 0, 4'b0101);
@@ -823,6 +860,7 @@ module tb_data;
     // LEFTOVERS
     for (int port = 0; port < NumPorts; port++) begin
       if (exp_rsp[port].size() != 0) fail($sformatf("%0d responses missing on port %0d", exp_rsp[port].size(), port));
+      if (reserved[port] != 0) fail($sformatf("%0d reservations unused on port %0d", reserved[port], port));
     end
     if (exp_wb.size() != 0) fail($sformatf("%0d write-back beats missing", exp_wb.size()));
     if (exp_merge.size() != 0) fail($sformatf("%0d merge beats missing", exp_merge.size()));
