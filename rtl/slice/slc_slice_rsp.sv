@@ -87,6 +87,8 @@ module slc_slice_rsp
   logic   [NUM_PORTS-1:0]              pop;
   logic   [NUM_PORTS-1:0]              head_open;
   logic   [NUM_PORTS-1:0]              load;
+  logic   [NUM_PORTS-1:0]              take;
+  entry_t                              head_source;
   logic   [NUM_PORTS-1:0]              direct;
   logic   [NUM_PORTS-1:0]              store;
   logic   [NUM_PORTS-1:0]              head_valid_d;
@@ -132,13 +134,17 @@ module slc_slice_rsp
 
   // QUEUE CONTROL
   // A beat goes straight to an open head when nothing older is stored, so an unloaded
-  // response leaves in the cycle after its push as from a flop FIFO.
+  // response leaves in the cycle after its push as from a flop FIFO. The heads share
+  // one source, so an array word for another port is dropped in that cycle and read
+  // again.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     assign pop[port]       = head_valid_q[port] && rd_rsp_ready_i[port];
     assign head_open[port] = !head_valid_q[port] || pop[port];
-    assign load[port]      = fetch_q && (fetch_port_q == PortIdxW'(port)) && head_open[port];
     assign direct[port]    = push_valid && (push_port == PORT_W'(port)) && head_open[port] &&
                              (stored_q[port] == '0);
+    assign load[port]      = fetch_q && (fetch_port_q == PortIdxW'(port)) && head_open[port] &&
+                             !(|direct);
+    assign take[port]      = direct[port] || load[port];
     assign store[port]     = push_valid && (push_port == PORT_W'(port)) && !direct[port];
     assign head_valid_d[port] = load[port] || direct[port] || (head_valid_q[port] && !pop[port]);
 
@@ -218,13 +224,11 @@ module slc_slice_rsp
   assign data_room_o = room_q;
 
   // HEADS
+  assign head_source = (|direct) ? push_entry : ram_rdata;
+
   always_ff @(posedge clk_i) begin
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (direct[port]) begin
-        head_q[port] <= push_entry;
-      end else if (load[port]) begin
-        head_q[port] <= ram_rdata;
-      end
+      if (take[port]) head_q[port] <= head_source;
     end
   end
 
@@ -246,7 +250,8 @@ module slc_slice_rsp
   `SLC_ASSERT(one_push_a, !(data_valid_i && other_go))
   `SLC_ASSERT(push_port_known_a, push_valid |-> 32'(push_port) < NUM_PORTS)
   `SLC_ASSERT(load_into_open_head_a, fetch_q && !load[fetch_port_q] |->
-                                     head_valid_q[fetch_port_q] && !pop[fetch_port_q])
+                                     (head_valid_q[fetch_port_q] && !pop[fetch_port_q]) ||
+                                     (|direct))
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_assert
     `SLC_ASSERT(reserve_has_room_a, data_reserve_i && (data_reserve_port_i == PORT_W'(port)) |->
                                     room_q[port])
