@@ -17,14 +17,16 @@ maintenance step ahead of new requests.
 Array organization
 ------------------
 
-The bank is selected by ``set[1:0]``. Each bank is an 8192 x 288 bit
-``slc_ram_sp``, one row per beat.
+The bank is selected by ``set[1:0]``. Each bank holds 8192 rows of 288 bits,
+one row per beat, in four parts of 2048 rows. A part is one ``slc_ram_sp``
+and one row of eight macros.
 
 ==========  ======================================================
 Field       Value
 ==========  ======================================================
 bank        ``set[1:0]``
 row         ``{set[9:2], way, beat}``, 13 bits
+part        ``row[12:11]``, that is ``set[9:8]``
 row word    four 72-bit codewords, word *i* in bits ``72i`` to ``72i+71``
 codeword    ``{check[7:0], data[63:0]}`` from ``slc_ecc_data_enc``
 word *i*    bytes ``8i`` to ``8i+7`` of the beat
@@ -32,6 +34,13 @@ word *i*    bytes ``8i`` to ``8i+7`` of the beat
 
 The macros have no write mask, so every partial beat is written as a
 read-modify-write of the whole row.
+
+The macro pins are driven from flops in ``slc_data_array`` that nothing else
+loads: a row address and a write enable per bank, a select per part, and one
+encoded write word shared by all banks. A bank access is therefore decided
+one cycle before it reaches the macros. The read word is taken from the part
+that was read with a one-hot AND-OR, because a part that was not read drives
+undefined data.
 
 Write data buffer
 -----------------
@@ -49,9 +58,11 @@ beat), addressed by ``{slot, beat}``.
   read.
 - When the last beat is in, the header is written to a header RAM with one
   entry per line, and the slot joins the write queue of its port.
-- A line is freed when the data op that uses it has read its last beat, or
-  at once for a failed exclusive write. ``wr_credit_o[port]`` pulses in the
-  cycle after.
+- A line is freed when the last beat of the data op that uses it leaves S1,
+  after its last read of the buffer. A failed exclusive write or a write
+  with an empty ``beat_mask`` sends a beat without access down the pipeline
+  to free its line, so that lines are freed in op order.
+  ``wr_credit_o[port]`` pulses in the cycle after.
 
 Request arbiter
 ---------------
@@ -106,26 +117,41 @@ Pipeline
 ==========  ================================================================
 Stage       Work
 ==========  ================================================================
-S0          pick the next beat of the oldest op, issue the bank read and the buffer read
+S0          pick the next beat of the oldest op, reserve response room for a hit read, load the bank access flops
+A           macro read, write data buffer read
 S1          bank data out, SECDED correction, push to the response queue, ``slc_wb`` or ``slc_mshr``, byte merge
-W           encode and write the merged beat back to its row
+W           merged beat to ``slc_data_array``, which encodes it into the access flops
+(W+1)       macro write
 ==========  ================================================================
 
 A commit that arrives with the queue empty is issued at S0 in its own cycle.
-A hit read therefore reaches its port queue one cycle after the commit and
-leaves the slice two cycles after it. From a request at the slice input, an
-unloaded read hit returns its first beat after 8 cycles: output stage 1,
-T0 to T4 in cycles 1 to 5, commit 6, ECC and queue push 7, response 8.
+A hit read therefore reaches its port queue two cycles after the commit and
+leaves the slice three cycles after it. From a request at the slice input, an
+unloaded read hit returns its first beat after 9 cycles: output stage 1,
+T0 to T4 in cycles 1 to 5, commit and access flops 6, macro read 7, ECC and
+queue push 8, response 9. The access flops added the macro read cycle, so
+the unloaded read-hit latency at the AXI port is one cycle longer than before
+(15 cycles against the limit of 16).
 
 We hold S0 in these cases:
 
-- The next beat reads the row that a beat in S1 will write, or the bank that
-  the write stage writes in this cycle.
-- The next beat is a hit read and its port queue has no room, or the
+- The next beat reads a row that a beat in A will write, or the bank of a
+  beat in S1 that will write, or the bank that W writes next.
+- The next beat is a hit read and its port has no response credit, or the
   response side asks for a free cycle (``rsp_hold_i``).
-- S1 holds a beat for ``slc_wb`` or ``slc_mshr`` that is not taken. S1 and S0
-  then stand still together. The bank and buffer RAMs keep their read words
-  because nothing reads them meanwhile.
+- S1 holds a beat for ``slc_wb`` or ``slc_mshr`` that is not taken.
+
+A RAM read word is good only in the cycle after the read, so a stall in S1
+needs care:
+
+- S0 and A stand still with S1, and the bank access flops repeat the read of
+  the beat in A every cycle. This is why a read stays off the bank of a beat
+  in S1 that will write.
+- A victim beat that stalls is copied into the write stage flops in its
+  first S1 cycle, which are idle because nothing leaves S1. Its error event
+  is also taken in that cycle.
+- The write data buffer reads the beat of S1 again while S1 stalls. A beat in
+  A reads it in the cycle it moves on.
 
 ``data_ready_o`` is low while three or more ops are queued. It depends only
 on registered state, so the tag pipeline's hold is not timed through this
@@ -136,11 +162,11 @@ Installs
 
 An install reads the MSHR line buffer through ``inst_rd_*`` and writes both
 beats. The first read is issued from the cycle after the install commit, when
-the MSHR has registered the close, and only with S1 and the write stage
-empty. Nothing else issues until both beats are written, which happens in the
-cycle their data returns. The data therefore never waits and never meets
-another bank access. The MSHR's fixed read latency is two cycles, and an
-install then occupies the data path for about five cycles.
+the MSHR has registered the close, and only with A, S1 and W empty. Nothing
+else issues until both beats are written. A returned beat goes through W like
+any other write, so the data never waits and never meets another bank
+access. The MSHR's fixed read latency is two cycles, and an install then
+occupies the data path for about six cycles.
 
 ECC and poison
 --------------
@@ -194,16 +220,39 @@ every error it finds, one event per beat with the set, way, the line from
 Response queues and acks
 ------------------------
 
-Each port has a two-entry read response queue at the slice. Three sources
-feed the queues, at most one beat per cycle in total.
+Each port has a read response queue of five beats at the slice
+(``slc_slice_rsp``). The head of every queue is a register that the crossbar
+reads, and the four beats behind it are kept in one ``slc_ram_1r1w`` of 270-bit
+entries (the port is implied by the queue) for all ports, mapped onto macros.
+Three sources feed the queues, at most one beat per cycle in total.
 
-- Hit read beats have room reserved when their bank read is issued, so they
-  are always taken. The reservation counts the beats pushed and popped in the
-  same cycle.
+- Hit read beats take a response credit of their port when S0 issues them
+  (``rsp_reserve_o``), so they are always taken two cycles later.
 - MSHR target beats and write-back forwards take the cycles without a hit
-  beat and alternate between themselves.
+  beat and alternate between themselves. They take a credit at their push.
 - When one of them had room in its port queue and lost the cycle only to a
   hit beat, the next hit read is held for a cycle to leave it a gap.
+
+A port starts with five credits, and every beat that leaves the head returns
+one. The credits are registered, so ``data_room_o`` (at least one credit) is a
+flop. The other sources need two credits, because a hit read can take the
+last one in the same cycle. The room seen by S0 lags a pop by one cycle, and a
+port still takes a beat every cycle from one slice because five credits cover
+the four-cycle loop from issue to pop.
+
+A beat is written straight into an empty or leaving head when its queue has
+nothing stored, so an unloaded beat leaves in the cycle after its push.
+Otherwise it is stored in the array. The array is read once per cycle:
+
+- A port whose head will be empty and that has beats stored is served
+  first.
+- Otherwise the next beat of a port that has beats stored is fetched ahead,
+  taking the ports in turn, so a head that leaves is refilled in the next
+  cycle.
+- A fetched beat that finds its head still full is dropped and read again.
+- The heads share one load source. A beat pushed in a cycle in which a head
+  loads from the array is stored, even when its own head is free, so that a
+  stream of beats to one port never starves the others.
 
 Write acks come from the tag pipeline at commit, at most one per cycle, into
 per-port queues of ``WR_SLOTS`` entries. The queues share one
@@ -239,7 +288,7 @@ Verification
 Test                       What it checks
 =========================  =========================================================================
 ``ecc_data_secded``        every single flip corrected and every double flip detected over corner, random and near-mask values, poison recognized, and poison plus any single flip never clean or correctable
-``data_random``            40,000 random commits against a word-level model of the array with backpressure on every output, and bank reads counted against the beats the model needs
+``data_random``            40,000 random commits against a word-level model of the array with backpressure on every output, bank reads counted against the beats the model needs, every hit beat matched to an earlier reservation of its port, and an unloaded hit beat two cycles after its commit
 ``data_install_latency2``  the same with a two-cycle install read
 ``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests, scrubs (3 percent of commits in every ``data_*`` test) that repair and log what they find
 ``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model

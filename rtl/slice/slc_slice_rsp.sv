@@ -135,15 +135,14 @@ module slc_slice_rsp
   // QUEUE CONTROL
   // A beat goes straight to an open head when nothing older is stored, so an unloaded
   // response leaves in the cycle after its push as from a flop FIFO. The heads share
-  // one source, so an array word for another port is dropped in that cycle and read
-  // again.
+  // one source, so a beat that meets an array word for another head is stored instead.
+  // The array word wins because a stream of beats to one port must not starve the others.
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     assign pop[port]       = head_valid_q[port] && rd_rsp_ready_i[port];
     assign head_open[port] = !head_valid_q[port] || pop[port];
+    assign load[port]      = fetch_q && (fetch_port_q == PortIdxW'(port)) && head_open[port];
     assign direct[port]    = push_valid && (push_port == PORT_W'(port)) && head_open[port] &&
-                             (stored_q[port] == '0);
-    assign load[port]      = fetch_q && (fetch_port_q == PortIdxW'(port)) && head_open[port] &&
-                             !(|direct);
+                             (stored_q[port] == '0) && !(|load);
     assign take[port]      = direct[port] || load[port];
     assign store[port]     = push_valid && (push_port == PORT_W'(port)) && !direct[port];
     assign head_valid_d[port] = load[port] || direct[port] || (head_valid_q[port] && !pop[port]);
@@ -250,8 +249,7 @@ module slc_slice_rsp
   `SLC_ASSERT(one_push_a, !(data_valid_i && other_go))
   `SLC_ASSERT(push_port_known_a, push_valid |-> 32'(push_port) < NUM_PORTS)
   `SLC_ASSERT(load_into_open_head_a, fetch_q && !load[fetch_port_q] |->
-                                     (head_valid_q[fetch_port_q] && !pop[fetch_port_q]) ||
-                                     (|direct))
+                                     head_valid_q[fetch_port_q] && !pop[fetch_port_q])
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_assert
     `SLC_ASSERT(reserve_has_room_a, data_reserve_i && (data_reserve_port_i == PORT_W'(port)) |->
                                     room_q[port])
