@@ -230,8 +230,8 @@ Three sources feed the queues, at most one beat per cycle in total.
   (``rsp_reserve_o``), so they are always taken two cycles later.
 - MSHR target beats and write-back forwards take the cycles without a hit
   beat and alternate between themselves. They take a credit at their push.
-- When one of them had room in its port queue and lost the cycle only to a
-  hit beat, the next hit read is held for a cycle to leave it a gap.
+- When one of them waits while its port has a credit, it has lost to hit
+  reads, and the next hit read is held for a cycle to leave it a gap.
 
 A port starts with five credits, and every beat that leaves the head returns
 one. The credits are registered, so ``data_room_o`` (at least one credit) is a
@@ -297,5 +297,12 @@ Test                       What it checks
 These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds
 11, 1 and 2 before scrubs were added, and ``data_errors`` and ``slice_smoke``
 also on 60 further seeds in each variant. With scrubs the ``data_*`` tests
-were run in slc8 on seed 11 only. The slice test has no error injection and no exclusive accesses. Its
-walker runs, but no flush is started.
+were run in slc8 on seed 11 only. The slice test has no error injection and
+no exclusive accesses. Its walker runs, but no flush is started.
+
+With the access flops and the response array, the ``data_*`` tests passed in
+both variants on seeds 1 to 5 and 11, with and without ``SLC_RAM_X``.
+``slice_smoke`` completed its random part without error in both variants on
+seed 11, but fails its unloaded hit check, which still expects 8 cycles
+against the 9 given above. Under ``SLC_RAM_X`` it stops earlier on an
+assertion in ``slc_slice_req``.

@@ -65,6 +65,7 @@ module slc_slice_rsp
   logic                                other_wb;
   logic                                other_go;
   logic                                other_room;
+  logic                                other_credit;
   logic                                prefer_wb_q;
   logic                                starve_q;
   logic                                push_valid;
@@ -106,23 +107,28 @@ module slc_slice_rsp
   assign other_go    = other_valid && !data_valid_i && other_room;
 
   always_comb begin
-    other_room = 1'b0;
+    other_room   = 1'b0;
+    other_credit = 1'b0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (other_rsp.port == PORT_W'(port)) other_room = spare_q[port];
+      if (other_rsp.port == PORT_W'(port)) begin
+        other_room   = spare_q[port];
+        other_credit = room_q[port];
+      end
     end
   end
 
   assign mshr_ready_o = other_go && !other_wb;
   assign wb_ready_o   = other_go && other_wb;
 
-  // A source that lost only to a hit beat holds the next hit read back for a cycle.
+  // A source that waits while its port has a credit lost to hit reads, and holds the
+  // next hit read back for a cycle.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prefer_wb_q <= 1'b0;
       starve_q    <= 1'b0;
     end else begin
       if (other_go) prefer_wb_q <= !other_wb;
-      starve_q <= other_valid && data_valid_i && other_room;
+      starve_q <= other_valid && !other_go && other_credit;
     end
   end
 
