@@ -30,27 +30,25 @@ module slc_data_array
   `include "slc_assert.svh"
 
   localparam int unsigned Banks = 1 << BankW;
-  localparam int unsigned PartW = 2;                 // one part per macro row
-  localparam int unsigned Parts = 1 << PartW;
-  localparam int unsigned PartRowW = RowW - PartW;
-  localparam int unsigned PartRows = 1 << PartRowW;
+  localparam int unsigned Rows = 1 << RowW;
   localparam int unsigned BankWordW = WORDS_PER_BEAT * DATA_WORD_W;
   localparam int unsigned WordW = BEAT_W / WORDS_PER_BEAT;
 
-  logic [BankWordW-1:0]                 write_word;
-  logic [Banks*Parts-1:0]               read_next;
-  logic [Banks*Parts-1:0]               write_next;
+  logic [BankWordW-1:0]            write_word;
+  logic [Banks-1:0]                read_here;
+  logic [Banks-1:0]                write_here;
+  logic [Banks-1:0]                read_next;
 
   // MACRO INPUTS
-  // Each bank's address, part selects and write data come straight from flops. The
-  // address drives 32 macros and would miss timing behind the issue logic.
-  logic [Banks*Parts-1:0]               select_q;
-  logic [Banks-1:0]                     write_q;
-  logic [Banks-1:0][PartRowW-1:0]       addr_q;
-  logic [BankWordW-1:0]                 wdata_q;
-  logic [Banks*Parts-1:0]               read_q;       // part read in the last cycle
-  logic [Banks*Parts-1:0][BankWordW-1:0] part_rdata;
-  logic [BankWordW-1:0]                 read_word;
+  // Each bank's address, request and write enable and the shared write word come
+  // straight from flops, since the address drives 32 macros.
+  logic [Banks-1:0]                req_q;
+  logic [Banks-1:0]                write_q;
+  logic [Banks-1:0][RowW-1:0]      addr_q;
+  logic [BankWordW-1:0]            wdata_q;
+  logic [Banks-1:0]                read_q;       // bank read in the last cycle
+  logic [Banks-1:0][BankWordW-1:0] bank_rdata;
+  logic [BankWordW-1:0]            read_word;
 
   // ENCODE
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_encode
@@ -62,68 +60,58 @@ module slc_data_array
   end
 
   // ACCESS REGISTERS
-  // A held read stays in its part select and address. A write never goes to the bank
-  // of a held read.
-  for (genvar part = 0; part < Banks * Parts; part++) begin : g_next
-    assign read_next[part]  = hold_i ? (select_q[part] && !write_q[part / Parts]) :
-                              (read_i && ({read_bank_i, read_row_i[RowW-1-:PartW]} ==
-                                          (BankW + PartW)'(part)));
-    assign write_next[part] = write_i && ({write_bank_i, write_row_i[RowW-1-:PartW]} ==
-                                          (BankW + PartW)'(part));
+  // A held read stays in its request and address. A write never goes to the bank of a
+  // held read.
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_next
+    assign read_here[bank]  = read_i && (read_bank_i == BankW'(bank));
+    assign write_here[bank] = write_i && (write_bank_i == BankW'(bank));
+    assign read_next[bank]  = hold_i ? (req_q[bank] && !write_q[bank]) : read_here[bank];
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      select_q <= '0;
-      write_q  <= '0;
-      read_q   <= '0;
+      req_q   <= '0;
+      write_q <= '0;
+      read_q  <= '0;
     end else begin
-      select_q <= read_next | write_next;
-      for (int unsigned bank = 0; bank < Banks; bank++) begin
-        write_q[bank] <= write_i && (write_bank_i == BankW'(bank));
-        for (int unsigned part = 0; part < Parts; part++) begin
-          read_q[bank*Parts+part] <= select_q[bank*Parts+part] && !write_q[bank];
-        end
-      end
+      req_q   <= read_next | write_here;
+      write_q <= write_here;
+      read_q  <= req_q & ~write_q;
     end
   end
 
   always_ff @(posedge clk_i) begin
     wdata_q <= write_word;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      if (write_i && (write_bank_i == BankW'(bank))) begin
-        addr_q[bank] <= write_row_i[PartRowW-1:0];
-      end else if (!hold_i && read_i && (read_bank_i == BankW'(bank))) begin
-        addr_q[bank] <= read_row_i[PartRowW-1:0];
+      if (write_here[bank]) begin
+        addr_q[bank] <= write_row_i;
+      end else if (!hold_i && read_here[bank]) begin
+        addr_q[bank] <= read_row_i;
       end
     end
   end
 
   // BANKS
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    for (genvar part = 0; part < Parts; part++) begin : g_part
-      slc_ram_sp #(
-        .WIDTH (BankWordW),
-        .DEPTH (PartRows)
-      ) u_ram (
-        .clk_i   (clk_i),
-        .req_i   (select_q[bank*Parts+part]),
-        .we_i    (write_q[bank]),
-        .addr_i  (addr_q[bank]),
-        .wdata_i (wdata_q),
-        .rdata_o (part_rdata[bank*Parts+part])
-      );
-    end
-
+    slc_ram_sp #(
+      .WIDTH (BankWordW),
+      .DEPTH (Rows)
+    ) u_ram (
+      .clk_i   (clk_i),
+      .req_i   (req_q[bank]),
+      .we_i    (write_q[bank]),
+      .addr_i  (addr_q[bank]),
+      .wdata_i (wdata_q),
+      .rdata_o (bank_rdata[bank])
+    );
   end
 
   // READ MUX
-  // The select is one-hot, so an AND-OR replaces the bank and row muxes. Parts that were
-  // not read drive undefined data and are masked.
+  // The select is one-hot. A bank that was not read drives undefined data and is masked.
   always_comb begin
     read_word = '0;
-    for (int unsigned part = 0; part < Banks * Parts; part++) begin
-      read_word = read_word | (part_rdata[part] & {BankWordW{read_q[part]}});
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      read_word = read_word | (bank_rdata[bank] & {BankWordW{read_q[bank]}});
     end
   end
 
@@ -142,7 +130,6 @@ module slc_data_array
   // ASSERTIONS
   `SLC_ASSERT(read_one_hot_a, $onehot0(read_q))
   `SLC_ASSERT(one_access_a, read_i && !hold_i && write_i |-> read_bank_i != write_bank_i)
-  `SLC_ASSERT(held_bank_not_written_a, hold_i && write_i |->
-                                       !(|read_next[32'(write_bank_i)*Parts+:Parts]))
+  `SLC_ASSERT(held_bank_not_written_a, hold_i && write_i |-> !read_next[write_bank_i])
 
 endmodule

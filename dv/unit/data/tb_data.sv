@@ -12,7 +12,6 @@ module tb_data;
   localparam int unsigned UsedWays = 4;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned Rows = 8192;
-  localparam int unsigned PartRows = Rows / 4;
   // Hit reads for different ports may pass each other, so events are matched in a small window.
   localparam int unsigned Window = 4;
 
@@ -183,46 +182,21 @@ module tb_data;
   end
 
   // BANK ACCESS FOR INJECTION
-  // Each bank is four macro rows deep, one RAM per row.
   function automatic logic [287:0] bank_row(int bank, int row);
-    case (bank * 4 + row / PartRows)
-      0: return dut.u_array.g_bank[0].g_part[0].u_ram.memory_q[row % PartRows];
-      1: return dut.u_array.g_bank[0].g_part[1].u_ram.memory_q[row % PartRows];
-      2: return dut.u_array.g_bank[0].g_part[2].u_ram.memory_q[row % PartRows];
-      3: return dut.u_array.g_bank[0].g_part[3].u_ram.memory_q[row % PartRows];
-      4: return dut.u_array.g_bank[1].g_part[0].u_ram.memory_q[row % PartRows];
-      5: return dut.u_array.g_bank[1].g_part[1].u_ram.memory_q[row % PartRows];
-      6: return dut.u_array.g_bank[1].g_part[2].u_ram.memory_q[row % PartRows];
-      7: return dut.u_array.g_bank[1].g_part[3].u_ram.memory_q[row % PartRows];
-      8: return dut.u_array.g_bank[2].g_part[0].u_ram.memory_q[row % PartRows];
-      9: return dut.u_array.g_bank[2].g_part[1].u_ram.memory_q[row % PartRows];
-      10: return dut.u_array.g_bank[2].g_part[2].u_ram.memory_q[row % PartRows];
-      11: return dut.u_array.g_bank[2].g_part[3].u_ram.memory_q[row % PartRows];
-      12: return dut.u_array.g_bank[3].g_part[0].u_ram.memory_q[row % PartRows];
-      13: return dut.u_array.g_bank[3].g_part[1].u_ram.memory_q[row % PartRows];
-      14: return dut.u_array.g_bank[3].g_part[2].u_ram.memory_q[row % PartRows];
-      default: return dut.u_array.g_bank[3].g_part[3].u_ram.memory_q[row % PartRows];
+    case (bank)
+      0: return dut.u_array.g_bank[0].u_ram.memory_q[row];
+      1: return dut.u_array.g_bank[1].u_ram.memory_q[row];
+      2: return dut.u_array.g_bank[2].u_ram.memory_q[row];
+      default: return dut.u_array.g_bank[3].u_ram.memory_q[row];
     endcase
   endfunction
 
   task automatic set_bank_row(int bank, int row, logic [287:0] value);
-    case (bank * 4 + row / PartRows)
-      0: dut.u_array.g_bank[0].g_part[0].u_ram.memory_q[row % PartRows] = value;
-      1: dut.u_array.g_bank[0].g_part[1].u_ram.memory_q[row % PartRows] = value;
-      2: dut.u_array.g_bank[0].g_part[2].u_ram.memory_q[row % PartRows] = value;
-      3: dut.u_array.g_bank[0].g_part[3].u_ram.memory_q[row % PartRows] = value;
-      4: dut.u_array.g_bank[1].g_part[0].u_ram.memory_q[row % PartRows] = value;
-      5: dut.u_array.g_bank[1].g_part[1].u_ram.memory_q[row % PartRows] = value;
-      6: dut.u_array.g_bank[1].g_part[2].u_ram.memory_q[row % PartRows] = value;
-      7: dut.u_array.g_bank[1].g_part[3].u_ram.memory_q[row % PartRows] = value;
-      8: dut.u_array.g_bank[2].g_part[0].u_ram.memory_q[row % PartRows] = value;
-      9: dut.u_array.g_bank[2].g_part[1].u_ram.memory_q[row % PartRows] = value;
-      10: dut.u_array.g_bank[2].g_part[2].u_ram.memory_q[row % PartRows] = value;
-      11: dut.u_array.g_bank[2].g_part[3].u_ram.memory_q[row % PartRows] = value;
-      12: dut.u_array.g_bank[3].g_part[0].u_ram.memory_q[row % PartRows] = value;
-      13: dut.u_array.g_bank[3].g_part[1].u_ram.memory_q[row % PartRows] = value;
-      14: dut.u_array.g_bank[3].g_part[2].u_ram.memory_q[row % PartRows] = value;
-      default: dut.u_array.g_bank[3].g_part[3].u_ram.memory_q[row % PartRows] = value;
+    case (bank)
+      0: dut.u_array.g_bank[0].u_ram.memory_q[row] = value;
+      1: dut.u_array.g_bank[1].u_ram.memory_q[row] = value;
+      2: dut.u_array.g_bank[2].u_ram.memory_q[row] = value;
+      default: dut.u_array.g_bank[3].u_ram.memory_q[row] = value;
     endcase
   endtask
 
