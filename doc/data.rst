@@ -17,16 +17,14 @@ maintenance step ahead of new requests.
 Array organization
 ------------------
 
-The bank is selected by ``set[1:0]``. Each bank holds 8192 rows of 288 bits,
-one row per beat, in four parts of 2048 rows. A part is one ``slc_ram_sp``
-and one row of eight macros.
+The bank is selected by ``set[1:0]``. Each bank is an 8192 x 288 bit
+``slc_ram_sp``, one row per beat.
 
 ==========  ======================================================
 Field       Value
 ==========  ======================================================
 bank        ``set[1:0]``
 row         ``{set[9:2], way, beat}``, 13 bits
-part        ``row[12:11]``, that is ``set[9:8]``
 row word    four 72-bit codewords, word *i* in bits ``72i`` to ``72i+71``
 codeword    ``{check[7:0], data[63:0]}`` from ``slc_ecc_data_enc``
 word *i*    bytes ``8i`` to ``8i+7`` of the beat
@@ -35,11 +33,11 @@ word *i*    bytes ``8i`` to ``8i+7`` of the beat
 The macros have no write mask, so every partial beat is written as a
 read-modify-write of the whole row.
 
-The macro pins are driven from flops in ``slc_data_array`` that nothing else
-loads: a row address and a write enable per bank, a select per part, and one
-encoded write word shared by all banks. A bank access is therefore decided
-one cycle before it reaches the macros. The read word is taken from the part
-that was read with a one-hot AND-OR, because a part that was not read drives
+The bank RAMs are driven from flops in ``slc_data_array`` that nothing else
+loads: a request, a write enable and a row address per bank, and one encoded
+write word shared by all banks. A bank access is therefore decided one cycle
+before it reaches the macros. The read word is taken from the bank that was
+read with a one-hot AND-OR, because a bank that was not read drives
 undefined data.
 
 Write data buffer
