@@ -128,8 +128,9 @@ leaves the slice three cycles after it. From a request at the slice input, an
 unloaded read hit returns its first beat after 9 cycles: output stage 1,
 T0 to T4 in cycles 1 to 5, commit and access flops 6, macro read 7, ECC and
 queue push 8, response 9. The access flops added the macro read cycle, so
-the unloaded read-hit latency at the AXI port grows by one cycle, to an
-expected 15 cycles against the limit of 16.
+the unloaded read-hit latency at the AXI port grows by one cycle, to 15
+cycles against the limit of 16 (``top_hit_latency``, ``perf_latency`` and
+``smoke_latency`` in slc2, seed 11).
 
 We hold S0 in these cases:
 
