@@ -304,4 +304,8 @@ both variants on seeds 1 to 5 and 11, with and without ``SLC_RAM_X``.
 ``slice_smoke`` completed its random part without error in both variants on
 seed 11, but fails its unloaded hit check, which still expects 8 cycles
 against the 9 given above. Under ``SLC_RAM_X`` it stops earlier on an
-assertion in ``slc_slice_req``.
+assertion in ``slc_slice_req``. At the top level, ``top_smoke``, the
+``smoke_*`` tests, ``top_random_mix``, ``top_hit_bandwidth`` (32.0 B per
+cycle), ``top_hit_latency``, ``perf_read_bw``, ``perf_read_bw_32b``,
+``perf_latency``, ``top_scrub`` and ``top_err_log`` passed in slc2 on seed 11.
+In slc8 only ``top_smoke`` was run.
