@@ -27,16 +27,12 @@ module slc_ram_sp #(
     end
   end
 
-`ifdef SLC_RAM_X
   // The word is driven only in the cycle after a read, as the macros promise
   logic read_q;
 
   always_ff @(posedge clk_i) read_q <= req_i && !we_i;
 
   assign rdata_o = read_q ? rdata_q : 'x;
-`else
-  assign rdata_o = rdata_q;
-`endif
 `else
   // MACRO SELECTION
   // Candidates are ASAP7 fakeram macros. The one with the smallest footprint,

@@ -8,17 +8,18 @@ module slc_data_array
   input  logic                                     clk_i,
   input  logic                                     rst_ni,
 
-  // ACCESS
+  // ACCESS, AT THE MACROS IN THE NEXT CYCLE
   input  logic                                     read_i,
   input  logic [BankW-1:0]                         read_bank_i,
   input  logic [RowW-1:0]                          read_row_i,
+  input  logic                                     hold_i,        // repeat the last read
   input  logic                                     write_i,
   input  logic [BankW-1:0]                         write_bank_i,
   input  logic [RowW-1:0]                          write_row_i,
   input  logic [BEAT_W-1:0]                        write_data_i,
   input  logic [WORDS_PER_BEAT-1:0]                write_poison_i,
 
-  // LAST READ, CORRECTED
+  // WORD OF THE LAST MACRO READ, CORRECTED
   output logic [BEAT_W-1:0]                        data_o,
   output logic [WORDS_PER_BEAT-1:0][DATA_CHECK_W-1:0] syndrome_o,
   output logic [WORDS_PER_BEAT-1:0]                ce_o,
@@ -34,8 +35,19 @@ module slc_data_array
   localparam int unsigned WordW = BEAT_W / WORDS_PER_BEAT;
 
   logic [BankWordW-1:0]            write_word;
+  logic [Banks-1:0]                read_here;
+  logic [Banks-1:0]                write_here;
+  logic [Banks-1:0]                read_next;
+
+  // MACRO INPUTS
+  // Each bank's address, request and write enable and the shared write word come
+  // straight from flops, since the address drives 32 macros.
+  logic [Banks-1:0]                req_q;
+  logic [Banks-1:0]                write_q;
+  logic [Banks-1:0][RowW-1:0]      addr_q;
+  logic [BankWordW-1:0]            wdata_q;
+  logic [Banks-1:0]                read_q;       // bank read in the last cycle
   logic [Banks-1:0][BankWordW-1:0] bank_rdata;
-  logic [BankW-1:0]                read_bank_q;
   logic [BankWordW-1:0]            read_word;
 
   // ENCODE
@@ -47,39 +59,61 @@ module slc_data_array
     );
   end
 
+  // ACCESS REGISTERS
+  // A held read stays in its request and address. A write never goes to the bank of a
+  // held read.
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_next
+    assign read_here[bank]  = read_i && (read_bank_i == BankW'(bank));
+    assign write_here[bank] = write_i && (write_bank_i == BankW'(bank));
+    assign read_next[bank]  = hold_i ? (req_q[bank] && !write_q[bank]) : read_here[bank];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q   <= '0;
+      write_q <= '0;
+      read_q  <= '0;
+    end else begin
+      req_q   <= read_next | write_here;
+      write_q <= write_here;
+      read_q  <= req_q & ~write_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    wdata_q <= write_word;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (write_here[bank]) begin
+        addr_q[bank] <= write_row_i;
+      end else if (!hold_i && read_here[bank]) begin
+        addr_q[bank] <= read_row_i;
+      end
+    end
+  end
+
   // BANKS
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    logic read_here;
-    logic write_here;
-
-    assign read_here  = read_i && (read_bank_i == BankW'(bank));
-    assign write_here = write_i && (write_bank_i == BankW'(bank));
-
     slc_ram_sp #(
       .WIDTH (BankWordW),
       .DEPTH (Rows)
     ) u_ram (
       .clk_i   (clk_i),
-      .req_i   (read_here || write_here),
-      .we_i    (write_here),
-      .addr_i  (write_here ? write_row_i : read_row_i),
-      .wdata_i (write_word),
+      .req_i   (req_q[bank]),
+      .we_i    (write_q[bank]),
+      .addr_i  (addr_q[bank]),
+      .wdata_i (wdata_q),
       .rdata_o (bank_rdata[bank])
     );
-
-    `SLC_ASSERT(one_access_a, !(read_here && write_here))
   end
 
-  // A bank keeps its read word until it is read again, so the decode holds with it.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      read_bank_q <= '0;
-    end else if (read_i) begin
-      read_bank_q <= read_bank_i;
+  // READ MUX
+  // The select is one-hot. A bank that was not read drives undefined data and is masked.
+  always_comb begin
+    read_word = '0;
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      read_word = read_word | (bank_rdata[bank] & {BankWordW{read_q[bank]}});
     end
   end
-
-  assign read_word = bank_rdata[read_bank_q];
 
   // DECODE
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_decode
@@ -92,5 +126,10 @@ module slc_data_array
       .poison_o   (poison_o[word])
     );
   end
+
+  // ASSERTIONS
+  `SLC_ASSERT(read_one_hot_a, $onehot0(read_q))
+  `SLC_ASSERT(one_access_a, read_i && !hold_i && write_i |-> read_bank_i != write_bank_i)
+  `SLC_ASSERT(held_bank_not_written_a, hold_i && write_i |-> !read_next[write_bank_i])
 
 endmodule

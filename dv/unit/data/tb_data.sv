@@ -59,6 +59,8 @@ module tb_data;
   logic [WDB_W-1:0]      release_slot;
   logic [PORT_W-1:0]     release_port;
   logic [NumPorts-1:0]   rsp_room;
+  logic                  rsp_reserve;
+  logic [PORT_W-1:0]     rsp_reserve_port;
   logic                  rsp_hold;
   logic                  rsp_valid;
   rd_rsp_t               rsp;
@@ -100,6 +102,8 @@ module tb_data;
     .release_slot_o       (release_slot),
     .release_port_o       (release_port),
     .rsp_room_i           (rsp_room),
+    .rsp_reserve_o        (rsp_reserve),
+    .rsp_reserve_port_o   (rsp_reserve_port),
     .rsp_hold_i           (rsp_hold),
     .rsp_valid_o          (rsp_valid),
     .rsp_o                (rsp),
@@ -142,6 +146,7 @@ module tb_data;
   int unsigned errors;
   int unsigned cycles;
   int unsigned bank_reads;
+  int unsigned reserved [NumPorts];   // hit beats reserved and not yet returned
   int unsigned passes;
   int unsigned exp_bank_reads;
   int unsigned inst_latency;
@@ -604,7 +609,13 @@ module tb_data;
   task automatic check_outputs();
     if (dut.bank_read) bank_reads++;
     if (dut.skip_now && dut.uop_go) passes++;
+    if (rsp_reserve) begin
+      if (!rsp_room[rsp_reserve_port]) fail("reservation without room");
+      reserved[rsp_reserve_port]++;
+    end
     if (rsp_valid) begin
+      if (reserved[rsp.port] == 0) fail($sformatf("response on port %0d was not reserved", rsp.port));
+      else reserved[rsp.port]--;
       if (first_rsp_cycle == 0) first_rsp_cycle = cycles;
       if (exp_rsp[rsp.port].size() == 0) begin
         fail($sformatf("unexpected response on port %0d", rsp.port));
@@ -748,13 +759,13 @@ module tb_data;
     end
     drain();
 
-    // unloaded hit latency: commit, bank read, response one cycle after the commit
+    // unloaded hit latency: commit and access flops, macro read, response two cycles after the commit
     first_rsp_cycle = 0;
     do_read(1, 2);
     drain();
     latency = first_rsp_cycle - commit_cycle;
     $display("hit read: response %0d cycle(s) after the commit", latency);
-    if (latency != 1) fail($sformatf("hit response latency %0d, expected 1", latency));
+    if (latency != 2) fail($sformatf("hit response latency %0d, expected 2", latency));
 
     // poison plus one flip must never read as clean data
     do_install(0, 0, 0, 4'b0101);
@@ -823,6 +834,7 @@ module tb_data;
     // LEFTOVERS
     for (int port = 0; port < NumPorts; port++) begin
       if (exp_rsp[port].size() != 0) fail($sformatf("%0d responses missing on port %0d", exp_rsp[port].size(), port));
+      if (reserved[port] != 0) fail($sformatf("%0d reservations unused on port %0d", reserved[port], port));
     end
     if (exp_wb.size() != 0) fail($sformatf("%0d write-back beats missing", exp_wb.size()));
     if (exp_merge.size() != 0) fail($sformatf("%0d merge beats missing", exp_merge.size()));
