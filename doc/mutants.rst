@@ -202,16 +202,6 @@ The table below is rewritten from the mutant table after every run.
      - Test
      - Result
      - Measured by
-   * - m01
-     - tagpipe
-     - control
-     - ``rtl/slice/slc_tagpipe.sv:554``
-     - and-to-or
-     - ``if (commit_fire && decision.set_write) begin``
-     - ``if (commit_fire || decision.set_write) begin``
-     - ``tagpipe_*``
-     - survived, line moved to 717 (waived: the set-write address and entries are read only in the cycle after a commit that writes the set, and both designs load them on that commit, so the extra loads are never seen. An eqy proof over the tag pipeline with its RAMs did not finish.)
-     - ``make mutants VARIANT=slc8 SEED=11``
    * - m02
      - slice
      - control
@@ -261,16 +251,6 @@ The table below is rewritten from the mutant table after every run.
      - ``if (install_fire && select_index_q != MSHR_W'(entry)) begin``
      - ``mshr_random``
      - killed by mshr_random, line moved to 457
-     - ``make mutants VARIANT=slc8 SEED=11``
-   * - m07
-     - replay
-     - control
-     - ``rtl/slice/slc_replay.sv:155``
-     - zero-to-one
-     - ``busy_q[park_index]  <= 1'b0;``
-     - ``busy_q[park_index]  <= 1'b1;``
-     - ``tagpipe_o1``
-     - killed by tagpipe_o1
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m08
      - data
