@@ -274,8 +274,10 @@ Error events
 ------------
 
 The tag pipeline, ``slc_data``, ``slc_mshr`` and ``slc_wb`` each report at most
-one event per cycle. Each source has a four-entry queue, and a round-robin
-arbiter moves one event per cycle to the registered ``err_evt_o``. An event
+one event per cycle. Each source has a four-entry queue kept in its own small
+RAM, and a round-robin arbiter moves one event per cycle to the registered
+``err_evt_o``. The granted event is read from its RAM in the grant cycle, so
+it reaches ``err_evt_o`` two cycles after the grant. An event
 that finds its queue full is dropped, and ``err_lost_o`` is high for one cycle
 per dropped event, in the cycles after the loss. Only a burst of errors from
 several sources at once can fill a queue.

@@ -59,10 +59,14 @@ Weaknesses found
 - A range flush of the whole 40-bit space is sent to the slices as the
   every-way selector, because the range size in lines is 34 bits wide. It
   selects the same lines and MSHRs.
-- ``slc_tagpipe.sv`` holds about 900 lines, past the point where a module
-  is split.
-- The mutant table holds 29 rows, one short of the 30 the flow asks for,
-  because the line of m12 is gone. No further row has been drawn yet.
+- Three files are past the point where a module is split: ``slc_mshr.sv``
+  (about 690 lines of code), ``slc_data.sv`` (660) and ``slc_tagpipe.sv``
+  (630, after its lookup and commit stages moved into files of their own).
+  The MSHR's fill request queue and the data unit's operation queue are the
+  natural next cuts.
+- The mutant table holds 27 rows, three short of the 30 the flow asks for,
+  because the lines of m12, m01 and m07 are gone. No further row has been
+  drawn yet.
 
 Flow
 ----

@@ -336,7 +336,7 @@ Verification notes
   every cycle and checks the line of every ``ERR_WB_RESP`` event. A stress run with a slow response side
   checks that committed forwards always fit the forward queue. Both runs fail
   unless a send beat was dropped at the memory beat register and a forwarded
-  beat was read again, and both are run with ``SLC_RAM_X`` as well.
+  beat was read again.
 - The MSHR asserts that no two open entries hold one line, that merges owed
   never underflow or overflow, and the retirement bound. The write-back buffer
   asserts line uniqueness, queue room, the protocol of ``wr_*`` and

@@ -13,8 +13,11 @@ logic, on lines drawn once across every unit. The table in
 ``dv/mutants/mutants.tsv`` holds each mutant's line, old text, new text and
 test. It was committed before any mutant was run. Row m12 (a control line of
 the tag pipeline's issue logic) has left the table, because its line is gone
-after the issue logic was rewritten for walk and flush steps, so the table
-now holds 29 rows.
+after the issue logic was rewritten for walk and flush steps. Rows m01 (the
+tag pipeline's set-write condition) and m07 (the replay queue's busy bit at
+park) left it for the same reason, when the set write moved into a continuous
+assignment and the replay queue's state into next-state logic. The table now
+holds 27 rows.
 
 Drawing the lines
 -----------------

@@ -67,6 +67,15 @@ Read data is valid only in the cycle after a read, that is after a cycle with
 needs the word for longer must copy it into its own register in that cycle.
 The rule holds for every size, including arrays that stay in flops, because
 the mapping follows the parameters and a resized array can move onto macros.
+The behavioural models drive X on ``rdata_o`` in every cycle where the rule
+gives no valid word, and Verilator turns that X into random values, so a
+reader that breaks the rule fails in simulation. Every reader in the design
+either takes the word in the cycle after its read or reads again while its
+consumer stalls.
+
+A wrapper maps an array of 4,096 bits or fewer onto a macro as well when its
+``MACRO`` parameter is set. The slice sets it for queue and table payloads
+that no CAM or arbiter reads every cycle, so that they leave the cell count.
 
 We settled the rule from the PDK's views of the macros:
 

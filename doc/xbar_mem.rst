@@ -67,7 +67,9 @@ credit pulse, slice to port      usable by a request in cycle 3
 
 In the read-hit budget the port issues in cycle 1, the slice sees the request
 in cycle 3 and takes it into T0 in cycle 4. A response beat handed over in
-cycle 10 reaches the port in cycle 12, in time for the R bypass in cycle 13.
+cycle 11 reaches the port in cycle 13, in time for the R bypass in cycle 14.
+The first R beat is then seen in cycle 15. The data unit's bank access stage
+(Data array, Pipeline) adds the cycle that takes the budget from 14 to 15.
 
 The bounds below hold as long as the waiting source keeps its request up and,
 on the request side, holds a credit:
