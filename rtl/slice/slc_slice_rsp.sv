@@ -3,7 +3,7 @@ module slc_slice_rsp
   import slc_pkg::*;
 #(
   parameter int unsigned NUM_PORTS = 4,
-  parameter int unsigned DEPTH     = 4   // array entries per port, behind the head
+  parameter int unsigned DEPTH     = 8   // beats per port, also the array entries per port
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
@@ -30,7 +30,9 @@ module slc_slice_rsp
 
   `include "slc_assert.svh"
 
-  localparam int unsigned Capacity = DEPTH + 1;
+  // The array holds a full queue, because a head can leave in a cycle in which no array
+  // word reaches it, and a push in that cycle must still find a slot.
+  localparam int unsigned Capacity = DEPTH;
   localparam int unsigned PtrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned CountW = $clog2(DEPTH + 1);
   localparam int unsigned CreditW = $clog2(Capacity + 1);
