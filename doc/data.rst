@@ -230,10 +230,13 @@ every error it finds, one event per beat with the set, way, the line from
 Response queues and acks
 ------------------------
 
-Each port has a read response queue of five beats at the slice
+Each port has a read response queue of eight beats at the slice
 (``slc_slice_rsp``). The head of every queue is a register that the crossbar
-reads, and the four beats behind it are kept in one ``slc_ram_1r1w`` of 270-bit
+reads, and the beats behind it are kept in one ``slc_ram_1r1w`` of 270-bit
 entries (the port is implied by the queue) for all ports, mapped onto macros.
+The array has eight entries per port, a full queue, because a head can leave
+in a cycle in which no array word reaches it, and a beat pushed in that cycle
+must still find a slot.
 Three sources feed the queues, at most one beat per cycle in total.
 
 - Hit read beats take a response credit of their port when S0 issues them
@@ -243,12 +246,12 @@ Three sources feed the queues, at most one beat per cycle in total.
 - When one of them waits while its port has a credit, it has lost to hit
   reads, and the next hit read is held for a cycle to leave it a gap.
 
-A port starts with five credits, and every beat that leaves the head returns
+A port starts with eight credits, and every beat that leaves the head returns
 one. The credits are registered, so ``data_room_o`` (at least one credit) is a
 flop. The other sources need two credits, because a hit read can take the
 last one in the same cycle. The room seen by S0 lags a pop by one cycle, and a
-port still takes a beat every cycle from one slice because five credits cover
-the four-cycle loop from issue to pop.
+port still takes a beat every cycle from one slice because eight credits
+cover the four-cycle loop from issue to pop.
 
 A beat is written straight into an empty or leaving head when its queue has
 nothing stored, so an unloaded beat leaves in the cycle after its push.

@@ -213,7 +213,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign line_done = wr_valid_i && wr_i.last;``
      - ``assign line_done = wr_valid_i || wr_i.last;``
      - ``slice_smoke``
-     - killed by slice_smoke
+     - killed by slice_smoke, line moved to 123
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m03
      - slice
@@ -223,7 +223,7 @@ The table below is rewritten from the mutant table after every run.
      - ``rd_credit_o  <= '0;``
      - ``rd_credit_o  <= '1;``
      - ``slice_smoke``
-     - killed by slice_smoke
+     - killed by slice_smoke, line moved to 253
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m04
      - part
@@ -253,7 +253,7 @@ The table below is rewritten from the mutant table after every run.
      - ``if (install_fire && select_index_q == MSHR_W'(entry)) begin``
      - ``if (install_fire && select_index_q != MSHR_W'(entry)) begin``
      - ``mshr_random``
-     - killed by mshr_random, line moved to 457
+     - killed by mshr_random, line moved to 584
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m08
      - data
@@ -263,7 +263,7 @@ The table below is rewritten from the mutant table after every run.
      - ``opq_count_q <= '0;``
      - ``opq_count_q <= '1;``
      - ``data_install_latency2``
-     - killed by data_install_latency2, line moved to 249
+     - killed by data_install_latency2, line moved to 252
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m09
      - mshr
@@ -273,7 +273,7 @@ The table below is rewritten from the mutant table after every run.
      - ``open_q[entry]      <= 1'b0;``
      - ``open_q[entry]      <= 1'b1;``
      - ``mshr_random``
-     - killed by mshr_random, line moved to 425
+     - killed by mshr_random, line moved to 552
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m10
      - slice
@@ -283,7 +283,7 @@ The table below is rewritten from the mutant table after every run.
      - ``if (other_go) prefer_wb_q <= !other_wb;``
      - ``if (other_go) prefer_wb_q <= other_wb;``
      - ``slice_smoke``
-     - killed by slice_smoke
+     - killed by slice_smoke, line moved to 130
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m11
      - mshr
@@ -293,7 +293,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign rsp_push   = valid_q && !fill_q && !merge_q && !install_q;``
      - ``assign rsp_push   = valid_q || !fill_q && !merge_q && !install_q;``
      - ``mshr_random``
-     - killed by mshr_random
+     - killed by mshr_random, line moved to 198
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m13
      - mshr
@@ -303,7 +303,7 @@ The table below is rewritten from the mutant table after every run.
      - ``inst_valid_q <= 1'b0;``
      - ``inst_valid_q <= 1'b1;``
      - ``mshr_random``
-     - killed by mshr_random
+     - killed by mshr_random, line moved to 222
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m14
      - tagpipe
@@ -313,7 +313,7 @@ The table below is rewritten from the mutant table after every run.
      - ``t3_valid_q <= 1'b0;``
      - ``t3_valid_q <= 1'b1;``
      - ``tagpipe_o1``
-     - killed by tagpipe_o1, line moved to 418
+     - killed by tagpipe_o1, line moved to 451
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m15
      - data
@@ -323,7 +323,7 @@ The table below is rewritten from the mutant table after every run.
      - ``victim_done_q <= 1'b0;``
      - ``victim_done_q <= 1'b1;``
      - ``data_install_latency2``
-     - killed by data_install_latency2, line moved to 434
+     - killed by data_install_latency2, line moved to 463
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m16
      - tagpipe
@@ -343,7 +343,7 @@ The table below is rewritten from the mutant table after every run.
      - ``sent_q[entry] <= 1'b1;``
      - ``sent_q[entry] <= 1'b0;``
      - ``mshr_wb_random``
-     - killed by mshr_wb_random, line moved to 273
+     - killed by mshr_wb_random, line moved to 493
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m18
      - csr
@@ -373,7 +373,7 @@ The table below is rewritten from the mutant table after every run.
      - ``(mshr_free_index_i == mshr_alloc_q);``
      - ``(mshr_free_index_i != mshr_alloc_q);``
      - ``tagpipe_random_sets``
-     - killed by tagpipe_random_sets, line moved to 648
+     - killed by tagpipe_random_sets, line moved to 553
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m21
      - mshr
@@ -383,7 +383,7 @@ The table below is rewritten from the mutant table after every run.
      - ``served_q[entry]     <= '0;``
      - ``served_q[entry]     <= '1;``
      - ``mshr_random``
-     - killed by mshr_random, line moved to 399
+     - killed by mshr_random, line moved to 526
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m22
      - tagpipe
@@ -423,7 +423,7 @@ The table below is rewritten from the mutant table after every run.
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b1;``
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b0;``
      - ``mshr_random``
-     - killed by mshr_random, line moved to 127
+     - killed by mshr_random, line moved to 141
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m26
      - tagpipe
@@ -433,7 +433,7 @@ The table below is rewritten from the mutant table after every run.
      - ``(t3_valid_q && t3_op_q.set == set) || (t4_valid_q && t4_op_q.set == set);``
      - ``(t3_valid_q && t3_op_q.set != set) || (t4_valid_q && t4_op_q.set == set);``
      - ``tagpipe_o1``
-     - killed by tagpipe_o1, line moved to 185
+     - killed by tagpipe_o1, line moved to 179
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m27
      - tagpipe
