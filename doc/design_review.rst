@@ -146,10 +146,10 @@ says so, and the case is in the known-issues list.
      - requirement at risk
      - bypass for the next beat in order, two stages per crossbar hop, data
        address issued at T4
-     - ``perf_latency``, ``smoke_latency``, ``top_hit_latency``; timing at
-       600 MHz by ``make synth VARIANT=slc2``, which fails with a worst
-       setup slack of -633 ps before placement (Synthesis, Results), so the
-       risk stands; slc8 not yet timed
+     - ``perf_latency``, ``smoke_latency``, ``top_hit_latency`` (15 cycles
+       since the data unit's bank access stage); timing at 600 MHz by
+       ``make synth VARIANT=slc8`` and ``VARIANT=slc2``, whose remaining
+       failures are listed in the known issues (Synthesis, Results)
    * - R1
      - a flush reports done while a selected line's ordinary victim
        write-back (or a no-allocate write-around) is still unacknowledged,

@@ -17,16 +17,6 @@ Failing tests
 Features not yet built
 ----------------------
 
-- RAM read contract: the macros give valid read data only in the cycle
-  after a read (Synthesis, RAM read contract), but the behavioural models of
-  ``slc_ram_sp`` and ``slc_ram_1r1w`` still hold the last word, so
-  simulation cannot show a reader that breaks the contract. With a model that
-  drives X outside that cycle, these readers fail: ``slc_slice_req`` (the
-  request and header RAMs, held on ``req_o`` while the tag pipeline is not
-  ready), ``slc_data`` (the write data buffer, held on ``merge_o``) and
-  ``slc_data_array`` (the bank read word). The tag pipeline already registers
-  its tag and PLRU reads. The X model waits until these readers register what
-  they need.
 - Coverage and formal targets in CI.
 - ``make pnr`` has no script yet, so nothing has been placed or routed.
 
@@ -34,20 +24,22 @@ Missed targets
 --------------
 
 - Slice area: ``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to
-  135,638 cells, of which 191 are macros, against the target of 60,000
-  cells of logic. The per-unit budget that sums under 60,000 is in the
-  Synthesis notes, next to the measured figure of each unit. No redesign
-  has been made yet.
+  107,139 cells, of which 213 are macros, so 106,926 cells of logic against
+  the target of 60,000 (168,006 before the slice was restructured). The
+  per-unit table and the largest items left are in the Synthesis notes.
 - Timing at 600 MHz: ``make synth VARIANT=slc2`` gives a worst setup slack
-  of -633 ps with 4,036 failing endpoints at the slow corner before
-  placement. That run used the RTL from before the two port fixes and before
-  the decay and flush logic. The worst paths run from the room of the
-  per-port response queues through the data queue to the data bank address
-  pins (-633 ps), from the write-back response queue to the data bank
-  address pins (-455 ps), and from the tag pipeline's set-write flag to the
-  tag RAM address pins (-501 ps, a select that fans out to every address pin
-  of 36 macros). ``make synth VARIANT=slc8`` did not finish, so slc8 has no
-  whole-design figure.
+  of -43 ps over 4 endpoints at the slow corner before placement, all on the
+  read enables of the PLRU macros, driven by one address flop whose fanout is
+  not buffered before placement. ``make synth-slice VARIANT=slc8`` gives
+  -191 ps over 50 endpoints, all starting at the tag pipeline's registered
+  commit record and running through the replay wake (-191 ps), the PLRU
+  write data (-33 ps) and the commit trace (-12 ps), plus the partition
+  tables input of the slice to the T3 result register (-68 ps, with the 30%
+  input delay of a slice run).
+  ``make synth VARIANT=slc8`` gives -43 ps over 18 endpoints: the PLRU
+  read enables of every slice as in slc2, and the ports' write burst table
+  from ``s_awsize_i`` (-25 ps). It was -753 ps over 17,452 endpoints before
+  the slice was restructured.
 - Read-hit bandwidth at a 32 B offset, see ``perf_read_bw_offset`` above.
 
 Weaknesses found
@@ -56,6 +48,11 @@ Weaknesses found
 - ``slice_maint_flush_marked`` fails its own cover check at seed 19,
   because no marked MSHR installs after the sweep has passed its set. No
   functional check failed. CI runs it at seed 11, where it passes.
+- An MSHR release wakes every op parked on the MSHRs, so a younger miss of a
+  set can take an MSHR ahead of an older one when releases come close
+  together. This was seen in slc2 at seed 11 with all held fills released
+  at once. The tag pipeline notes allow it, and ``top_stress_replay`` checks
+  age order only with one release at a time.
 - A range flush of the whole 40-bit space is sent to the slices as the
   every-way selector, because the range size in lines is 34 bits wide. It
   selects the same lines and MSHRs.

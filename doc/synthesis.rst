@@ -161,106 +161,133 @@ Results
 -------
 
 Every figure below comes from the slow corner at 1667 ps. Cell counts
-include the macros, and slack is in ps.
+include the macros, and slack is in ps. The "before" rows are the RTL as it
+stood with decay, walker and flush in place and before the slice was
+restructured for area and timing. The other rows are the restructured RTL.
 
 =================================  ===========================================================  ==================================
 Run                                Result                                                       Make target
 =================================  ===========================================================  ==================================
-slc2, whole design                 338,276 cells (409 macros), worst slack -633, total          ``make synth VARIANT=slc2``
-                                   negative slack -1,027,393 over 4,036 endpoints
-slc2 slice                         120,002 and 117,688 cells, one per instance                  ``make synth VARIANT=slc2``
-slc8 slice                         135,638 cells (191 macros), worst slack -1,311, total        ``make synth-slice VARIANT=slc8``
-                                   negative slack -1,758,709 over 3,519 endpoints
-slc8, whole design                 stopped during mapping, no figure yet                        ``make synth VARIANT=slc8``
+slc8, whole design, before         1,575,566 cells, worst slack -753, total negative slack      ``make synth VARIANT=slc8``
+                                   -5,089,218 over 17,452 endpoints
+slc8 slice, before                 168,197 cells (191 macros), worst slack -1,361, total        ``make synth-slice VARIANT=slc8``
+                                   negative slack -1,846,784 over 3,612 endpoints
+slc8, whole design                 1,104,485 cells (1,752 macros), worst slack -43, total       ``make synth VARIANT=slc8``
+                                   negative slack -706 over 18 endpoints, slice 104,081 cells
+slc8 slice                         107,139 cells (213 macros), worst slack -191, total          ``make synth-slice VARIANT=slc8``
+                                   negative slack -1,971 over 50 endpoints
+slc2, whole design                 297,878 cells (453 macros), worst slack -43, total           ``make synth VARIANT=slc2``
+                                   negative slack -170 over 4 endpoints
 =================================  ===========================================================  ==================================
 
-The slice alone carries the 30% port delays of the SDC on its own ports, so
-its paths from ``rd_rsp_ready_i`` (worst -1,311, to the data bank address)
-are pessimistic against the whole design. Its worst internal path runs from
-``u_tagpipe.trace_o`` through 40 cells to ``u_req.rd_count_q`` (-99).
-
-The slc2 run started before two fixes in the port (the drain arbiter of the
-return buffer and the burst table update) and before the slices shared one
-netlist, so it synthesized each slice on its own. The two copies differ by
-2% in cells, which is the spread of the mapping on the same logic.
+The whole design synthesizes the slice once. A slc8 run takes about half an
+hour and a slc2 run about a quarter of an hour on one core, and a slice alone
+about ten minutes. The slice alone carries the 30% port delays of the SDC on
+its own ports, so paths that start at its inputs are pessimistic against the
+whole design. These runs used the RTL one change before the response queue
+array was sized for a full queue (Data array, Response queues and acks). That
+change widens four credit counters and uses the spare rows of the same macros.
 
 Worst paths
 -----------
 
-The worst path that ends in each kept module of the slc2 run follows. Depth
-is the number of cells between the launching and the capturing flop, port
-or macro pin, and the names are shortened to the unit inside the module.
+The worst path that ends in each kept module of the restructured slc8 slice
+and of the slc2 design follows. Depth is the number of cells between the
+launching and the capturing flop, port or macro pin.
 
-==========  ======  =====  =====================================================================
-Module      Slack   Depth  Worst path
-==========  ======  =====  =====================================================================
-slc_slice   -633    25     ``u_rsp`` queue count (``g_queue[0].u_fifo.count_o``) to the data bank
-                           address (``u_data.u_array`` macro ``addr_in``)
-slc_port    -43     29     crossbar response stage (``u_xbar.g_rsp[1].u_rsp.u_pipe``) to the
-                           return buffer order list (``u_rd.u_rob.head_q``)
-top         495     12     ``u_rd.cur_valid_q`` of port 0 to ``s_arready_o[0]``
-slc_part    567     15     ``apb_paddr_i`` to ``version_q``
-slc_csr     773     9      ``apb_paddr_i`` to ``prdata_o``
-slc_mem     817     17     slice fill request queue to the AR queue of the memory port
-slc_xbar    1103    13     slice response queue count to the first response stage
-==========  ======  =====  =====================================================================
+====================  ======  =====  ===============================================================
+Module                Slack   Depth  Worst path
+====================  ======  =====  ===============================================================
+slc_replay (slc8)     -191    37     registered commit record (``u_commit.commit_o``) through the
+                                     wake of parked ops to the registered issue choice
+                                     (``u_replay.issue_entry_o``)
+slc_tagpipe (slc8)    -68     28     partition tables input (``tables_i``) to the T3 result
+                                     register (``t4_lookup_q``), a slice input with 30% delay
+slc_slice (both)      -43     2      PLRU read address flop to the read enables of the 8 PLRU
+                                     macros, a fanout that is not buffered before placement
+slc_tagpipe_commit    -12     37     registered commit record to the commit trace register
+slc_data              91      31     data bank macro output through SECDED correction to the write
+                                     stage register
+slc_mshr              170     33     commit trace valid to the install arbiter mask
+slc_port (slc8)       -25     25     ``s_awsize_i`` to the write burst table (``u_wr.cur_remaining_q``),
+                                     an input with 30% delay
+====================  ======  =====  ===============================================================
 
-The failing endpoints of the slc2 run fall into these groups:
+In the whole slc8 design only two groups fail: the PLRU read enables
+(-43 ps, 16 endpoints) and the write burst table of the ports (-25 ps, 2
+endpoints). The tag pipeline paths below meet there, so they fail only in the
+slice run, whose mapping of the same logic differs. The failing endpoints of
+the slc8 slice run fall into these groups:
 
-=================================================  ======  =====  ==========  =====================
-Start to end                                       Slack   Depth  Endpoints   Owner
-=================================================  ======  =====  ==========  =====================
-``u_rsp`` queue count to data bank address         -633    25     1,920       slice response, data
-``u_tagpipe.sw_valid_q`` to tag RAM address        -501    4      324         tag pipeline
-``u_wb.u_rsp_fifo`` count to data bank address     -455    17     896         write-back, data
-``u_rsp`` queue count to data bank enable          -299    35     128         slice response, data
-``u_tagpipe.t2_op_q`` to tag RAM address           -252    7      252         tag pipeline
-``u_rsp`` queue count to ``u_data`` op queue       -209    37     319         slice response, data
-``u_xbar`` response stage to ``u_rob.head_q``      -43     29     39          port (fixed since)
-``s_awsize_i`` to ``u_bresp.done_q``               -17     23     20          port (fixed since)
-=================================================  ======  =====  ==========  =====================
+==========================================================  ======  ==========
+Start to end                                                Slack   Endpoints
+==========================================================  ======  ==========
+commit record to replay issue choice                        -191    5
+``tables_i`` to ``t4_lookup_q``                             -68     3
+commit record to PLRU RAM write data                        -33     40
+commit record to commit trace                               -12     2
+==========================================================  ======  ==========
 
-The two tag RAM paths have few cells but a select that drives every address
-pin of the 36 tag macros, and the flow does not buffer it before placement.
+The paths that failed before are gone: the response queue room and the
+write-back response queue no longer reach the data bank pins, because a hit
+read takes a registered response credit at issue and each bank's macro
+address, enable and write word come from flops that only the macros load.
+The tag RAM address and enable come from registers set a cycle early in the
+same way. The cost is one cycle of read-hit latency in the data unit (Data
+array, Pipeline), which takes the unloaded latency from 14 to 15 cycles
+against the limit of 16. Every remaining failure starts at the registered
+commit record and runs through the replay wake, the PLRU update or the trace
+in the same cycle.
 
 Slice area budget
 -----------------
 
-``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 135,638 cells, of
-which 191 are macros, so the slice holds 135,447 cells of logic against the
+``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 107,139 cells, of
+which 213 are macros, so the slice holds 106,926 cells of logic against the
 target of 60,000. The table gives the cells of each kept unit without its
-kept children and without macros, next to the budget that the redesign aims
-for. The budgets add up to 54,100 cells, which leaves about 10% of the
-target as margin. Each budget follows from what the unit must hold:
+kept children and without macros, before and after the restructuring, next
+to the budget. The budgets add up to 54,100 cells, which leaves about 10% of
+the target as margin. The tag pipeline's budget covers ``slc_tagpipe``,
+``slc_tagpipe_lookup`` and ``slc_tagpipe_commit`` together.
 
-- Payloads of queues and tables go into 1R1W arrays, and only pointers,
-  valid bits, line addresses that are compared and state stay in flops.
-  Several of today's arrays are below the 4,096-bit flop limit of the
-  wrappers, so the wrappers need a way to force a macro for them.
-- A CAM compares line addresses (34 bits) and costs about 80 cells per
-  entry with its flops.
-- A SECDED decoder costs about 150 cells on a 36-bit tag word and 350 cells
-  on a 72-bit data word.
+The restructuring moved payloads into 1R1W arrays on macros (request and
+header queues, response and ack queues, error queues, MSHR target fields and
+install records, fill request queue, write-back line addresses and queues,
+replay payload), registered every RAM address and enable, and removed the
+tag pipeline's T2 hold flops, so that an op held in T2 reads its set again.
 
-===================  ========  ======  ===============================================================
-Unit                 Measured  Budget  What it must hold
-===================  ========  ======  ===============================================================
-slc_slice_req          16,470   3,000  per-port read queues and write headers in 1R1W arrays, arbiter
-slc_tagpipe            22,874  11,000  16 tag decoders and encoders, 16 tag compares, T0 to T4 op
-                                       registers, set hazard compares
-slc_replay              9,636   3,000  CAM on 16 line addresses, age order, payload in a 1R1W array
-slc_excl                2,398   1,500  reservation table of the exclusive monitor
-slc_repl, decide          428     500  victim choice and commit decision (combinational)
-slc_mshr               25,725   9,000  CAM on 24 line addresses, per-entry state, targets in a 1R1W
-                                       array, free index
-slc_mshr_buf            7,045   2,000  merge of one beat with its strobes and the forward register
-slc_wb                 12,488   5,000  16 line addresses with a CAM for forwarding, entry state
-slc_data                7,329   6,000  strobe merge and pipeline registers of one 32 B beat
-slc_data_array         11,948   6,000  four data decoders and encoders, bank and tile row muxes
-slc_slice_rsp          10,948   3,000  per-port response queues with their payload in one 1R1W array
-slc_slice_ack           5,297   1,000  per-port ack heads, ack payload in a 1R1W array
-slc_slice_err           2,771   1,000  error event queues
-slc_maint                  84   2,000  reset initialization, walker and flush engine
-slc_slice                   6     100  glue
-Total                 135,447  54,100
-===================  ========  ======  ===============================================================
+===================  ========  ========  ======  ===============================================================
+Unit                 Before    After     Budget  What it must hold
+===================  ========  ========  ======  ===============================================================
+slc_slice_req          15,924     1,703   3,000  per-port read queues and write headers in 1R1W arrays, arbiter
+slc_tagpipe            36,260    33,830  11,000  16 tag decoders and encoders, 16 tag compares, T0 to T4 op
+                                                 registers, set hazard compares
+slc_replay              9,921     7,658   3,000  CAM on 16 line addresses, age order, payload in a 1R1W array
+slc_excl                2,442     2,398   1,500  reservation table of the exclusive monitor
+slc_repl, decide        2,675     2,675     500  victim choice and commit decision (combinational)
+slc_mshr               36,571    19,122   9,000  CAM on 24 line addresses, per-entry state, targets in a 1R1W
+                                                 array, free index
+slc_mshr_buf            7,045     4,712   2,000  merge of one beat with its strobes and the forward register
+slc_wb                 12,504     4,957   5,000  16 line addresses with a CAM for forwarding, entry state
+slc_data                7,488     8,265   6,000  strobe merge and pipeline registers of one 32 B beat
+slc_data_array         11,711    11,297   6,000  four data decoders and encoders, bank and tile row muxes
+slc_slice_rsp          11,361     5,795   3,000  per-port response queues with their payload in one 1R1W array
+slc_slice_ack           5,404       475   1,000  per-port ack heads, ack payload in a 1R1W array
+slc_slice_err           5,514       853   1,000  error event queues
+slc_maint               3,180     3,180   2,000  reset initialization, walker and flush engine
+slc_slice                   6         6     100  glue
+Total                 168,006   106,926  54,100
+===================  ========  ========  ======  ===============================================================
+
+The largest items left are these:
+
+- The tag pipeline's decoded copies of the set in T3, T4 and the set-write
+  register, and the per-way partition lookups of T3. One encoded copy with
+  only the written way encoded again is the next step.
+- The MSHR's flush mark compare, two 34-bit compares for each of 24 entries
+  (about 6,000 cells), and its CAM (about 2,500).
+- The data array's read mux over the four tile rows of each bank. A split of
+  each bank into four RAMs with a one-hot read select measured 6,858 cells for
+  ``slc_data_array`` alone.
+- The response queue heads, four registers of 270 bits, about 3,200 cells,
+  because the library has no flop with an enable.
