@@ -10,9 +10,14 @@ Failing tests
 -------------
 
 - ``perf_read_bw_offset``: slc8 64 B reads that start 32 B into a line reach
-  114.2 of the 115 B per cycle target. Each such read is two line ops of one
+  114.3 of the 115 B per cycle target. Each such read is two line ops of one
   beat, and a port splits one line op per cycle, so the pattern has no slack
   left for slice conflicts between ports.
+- ``top_stress_mix``: in slc2 at seed 11 no failed fill is dropped at its
+  install, so the test's cover point for ``OUT_INSTALL_DROP`` is not reached
+  and the test fails on that check alone. No functional check failed. The
+  test was written against the RTL before the response queues were
+  restructured, and the changed timing of fills moved its one such case.
 
 Features not yet built
 ----------------------

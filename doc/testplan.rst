@@ -492,26 +492,11 @@ the set allocating first, which these rules allow. In ``top_stress_errq`` the ER
 exact only while no slice drops an event, which the data notes rule out for
 bursts of this size, and LOST is exact either way.
 
-We ran the stress tests at seed 11 on the RTL of this branch, and once with
-the RAM models built with ``+define+SLC_RAM_X``, which drive X where a read
-has no valid data.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Build
-     - slc8
-     - slc2
-   * - Behavioural RAM models
-     - 8 of 8 pass
-     - 8 of 8 pass
-   * - ``SLC_RAM_X`` (slc8 only)
-     - 0 of 8 pass, each stops on ``req_stable_a`` of ``slc_slice_req``
-       within 2,200 to 4,700 cycles
-     - not run
-
-The ``SLC_RAM_X`` failures are the request RAM reader named under the RAM
-read contract in the known issues. ``top_smoke`` passes in that build.
+The RAM models drive X wherever a read has no valid word (Synthesis, Read
+contract), so every test also checks that no reader uses a stale RAM output.
+At seed 11 all eight stress tests pass in slc8, and seven in slc2, where
+``top_stress_mix`` misses its cover point for a failed fill dropped at
+install (known issues).
 
 Cover points
 ------------
