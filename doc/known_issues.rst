@@ -17,7 +17,8 @@ Failing tests
   install, so the test's cover point for ``OUT_INSTALL_DROP`` is not reached
   and the test fails on that check alone. No functional check failed. The
   test was written against the RTL before the response queues were
-  restructured, and the changed timing of fills moved its one such case.
+  restructured, and with the new timing this seed no longer produces the
+  case.
 
 Features not yet built
 ----------------------
