@@ -74,7 +74,7 @@ Figures
 
 A test that measures a target prints one line per figure, for example::
 
-   FIGURE read_hit_latency_32b 14 cycles target <= 16
+   FIGURE read_hit_latency_32b 15 cycles target <= 16
 
 The line gives the figure's name, its value and unit, and the target from
 the requirements (``none`` where the requirements set no figure). The name
@@ -588,7 +588,7 @@ Each test prints its figure with that make target.
      - slc2
    * - Read-hit bandwidth, 128 B bursts (``top_hit_bandwidth``)
      - 115 (slc8), 29 (slc2) B/cycle
-     - 127.2 B/cycle
+     - 128.0 B/cycle
      - 32.0 B/cycle
    * - Read-hit bandwidth, B2 bursts (``top_beat_mask_bandwidth``)
      - 115 (slc8), 29 (slc2) B/cycle
@@ -596,12 +596,12 @@ Each test prints its figure with that make target.
      - 32.0 B/cycle
    * - Unloaded read-hit latency (``top_hit_latency``)
      - at most 16 cycles
-     - 14 cycles
-     - 14 cycles
+     - 15 cycles
+     - 15 cycles
    * - Memory read bandwidth under a miss stream (``top_memory_bandwidth``)
      - one beat per cycle per memory port
-     - 62.0 of 64 B/cycle, 89 fills in flight per port
-     - 15.9 of 16 B/cycle, 46 fills in flight
+     - 62.3 of 64 B/cycle, 88 fills in flight per port
+     - 15.9 of 16 B/cycle, 45 fills in flight
    * - Isolation (``top_isolation``)
      - equal hits, no evictions
      - 512 and 512 hits, 0 evictions

@@ -85,20 +85,21 @@ them in `build/<variant>/figures.txt`.
 
 | item | figure | target | measured | make target |
 |---|---|---|---|---|
-| read-hit bandwidth, 64 B reads, slc8 | `read_hit_bw_64b_sweep` | at least 115 B/cycle | 127.5 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw`) |
+| read-hit bandwidth, 64 B reads, slc8 | `read_hit_bw_64b_sweep` | at least 115 B/cycle | 127.1 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw`) |
 | read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 114.3 B/cycle, missed | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
-| read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 127.7 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
+| read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 128.0 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
 | read-hit bandwidth, slc2 (64 B and 32 B reads) | `read_hit_bw_64b_sweep`, `read_hit_bw_32b_sweep` | at least 29 B/cycle | 32.0 B/cycle for both | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
-| unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b` | at most 16 cycles | 14 cycles, both variants | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`) |
-| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 62.6 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
+| unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b` | at most 16 cycles | 15 cycles, both variants | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`) |
+| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.4 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
 | isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 0 hits apart, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
-| read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.6 B/cycle, no late pass | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
-| slice area without macros | | under 60,000 cells | 135,638 cells with 191 macros, missed | `make synth-slice VARIANT=slc8` |
-| timing at 600 MHz, slow corner, before placement | | no negative slack | -633 ps worst slack, slc2, missed; slc8 not finished | `make synth VARIANT=slc2` |
+| read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.3 B/cycle, no late pass | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
+| slice area without macros | | under 60,000 cells | 106,926 cells of logic (107,139 with 213 macros), missed | `make synth-slice VARIANT=slc8` |
+| timing at 600 MHz, slow corner, before placement | | no negative slack | -43 ps worst slack over 18 endpoints in slc8 and 4 in slc2, missed | `make synth VARIANT=slc8`, `make synth VARIANT=slc2` |
 
-The test figures come from one `make test` per variant with seed 11 on a
-clean clone. The slc2 synthesis ran on the RTL from before the decay and flush
-logic and the port timing fixes.
+The test figures come from one `make test` per variant with seed 11. The
+synthesis figures come from the RTL one change before the response queue
+array was sized for a full queue, a change that widens four credit counters
+and uses spare rows of the same macros.
 
 `.ci/run` on a clean clone with 8 cores, while other builds shared the
 machine, spent about 3 minutes in lint and elab, 14 minutes in the slc8 tests
