@@ -72,6 +72,7 @@ module slc_tagpipe
   logic            tag_read_q;    // the op in T1 reads in this cycle
   logic            tag_reread_q;  // the op held in T2 reads again
   logic            plru_read_q;
+  logic [SET_W-1:0] plru_raddr_q;
 
   logic            t1_valid_q;
   pipe_op_t        t1_op_q;
@@ -84,20 +85,29 @@ module slc_tagpipe
   logic            t3_valid_q;
   pipe_op_t        t3_op_q;
   hazard_t         t3_hazard_q;
-  tag_set_t        t3_entries_q;
+  tag_word_set_t   t3_words_q;
   logic [PLRU_W-1:0] t3_plru_q;
   tag_err_t        t3_err_q;
 
   logic            t4_valid_q;
   pipe_op_t        t4_op_q;
   hazard_t         t4_hazard_q;
-  tag_set_t        t4_entries_q;
+  tag_word_set_t   t4_words_q;
   lookup_t         t4_lookup_q;
   tag_err_t        t4_err_q;
   logic [EXCL_ENTRIES-1:0] t4_excl_q;
 
   logic            sw_valid_q;
-  tag_set_t        sw_entries_q;
+  tag_word_set_t   sw_words_q;
+  logic [WAYS-1:0] sw_restamp_q;
+  logic            sw_clear_q;
+  logic            sw_entry_write_q;
+  logic [WAY_W-1:0] sw_way_q;
+  tag_entry_t      sw_entry_q;
+
+  logic            plru_we_q;
+  logic [SET_W-1:0] plru_waddr_q;
+  logic [PLRU_W-1:0] plru_wdata_q;
 
   logic            mshr_alloc_valid_q;
   logic [MSHR_W-1:0] mshr_alloc_q;
@@ -314,12 +324,14 @@ module slc_tagpipe
       tag_read_q   <= 1'b0;
       tag_reread_q <= 1'b0;
       plru_read_q  <= 1'b0;
+      plru_raddr_q <= '0;
       tag_addr_q   <= '0;
     end else begin
       tag_req_q    <= set_write || tag_reread_next || tag_read_next;
       tag_read_q   <= tag_read_next;
       tag_reread_q <= tag_reread_next;
       plru_read_q  <= tag_reread_next || tag_read_next;
+      plru_raddr_q <= tag_reread_next ? t2_op_q.set : t1_set_next;
       if (set_write) begin
         tag_addr_q <= t4_op_q.set;
       end else if (tag_reread_next) begin
@@ -330,15 +342,32 @@ module slc_tagpipe
     end
   end
 
+  // The PLRU macros get their own read address flop. It differs from tag_addr_q only while
+  // no read is due, and it keeps the row enable decode off the tag macros' address net.
   assign plru_re    = plru_read_q;
-  assign plru_raddr = tag_addr_q;
+  assign plru_raddr = plru_raddr_q;
 
-  for (genvar way = 0; way < WAYS; way++) begin : g_encode
-    slc_ecc_tag_enc u_enc (
-      .data_i (sw_entries_q[way]),
-      .word_o (tag_wdata[way*TAG_ENTRY_W+:TAG_ENTRY_W])
-    );
+  // SET WRITE DATA
+  // The set is written the cycle after its commit from the codewords of T4. Restamps and the
+  // clear are applied here, and the one way with new contents is the only one encoded.
+  tag_word_set_t sw_words;
+  tag_word_t     sw_way_word;
+
+  slc_ecc_tag_enc u_enc (
+    .data_i (sw_entry_q),
+    .word_o (sw_way_word)
+  );
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      sw_words[way] = sw_words_q[way];
+      if (sw_restamp_q[way]) sw_words[way] = restamp_word(sw_words_q[way]);
+      if (sw_entry_write_q && (sw_way_q == WAY_W'(way))) sw_words[way] = sw_way_word;
+      if (sw_clear_q) sw_words[way] = '0;
+    end
   end
+
+  assign tag_wdata = sw_words;
 
   slc_ram_sp #(
     .WIDTH (SetWordW),
@@ -357,9 +386,9 @@ module slc_tagpipe
     .DEPTH (SETS)
   ) u_plru_ram (
     .clk_i   (clk_i),
-    .we_i    (plru_we),
-    .waddr_i (t4_op_q.set),
-    .wdata_i (plru_wdata),
+    .we_i    (plru_we_q),
+    .waddr_i (plru_waddr_q),
+    .wdata_i (plru_wdata_q),
     .re_i    (plru_re),
     .raddr_i (plru_raddr),
     .rdata_o (plru_rdata)
@@ -407,28 +436,26 @@ module slc_tagpipe
   end
 
   // T2 TAG SECDED
-  tag_set_t                          t2_entries;
+  tag_word_set_t                     t2_words;
   logic [WAYS-1:0]                   t2_ce;
   logic [WAYS-1:0]                   t2_ue;
   logic [WAYS-1:0][TAG_CHECK_W-1:0]  t2_syndrome;
   tag_err_t                          t2_err;
 
   for (genvar way = 0; way < WAYS; way++) begin : g_decode
-    tag_entry_t corrected;
+    tag_word_t corrected;
 
     slc_ecc_tag_dec u_dec (
       .word_i     (tag_rdata[way*TAG_ENTRY_W+:TAG_ENTRY_W]),
-      .data_o     (corrected),
+      .data_o     (corrected.entry),
+      .check_o    (corrected.check),
       .syndrome_o (t2_syndrome[way]),
       .ce_o       (t2_ce[way]),
       .ue_o       (t2_ue[way])
     );
 
-    // An uncorrectable entry is dropped: its fields can't be trusted.
-    always_comb begin
-      t2_entries[way]       = corrected;
-      t2_entries[way].valid = corrected.valid && !t2_ue[way];
-    end
+    // An uncorrectable entry is dropped, because its fields can't be trusted.
+    assign t2_words[way] = t2_ue[way] ? invalid_word(corrected) : corrected;
   end
 
   always_comb begin
@@ -458,7 +485,7 @@ module slc_tagpipe
     if (t2_move) begin
       t3_op_q      <= t2_op_q;
       t3_hazard_q  <= track(t2_hazard_q);
-      t3_entries_q <= t2_entries;
+      t3_words_q   <= t2_words;
       t3_plru_q    <= plru_rdata;
       t3_err_q     <= t2_err;
     end else begin
@@ -467,9 +494,14 @@ module slc_tagpipe
   end
 
   // T3 LOOKUP
+  tag_set_t                t3_entries;
   lookup_t                 t3_lookup;
   logic [EXCL_ENTRIES-1:0] t3_excl_match;
   logic [EXCL_ENTRIES-1:0] excl_changed;
+
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) t3_entries[way] = t3_words_q[way].entry;
+  end
 
   slc_tagpipe_lookup #(
     .SLICE_BITS (SLICE_BITS),
@@ -482,7 +514,7 @@ module slc_tagpipe
     .op_i             (t3_op_q),
     .hazard_i         (t3_hazard_q),
     .tables_i         (tables_i),
-    .entries_i        (t3_entries_q),
+    .entries_i        (t3_entries),
     .plru_i           (t3_plru_q),
     .flush_sel_i      (flush_sel_i),
     .replay_older_i   (replay_older),
@@ -507,7 +539,7 @@ module slc_tagpipe
     if (t3_move) begin
       t4_op_q      <= t3_op_q;
       t4_hazard_q  <= track(t3_hazard_q);
-      t4_entries_q <= t3_entries_q;
+      t4_words_q   <= t3_words_q;
       t4_lookup_q  <= t3_lookup;
       t4_err_q     <= t3_err_q;
       t4_excl_q    <= t3_excl_match & ~excl_changed;
@@ -518,14 +550,35 @@ module slc_tagpipe
   end
 
   // T4 COMMIT
-  hazard_t   t4_hazard;
-  decision_t decision;
-  logic      t4_request;
-  logic      mshr_conflict;
-  logic      wb_conflict;
+  hazard_t    t4_hazard;
+  decision_t  decision;
+  logic       t4_request;
+  logic       mshr_conflict;
+  logic       wb_conflict;
+  logic [WAY_W-1:0] focus_way;    // the one way a decision or record reads
+  tag_entry_t focus_entry;
+  tag_entry_t way_entry;          // entry left in the decided way
 
   assign t4_hazard  = track(t4_hazard_q);
   assign t4_request = op_is_request(t4_op_q.op) || (t4_op_q.op == OP_FLUSH);
+
+  // Focus way
+  // A walk step reads its scrub way, a flush step its lowest matching way and every other op
+  // its hit way. Wherever the decision or the record reads an entry of the set, it is this one.
+  always_comb begin
+    logic [WAY_W-1:0] flush_way;
+    flush_way = '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (t4_lookup_q.flush_match[way]) flush_way = WAY_W'(way);
+    end
+    unique case (t4_op_q.op)
+      OP_WALK:  focus_way = t4_op_q.way;
+      OP_FLUSH: focus_way = flush_way;
+      default:  focus_way = t4_lookup_q.hit_way;
+    endcase
+  end
+
+  assign focus_entry = t4_words_q[focus_way].entry;
 
   slc_tagpipe_decide #(
     .SLICE_BITS (SLICE_BITS),
@@ -535,7 +588,8 @@ module slc_tagpipe
     .hazard_i            (t4_hazard),
     .lookup_i            (t4_lookup_q),
     .tag_err_i           (t4_err_q),
-    .entries_i           (t4_entries_q),
+    .focus_way_i         (focus_way),
+    .focus_entry_i       (focus_entry),
     .flush_sel_i         (flush_sel_i),
     .mshr_free_valid_i   (mshr_free_valid_i),
     .mshr_free_index_i   (mshr_free_index_i),
@@ -555,18 +609,13 @@ module slc_tagpipe
   assign t4_stall      = t4_request && (mshr_conflict || wb_conflict);
   assign commit_fire   = t4_valid_q && data_ready_i && !t4_stall;
 
-  // Set write and PLRU write
-  tag_set_t new_entries;
-
+  // Entry left in the decided way, for the trace stamp
   always_comb begin
-    new_entries = t4_entries_q;
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      if (decision.restamp && t4_lookup_q.restamp[way]) begin
-        new_entries[way].key[STAMP_W-1:0] = t4_entries_q[way].key[STAMP_W-1:0] + 1'b1;
-      end
+    way_entry = focus_entry;
+    if (decision.restamp && t4_lookup_q.restamp[focus_way]) begin
+      way_entry.key[STAMP_W-1:0] = focus_entry.key[STAMP_W-1:0] + 1'b1;
     end
-    if (decision.entry_write) new_entries[decision.way] = decision.new_entry;
-    if (decision.clear_set) new_entries = '0;
+    if (decision.entry_write) way_entry = decision.new_entry;
   end
 
   // EPOCH VIEW
@@ -591,9 +640,27 @@ module slc_tagpipe
 
   assign pass_start_o = pass_start_q;
 
+  // PLRU write
+  // The write is registered to keep the decided way off the macro pins. It lands together with
+  // the set write, before any op of the set can read again.
   assign plru_we    = commit_fire && decision.plru_write;
   assign plru_wdata = decision.plru_touch ? plru_update(t4_lookup_q.plru, decision.way) : '0;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      plru_we_q <= 1'b0;
+    end else begin
+      plru_we_q <= plru_we;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    plru_waddr_q <= t4_op_q.set;
+    plru_wdata_q <= plru_wdata;
+  end
+
+  // Set write
+  // The data registers load in every cycle, because they are read only after a set write.
   assign set_write = commit_fire && decision.set_write;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -605,7 +672,12 @@ module slc_tagpipe
   end
 
   always_ff @(posedge clk_i) begin
-    if (set_write) sw_entries_q <= new_entries;
+    sw_words_q       <= t4_words_q;
+    sw_restamp_q     <= decision.restamp ? t4_lookup_q.restamp : '0;
+    sw_clear_q       <= decision.clear_set;
+    sw_entry_write_q <= decision.entry_write;
+    sw_way_q         <= decision.way;
+    sw_entry_q       <= decision.new_entry;
   end
 
   // REPLAY QUEUE
@@ -692,8 +764,8 @@ module slc_tagpipe
     .decision_i    (decision),
     .lookup_i      (t4_lookup_q),
     .tag_err_i     (t4_err_q),
-    .entries_i     (t4_entries_q),
-    .way_entry_i   (new_entries[decision.way]),
+    .focus_entry_i (focus_entry),
+    .way_entry_i   (way_entry),
     .commit_o      (commit_o),
     .ack_valid_o   (ack_valid_o),
     .ack_o         (ack_o),
@@ -712,8 +784,12 @@ module slc_tagpipe
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      t4_valid_ways[way]  = t4_entries_q[way].valid;
-      new_valid_ways[way] = new_entries[way].valid;
+      t4_valid_ways[way]  = t4_words_q[way].entry.valid;
+      new_valid_ways[way] = t4_words_q[way].entry.valid;
+      if (decision.entry_write && (decision.way == WAY_W'(way))) begin
+        new_valid_ways[way] = decision.new_entry.valid;
+      end
+      if (decision.clear_set) new_valid_ways[way] = 1'b0;
     end
   end
 
@@ -731,6 +807,11 @@ module slc_tagpipe
   `SLC_ASSERT(t1_read_before_move_a,
               t1_move && t1_reads |-> tag_read_q && (tag_addr_q == t1_op_q.set))
   `SLC_ASSERT(set_write_address_a, sw_valid_q |-> tag_req_q)
+  `SLC_ASSERT(focus_is_decided_way_a,
+              commit_fire && !decision.entry_write &&
+              (decision.scrub || (decision.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_RD_MERGE,
+                                                           OUT_WR_MERGE, OUT_INSTALL, OUT_RCW})) |->
+              focus_way == decision.way)
   `SLC_ASSERT(request_port_in_range_a, req_valid_i |-> 32'(req_i.port) < NUM_PORTS)
   `SLC_ASSERT(new_park_has_entry_a,
               commit_fire && decision.park && !t4_op_q.replay |-> replay_count < (REPLAY_W + 1)'(REPLAYS))

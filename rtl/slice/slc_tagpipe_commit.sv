@@ -18,8 +18,8 @@ module slc_tagpipe_commit
   input  pipe_op_t            op_i,
   input  decision_t           decision_i,
   input  lookup_t             lookup_i,
-  input  tag_set_t            entries_i,    // set as read at T2
-  input  tag_entry_t          way_entry_i,  // entry left in the decided way
+  input  tag_entry_t          focus_entry_i,  // entry of the scrub or flush way as read
+  input  tag_entry_t          way_entry_i,    // entry left in the decided way
   /* verilator lint_on UNUSEDSIGNAL */
   input  tag_err_t            tag_err_i,
 
@@ -50,7 +50,7 @@ module slc_tagpipe_commit
   line_addr_t           victim_line;
   logic [PART_W-1:0]    part;
 
-  assign step_key        = entries_i[decision_i.way].key;
+  assign step_key        = focus_entry_i.key;
   assign step_line       = line_of(slice_index_i, op_i.set, key_tag(step_key, HAS_STAMP),
                                    SLICE_BITS);
   assign step_names_line = decision_i.scrub ||

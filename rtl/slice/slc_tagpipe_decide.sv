@@ -12,7 +12,8 @@ module slc_tagpipe_decide
   input  hazard_t             hazard_i,        // already current against releases
   input  lookup_t             lookup_i,
   input  tag_err_t            tag_err_i,
-  input  tag_set_t            entries_i,       // corrected entries read at T2
+  input  logic [WAY_W-1:0]    focus_way_i,     // hit, lowest flush match or scrub way
+  input  tag_entry_t          focus_entry_i,
   input  flush_cmd_t          flush_sel_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                mshr_free_valid_i,
@@ -49,7 +50,7 @@ module slc_tagpipe_decide
   end
 
   // Hit stamp refresh
-  assign hit_entry = entries_i[lookup_i.hit_way];
+  assign hit_entry = focus_entry_i;
   assign stale     = HAS_STAMP && lookup_i.stale[lookup_i.hit_way];
 
   always_comb begin
@@ -201,20 +202,15 @@ module slc_tagpipe_decide
   // The lowest matching way is processed. A dirty line needs a write-back entry unless it
   // is only dropped, and without one the step does nothing and asks for another visit.
   function automatic decision_t decide_flush(decision_t base);
-    decision_t       result;
-    logic [WAY_W-1:0] way;
-    tag_entry_t      entry;
-    logic            write_back;
-    logic            clean;
-    result = base;
-    way    = '0;
-    for (int index = WAYS - 1; index >= 0; index--) begin
-      if (lookup_i.flush_match[index]) way = WAY_W'(index);
-    end
-    entry      = entries_i[way];
+    decision_t  result;
+    tag_entry_t entry;
+    logic       write_back;
+    logic       clean;
+    result     = base;
+    entry      = focus_entry_i;
     clean      = flush_sel_i.op == FLUSH_CLEAN;
     write_back = entry.dirty && (flush_sel_i.op != FLUSH_INV);
-    result.way = way;
+    result.way = focus_way_i;
     if (lookup_i.flush_match == '0) begin
       result.outcome = OUT_SKIP;
     end else if (write_back && !wb_free_valid_i) begin
@@ -279,7 +275,7 @@ module slc_tagpipe_decide
       OP_WALK: begin
         result.outcome = OUT_WALK;
         result.restamp = HAS_STAMP && (lookup_i.restamp != '0);
-        result.scrub   = op_i.scrub && entries_i[op_i.way].valid &&
+        result.scrub   = op_i.scrub && focus_entry_i.valid &&
                          !hazard_i.fill_pending[op_i.way];
         result.way     = result.scrub ? op_i.way : '0;
       end

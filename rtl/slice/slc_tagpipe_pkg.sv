@@ -7,6 +7,7 @@ package slc_tagpipe_pkg;
   localparam int unsigned PLRU_LEVELS = 4;
 
   typedef tag_entry_t [WAYS-1:0] tag_set_t;
+  typedef tag_word_t [WAYS-1:0] tag_word_set_t;  // RAM word, way 0 in the low bits
 
   // Request fields of a parked op that sit in the replay array, the line stays in flops
   typedef struct packed {
@@ -171,6 +172,29 @@ package slc_tagpipe_pkg;
     req.wr_slot   = payload.wr_slot;
     req.wdb_slot  = payload.wdb_slot;
     return req;
+  endfunction
+
+  // CODEWORD EDITS
+  // The tag code is linear, so a changed data bit moves the check bits by its H column and
+  // an edited word needs no encoder.
+  function automatic tag_word_t restamp_word(tag_word_t word);
+    tag_word_t          result;
+    logic [STAMP_W-1:0] stamp;
+    stamp  = word.entry.key[STAMP_W-1:0] + 1'b1;
+    result = word;
+    result.entry.key[STAMP_W-1:0] = stamp;
+    for (int unsigned index = 0; index < STAMP_W; index++) begin
+      if (stamp[index] != word.entry.key[index]) result.check ^= slc_ecc_pkg::TAG_H[index];
+    end
+    return result;
+  endfunction
+
+  function automatic tag_word_t invalid_word(tag_word_t word);
+    tag_word_t result;
+    result             = word;
+    result.entry.valid = 1'b0;
+    if (word.entry.valid) result.check ^= slc_ecc_pkg::TAG_H[TAG_DATA_W-1];
+    return result;
   endfunction
 
   // PLRU
