@@ -23,7 +23,7 @@ Arrays
 Array           Organization      Wrapper
 ==============  ================  ================================================
 Tag             1024 x 576 bits   ``slc_ram_sp``, one read or one set write a cycle
-PLRU            1024 x 15 bits    ``slc_ram_1r1w``, read with the tags, written at commit
+PLRU            1024 x 15 bits    ``slc_ram_1r1w``, read with the tags, written after commit
 Replay payload  16 x 35 bits      ``slc_ram_1r1w`` on a macro, see Replay queue
 ==============  ================  ================================================
 
@@ -41,11 +41,11 @@ Stage     Work
 ========  ====================================================================
 T0        Pick one op: install, replay, correctable-data rewrite, maintenance, new request
 T1        Tag and PLRU read, MSHR and write-back CAMs (``lookup_*_o``), replay-queue CAM
-T2        SECDED decode and correction of the 16 ways (16 ``slc_ecc_tag_dec``) from the RAM outputs
+T2        SECDED decode and correction of the 16 ways (16 ``slc_ecc_tag_dec``) into codewords
 T3        Tag compare, epoch view, dead, stale and restamp tests, flush match, victim
           choice, partition tables, youngest parked op (``slc_tagpipe_lookup``), exclusive lookup
-T4        Decision, lowest flush match, replay queue and exclusive monitor update, PLRU
-          write, set write scheduled
+T4        Focus way, decision, replay queue and exclusive monitor update, PLRU write and
+          set write scheduled
 ========  ====================================================================
 
 Each stage holds one op and moves when the next stage is free. T4 commits
@@ -84,9 +84,36 @@ to it the dead, stale and restamp tests, which compare the 2-bit stamp with
 a per-partition value selected by the entry's partition, and the flush
 match. The range test of a flush is two 35-bit magnitude compares per way,
 in parallel, against ``base`` and a registered ``base + lines``, after the
-line rebuild (an XOR fold of the tag for the slice hash). The pick of the
-lowest matching way, the read of its entry and the rebuild of its line
-address for the commit record are done at T4, off the decision path.
+line rebuild (an XOR fold of the tag for the slice hash).
+
+T4 reads the entry of one way only, its focus way. A walk step focuses on
+its scrub way, a flush step on its lowest matching way and every other op
+on its hit way. The decision (hit entry, flushed entry, scrub check) and
+the commit record (line of a flush or scrub step, trace stamp) take every
+entry they need from that one read, which is placed off the decision path.
+
+Set storage
+~~~~~~~~~~~
+
+We keep the set as SECDED codewords from T2 on. Every decoder also gives
+the check bits of its corrected entry, so T3, T4 and the set write register
+hold 16 x 36 bits and no stage re-encodes the set. An uncorrectable way is
+stored with its valid bit cleared and the check bits moved by that bit's H
+column.
+
+The set write is performed from a register that loads the T4 words in
+every cycle, together with the edits the commit decided:
+
+- a restamp moves the stamp by one and XORs the check bits with the H
+  columns of the stamp bits that changed;
+- the one way with new contents goes through the only tag encoder;
+- an initialization step writes zero, which is a codeword, into every way.
+
+The PLRU read address has its own flop next to ``tag_addr_q``, so that the
+row enables of the PLRU macros do not load the tag address net. The PLRU
+write is registered as well and lands in the cycle after its commit,
+together with the set write. An op on the same set reads no earlier than
+the cycle after that, so it always sees the new bits.
 
 Hazards and holds
 -----------------
@@ -326,7 +353,8 @@ Tag errors
 ----------
 
 A correctable entry is corrected at T2 and the whole set is rewritten by the
-op's own set write, whatever its outcome. An uncorrectable entry is treated
+op's own set write, whatever its outcome. A corrected check bit is rewritten
+as well. An uncorrectable entry is treated
 as invalid and written back invalid in the same way. It sends no removal,
 pulses ``occ_evt_o.inexact`` and is reported as ``ERR_TAG_UE``. One error
 event is sent per op, for the lowest uncorrectable way or else the lowest
@@ -405,7 +433,9 @@ epoch view from the walk commits and the tables it drove, and checks
 outcome, way, MSHR and write-back index, victim, events, acks, stamps,
 ``again``, ``scrub`` and per-line commit order. The CAM models see a commit
 one cycle late, as the real units do. Every test ends by comparing the
-whole tag array with the model. In every cycle after which a RAM carries no
+whole tag array with the model and by checking that every stored word is a
+clean codeword, with check bits from the package encoder function
+(``tag_check``). In every cycle after which a RAM carries no
 read, the testbench overwrites that RAM's output with random data.
 
 ==================  ============================================================

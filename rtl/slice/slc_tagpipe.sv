@@ -350,20 +350,28 @@ module slc_tagpipe
   // SET WRITE DATA
   // The set is written the cycle after its commit from the codewords of T4. Restamps and the
   // clear are applied here, and the one way with new contents is the only one encoded.
+  // A cleared set is the encoding of zero in every way, so the clear only forces the
+  // replacement word to zero and selects it for all ways.
   tag_word_set_t sw_words;
   tag_word_t     sw_way_word;
+  tag_word_t     sw_new_word;
 
   slc_ecc_tag_enc u_enc (
     .data_i (sw_entry_q),
     .word_o (sw_way_word)
   );
 
+  assign sw_new_word = sw_clear_q ? '0 : sw_way_word;
+
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      sw_words[way] = sw_words_q[way];
-      if (sw_restamp_q[way]) sw_words[way] = restamp_word(sw_words_q[way]);
-      if (sw_entry_write_q && (sw_way_q == WAY_W'(way))) sw_words[way] = sw_way_word;
-      if (sw_clear_q) sw_words[way] = '0;
+      if (sw_clear_q || (sw_entry_write_q && (sw_way_q == WAY_W'(way)))) begin
+        sw_words[way] = sw_new_word;
+      end else if (sw_restamp_q[way]) begin
+        sw_words[way] = restamp_word(sw_words_q[way]);
+      end else begin
+        sw_words[way] = sw_words_q[way];
+      end
     end
   end
 

@@ -129,32 +129,35 @@ module slc_tagpipe_commit
       err_evt_q.way      <= tag_err_i.way;
       err_evt_q.line     <= '0;
       err_evt_q.syndrome <= 8'(tag_err_i.syndrome);
-
-      trace_q.valid        <= 1'b1;
-      trace_q.cycle        <= cycle_i;
-      trace_q.slice        <= slice_index_i;
-      trace_q.op           <= op_i.op;
-      trace_q.outcome      <= decision_i.outcome;
-      trace_q.line         <= line;
-      trace_q.set          <= op_i.set;
-      trace_q.way          <= decision_i.way;
-      trace_q.part         <= part;
-      trace_q.hint         <= op_i.req.hint;
-      trace_q.excl         <= op_i.req.excl;
-      trace_q.port         <= op_i.req.port;
-      trace_q.id           <= op_i.req.id;
-      trace_q.victim_valid <= decision_i.evict;
-      trace_q.victim_dirty <= decision_i.victim;
-      trace_q.victim_line  <= victim_line;
-      trace_q.victim_part  <= (op_i.op == OP_FLUSH) ? decision_i.part : lookup_i.victim_part;
-      trace_q.tbl_version  <= lookup_i.version;
-      trace_q.epochs       <= lookup_i.epochs;
-      trace_q.armed        <= lookup_i.armed;
-      trace_q.stamp        <= (HAS_STAMP && names_way && way_entry_i.valid) ?
-                              way_entry_i.key[STAMP_W-1:0] : '0;
-      trace_q.again        <= decision_i.again;
-      trace_q.scrub        <= decision_i.scrub;
     end
+  end
+
+  // The trace record has no load enable. Only verification reads it, and only with its valid.
+  always_ff @(posedge clk_i) begin
+    trace_q.valid        <= 1'b1;
+    trace_q.cycle        <= cycle_i;
+    trace_q.slice        <= slice_index_i;
+    trace_q.op           <= op_i.op;
+    trace_q.outcome      <= decision_i.outcome;
+    trace_q.line         <= line;
+    trace_q.set          <= op_i.set;
+    trace_q.way          <= decision_i.way;
+    trace_q.part         <= part;
+    trace_q.hint         <= op_i.req.hint;
+    trace_q.excl         <= op_i.req.excl;
+    trace_q.port         <= op_i.req.port;
+    trace_q.id           <= op_i.req.id;
+    trace_q.victim_valid <= decision_i.evict;
+    trace_q.victim_dirty <= decision_i.victim;
+    trace_q.victim_line  <= victim_line;
+    trace_q.victim_part  <= (op_i.op == OP_FLUSH) ? decision_i.part : lookup_i.victim_part;
+    trace_q.tbl_version  <= lookup_i.version;
+    trace_q.epochs       <= lookup_i.epochs;
+    trace_q.armed        <= lookup_i.armed;
+    trace_q.stamp        <= (HAS_STAMP && names_way && way_entry_i.valid) ?
+                            way_entry_i.key[STAMP_W-1:0] : '0;
+    trace_q.again        <= decision_i.again;
+    trace_q.scrub        <= decision_i.scrub;
   end
 
   always_comb begin

@@ -1184,14 +1184,27 @@ module tb_tagpipe;
   endtask
 
   // Whole tag array against the model; corrupt or fill-pending entries are compared too.
+  // Every stored word must also be a clean codeword. The design edits check bits in place, so
+  // they are compared with the code's own encoder function.
   function automatic void check_tag_array();
     int mismatches;
+    int bad_words;
     mismatches = 0;
+    bad_words = 0;
     for (int set = 0; set < SETS; set++) begin
       for (int way = 0; way < WAYS; way++) begin
-        tag_entry_t entry;
-        model_tag_t want;
+        tag_entry_t             entry;
+        logic [TAG_CHECK_W-1:0] check;
+        model_tag_t             want;
         entry = tag_entry_t'(dut.u_tag_ram.memory_q[set][way*TAG_ENTRY_W+:TAG_DATA_W]);
+        check = dut.u_tag_ram.memory_q[set][way*TAG_ENTRY_W+TAG_DATA_W+:TAG_CHECK_W];
+        if (check !== slc_ecc_pkg::tag_check(entry)) begin
+          if (bad_words < 10) begin
+            fail($sformatf("tag array set %0d way %0d: check bits %b, entry %h encodes to %b",
+                           set, way, check, entry, slc_ecc_pkg::tag_check(entry)));
+          end
+          bad_words++;
+        end
         want = model_tags[set][way];
         if (entry.valid != want.valid ||
             (want.valid && (entry.dirty != want.dirty || entry.part != want.part ||
@@ -1207,6 +1220,7 @@ module tb_tagpipe;
       end
     end
     if (mismatches > 0) fail($sformatf("%0d tag entries differ from the model", mismatches));
+    if (bad_words > 0) fail($sformatf("%0d tag words are not clean codewords", bad_words));
   endfunction
 
   task automatic wait_idle(int limit = 20000);
