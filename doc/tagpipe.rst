@@ -90,7 +90,8 @@ T4 reads the entry of one way only, its focus way. A walk step focuses on
 its scrub way, a flush step on its lowest matching way and every other op
 on its hit way. The decision (hit entry, flushed entry, scrub check) and
 the commit record (line of a flush or scrub step, trace stamp) take every
-entry they need from that one read, which is placed off the decision path.
+entry they need from that one read. The focus way depends on T4 registers
+only, so the read never waits for the decision.
 
 Set storage
 ~~~~~~~~~~~
@@ -354,8 +355,8 @@ Tag errors
 
 A correctable entry is corrected at T2 and the whole set is rewritten by the
 op's own set write, whatever its outcome. A corrected check bit is rewritten
-as well. An uncorrectable entry is treated
-as invalid and written back invalid in the same way. It sends no removal,
+as well. An uncorrectable entry is treated as invalid and written back
+invalid in the same way. It sends no removal,
 pulses ``occ_evt_o.inexact`` and is reported as ``ERR_TAG_UE``. One error
 event is sent per op, for the lowest uncorrectable way or else the lowest
 corrected way, with the set, way and 7-bit syndrome. The line field of a tag

@@ -810,6 +810,7 @@ module slc_tagpipe
   `SLC_ASSERT(one_issue_a,
               $onehot0({install_ready_o, issue_replay, rcw_ready_o, maint_ready_o, req_ready_o}))
   `SLC_ASSERT(no_read_during_set_write_a, sw_valid_q |-> !plru_re)
+  `SLC_ASSERT(plru_write_not_read_a, plru_we_q && plru_re |-> plru_raddr != plru_waddr_q)
   `SLC_ASSERT(one_reader_a, !(tag_read_q && tag_reread_q))
   `SLC_ASSERT(t2_word_before_move_a, t2_move && t2_needs_data |-> t2_word_q)
   `SLC_ASSERT(t1_read_before_move_a,
