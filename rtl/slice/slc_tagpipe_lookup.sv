@@ -35,12 +35,14 @@ module slc_tagpipe_lookup
 
   `include "slc_assert.svh"
 
-  logic [WAYS-1:0]      valid_ways;
-  logic [WAYS-1:0]      hit_ways;
-  logic [MAX_TAG_W-1:0] tag;
-  logic                 victim_found;
-  logic [WAY_W-1:0]     victim_way;
-  logic [REPLAYS-1:0]   youngest_parked;
+  localparam int unsigned LOW_W = SET_W + SLICE_BITS;  // line bits under the tag
+  localparam int unsigned TAG_W = LA_W - LOW_W;
+
+  logic [WAYS-1:0]                valid_ways;
+  logic [WAYS-1:0][MAX_TAG_W-1:0] way_tags;
+  logic [WAYS-1:0]                hit_ways;
+  logic [WAYS-1:0]                hit_first;
+  logic [MAX_TAG_W-1:0]           tag;
 
   // TAG COMPARE
   assign tag = tag_of(op_i.req.line, SLICE_BITS);
@@ -48,21 +50,28 @@ module slc_tagpipe_lookup
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
       valid_ways[way] = entries_i[way].valid;
-      hit_ways[way]   = entries_i[way].valid &&
-                        (key_tag(entries_i[way].key, HAS_STAMP) == tag);
+      way_tags[way]   = key_tag(entries_i[way].key, HAS_STAMP);
+      hit_ways[way]   = entries_i[way].valid && (way_tags[way] == tag);
     end
   end
 
-  // EPOCH VIEW AND DEAD TEST
+  // Way 0 is picked on a miss so that the hit fields keep their meaning on every op.
+  always_comb begin
+    logic below;
+    below = 1'b0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      hit_first[way] = hit_ways[way] && !below;
+      below          = below || hit_ways[way];
+    end
+    hit_first[0] = hit_ways[0] || !below;
+  end
+
+  // EPOCH VIEW
   // A walk step of set 0 still in T4 has not latched its epochs yet, so a walk step behind
   // it takes the new pass's pair from T4.
   logic [PARTS-1:0][EPOCH_W-1:0] view;
   logic [PARTS-1:0][EPOCH_W-1:0] walk_prev;
   logic [PARTS-1:0][EPOCH_W-1:0] walk_cur;
-  logic [WAYS-1:0]               dead;
-  logic [WAYS-1:0]               stale;
-  logic [WAYS-1:0]               restamp;
-  logic [WAYS-1:0][STAMP_W-1:0]  way_view;
 
   assign view = ({1'b0, op_i.set} < walk_ptr_i) ? e_cur_i : e_prev_i;
 
@@ -79,21 +88,58 @@ module slc_tagpipe_lookup
     end
   end
 
+  // PARTITION FACTS
+  logic [PARTS-1:0] decay;
+  logic [PARTS-1:0] dead_ok;  // decay on and armed
+  logic [PARTS-1:0] moved;    // walk pair differs
+
+  always_comb begin
+    for (int unsigned part = 0; part < PARTS; part++) begin
+      decay[part]   = tables_i.entry[part].decay;
+      dead_ok[part] = tables_i.entry[part].decay && tables_i.armed[part];
+      moved[part]   = walk_prev[part] != walk_cur[part];
+    end
+  end
+
+  // DEAD, STALE AND RESTAMP PER WAY
+  // Each way selects the few facts of its owner with a one-hot AND-OR, then tests its stamp.
+  logic [WAYS-1:0]              dead;
+  logic [WAYS-1:0]              stale;
+  logic [WAYS-1:0]              restamp;
+  logic [WAYS-1:0][STAMP_W-1:0] way_view;
+
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      logic [PART_W-1:0]  owner;
+      logic [PARTS-1:0]   owner;
       logic [STAMP_W-1:0] stamp;
-      logic               decay;
-      owner = entries_i[way].part;
-      stamp = entries_i[way].key[STAMP_W-1:0];
-      decay = tables_i.entry[owner].decay;
-      way_view[way] = view[owner];
-      dead[way]     = entries_i[way].valid && decay && tables_i.armed[owner] &&
-                      (stamp == view[owner] + 1'b1);
-      stale[way]    = decay && (stamp != view[owner]);
-      restamp[way]  = (op_i.op == OP_WALK) && entries_i[way].valid &&
-                      (walk_prev[owner] != walk_cur[owner]) &&
-                      (stamp == walk_prev[owner] + 1'b1);
+      logic [STAMP_W-1:0] stamp_before;
+      logic [EPOCH_W-1:0] owner_view;
+      logic [EPOCH_W-1:0] owner_prev;
+      logic               owner_decay;
+      logic               owner_dead_ok;
+      logic               owner_moved;
+
+      stamp         = entries_i[way].key[STAMP_W-1:0];
+      stamp_before  = stamp - 1'b1;
+      owner_view    = '0;
+      owner_prev    = '0;
+      owner_decay   = 1'b0;
+      owner_dead_ok = 1'b0;
+      owner_moved   = 1'b0;
+      for (int unsigned part = 0; part < PARTS; part++) begin
+        owner[part]   = entries_i[way].part == PART_W'(part);
+        owner_view    |= view[part] & {EPOCH_W{owner[part]}};
+        owner_prev    |= walk_prev[part] & {EPOCH_W{owner[part]}};
+        owner_decay   |= decay[part] && owner[part];
+        owner_dead_ok |= dead_ok[part] && owner[part];
+        owner_moved   |= moved[part] && owner[part];
+      end
+
+      way_view[way] = owner_view;
+      dead[way]     = entries_i[way].valid && owner_dead_ok && (stamp_before == owner_view);
+      stale[way]    = owner_decay && (stamp != owner_view);
+      restamp[way]  = (op_i.op == OP_WALK) && entries_i[way].valid && owner_moved &&
+                      (stamp_before == owner_prev);
       if (!HAS_STAMP) begin
         way_view[way] = '0;
         dead[way]     = 1'b0;
@@ -103,47 +149,84 @@ module slc_tagpipe_lookup
     end
   end
 
-  // FLUSH MATCH
-  // The range end is registered from the held selector. A flush step reaches T3 at least
-  // three cycles after the flush starts, so the register is always current by then.
-  logic [LA_W:0]   range_end_q;  // saturated by the extra bit
-  logic [WAYS-1:0] flush_match;
+  // FLUSH RANGE BOUNDS
+  // The bounds are registered from the held selector. A flush step reaches T3 at least
+  // three cycles after the flush starts, so the registers are always current by then.
+  line_addr_t       base_q;
+  logic [LA_W:0]    range_end_q;  // saturated by the extra bit
+  logic [TAG_W-1:0] base_tag;
+  logic [TAG_W-1:0] end_tag;
+  logic [LOW_W-1:0] base_low;
+  logic [LOW_W-1:0] end_low;
+  line_addr_t       base_here;
+  line_addr_t       end_here;
+  logic             base_low_in;
+  logic             end_low_in;
 
   always_ff @(posedge clk_i) begin
+    base_q      <= flush_sel_i.base;
     range_end_q <= {1'b0, flush_sel_i.base} + {1'b0, flush_sel_i.lines};
   end
 
+  assign {base_tag, base_low} = base_q;
+  assign {end_tag, end_low}   = range_end_q[LA_W-1:0];
+
+  // Set and slice bits are common to the whole set. A way whose tag equals a bound tag has
+  // exactly the line rebuilt here, so the low compare is done once and joins the tag compare
+  // as its least significant bit.
+  assign base_here   = line_of(slice_index_i, op_i.set, MAX_TAG_W'(base_tag), SLICE_BITS);
+  assign end_here    = line_of(slice_index_i, op_i.set, MAX_TAG_W'(end_tag), SLICE_BITS);
+  assign base_low_in = base_here[LOW_W-1:0] >= base_low;
+  assign end_low_in  = end_here[LOW_W-1:0] < end_low;
+
+  // FLUSH MATCH
+  logic            flush_step;
+  logic [WAYS-1:0] flush_match;
+
+  assign flush_step = (op_i.op == OP_FLUSH) && (flush_sel_i.op != FLUSH_NONE);
+
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      tag_entry_t entry;
-      line_addr_t line;
-      logic       selected;
-      entry = entries_i[way];
-      line  = line_of(slice_index_i, op_i.set, key_tag(entry.key, HAS_STAMP), SLICE_BITS);
+      logic [TAG_W-1:0] line_tag;
+      logic             above_base;
+      logic             below_end;
+      logic             selected;
+      line_tag   = TAG_W'(way_tags[way]);
+      above_base = {line_tag, 1'b1} > {base_tag, !base_low_in};
+      below_end  = range_end_q[LA_W] || ({line_tag, 1'b0} < {end_tag, end_low_in});
       unique case (flush_sel_i.sel)
-        SEL_PART:  selected = entry.part == flush_sel_i.part;
-        SEL_RANGE: selected = (line >= flush_sel_i.base) && ({1'b0, line} < range_end_q);
+        SEL_PART:  selected = entries_i[way].part == flush_sel_i.part;
+        SEL_RANGE: selected = above_base && below_end;
         SEL_WAY:   selected = flush_sel_i.ways[way];
         default:   selected = 1'b0;
       endcase
-      flush_match[way] = (op_i.op == OP_FLUSH) && (flush_sel_i.op != FLUSH_NONE) &&
-                         entry.valid && !hazard_i.fill_pending[way] && selected &&
-                         (entry.dirty || (flush_sel_i.op != FLUSH_CLEAN));
+      flush_match[way] = flush_step && entries_i[way].valid && !hazard_i.fill_pending[way] &&
+                         selected && (entries_i[way].dirty || (flush_sel_i.op != FLUSH_CLEAN));
     end
   end
 
   // VICTIM
+  logic [WAYS-1:0]  mask;
+  logic             victim_found;
+  logic [WAYS-1:0]  victim_select;
+  logic [WAY_W-1:0] victim_way;
+
+  assign mask = tables_i.entry[op_i.req.part].ways;
+
   slc_repl u_repl (
     .valid_i        (valid_ways),
     .dead_i         (dead),
     .fill_pending_i (hazard_i.fill_pending),
-    .mask_i         (tables_i.entry[op_i.req.part].ways),
+    .mask_i         (mask),
     .plru_i         (plru_i),
     .found_o        (victim_found),
+    .select_o       (victim_select),
     .way_o          (victim_way)
   );
 
   // YOUNGEST PARKED OP ON THE LINE
+  logic [REPLAYS-1:0] youngest_parked;
+
   always_comb begin
     for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
       youngest_parked[entry] = hazard_i.parked[entry];
@@ -156,25 +239,30 @@ module slc_tagpipe_lookup
   end
 
   // LOOKUP RECORD
+  // Hit and victim fields are picked with one-hot AND-OR selects rather than by way number.
   always_comb begin
-    tag_entry_t victim;
-    lookup_o     = '0;
+    logic [MAX_TAG_W-1:0] victim_tag;
+    lookup_o   = '0;
+    victim_tag = '0;
     lookup_o.hit = |hit_ways;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (hit_ways[way]) lookup_o.hit_way = WAY_W'(way);
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      if (hit_first[way]) begin
+        lookup_o.hit_way   |= WAY_W'(way);
+        lookup_o.hit_dirty |= entries_i[way].dirty;
+        lookup_o.hit_part  |= entries_i[way].part;
+      end
+      if (victim_select[way]) begin
+        lookup_o.victim_valid |= entries_i[way].valid;
+        lookup_o.victim_dirty |= entries_i[way].dirty;
+        lookup_o.victim_part  |= entries_i[way].part;
+        victim_tag            |= way_tags[way];
+      end
     end
-    lookup_o.hit_dirty    = entries_i[lookup_o.hit_way].dirty;
-    lookup_o.hit_part     = entries_i[lookup_o.hit_way].part;
-    lookup_o.mask         = tables_i.entry[op_i.req.part].ways;
-    lookup_o.can_alloc    = (op_i.req.hint != HINT_NOALLOC) && (|lookup_o.mask);
+    lookup_o.mask         = mask;
+    lookup_o.can_alloc    = (op_i.req.hint != HINT_NOALLOC) && (|mask);
     lookup_o.victim_found = victim_found;
     lookup_o.victim_way   = victim_way;
-    victim                = entries_i[victim_way];
-    lookup_o.victim_valid = victim.valid;
-    lookup_o.victim_dirty = victim.dirty;
-    lookup_o.victim_part  = victim.part;
-    lookup_o.victim_line  = line_of(slice_index_i, op_i.set, key_tag(victim.key, HAS_STAMP),
-                                    SLICE_BITS);
+    lookup_o.victim_line  = line_of(slice_index_i, op_i.set, victim_tag, SLICE_BITS);
     lookup_o.line_wait    = |hazard_i.parked;
     for (int entry = REPLAYS - 1; entry >= 0; entry--) begin
       if (youngest_parked[entry]) lookup_o.line_entry = REPLAY_W'(entry);
@@ -192,5 +280,6 @@ module slc_tagpipe_lookup
 
   // ASSERTIONS
   `SLC_ASSERT(one_way_per_line_a, valid_i && op_reads_tags(op_i.op) |-> $onehot0(hit_ways))
+  `SLC_ASSERT(one_victim_a, valid_i |-> $onehot(victim_select))
 
 endmodule
