@@ -80,13 +80,26 @@ free list), when the slice is limited by its data path and not by issue. A
 read hit that is not held takes no extra cycle.
 
 The per-way work is placed as follows. T3 holds the tag compare, and next
-to it the dead, stale and restamp tests, which compare the 2-bit stamp with
-a per-partition value selected by the entry's partition, and the flush
-match. The range test of a flush is two 35-bit magnitude compares per way,
-in parallel, against ``base`` and a registered ``base + lines``, after the
-line rebuild (an XOR fold of the tag for the slice hash). The pick of the
-lowest matching way, the read of its entry and the rebuild of its line
-address for the commit record are done at T4, off the decision path.
+to it the dead, stale and restamp tests and the flush match. For the epoch
+tests we first derive seven bits per partition: its view and the walk's
+previous epoch (2 bits each), decay on, decay on and armed, and whether the
+walk moves its epoch. Each way selects the bits of its owner with a one-hot
+AND-OR and compares them with its 2-bit stamp.
+
+The range test of a flush compares only the tag of each way. Within one
+set, every way with the tag of ``base`` rebuilds to the same line, so the
+set and slice bits are compared with ``base`` once and the result enters
+each way's tag compare as its carry in. The end bound is handled the same
+way. Both bounds (``base`` and the saturated ``base + lines``) are
+registered from the selector, which is held while the flush runs. A flush
+step reaches T3 at least three cycles after the start, so the registers are
+current by then.
+
+The hit and victim fields are selected with one-hot vectors (the lowest hit,
+way 0 on a miss, and the victim from ``slc_repl``), and the victim line is
+rebuilt once from the selected tag. The pick of the lowest matching way, the
+read of its entry and the rebuild of its line address for the commit record
+are done at T4, off the decision path.
 
 Hazards and holds
 -----------------

@@ -55,8 +55,8 @@ module slc_repl
 
   // MASKED PLRU WALK
   // A side with no candidate is never entered, so the walk follows the PLRU bit only
-  // where both subtrees hold candidates. Every node decides at once and each leaf ANDs
-  // the turns on its path, which keeps the walk four gates deep instead of a chain.
+  // where both subtrees hold candidates. Every node decides at once, and a leaf is picked
+  // when each turn on its path leads to it, which keeps the walk flat.
   always_comb begin
     for (int unsigned node = 0; node < WAYS - 1; node++) begin
       upper[node] = !any[2*node+1] || (any[2*node+2] && plru_i[node]);

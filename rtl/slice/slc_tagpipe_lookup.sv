@@ -55,7 +55,7 @@ module slc_tagpipe_lookup
     end
   end
 
-  // Way 0 is picked on a miss so that the hit fields keep their meaning on every op.
+  // A miss selects way 0 so that the hit fields stay defined on every op.
   always_comb begin
     logic below;
     below = 1'b0;
@@ -151,15 +151,15 @@ module slc_tagpipe_lookup
 
   // FLUSH RANGE BOUNDS
   // The bounds are registered from the held selector. A flush step reaches T3 at least
-  // three cycles after the flush starts, so the registers are always current by then.
+  // three cycles after the flush starts, so the registers are current by then.
   line_addr_t       base_q;
   logic [LA_W:0]    range_end_q;  // saturated by the extra bit
   logic [TAG_W-1:0] base_tag;
   logic [TAG_W-1:0] end_tag;
   logic [LOW_W-1:0] base_low;
   logic [LOW_W-1:0] end_low;
-  line_addr_t       base_here;
-  line_addr_t       end_here;
+  logic [LOW_W-1:0] base_here;
+  logic [LOW_W-1:0] end_here;
   logic             base_low_in;
   logic             end_low_in;
 
@@ -171,15 +171,16 @@ module slc_tagpipe_lookup
   assign {base_tag, base_low} = base_q;
   assign {end_tag, end_low}   = range_end_q[LA_W-1:0];
 
-  // Set and slice bits are common to the whole set. A way whose tag equals a bound tag has
-  // exactly the line rebuilt here, so the low compare is done once and joins the tag compare
-  // as its least significant bit.
-  assign base_here   = line_of(slice_index_i, op_i.set, MAX_TAG_W'(base_tag), SLICE_BITS);
-  assign end_here    = line_of(slice_index_i, op_i.set, MAX_TAG_W'(end_tag), SLICE_BITS);
-  assign base_low_in = base_here[LOW_W-1:0] >= base_low;
-  assign end_low_in  = end_here[LOW_W-1:0] < end_low;
+  // A way whose tag equals a bound's tag rebuilds to the line built here, so the set and
+  // slice bits are compared once per bound and enter the tag compares as carry in.
+  assign base_here   = LOW_W'(line_of(slice_index_i, op_i.set, MAX_TAG_W'(base_tag), SLICE_BITS));
+  assign end_here    = LOW_W'(line_of(slice_index_i, op_i.set, MAX_TAG_W'(end_tag), SLICE_BITS));
+  assign base_low_in = base_here >= base_low;
+  assign end_low_in  = end_here < end_low;
 
   // FLUSH MATCH
+  // Each bound is written as a ripple compare (a majority gate a bit), which maps to fewer
+  // cells than a magnitude compare of the tag extended by the carry in.
   logic            flush_step;
   logic [WAYS-1:0] flush_match;
 
@@ -189,11 +190,19 @@ module slc_tagpipe_lookup
     for (int unsigned way = 0; way < WAYS; way++) begin
       logic [TAG_W-1:0] line_tag;
       logic             above_base;
+      logic             above_end;
       logic             below_end;
       logic             selected;
       line_tag   = TAG_W'(way_tags[way]);
-      above_base = {line_tag, 1'b1} > {base_tag, !base_low_in};
-      below_end  = range_end_q[LA_W] || ({line_tag, 1'b0} < {end_tag, end_low_in});
+      above_base = base_low_in;
+      above_end  = !end_low_in;
+      for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
+        above_base = (line_tag[bit_index] && !base_tag[bit_index]) ||
+                     (line_tag[bit_index] && above_base) || (!base_tag[bit_index] && above_base);
+        above_end  = (line_tag[bit_index] && !end_tag[bit_index]) ||
+                     (line_tag[bit_index] && above_end) || (!end_tag[bit_index] && above_end);
+      end
+      below_end  = range_end_q[LA_W] || !above_end;
       unique case (flush_sel_i.sel)
         SEL_PART:  selected = entries_i[way].part == flush_sel_i.part;
         SEL_RANGE: selected = above_base && below_end;
@@ -239,7 +248,7 @@ module slc_tagpipe_lookup
   end
 
   // LOOKUP RECORD
-  // Hit and victim fields are picked with one-hot AND-OR selects rather than by way number.
+  // Hit and victim fields are picked with one-hot AND-OR selects.
   always_comb begin
     logic [MAX_TAG_W-1:0] victim_tag;
     lookup_o   = '0;
