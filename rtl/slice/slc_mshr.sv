@@ -59,9 +59,7 @@ module slc_mshr
 
   // FLUSH MARKS
   input  logic              flush_mark_i,
-  // verilator lint_off UNUSEDSIGNAL
-  input  flush_cmd_t        flush_sel_i,  // the operation does not change what is marked
-  // verilator lint_on UNUSEDSIGNAL
+  input  flush_cmd_t        flush_sel_i,
   output logic [MSHRS-1:0]  mshr_marked_o
 );
 
@@ -108,12 +106,10 @@ module slc_mshr
   logic       [MSHRS-1:0]              installed_q;    // install committed
   logic       [MSHRS-1:0]              dropped_q;      // install committed as a drop
   logic       [MSHRS-1:0][BEATS-1:0]   inst_read_q;
-  logic       [MSHRS-1:0]              marked_q;       // matched a flush selector at its start
 
   // Compared fields stay in flops. The rest of each entry is in the arrays further down.
   line_addr_t [MSHRS-1:0]              line_q;         // holds the set as well
   logic       [MSHRS-1:0][WAY_W-1:0]   way_q;
-  logic       [MSHRS-1:0][PART_W-1:0]  part_q;
 
   // Beat order of each target, needed in the cycle the response beat is chosen
   logic       [MSHRS-1:0][MSHR_TARGETS-1:0] first_beat_q;
@@ -413,32 +409,11 @@ module slc_mshr
   assign free_valid_o = first_taken ? second_valid_q : first_valid_q;
   assign free_index_o = first_taken ? second_index_q : first_index_q;
 
-  // FLUSH SELECTOR
-  // The selector is registered in the mark cycle with the range end precomputed, and entries
-  // are compared in the next cycle. The output ORs in that compare, so a mark shows in the same
-  // cycle as it would from a compare in the mark cycle.
-  logic              mark_pending_q;
-  logic [MSHRS-1:0]  mark_candidates_q;
-  logic [MSHRS-1:0]  mark_candidates;
-  logic [MSHRS-1:0]  mark_new;
-  flush_sel_e        mark_sel_q;
-  logic [PART_W-1:0] mark_part_q;
-  logic [WAYS-1:0]   mark_ways_q;
-  line_addr_t        mark_base_q;
-  logic [LA_W:0]     mark_end_q;       // base plus lines, one bit wider
-
-  function automatic logic flush_selects(line_addr_t line, logic [WAY_W-1:0] way,
-                                         logic [PART_W-1:0] part);
-    unique case (mark_sel_q)
-      SEL_PART:  return part == mark_part_q;
-      SEL_RANGE: return line >= mark_base_q && {1'b0, line} < mark_end_q;
-      SEL_WAY:   return mark_ways_q[way];
-      default:   return 1'b0;
-    endcase
-  endfunction
-
+  // FLUSH MARKS
   // An allocation committed in the mark cycle is a candidate too, because its tag is already in
   // the set as fill-pending and the sweep would pass it by.
+  logic [MSHRS-1:0] mark_candidates;
+
   always_comb begin
     for (int unsigned entry = 0; entry < MSHRS; entry++) begin
       mark_candidates[entry] =
@@ -446,31 +421,27 @@ module slc_mshr
            !(commit_install && commit_i.mshr == MSHR_W'(entry))) ||
           (commit_alloc && commit_i.mshr == MSHR_W'(entry) &&
            commit_i.outcome != OUT_RD_MISS_NOALLOC);
-      mark_new[entry] = mark_pending_q && mark_candidates_q[entry] &&
-                        flush_selects(line_q[entry], way_q[entry], part_q[entry]);
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mark_pending_q <= 1'b0;
-    end else begin
-      mark_pending_q <= flush_mark_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (flush_mark_i) begin
-      mark_candidates_q <= mark_candidates;
-      mark_sel_q        <= flush_sel_i.sel;
-      mark_part_q       <= flush_sel_i.part;
-      mark_ways_q       <= flush_sel_i.ways;
-      mark_base_q       <= flush_sel_i.base;
-      mark_end_q        <= {1'b0, flush_sel_i.base} + {1'b0, flush_sel_i.lines};
-    end
-  end
-
-  assign mshr_marked_o = marked_q | mark_new;
+  slc_mshr_mark u_mark (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .flush_mark_i   (flush_mark_i),
+    .flush_sel_i    (flush_sel_i),
+    .candidates_i   (mark_candidates),
+    .alloc_i        (commit_alloc),
+    .alloc_index_i  (commit_i.mshr),
+    .alloc_line_i   (commit_i.line),
+    .alloc_way_i    (commit_i.way),
+    .alloc_part_i   (commit_i.part),
+    .sent_i         (install_fire),
+    .sent_index_i   (select_index_q),
+    .install_i      (commit_install),
+    .install_index_i(commit_i.mshr),
+    .retire_i       (retire),
+    .marked_o       (mshr_marked_o)
+  );
 
   // ENTRY UPDATE
   for (genvar entry = 0; entry < MSHRS; entry++) begin : gen_entry
@@ -510,7 +481,6 @@ module slc_mshr
         installed_q[entry]  <= 1'b0;
         dropped_q[entry]    <= 1'b0;
         inst_read_q[entry]  <= '0;
-        marked_q[entry]     <= 1'b0;
       end else begin
         // Allocation
         if (alloc) begin
@@ -532,13 +502,6 @@ module slc_mshr
         end else if (retire[entry]) begin
           valid_q[entry] <= 1'b0;
           open_q[entry]  <= 1'b0;
-        end
-
-        // Flush marks
-        if (mark_new[entry]) begin
-          marked_q[entry] <= 1'b1;
-        end else if (retire[entry]) begin
-          marked_q[entry] <= 1'b0;
         end
 
         // Secondary misses and install commit
@@ -595,7 +558,6 @@ module slc_mshr
       if (alloc) begin
         line_q[entry] <= commit_i.line;
         way_q[entry]  <= commit_i.way;
-        part_q[entry] <= commit_i.part;
       end
       if (target_write && mine) begin
         first_beat_q[entry][target_write_index] <= commit_first_beat;
@@ -784,7 +746,7 @@ module slc_mshr
 
   `SLC_ASSERT(open_lines_unique_a, !open_line_shared())
   `SLC_ASSERT(alloc_free_entry_a, commit_alloc |-> !valid_q[commit_i.mshr])
-  `SLC_ASSERT(marked_valid_a, (marked_q & ~valid_q) == '0)
+  `SLC_ASSERT(marked_valid_a, (mshr_marked_o & ~valid_q) == '0)
   `SLC_ASSERT(alloc_unique_line_a, commit_alloc |-> !cam_line_open(commit_i.line))
   `SLC_ASSERT(rd_merge_open_a,
               commit_rd_merge |-> valid_q[commit_i.mshr] && open_q[commit_i.mshr] &&

@@ -8,6 +8,7 @@ slc_tagpipe_commit.sv
 slc_tagpipe.sv
 slc_maint.sv
 slc_mshr_buf.sv
+slc_mshr_mark.sv
 slc_mshr.sv
 slc_wb_queue.sv
 slc_wb.sv

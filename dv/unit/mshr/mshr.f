@@ -4,5 +4,6 @@ rtl/common/slc_fifo.sv
 rtl/common/slc_rr_arb.sv
 rtl/common/slc_ram_1r1w.sv
 rtl/slice/slc_mshr_buf.sv
+rtl/slice/slc_mshr_mark.sv
 rtl/slice/slc_mshr.sv
 dv/unit/mshr/tb_mshr.sv

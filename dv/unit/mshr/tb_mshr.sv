@@ -5,6 +5,7 @@ module tb_mshr;
   localparam int unsigned Lines = 8;
   localparam int unsigned Ops = 6000;
   localparam int unsigned Watchdog = 400000;
+  localparam int unsigned MarkSettle = 2 * MSHRS + 2;  // cycles from a mark until every entry is compared
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -207,6 +208,8 @@ module tb_mshr;
   int cov_merge_before_fill, cov_merge_after_fill, cov_reverse_fill;
   int cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw;
   int cov_marked;
+  int cov_marked_install;
+  int last_mark = -int'(MarkSettle);
 
   function automatic void fail(string msg);
     errors++;
@@ -481,12 +484,27 @@ module tb_mshr;
     return cmd;
   endfunction
 
+  // Marks may show late while the entries are being compared after a mark, but never wrongly
   task automatic check_marks();
+    automatic bit settled = cycle >= last_mark + int'(MarkSettle);
     for (int i = 0; i < MSHRS; i++) begin
-      if (mshr_marked[i] != (entries[i] != null && entries[i].marked)) begin
+      automatic bit expected = entries[i] != null && entries[i].marked;
+      if (settled ? mshr_marked[i] != expected : mshr_marked[i] && !expected) begin
         fail($sformatf("entry %0d mark %0d", i, mshr_marked[i]));
       end
     end
+  endtask
+
+  // The flush engine reads the mark of an installing entry in the cycle of its install commit
+  task automatic check_install_mark(commit_t op);
+    automatic entry_m entry;
+    if (!op.valid || op.op != OP_INSTALL) return;
+    entry = entries[op.mshr];
+    if (entry == null) return;
+    if (mshr_marked[op.mshr] != entry.marked) begin
+      fail($sformatf("entry %0d mark %0d at its install commit", op.mshr, mshr_marked[op.mshr]));
+    end
+    if (entry.marked && cycle < last_mark + int'(MarkSettle)) cov_marked_install++;
   endtask
 
   task automatic check_retire(int index);
@@ -589,7 +607,7 @@ module tb_mshr;
       end
 
       // a flush mark now and then, with a fresh selector
-      flush_mark = $urandom_range(0, 99) == 0;
+      flush_mark = cycle >= last_mark + int'(MarkSettle) && $urandom_range(0, 99) == 0;
       if (flush_mark) flush_sel = random_selector();
 
       #1;
@@ -614,10 +632,12 @@ module tb_mshr;
         commit = pick_op(candidate);
       end
       #1;
+      check_install_mark(commit);
       take_commit(commit);
 
       // The allocation of this cycle is marked too; an install committing now is closed already.
       if (flush_mark) begin
+        last_mark = cycle;
         foreach (entries[i]) begin
           if (entries[i] != null && entries[i].open && !entries[i].noalloc &&
               flush_selects(flush_sel, entries[i])) begin
@@ -690,7 +710,9 @@ module tb_mshr;
           if (install.dirty != entry.dirty) fail("install dirty");
           if (install.error != entry.error) fail("install error");
           entry.installing = 1'b1;
-          install_due.push_back(cycle + $urandom_range(1, 8));
+          // The tag pipeline commits an install five cycles after taking it at the earliest,
+          // and the flush marks need two.
+          install_due.push_back(cycle + $urandom_range(2, 8));
           install_index.push_back(entry.index);
         end
       end
@@ -734,10 +756,11 @@ module tb_mshr;
     $display("coverage: error_drop %0d error_dirty %0d closed_realloc %0d poison_rsp %0d withdraw %0d marked %0d",
              cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw,
              cov_marked);
+    $display("coverage: marked_install %0d", cov_marked_install);
     if (cov_rd_merge == 0 || cov_wr_merge == 0 || cov_targets_full == 0 || cov_noalloc == 0 ||
         cov_single_beat == 0 || cov_merge_before_fill == 0 || cov_merge_after_fill == 0 ||
         cov_reverse_fill == 0 || cov_error_drop == 0 || cov_error_dirty == 0 ||
-        cov_closed_realloc == 0 || cov_poison_rsp == 0 || cov_marked == 0) begin
+        cov_closed_realloc == 0 || cov_poison_rsp == 0 || cov_marked == 0 || cov_marked_install == 0) begin
       fail("a required case was not reached");
     end
     if (errors == 0) $display("RESULT: PASS");
