@@ -344,6 +344,8 @@ module slc_mshr
   // RETIREMENT
   // Only merges, installs and parks hold the retirement of the entry they name. Maintenance
   // commits carry a zero entry field, and a walker burst would otherwise hold entry 0 for a pass.
+  logic [MSHRS-1:0] ready;
+  logic [MSHRS-1:0] release_q;
   logic [MSHRS-1:0] retire;
   logic             commit_names_entry;
 
@@ -352,15 +354,34 @@ module slc_mshr
 
   always_comb begin
     for (int unsigned entry = 0; entry < MSHRS; entry++) begin
-      retire[entry] = valid_q[entry] && (&filled_q[entry]) && owed_q[entry] == '0 &&
-                      served_q[entry] == count_q[entry] &&
-                      (noalloc_q[entry] ||
-                       (installed_q[entry] && (dropped_q[entry] || (&inst_read_q[entry])))) &&
-                      !(commit_names_entry && commit_i.mshr == MSHR_W'(entry));
+      ready[entry] = valid_q[entry] && (&filled_q[entry]) && owed_q[entry] == '0 &&
+                     served_q[entry] == count_q[entry] &&
+                     (noalloc_q[entry] ||
+                      (installed_q[entry] && (dropped_q[entry] || (&inst_read_q[entry])))) &&
+                     !(commit_names_entry && commit_i.mshr == MSHR_W'(entry)) &&
+                     !release_q[entry];
     end
   end
 
-  assign freed_o = retire;
+  // The release goes out from a register, a cycle after the entry is ready, to keep the commit
+  // record off the path into the replay wake. A read merge that the tag pipeline decided before
+  // seeing the release can still commit into a no-allocate entry in that cycle. The entry then
+  // stays valid but closed, serves the target and is released again later.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      release_q <= '0;
+    end else begin
+      release_q <= ready;
+    end
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < MSHRS; entry++) begin
+      retire[entry] = release_q[entry] && !(commit_rd_merge && commit_i.mshr == MSHR_W'(entry));
+    end
+  end
+
+  assign freed_o = release_q;
 
   // FREE ENTRY
   // The two lowest free entries of the next cycle are kept in registers. The entry that
@@ -499,8 +520,8 @@ module slc_mshr
           installed_q[entry]  <= 1'b0;
           dropped_q[entry]    <= 1'b0;
           inst_read_q[entry]  <= '0;
-        end else if (retire[entry]) begin
-          valid_q[entry] <= 1'b0;
+        end else if (release_q[entry]) begin
+          valid_q[entry] <= !retire[entry];
           open_q[entry]  <= 1'b0;
         end
 
@@ -778,6 +799,9 @@ module slc_mshr
               install_valid_o && !install_ready_i |=> select_valid_q &&
                                                        $stable(select_index_q))
   `SLC_ASSERT(target_port_a, commit_rd_merge |-> 32'(commit_i.port) < NUM_PORTS)
+  `SLC_ASSERT(release_merge_a,
+              commit_names_entry && release_q[commit_i.mshr] |->
+                  (commit_rd_merge && noalloc_q[commit_i.mshr]) || commit_i.outcome == OUT_PARK)
 
   function automatic logic cam_line_open(line_addr_t line);
     for (int unsigned entry = 0; entry < MSHRS; entry++) begin

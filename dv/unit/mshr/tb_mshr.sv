@@ -209,6 +209,7 @@ module tb_mshr;
   int cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw;
   int cov_marked;
   int cov_marked_install;
+  int cov_release_merge;
   int last_mark = -int'(MarkSettle);
 
   function automatic void fail(string msg);
@@ -516,6 +517,13 @@ module tb_mshr;
     if (entry.filled != 2'b11 || entry.owed != 0) fail("retired before fill and merges");
     if (!entry.noalloc && !entry.installed) fail("retired before install");
     if (entry.installed && !entry.dropped && entry.inst_read != 2'b11) fail("retired before install reads");
+    // A read merge committed in the cycle of the release keeps the entry, closed, for its target
+    if (commit.valid && commit.outcome == OUT_RD_MERGE && int'(commit.mshr) == index) begin
+      if (!entry.noalloc) fail("read merge into a released allocating entry");
+      entry.open = 1'b0;
+      cov_release_merge++;
+      return;
+    end
     entries[index] = null;
   endtask
 
@@ -756,11 +764,12 @@ module tb_mshr;
     $display("coverage: error_drop %0d error_dirty %0d closed_realloc %0d poison_rsp %0d withdraw %0d marked %0d",
              cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw,
              cov_marked);
-    $display("coverage: marked_install %0d", cov_marked_install);
+    $display("coverage: marked_install %0d release_merge %0d", cov_marked_install, cov_release_merge);
     if (cov_rd_merge == 0 || cov_wr_merge == 0 || cov_targets_full == 0 || cov_noalloc == 0 ||
         cov_single_beat == 0 || cov_merge_before_fill == 0 || cov_merge_after_fill == 0 ||
         cov_reverse_fill == 0 || cov_error_drop == 0 || cov_error_dirty == 0 ||
-        cov_closed_realloc == 0 || cov_poison_rsp == 0 || cov_marked == 0 || cov_marked_install == 0) begin
+        cov_closed_realloc == 0 || cov_poison_rsp == 0 || cov_marked == 0 || cov_marked_install == 0 ||
+        cov_release_merge == 0) begin
       fail("a required case was not reached");
     end
     if (errors == 0) $display("RESULT: PASS");
