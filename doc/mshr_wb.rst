@@ -22,12 +22,13 @@ Array               Size      Contents
 Targets             96 x 9    Port, read return slot and exclusive flag
 Install place       24 x 52   Line, set, way and partition
 Fill place          24 x 52   The same, for the fill error event
+Mark place          24 x 42   Line, way and partition, for the flush marks
 Fill queue          32 x 40   Fill requests in allocation order
 Line buffer         48 x 300  One word per entry and beat (below)
 ==================  ========  ===========================================
 
-We keep two copies of the place because the install request and the error
-event read it at unrelated times. The install place and the head of the fill
+We keep three copies of the place because the install request, the error
+event and the flush mark compare read it at unrelated times. The install place and the head of the fill
 queue are read again in every cycle, so their words stay valid while the
 request waits. A fill request pushed into the word that is being read in the
 same cycle is taken from a bypass register instead, because that read returns
@@ -70,9 +71,11 @@ Life cycle
    install back for as long as the stream lasts. Its commit
    (``OUT_INSTALL`` or ``OUT_INSTALL_DROP``) closes the entry, and after
    ``OUT_INSTALL`` the data array reads both beats through ``inst_rd_*``.
-#. **Retire.** The entry frees when every target beat has been read out of
-   the buffer (up to two beats may still wait in the output queue), and when the install has committed and both install reads are
-   taken (or the install was a drop). ``freed_o`` pulses in that cycle.
+#. **Retire.** The entry is ready to free when every target beat has been
+   read out of the buffer (up to two beats may still wait in the output
+   queue), and when the install has committed and both install reads are
+   taken (or the install was a drop). ``freed_o`` pulses from a register in
+   the next cycle, which is the last cycle the entry is valid.
 
 A no-allocate entry skips the install and stays matchable until it retires.
 The write merge rule of the tag pipeline means a no-allocate entry never takes
@@ -180,12 +183,12 @@ its own response beats or install reads.
 Flush marks
 ~~~~~~~~~~~
 
-In the cycle ``flush_mark_i`` is asserted, every allocating entry that is
-still open and matches ``flush_sel_i`` sets its mark. An allocation that
-``commit_i`` carries in that cycle is checked as well, because its tag is
+A flush marks every allocating entry that is still open and matches
+``flush_sel_i`` in the cycle ``flush_mark_i`` is asserted. An allocation that
+``commit_i`` carries in that cycle is a candidate as well, because its tag is
 already in the set as fill-pending and the sweep would pass it by. An entry
-whose install commits in the mark cycle is not marked, since its line is
-then in the tag array for the sweep to find.
+whose install commits in the mark cycle is not marked, since its line is then
+in the tag array for the sweep to find.
 
 =========  ===============================================================
 Selector   Entry selected
@@ -196,27 +199,47 @@ WAY        bit ``way`` of ``ways`` is set, for the way the entry will fill
 =========  ===============================================================
 
 The flush operation does not change what is marked, and no-allocate entries
-are never marked. A mark clears when its entry retires, so
-``mshr_marked_o`` stays set from the mark until after the install commit.
+are never marked. A mark clears when its entry retires.
 
-To keep the range compare off the input path, the selector is registered in
-the mark cycle together with the range end (``base + lines``, 35 bits), and
-the open entries of that cycle are kept as candidates. The candidates are
-compared in the next cycle, and ``mshr_marked_o`` includes the result in that
-same cycle, so a mark is visible exactly when a compare in the mark cycle
-would have shown it. The comparison uses two 34-bit magnitude compares per
-entry (``base <= line`` and ``line < base + lines``), which is the same
-selection as the table above.
+The candidates are compared one per cycle in ``slc_mshr_mark``. The selector
+is registered in the mark cycle with the range end (``base + lines``, 35
+bits), and one shared pair of magnitude compares reads the place of each
+candidate from the mark place array. A flush takes far longer than the
+compare, so the flush engine sees no difference at ``mshr_marked_o != 0``.
+The one place where it reads a single mark early is the install commit of a
+marked entry, which pushes a revisit of its set. To keep that exact, the
+entries whose install ops the tag pipeline has taken are queued in order
+(installs commit in that order), and the next one to commit is compared
+ahead of the scan. Its mark therefore shows by the commit cycle.
+
+The compare obeys these rules, which the testbench checks:
+
+- A mark never shows for an entry that the selector does not choose.
+- Every mark shows within ``2 * MSHRS + 2`` cycles (50) of the mark cycle,
+  because each candidate is read at most once ahead of the scan.
+- At an install commit the mark of that entry is exact.
+- ``flush_mark_i`` is not asserted again within those 50 cycles. The flush
+  engine asserts it once per flush, and the sweep alone takes 1,024 cycles.
+- An install commits at least two cycles after its handshake. The tag
+  pipeline takes five (T1 to T4 and the commit register).
 
 Timing relations the slice relies on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``freed_o[i]`` is asserted in the last cycle entry *i* is valid. It is
-  never asserted in a cycle in which a merge, install or park on
-  ``commit_i`` names entry *i*, so a merge that the tag pipeline decided while
-  the entry was still valid is always taken. Other commits, walk and flush
-  steps among them, carry entry 0 in that field and do not hold retirement.
-  The tag pipeline must treat a pulse seen between T1 and T4 as a CAM miss.
+- ``freed_o`` comes straight from a register, so the commit record does not
+  reach the replay wake through the MSHR. ``freed_o[i]`` is asserted in the
+  last cycle entry *i* is valid, one cycle after the entry became ready. A
+  merge, install or park that ``commit_i`` names in the ready cycle holds
+  the release. Other commits, walk and flush steps among them, carry entry 0
+  in that field and do not hold it.
+- The tag pipeline decides the op that commits in the release cycle without
+  seeing the pulse. Only two such commits can name the entry. A park is woken
+  by the pulse in the same cycle. A read merge into a no-allocate entry is
+  taken, and the entry then stays valid but closed, serves that target and
+  pulses ``freed_o`` again when it retires. The early pulse costs at most a
+  replay. ``release_merge_a`` checks that no other commit names a released
+  entry.
+- The tag pipeline must treat a pulse seen between T1 and T4 as a CAM miss.
 - After the install commit of an entry is accepted at T0, no op on its set
   commits before the install (same-set interlock), so the ``dirty`` bit seen
   at the handshake is final. ``wr_merge_no_reads_a`` fires if a write merges
@@ -327,9 +350,12 @@ Verification notes
 - The MSHR unit testbench runs the MSHR against a line-level model with random
   merges, error fills (with and without merged writes), fill beats in either
   order, merges before and after the fill, and beat masks. About one cycle in
-  a hundred also raises ``flush_mark_i`` with a random selector, and the marks
-  are compared every cycle with the entries the model selects. It fails if
-  any of these cases, marks included, is not reached.
+  a hundred also raises ``flush_mark_i`` with a random selector (at most one
+  per 50 cycles). The marks are compared every cycle with the entries the
+  model selects, exactly from 50 cycles after the mark, and exactly at every
+  install commit. It fails if any of these cases is not reached, marks at an
+  install commit during the compare and a read merge in the release cycle
+  included.
 - The write-back testbench covers victims, write-arounds with strobes,
   forwards committed four cycles after their lookup (some after the B
   response), B errors and poison. It compares ``wb_busy_o`` with the model
