@@ -77,7 +77,7 @@ Life cycle
    taken (or the install was a drop). ``freed_o`` pulses from a register in
    the next cycle, which is the last cycle the entry is valid.
 
-A no-allocate entry skips the install and stays matchable until it retires.
+A no-allocate entry skips the install and stays matchable until its release.
 The write merge rule of the tag pipeline means a no-allocate entry never takes
 a write, because its primary op is a read.
 
