@@ -69,7 +69,6 @@ module slc_data
   localparam int unsigned WdbEntries = WDB_LINES * BEATS;
   localparam int unsigned WdbAddrW = $clog2(WdbEntries);
   localparam int unsigned WdbLineW = (WDB_LINES > 1) ? $clog2(WDB_LINES) : 1;
-  localparam int unsigned OpqPtrW = (OPQ_DEPTH > 1) ? $clog2(OPQ_DEPTH) : 1;
   localparam int unsigned OpqCountW = $clog2(OPQ_DEPTH + 1);
 
   // OP RECORD
@@ -187,10 +186,8 @@ module slc_data
   logic [1:0] inst_got_q;     // install beats written
 
   // OP QUEUE
-  data_op_t             opq_q [OPQ_DEPTH];
-  logic [OpqPtrW-1:0]   opq_head_q;
-  logic [OpqPtrW-1:0]   opq_tail_q;
-  logic [OpqCountW-1:0] opq_count_q;
+  logic [OpqCountW-1:0] opq_count;
+  data_op_t             queued;
   data_op_t             incoming;
   logic                 incoming_valid;
   logic                 opq_push;
@@ -213,9 +210,8 @@ module slc_data
 
   // A commit arriving on an empty queue is worked on in the same cycle, and is only
   // stored when it needs more than that cycle.
-  assign front       = (opq_count_q != '0) ? opq_q[opq_head_q] : incoming;
-  assign front_valid = (opq_count_q != '0) || incoming_valid;
-  assign second      = opq_q[opq_next(opq_head_q)];
+  assign front       = (opq_count != '0) ? queued : incoming;
+  assign front_valid = (opq_count != '0) || incoming_valid;
 
   // A hit read waiting for room in its port queue lets a hit read for another port pass.
   // Two reads can swap without changing what either returns.
@@ -228,45 +224,42 @@ module slc_data
     end
   end
 
-  assign skip_now   = !alt_q && (opq_count_q >= OpqCountW'(2)) && !step_q && !rsp_hold_i &&
+  assign skip_now   = !alt_q && (opq_count >= OpqCountW'(2)) && !step_q && !rsp_hold_i &&
                       (front.kind == DOP_READ) && !front.victim && !front_room &&
                       (second.kind == DOP_READ) && !second.victim && second_room;
   assign use_second = alt_q || skip_now;
   assign head       = use_second ? second : front;
   assign head_valid = use_second || front_valid;
-  assign opq_push   = incoming_valid && !((opq_count_q == '0) && op_done);
-  assign opq_pop    = (opq_count_q != '0) && op_done;
+  assign opq_push   = incoming_valid && !((opq_count == '0) && op_done);
+  assign opq_pop    = (opq_count != '0) && op_done;
 
   // Registered so the tag pipeline's hold does not depend on this cycle's commit.
-  assign data_ready_o = (opq_count_q < OpqCountW'(OPQ_DEPTH - 1));
-
-  function automatic logic [OpqPtrW-1:0] opq_next(logic [OpqPtrW-1:0] ptr);
-    return (ptr == OpqPtrW'(OPQ_DEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
+  assign data_ready_o = (opq_count < OpqCountW'(OPQ_DEPTH - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alt_q       <= 1'b0;
-      opq_head_q  <= '0;
-      opq_tail_q  <= '0;
-      opq_count_q <= '0;
-    end else begin
-      if (op_done) begin
-        alt_q <= 1'b0;
-      end else if (use_second && uop_go) begin
-        alt_q <= 1'b1;
-      end
-      if (opq_push) opq_tail_q <= opq_next(opq_tail_q);
-      if (opq_pop) opq_head_q <= opq_next(opq_head_q);
-      opq_count_q <= opq_count_q + OpqCountW'(opq_push) - OpqCountW'(opq_pop);
+      alt_q <= 1'b0;
+    end else if (op_done) begin
+      alt_q <= 1'b0;
+    end else if (use_second && uop_go) begin
+      alt_q <= 1'b1;
     end
   end
 
-  // The second op leaves from the middle: the first moves up into its place.
-  always_ff @(posedge clk_i) begin
-    if (opq_push) opq_q[opq_tail_q] <= incoming;
-    if (opq_pop && use_second) opq_q[opq_next(opq_head_q)] <= opq_q[opq_head_q];
-  end
+  slc_data_opq #(
+    .T     (data_op_t),
+    .DEPTH (OPQ_DEPTH)
+  ) u_opq (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_i       (opq_push),
+    .push_data_i  (incoming),
+    .pop_i        (opq_pop),
+    .pop_second_i (use_second),
+    .count_o      (opq_count),
+    .first_o      (queued),
+    .second_o     (second)
+  );
 
   // PIPELINE STATE
   // S0 picks a beat and loads the bank access flops, A is the macro access, S1 takes
@@ -274,8 +267,6 @@ module slc_data
   // after.
   typedef struct packed {
     uop_e                  uop;
-    logic [BankW-1:0]      bank;
-    logic [RowW-1:0]       row;
     logic                  beat;
     logic                  last;       // last beat of its phase
     logic                  blank;
@@ -419,8 +410,9 @@ module slc_data
   assign a_writes  = a_valid_q && (a_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   assign s1_writes = s1_valid_q && (s1_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   assign bank_free = !(w_valid_q && (w_bank_q == head_bank)) &&
-                     !(s1_writes && (s1_q.bank == head_bank)) &&
-                     !(a_writes && (a_q.bank == head_bank) && (a_q.row == uop_row));
+                     !(s1_writes && (s1_q.set[BankW-1:0] == head_bank)) &&
+                     !(a_writes && (a_q.set == head.set) && (a_q.way == head.way) &&
+                       (a_q.beat == uop_beat));
 
   assign port_room = use_second ? second_room : front_room;
 
@@ -441,7 +433,7 @@ module slc_data
 
   // The line buffer is read from the cycle after the install commit, when the MSHR has
   // registered the close.
-  assign inst_rd_valid_o = (opq_count_q != '0) && (head.kind == DOP_INSTALL) && !in_victim &&
+  assign inst_rd_valid_o = (opq_count != '0) && (head.kind == DOP_INSTALL) && !in_victim &&
                            (inst_sent_q < 2'd2) &&
                            ((inst_sent_q != '0) || (!a_valid_q && !s1_valid_q && !w_valid_q));
   assign inst_rd_mshr_o  = head.mshr;
@@ -487,8 +479,6 @@ module slc_data
   always_comb begin
     s0_stage          = '0;
     s0_stage.uop      = uop;
-    s0_stage.bank     = head_bank;
-    s0_stage.row      = uop_row;
     s0_stage.beat     = uop_beat;
     s0_stage.last     = uop_last_beat;
     s0_stage.blank    = uop_blank;
@@ -560,8 +550,6 @@ module slc_data
   // STAGE 1 OUTPUTS
   logic s1_reads_bank;
   logic s1_fire;
-  logic s1_any_ce;
-  logic s1_any_ue;
   logic s1_fresh;
   logic [BEAT_W-1:0]         read_data;
   logic [WORDS_PER_BEAT-1:0][DATA_CHECK_W-1:0] read_syndrome;
@@ -583,8 +571,6 @@ module slc_data
 
   assign s1_reads_bank = s1_q.uop inside {UOP_READ, UOP_VICTIM, UOP_RMW, UOP_RCW};
   assign s1_fresh      = s1_valid_q && !s1_copied_q;
-  assign s1_any_ce     = s1_reads_bank && (|read_ce);
-  assign s1_any_ue     = s1_reads_bank && (|read_ue);
 
   assign wr_valid_o    = s1_valid_q && (s1_q.uop inside {UOP_VICTIM, UOP_AROUND});
   assign merge_valid_o = s1_valid_q && (s1_q.uop == UOP_MERGE);
@@ -677,8 +663,8 @@ module slc_data
 
   always_ff @(posedge clk_i) begin
     if (s1_to_w || s1_copy) begin
-      w_bank_q   <= s1_q.bank;
-      w_row_q    <= s1_q.row;
+      w_bank_q   <= s1_q.set[BankW-1:0];
+      w_row_q    <= {s1_q.set[SET_W-1:BankW], s1_q.way, s1_q.beat};
       w_data_q   <= merged_data;
       w_poison_q <= merged_poison;
     end else if (inst_write) begin
@@ -714,67 +700,30 @@ module slc_data
   );
 
   // ERROR EVENTS
-  logic [DATA_CHECK_W-1:0] first_ue_syndrome;
-  logic [DATA_CHECK_W-1:0] first_ce_syndrome;
-
-  always_comb begin
-    first_ue_syndrome = '0;
-    first_ce_syndrome = '0;
-    for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
-      if (read_ue[word]) first_ue_syndrome = read_syndrome[word];
-      if (read_ce[word]) first_ce_syndrome = read_syndrome[word];
-    end
-  end
-
-  // Events are taken in the first S1 cycle, while the bank word is good. A rewrite does
-  // not log again the error that requested it, but a scrub logs what it finds.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_evt_o <= '0;
-    end else begin
-      err_evt_o.valid    <= s1_fresh &&
-                            (s1_any_ue || (s1_any_ce && (s1_q.uop != UOP_RCW || s1_q.scrub)));
-      err_evt_o.kind     <= s1_any_ue ? ERR_DATA_UE : ERR_DATA_CE;
-      err_evt_o.set      <= s1_q.set;
-      err_evt_o.way      <= s1_q.way;
-      err_evt_o.line     <= s1_q.line;
-      err_evt_o.syndrome <= s1_any_ue ? first_ue_syndrome : first_ce_syndrome;
-    end
-  end
-
-  // Rewrite requests are dropped while two are waiting. The error stays corrected on
-  // every read and is logged again, so nothing is lost but the early repair.
-  rcw_req_t rcw_push_data;
-  logic     rcw_push;
-  logic     rcw_push_ready;
-
-  assign rcw_push           = s1_fire && (s1_q.uop == UOP_READ) && s1_any_ce;
-  assign rcw_push_data.set  = s1_q.set;
-  assign rcw_push_data.way  = s1_q.way;
-  assign rcw_push_data.line = s1_q.line;
-
-  slc_fifo #(
-    .T     (rcw_req_t),
-    .DEPTH (2)
-  ) u_rcw_fifo (
+  slc_data_err u_err (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .push_valid_i (rcw_push && rcw_push_ready),
-    .push_ready_o (rcw_push_ready),
-    .push_data_i  (rcw_push_data),
-    .pop_valid_o  (rcw_valid_o),
-    .pop_ready_i  (rcw_ready_i),
-    .pop_data_o   (rcw_o),
-    // verilator lint_off PINCONNECTEMPTY
-    // Only the full flag of the rewrite FIFO matters.
-    .count_o      ()
-    // verilator lint_on PINCONNECTEMPTY
+    .fresh_i      (s1_fresh),
+    .fire_i       (s1_fire),
+    .reads_bank_i (s1_reads_bank),
+    .hit_read_i   (s1_q.uop == UOP_READ),
+    .rewrite_i    (s1_q.uop == UOP_RCW),
+    .scrub_i      (s1_q.scrub),
+    .set_i        (s1_q.set),
+    .way_i        (s1_q.way),
+    .line_i       (s1_q.line),
+    .syndrome_i   (read_syndrome),
+    .ce_i         (read_ce),
+    .ue_i         (read_ue),
+    .rcw_valid_o  (rcw_valid_o),
+    .rcw_ready_i  (rcw_ready_i),
+    .rcw_o        (rcw_o),
+    .err_evt_o    (err_evt_o)
   );
 
   assign idle_o = !head_valid && !a_valid_q && !s1_valid_q && !w_valid_q;
 
   // ASSERTIONS
-  `SLC_ASSERT(opq_overflow_a, opq_push |-> (opq_count_q < OpqCountW'(OPQ_DEPTH)))
   `SLC_ASSERT(inst_data_expected_a,
               inst_rd_data_valid_i |-> head_valid && (head.kind == DOP_INSTALL) &&
                                        (inst_got_q < inst_sent_q))

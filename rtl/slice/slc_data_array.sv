@@ -30,25 +30,29 @@ module slc_data_array
   `include "slc_assert.svh"
 
   localparam int unsigned Banks = 1 << BankW;
-  localparam int unsigned Rows = 1 << RowW;
+  localparam int unsigned PartRowW = 11;         // 2048 rows, one macro deep
+  localparam int unsigned PartW = RowW - PartRowW;
+  localparam int unsigned Parts = 1 << PartW;
   localparam int unsigned BankWordW = WORDS_PER_BEAT * DATA_WORD_W;
   localparam int unsigned WordW = BEAT_W / WORDS_PER_BEAT;
 
-  logic [BankWordW-1:0]            write_word;
-  logic [Banks-1:0]                read_here;
-  logic [Banks-1:0]                write_here;
-  logic [Banks-1:0]                read_next;
+  logic [BankWordW-1:0]                       write_word;
+  logic [Banks-1:0][Parts-1:0]                read_here;
+  logic [Banks-1:0][Parts-1:0]                write_here;
+  logic [Banks-1:0][Parts-1:0]                read_next;
+  logic [Banks-1:0]                           write_bank;
 
   // MACRO INPUTS
-  // Each bank's address, request and write enable and the shared write word come
-  // straight from flops, since the address drives 32 macros.
-  logic [Banks-1:0]                req_q;
-  logic [Banks-1:0]                write_q;
-  logic [Banks-1:0][RowW-1:0]      addr_q;
-  logic [BankWordW-1:0]            wdata_q;
-  logic [Banks-1:0]                read_q;       // bank read in the last cycle
-  logic [Banks-1:0][BankWordW-1:0] bank_rdata;
-  logic [BankWordW-1:0]            read_word;
+  // Every part has its own request flop and every bank its own address and write
+  // enable flops, so nothing is decoded between the flops and the macros. The
+  // encoded write word is shared by all parts.
+  logic [Banks-1:0][Parts-1:0]                req_q;
+  logic [Banks-1:0]                           write_q;
+  logic [Banks-1:0][PartRowW-1:0]             addr_q;
+  logic [BankWordW-1:0]                       wdata_q;
+  logic [Banks-1:0][Parts-1:0]                read_q;   // part read in the last cycle
+  logic [Banks-1:0][Parts-1:0][BankWordW-1:0] part_rdata;
+  logic [BankWordW-1:0]                       read_word;
 
   // ENCODE
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_encode
@@ -63,9 +67,16 @@ module slc_data_array
   // A held read stays in its request and address. A write never goes to the bank of a
   // held read.
   for (genvar bank = 0; bank < Banks; bank++) begin : g_next
-    assign read_here[bank]  = read_i && (read_bank_i == BankW'(bank));
-    assign write_here[bank] = write_i && (write_bank_i == BankW'(bank));
-    assign read_next[bank]  = hold_i ? (req_q[bank] && !write_q[bank]) : read_here[bank];
+    assign write_bank[bank] = write_i && (write_bank_i == BankW'(bank));
+
+    for (genvar part = 0; part < Parts; part++) begin : g_part
+      assign read_here[bank][part]  = read_i && (read_bank_i == BankW'(bank)) &&
+                                      (read_row_i[RowW-1-:PartW] == PartW'(part));
+      assign write_here[bank][part] = write_bank[bank] &&
+                                      (write_row_i[RowW-1-:PartW] == PartW'(part));
+      assign read_next[bank][part]  = hold_i ? (req_q[bank][part] && !write_q[bank]) :
+                                               read_here[bank][part];
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -75,43 +86,51 @@ module slc_data_array
       read_q  <= '0;
     end else begin
       req_q   <= read_next | write_here;
-      write_q <= write_here;
-      read_q  <= req_q & ~write_q;
+      write_q <= write_bank;
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        read_q[bank] <= req_q[bank] & {Parts{!write_q[bank]}};
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     wdata_q <= write_word;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      if (write_here[bank]) begin
-        addr_q[bank] <= write_row_i;
-      end else if (!hold_i && read_here[bank]) begin
-        addr_q[bank] <= read_row_i;
+      if (write_bank[bank]) begin
+        addr_q[bank] <= write_row_i[PartRowW-1:0];
+      end else if (!hold_i && (|read_here[bank])) begin
+        addr_q[bank] <= read_row_i[PartRowW-1:0];
       end
     end
   end
 
   // BANKS
+  // A bank is four parts of 2048 rows each, so that the read select below covers
+  // the macro rows of all banks in one AND-OR.
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
-    slc_ram_sp #(
-      .WIDTH (BankWordW),
-      .DEPTH (Rows)
-    ) u_ram (
-      .clk_i   (clk_i),
-      .req_i   (req_q[bank]),
-      .we_i    (write_q[bank]),
-      .addr_i  (addr_q[bank]),
-      .wdata_i (wdata_q),
-      .rdata_o (bank_rdata[bank])
-    );
+    for (genvar part = 0; part < Parts; part++) begin : g_part
+      slc_ram_sp #(
+        .WIDTH (BankWordW),
+        .DEPTH (1 << PartRowW)
+      ) u_ram (
+        .clk_i   (clk_i),
+        .req_i   (req_q[bank][part]),
+        .we_i    (write_q[bank]),
+        .addr_i  (addr_q[bank]),
+        .wdata_i (wdata_q),
+        .rdata_o (part_rdata[bank][part])
+      );
+    end
   end
 
   // READ MUX
-  // The select is one-hot. A bank that was not read drives undefined data and is masked.
+  // The select is one-hot. A part that was not read drives undefined data and is masked.
   always_comb begin
     read_word = '0;
     for (int unsigned bank = 0; bank < Banks; bank++) begin
-      read_word = read_word | (bank_rdata[bank] & {BankWordW{read_q[bank]}});
+      for (int unsigned part = 0; part < Parts; part++) begin
+        read_word = read_word | (part_rdata[bank][part] & {BankWordW{read_q[bank][part]}});
+      end
     end
   end
 
@@ -130,6 +149,10 @@ module slc_data_array
   // ASSERTIONS
   `SLC_ASSERT(read_one_hot_a, $onehot0(read_q))
   `SLC_ASSERT(one_access_a, read_i && !hold_i && write_i |-> read_bank_i != write_bank_i)
-  `SLC_ASSERT(held_bank_not_written_a, hold_i && write_i |-> !read_next[write_bank_i])
+  `SLC_ASSERT(held_bank_not_written_a, hold_i && write_i |-> !(|read_next[write_bank_i]))
+
+  for (genvar bank = 0; bank < Banks; bank++) begin : g_check
+    `SLC_ASSERT(one_part_per_bank_a, $onehot0(req_q[bank]))
+  end
 
 endmodule

@@ -12,6 +12,8 @@ slc_mshr.sv
 slc_wb_queue.sv
 slc_wb.sv
 slc_data_array.sv
+slc_data_opq.sv
+slc_data_err.sv
 slc_data.sv
 slc_slice_req.sv
 slc_slice_rsp.sv

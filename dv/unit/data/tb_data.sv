@@ -182,21 +182,46 @@ module tb_data;
   end
 
   // BANK ACCESS FOR INJECTION
+  // Each bank is four RAMs of 2048 rows, selected by row[12:11].
   function automatic logic [287:0] bank_row(int bank, int row);
-    case (bank)
-      0: return dut.u_array.g_bank[0].u_ram.memory_q[row];
-      1: return dut.u_array.g_bank[1].u_ram.memory_q[row];
-      2: return dut.u_array.g_bank[2].u_ram.memory_q[row];
-      default: return dut.u_array.g_bank[3].u_ram.memory_q[row];
+    case (bank * 4 + (row >> 11))
+      0: return dut.u_array.g_bank[0].g_part[0].u_ram.memory_q[row & 2047];
+      1: return dut.u_array.g_bank[0].g_part[1].u_ram.memory_q[row & 2047];
+      2: return dut.u_array.g_bank[0].g_part[2].u_ram.memory_q[row & 2047];
+      3: return dut.u_array.g_bank[0].g_part[3].u_ram.memory_q[row & 2047];
+      4: return dut.u_array.g_bank[1].g_part[0].u_ram.memory_q[row & 2047];
+      5: return dut.u_array.g_bank[1].g_part[1].u_ram.memory_q[row & 2047];
+      6: return dut.u_array.g_bank[1].g_part[2].u_ram.memory_q[row & 2047];
+      7: return dut.u_array.g_bank[1].g_part[3].u_ram.memory_q[row & 2047];
+      8: return dut.u_array.g_bank[2].g_part[0].u_ram.memory_q[row & 2047];
+      9: return dut.u_array.g_bank[2].g_part[1].u_ram.memory_q[row & 2047];
+      10: return dut.u_array.g_bank[2].g_part[2].u_ram.memory_q[row & 2047];
+      11: return dut.u_array.g_bank[2].g_part[3].u_ram.memory_q[row & 2047];
+      12: return dut.u_array.g_bank[3].g_part[0].u_ram.memory_q[row & 2047];
+      13: return dut.u_array.g_bank[3].g_part[1].u_ram.memory_q[row & 2047];
+      14: return dut.u_array.g_bank[3].g_part[2].u_ram.memory_q[row & 2047];
+      default: return dut.u_array.g_bank[3].g_part[3].u_ram.memory_q[row & 2047];
     endcase
   endfunction
 
   task automatic set_bank_row(int bank, int row, logic [287:0] value);
-    case (bank)
-      0: dut.u_array.g_bank[0].u_ram.memory_q[row] = value;
-      1: dut.u_array.g_bank[1].u_ram.memory_q[row] = value;
-      2: dut.u_array.g_bank[2].u_ram.memory_q[row] = value;
-      default: dut.u_array.g_bank[3].u_ram.memory_q[row] = value;
+    case (bank * 4 + (row >> 11))
+      0: dut.u_array.g_bank[0].g_part[0].u_ram.memory_q[row & 2047] = value;
+      1: dut.u_array.g_bank[0].g_part[1].u_ram.memory_q[row & 2047] = value;
+      2: dut.u_array.g_bank[0].g_part[2].u_ram.memory_q[row & 2047] = value;
+      3: dut.u_array.g_bank[0].g_part[3].u_ram.memory_q[row & 2047] = value;
+      4: dut.u_array.g_bank[1].g_part[0].u_ram.memory_q[row & 2047] = value;
+      5: dut.u_array.g_bank[1].g_part[1].u_ram.memory_q[row & 2047] = value;
+      6: dut.u_array.g_bank[1].g_part[2].u_ram.memory_q[row & 2047] = value;
+      7: dut.u_array.g_bank[1].g_part[3].u_ram.memory_q[row & 2047] = value;
+      8: dut.u_array.g_bank[2].g_part[0].u_ram.memory_q[row & 2047] = value;
+      9: dut.u_array.g_bank[2].g_part[1].u_ram.memory_q[row & 2047] = value;
+      10: dut.u_array.g_bank[2].g_part[2].u_ram.memory_q[row & 2047] = value;
+      11: dut.u_array.g_bank[2].g_part[3].u_ram.memory_q[row & 2047] = value;
+      12: dut.u_array.g_bank[3].g_part[0].u_ram.memory_q[row & 2047] = value;
+      13: dut.u_array.g_bank[3].g_part[1].u_ram.memory_q[row & 2047] = value;
+      14: dut.u_array.g_bank[3].g_part[2].u_ram.memory_q[row & 2047] = value;
+      default: dut.u_array.g_bank[3].g_part[3].u_ram.memory_q[row & 2047] = value;
     endcase
   endtask
 
