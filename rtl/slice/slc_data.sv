@@ -70,6 +70,8 @@ module slc_data
   localparam int unsigned WdbAddrW = $clog2(WdbEntries);
   localparam int unsigned WdbLineW = (WDB_LINES > 1) ? $clog2(WDB_LINES) : 1;
   localparam int unsigned OpqCountW = $clog2(OPQ_DEPTH + 1);
+  localparam int unsigned TagW = 3;  // ops from commit to the end of S1, at most seven
+  localparam int unsigned Tags = 1 << TagW;
 
   // OP RECORD
   typedef enum logic [2:0] {
@@ -94,12 +96,17 @@ module slc_data
     logic                  crit_beat;
     logic                  excl;
     logic [PORT_W-1:0]     port;
-    logic [RB_SLOT_W-1:0]  rb_slot;
     logic [WDB_W-1:0]      wdb_slot;
     logic [MSHR_W-1:0]     mshr;
+    logic [TagW-1:0]       tag;        // entry of the S1 fields in the op RAM
+  } data_op_t;
+
+  // Fields used only in S1 wait in a small RAM instead of the queue and stage flops.
+  typedef struct packed {
+    logic [RB_SLOT_W-1:0]  rb_slot;
     logic [WB_W-1:0]       wb;
     line_addr_t            line;       // line held in the array: the victim's when there is one
-  } data_op_t;
+  } op_info_t;
 
   typedef enum logic [2:0] {
     UOP_READ   = 3'd0,
@@ -124,11 +131,8 @@ module slc_data
     op.crit_beat = record.crit_beat;
     op.excl      = record.excl;
     op.port      = record.port;
-    op.rb_slot   = record.rb_slot;
     op.wdb_slot  = record.wdb_slot;
     op.mshr      = record.mshr;
-    op.wb        = record.wb;
-    op.line      = record.line;
     unique case (record.outcome)
       OUT_RD_HIT: op.kind = DOP_READ;
       OUT_WR_HIT: begin
@@ -168,7 +172,6 @@ module slc_data
       end
       default: ;
     endcase
-    if (op.victim) op.line = record.victim_line;
     if (!record.valid) begin
       op.kind    = DOP_NONE;
       op.victim  = 1'b0;
@@ -186,6 +189,10 @@ module slc_data
   logic [1:0] inst_got_q;     // install beats written
 
   // OP QUEUE
+  logic [Tags-1:0]      tag_busy_q;
+  logic [TagW-1:0]      free_tag;
+  op_info_t             incoming_info;
+  op_info_t             s1_info;
   logic [OpqCountW-1:0] opq_count;
   data_op_t             queued;
   data_op_t             incoming;
@@ -205,7 +212,11 @@ module slc_data
   logic                 op_done;
   logic                 uop_go;
 
-  assign incoming       = decode_commit(commit_i);
+  always_comb begin
+    incoming     = decode_commit(commit_i);
+    incoming.tag = free_tag;
+  end
+
   assign incoming_valid = (incoming.kind != DOP_NONE) || incoming.victim;
 
   // A commit arriving on an empty queue is worked on in the same cycle, and is only
@@ -272,16 +283,15 @@ module slc_data
     logic                  blank;
     logic                  wdb_read;
     logic                  frees_line; // last access of an op that frees its buffer line
+    logic                  op_last;    // last access of its op
     logic                  excl;
     logic                  scrub;
     logic [PORT_W-1:0]     port;
-    logic [RB_SLOT_W-1:0]  rb_slot;
     logic [WDB_W-1:0]      wdb_slot;
     logic [MSHR_W-1:0]     mshr;
-    logic [WB_W-1:0]       wb;
     logic [SET_W-1:0]      set;
     logic [WAY_W-1:0]      way;
-    line_addr_t            line;
+    logic [TagW-1:0]       tag;
   } stage_t;
 
   logic                  freeze;
@@ -484,16 +494,15 @@ module slc_data
     s0_stage.blank    = uop_blank;
     s0_stage.wdb_read = uop_wdb_read;
     s0_stage.frees_line = uop_done && head.frees_wdb;
+    s0_stage.op_last  = uop_done;
     s0_stage.excl     = head.excl;
     s0_stage.scrub    = head.scrub;
     s0_stage.port     = head.port;
-    s0_stage.rb_slot  = head.rb_slot;
     s0_stage.wdb_slot = head.wdb_slot;
     s0_stage.mshr     = head.mshr;
-    s0_stage.wb       = head.wb;
     s0_stage.set      = head.set;
     s0_stage.way      = head.way;
-    s0_stage.line     = head.line;
+    s0_stage.tag      = head.tag;
   end
 
   // STAGES A AND S1
@@ -580,7 +589,7 @@ module slc_data
   always_comb begin
     rsp_valid_o = s1_valid_q && (s1_q.uop == UOP_READ);
     rsp_o.port   = s1_q.port;
-    rsp_o.slot   = s1_q.rb_slot;
+    rsp_o.slot   = s1_info.rb_slot;
     rsp_o.beat   = s1_q.beat;
     rsp_o.last   = s1_q.last;
     rsp_o.data   = read_data;
@@ -595,7 +604,7 @@ module slc_data
   end
 
   always_comb begin
-    wr_wb_o   = s1_q.wb;
+    wr_wb_o   = s1_info.wb;
     wr_beat_o = s1_q.beat;
     wr_o      = wdb_rdata;
     if (s1_q.uop == UOP_VICTIM) begin
@@ -699,6 +708,52 @@ module slc_data
     .poison_o       (read_poison)
   );
 
+  // OP RAM
+  // Read like the write data buffer, so the fields of S1 are good in every S1 cycle.
+  logic                info_re;
+  logic [TagW-1:0]     info_raddr;
+
+  assign incoming_info.rb_slot = commit_i.rb_slot;
+  assign incoming_info.wb      = commit_i.wb;
+  assign incoming_info.line    = incoming.victim ? commit_i.victim_line : commit_i.line;
+
+  // An op holds its entry until its last beat leaves S1, or until it is done when it
+  // has no beat left to issue (an install). Entries are not taken in commit order,
+  // because hit reads may pass a waiting hit read for as long as its port is full.
+  always_comb begin
+    free_tag = '0;
+    for (int tag = Tags - 1; tag >= 0; tag--) begin
+      if (!tag_busy_q[tag]) free_tag = TagW'(tag);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_busy_q <= '0;
+    end else begin
+      if (incoming_valid) tag_busy_q[free_tag] <= 1'b1;
+      if (s1_fire && s1_q.op_last) tag_busy_q[s1_q.tag] <= 1'b0;
+      if (op_done && !(uop_go && uop_valid)) tag_busy_q[head.tag] <= 1'b0;
+    end
+  end
+
+  assign info_re    = freeze ? s1_valid_q : a_valid_q;
+  assign info_raddr = freeze ? s1_q.tag : a_q.tag;
+
+  slc_ram_1r1w #(
+    .WIDTH ($bits(op_info_t)),
+    .DEPTH (1 << TagW),
+    .MACRO (1'b1)
+  ) u_info (
+    .clk_i   (clk_i),
+    .we_i    (incoming_valid),
+    .waddr_i (free_tag),
+    .wdata_i (incoming_info),
+    .re_i    (info_re),
+    .raddr_i (info_raddr),
+    .rdata_o (s1_info)
+  );
+
   // ERROR EVENTS
   slc_data_err u_err (
     .clk_i        (clk_i),
@@ -711,7 +766,7 @@ module slc_data
     .scrub_i      (s1_q.scrub),
     .set_i        (s1_q.set),
     .way_i        (s1_q.way),
-    .line_i       (s1_q.line),
+    .line_i       (s1_info.line),
     .syndrome_i   (read_syndrome),
     .ce_i         (read_ce),
     .ue_i         (read_ue),
@@ -732,6 +787,7 @@ module slc_data
   `SLC_ASSERT(read_never_frozen_a, rsp_valid_o |-> !freeze)
   `SLC_ASSERT(pass_reads_only_a, use_second |-> (front.kind == DOP_READ) && (second.kind == DOP_READ))
   `SLC_ASSERT(read_mask_set_a, head_valid && (head.kind == DOP_READ) |-> head.beat_mask != '0)
+  `SLC_ASSERT(tag_left_a, incoming_valid |-> !(&tag_busy_q))
   `SLC_ASSERT(write_stage_free_a, s1_copy |-> !s1_to_w && !inst_write)
   `SLC_ASSERT(wr_stable_a, wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(wr_o))
   `SLC_ASSERT(merge_stable_a, merge_valid_o && !merge_ready_i |=> merge_valid_o && $stable(merge_o))
