@@ -17,14 +17,18 @@ maintenance step ahead of new requests.
 Array organization
 ------------------
 
-The bank is selected by ``set[1:0]``. Each bank is an 8192 x 288 bit
-``slc_ram_sp``, one row per beat.
+The bank is selected by ``set[1:0]``. Each bank holds 8192 rows of 288 bits,
+one row per beat, in four ``slc_ram_sp`` parts of 2048 rows. A part is one
+row of eight ``fakeram7_2048x39`` macros, so a part's read word needs no mux
+of its own.
 
 ==========  ======================================================
 Field       Value
 ==========  ======================================================
 bank        ``set[1:0]``
 row         ``{set[9:2], way, beat}``, 13 bits
+part        ``row[12:11]``, RAM instance ``g_bank[bank].g_part[part].u_ram``
+part row    ``row[10:0]``
 row word    four 72-bit codewords, word *i* in bits ``72i`` to ``72i+71``
 codeword    ``{check[7:0], data[63:0]}`` from ``slc_ecc_data_enc``
 word *i*    bytes ``8i`` to ``8i+7`` of the beat
@@ -33,12 +37,14 @@ word *i*    bytes ``8i`` to ``8i+7`` of the beat
 The macros have no write mask, so every partial beat is written as a
 read-modify-write of the whole row.
 
-The bank RAMs are driven from flops in ``slc_data_array`` that nothing else
-loads: a request, a write enable and a row address per bank, and one encoded
-write word shared by all banks. A bank access is therefore decided one cycle
-before it reaches the macros. The read word is taken from the bank that was
-read with a one-hot AND-OR, because a bank that was not read drives
-undefined data.
+The RAMs are driven from flops in ``slc_data_array`` that nothing else
+loads: a request per part, a write enable and a part row address per bank,
+and one encoded write word shared by all parts. A bank access is therefore
+decided one cycle before it reaches the macros. The read word is taken from
+the part that was read with one AND-OR over all 16 parts, because a part
+that was not read drives undefined data. The four decoders and the four
+encoders, one per 72-bit word, are shared by all banks, since at most one
+beat is read and one is written per cycle.
 
 Write data buffer
 -----------------
@@ -91,7 +97,8 @@ Data op queue
 
 ``slc_data`` decodes every commit into an op record and queues those that
 need data work, four deep. Ops are performed in commit order, one beat access
-per cycle.
+per cycle. The queue (``slc_data_opq``) is a shift register, so the oldest
+op and the one behind it are always in the same two entries.
 
 =========================================  ==================================================
 Commit outcome                             Data work
@@ -110,6 +117,17 @@ Commit outcome                             Data work
 others                                     nothing
 =========================================  ==================================================
 
+Fields that only S1 uses (``rb_slot``, ``wb`` and the line) are not kept in
+the queue and stage flops. They are written at the commit into an eight-entry
+``slc_ram_1r1w`` on a register file macro, and the op record carries the
+3-bit entry number instead. The entry is read in A, and again while S1
+stalls, like the write data buffer. Entries are taken from a free vector,
+lowest first, and an op gives its entry back when its last beat leaves S1
+(or when it completes without a beat, as an install does). They are not
+freed in commit order, because hit reads can pass a waiting hit read for as
+long as its port stays full. At most seven ops are held at once (four queued,
+one each in A and S1, one arriving), so an entry is always free.
+
 A victim read covers both beats of the victim way, which is ``commit.way``,
 and always comes before any write of the same commit to that way. Victim
 beats carry full strobes and one poison bit per word to ``slc_wb``.
@@ -127,7 +145,7 @@ Pipeline
 Stage       Work
 ==========  ================================================================
 S0          pick the next beat of the oldest op, reserve response room for a hit read, load the bank access flops
-A           macro read, write data buffer read
+A           macro read, write data buffer and op RAM reads
 S1          bank data out, SECDED correction, push to the response queue, ``slc_wb`` or ``slc_mshr``, byte merge
 W           merged beat to ``slc_data_array``, which encodes it into the access flops
 (W+1)       macro write
@@ -199,7 +217,8 @@ word not written by a RMW        rewritten corrected, uncorrectable words as poi
 install                          poison of the MSHR line buffer word
 ===============================  ============================================================
 
-An event carries the set, way, line and the syndrome of the first failing
+Events and rewrite requests are built in ``slc_data_err`` from the beat in
+S1. An event carries the set, way, line and the syndrome of the first failing
 word. The line is the victim line for a victim read. A rewrite does not log
 again the correctable error that requested it.
 
