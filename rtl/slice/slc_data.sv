@@ -41,10 +41,7 @@ module slc_data
   output logic [MSHR_W-1:0]      inst_rd_mshr_o,
   output logic                   inst_rd_beat_o,
   input  logic                   inst_rd_data_valid_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // An installed line is always whole, so its strobes are not looked at.
   input  beat_t                  inst_rd_data_i,
-  // verilator lint_on UNUSEDSIGNAL
 
   // WRITE-BACK BUFFERS
   output logic                   wr_valid_o,
@@ -65,13 +62,11 @@ module slc_data
 
   localparam int unsigned BankW = 2;
   localparam int unsigned RowW = SET_W - BankW + WAY_W + BEAT_IDX_W;
-  localparam int unsigned WordStrbW = BEAT_STRB_W / WORDS_PER_BEAT;
   localparam int unsigned WdbEntries = WDB_LINES * BEATS;
   localparam int unsigned WdbAddrW = $clog2(WdbEntries);
   localparam int unsigned WdbLineW = (WDB_LINES > 1) ? $clog2(WDB_LINES) : 1;
   localparam int unsigned OpqCountW = $clog2(OPQ_DEPTH + 1);
   localparam int unsigned TagW = 3;  // ops from commit to the end of S1, at most seven
-  localparam int unsigned Tags = 1 << TagW;
 
   // OP RECORD
   typedef enum logic [2:0] {
@@ -189,7 +184,6 @@ module slc_data
   logic [1:0] inst_got_q;     // install beats written
 
   // OP QUEUE
-  logic [Tags-1:0]      tag_busy_q;
   logic [TagW-1:0]      free_tag;
   op_info_t             incoming_info;
   op_info_t             s1_info;
@@ -299,16 +293,16 @@ module slc_data
   stage_t                a_q;
   logic                  s1_valid_q;
   stage_t                s1_q;
-  logic                  s1_copied_q;  // victim word moved to the write stage flops
+  logic                  s1_copied;    // victim word held in the write stage
   stage_t                s0_stage;
   logic                  a_writes;
   logic                  s1_writes;
 
-  logic                  w_valid_q;
-  logic [BankW-1:0]      w_bank_q;
-  logic [RowW-1:0]       w_row_q;
-  logic [BEAT_W-1:0]     w_data_q;
-  logic [WORDS_PER_BEAT-1:0] w_poison_q;
+  logic                  write_valid;
+  logic [BankW-1:0]      write_bank;
+  logic [RowW-1:0]       write_row;
+  logic [BEAT_W-1:0]     write_data;
+  logic [WORDS_PER_BEAT-1:0] write_poison;
 
   // UOP SELECTION
   logic             in_victim;
@@ -419,7 +413,7 @@ module slc_data
   // keep its bank.
   assign a_writes  = a_valid_q && (a_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   assign s1_writes = s1_valid_q && (s1_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
-  assign bank_free = !(w_valid_q && (w_bank_q == head_bank)) &&
+  assign bank_free = !(write_valid && (write_bank == head_bank)) &&
                      !(s1_writes && (s1_q.set[BankW-1:0] == head_bank)) &&
                      !(a_writes && (a_q.set == head.set) && (a_q.way == head.way) &&
                        (a_q.beat == uop_beat));
@@ -445,7 +439,7 @@ module slc_data
   // registered the close.
   assign inst_rd_valid_o = (opq_count != '0) && (head.kind == DOP_INSTALL) && !in_victim &&
                            (inst_sent_q < 2'd2) &&
-                           ((inst_sent_q != '0) || (!a_valid_q && !s1_valid_q && !w_valid_q));
+                           ((inst_sent_q != '0) || (!a_valid_q && !s1_valid_q && !write_valid));
   assign inst_rd_mshr_o  = head.mshr;
   assign inst_rd_beat_o  = inst_sent_q[0];
   assign inst_write      = inst_rd_data_valid_i;
@@ -579,7 +573,7 @@ module slc_data
   end
 
   assign s1_reads_bank = s1_q.uop inside {UOP_READ, UOP_VICTIM, UOP_RMW, UOP_RCW};
-  assign s1_fresh      = s1_valid_q && !s1_copied_q;
+  assign s1_fresh      = s1_valid_q && !s1_copied;
 
   assign wr_valid_o    = s1_valid_q && (s1_q.uop inside {UOP_VICTIM, UOP_AROUND});
   assign merge_valid_o = s1_valid_q && (s1_q.uop == UOP_MERGE);
@@ -608,9 +602,9 @@ module slc_data
     wr_beat_o = s1_q.beat;
     wr_o      = wdb_rdata;
     if (s1_q.uop == UOP_VICTIM) begin
-      wr_o.data   = s1_copied_q ? w_data_q : read_data;
+      wr_o.data   = s1_copied ? write_data : read_data;
       wr_o.strb   = '1;
-      wr_o.poison = s1_copied_q ? w_poison_q : read_poison;
+      wr_o.poison = s1_copied ? write_poison : read_poison;
     end else if (s1_q.blank) begin
       wr_o = '0;
     end
@@ -620,69 +614,35 @@ module slc_data
   assign merge_beat_o = s1_q.beat;
   assign merge_o      = wdb_rdata;
 
-  // Byte merge for writes and rewrites. A word keeps its poison unless all eight of
-  // its bytes are written.
-  logic [BEAT_W-1:0]         merged_data;
-  logic [WORDS_PER_BEAT-1:0] merged_poison;
-  logic                      s1_to_w;
-  logic                      s1_copy;
-
-  always_comb begin
-    merged_data   = read_data;
-    merged_poison = read_poison;
-    if (s1_q.uop == UOP_WRITE) begin
-      merged_data   = wdb_rdata.data;
-      merged_poison = wdb_rdata.poison;
-    end else if (s1_q.uop == UOP_RMW) begin
-      for (int unsigned byte_index = 0; byte_index < BEAT_STRB_W; byte_index++) begin
-        if (wdb_rdata.strb[byte_index]) begin
-          merged_data[byte_index*8+:8] = wdb_rdata.data[byte_index*8+:8];
-        end
-      end
-      for (int unsigned word = 0; word < WORDS_PER_BEAT; word++) begin
-        if (&wdb_rdata.strb[word*WordStrbW+:WordStrbW]) begin
-          merged_poison[word] = wdb_rdata.poison[word];
-        end else if (|wdb_rdata.strb[word*WordStrbW+:WordStrbW]) begin
-          merged_poison[word] = read_poison[word] || wdb_rdata.poison[word];
-        end
-      end
-    end
-  end
-
-  // A rewrite finding the beat clean writes nothing. A scrub also writes a beat with an
-  // uncorrectable word, so the word is stored as poison and reads stop logging it.
-  assign s1_to_w = s1_fire &&
-                   ((s1_q.uop inside {UOP_RMW, UOP_WRITE}) ||
-                    ((s1_q.uop == UOP_RCW) && ((|read_ce) || (s1_q.scrub && (|read_ue)))));
-
-  // A stalled victim beat keeps its word in the idle write stage flops, because the
-  // bank word is only good in its first cycle.
-  assign s1_copy = freeze && (s1_q.uop == UOP_VICTIM) && !s1_copied_q;
-
   // WRITE STAGE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_valid_q   <= 1'b0;
-      s1_copied_q <= 1'b0;
-    end else begin
-      w_valid_q   <= s1_to_w || inst_write;
-      s1_copied_q <= freeze && (s1_copied_q || s1_copy);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_to_w || s1_copy) begin
-      w_bank_q   <= s1_q.set[BankW-1:0];
-      w_row_q    <= {s1_q.set[SET_W-1:BankW], s1_q.way, s1_q.beat};
-      w_data_q   <= merged_data;
-      w_poison_q <= merged_poison;
-    end else if (inst_write) begin
-      w_bank_q   <= head_bank;
-      w_row_q    <= {head.set[SET_W-1:BankW], head.way, inst_got_q[0]};
-      w_data_q   <= inst_rd_data_i.data;
-      w_poison_q <= inst_rd_data_i.poison;
-    end
-  end
+  slc_data_write u_write (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .fire_i         (s1_fire),
+    .hold_i         (freeze),
+    .victim_i       (s1_q.uop == UOP_VICTIM),
+    .full_write_i   (s1_q.uop == UOP_WRITE),
+    .rmw_i          (s1_q.uop == UOP_RMW),
+    .rewrite_i      (s1_q.uop == UOP_RCW),
+    .scrub_i        (s1_q.scrub),
+    .bank_i         (s1_q.set[BankW-1:0]),
+    .row_i          ({s1_q.set[SET_W-1:BankW], s1_q.way, s1_q.beat}),
+    .wdb_i          (wdb_rdata),
+    .read_data_i    (read_data),
+    .read_poison_i  (read_poison),
+    .read_ce_i      (read_ce),
+    .read_ue_i      (read_ue),
+    .inst_write_i   (inst_write),
+    .inst_bank_i    (head_bank),
+    .inst_row_i     ({head.set[SET_W-1:BankW], head.way, inst_got_q[0]}),
+    .inst_data_i    (inst_rd_data_i),
+    .write_valid_o  (write_valid),
+    .write_bank_o   (write_bank),
+    .write_row_o    (write_row),
+    .write_data_o   (write_data),
+    .write_poison_o (write_poison),
+    .copied_o       (s1_copied)
+  );
 
   // BANKS
   logic bank_read;
@@ -696,11 +656,11 @@ module slc_data
     .read_bank_i    (head_bank),
     .read_row_i     (uop_row),
     .hold_i         (freeze),
-    .write_i        (w_valid_q),
-    .write_bank_i   (w_bank_q),
-    .write_row_i    (w_row_q),
-    .write_data_i   (w_data_q),
-    .write_poison_i (w_poison_q),
+    .write_i        (write_valid),
+    .write_bank_i   (write_bank),
+    .write_row_i    (write_row),
+    .write_data_i   (write_data),
+    .write_poison_i (write_poison),
     .data_o         (read_data),
     .syndrome_o     (read_syndrome),
     .ce_o           (read_ce),
@@ -708,50 +668,30 @@ module slc_data
     .poison_o       (read_poison)
   );
 
-  // OP RAM
-  // Read like the write data buffer, so the fields of S1 are good in every S1 cycle.
-  logic                info_re;
-  logic [TagW-1:0]     info_raddr;
-
+  // OP FIELDS FOR S1
+  // Read like the write data buffer, so the fields are good in every S1 cycle. An op
+  // holds its entry until its last beat leaves S1, or until it is done when it has no
+  // beat left to issue (an install).
   assign incoming_info.rb_slot = commit_i.rb_slot;
   assign incoming_info.wb      = commit_i.wb;
   assign incoming_info.line    = incoming.victim ? commit_i.victim_line : commit_i.line;
 
-  // An op holds its entry until its last beat leaves S1, or until it is done when it
-  // has no beat left to issue (an install). Entries are not taken in commit order,
-  // because hit reads may pass a waiting hit read for as long as its port is full.
-  always_comb begin
-    free_tag = '0;
-    for (int tag = Tags - 1; tag >= 0; tag--) begin
-      if (!tag_busy_q[tag]) free_tag = TagW'(tag);
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_busy_q <= '0;
-    end else begin
-      if (incoming_valid) tag_busy_q[free_tag] <= 1'b1;
-      if (s1_fire && s1_q.op_last) tag_busy_q[s1_q.tag] <= 1'b0;
-      if (op_done && !(uop_go && uop_valid)) tag_busy_q[head.tag] <= 1'b0;
-    end
-  end
-
-  assign info_re    = freeze ? s1_valid_q : a_valid_q;
-  assign info_raddr = freeze ? s1_q.tag : a_q.tag;
-
-  slc_ram_1r1w #(
-    .WIDTH ($bits(op_info_t)),
-    .DEPTH (1 << TagW),
-    .MACRO (1'b1)
+  slc_data_info #(
+    .T    (op_info_t),
+    .TagW (TagW)
   ) u_info (
-    .clk_i   (clk_i),
-    .we_i    (incoming_valid),
-    .waddr_i (free_tag),
-    .wdata_i (incoming_info),
-    .re_i    (info_re),
-    .raddr_i (info_raddr),
-    .rdata_o (s1_info)
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_i       (incoming_valid),
+    .alloc_data_i  (incoming_info),
+    .alloc_tag_o   (free_tag),
+    .free_s0_i     (op_done && !(uop_go && uop_valid)),
+    .free_s0_tag_i (head.tag),
+    .free_s1_i     (s1_fire && s1_q.op_last),
+    .free_s1_tag_i (s1_q.tag),
+    .read_i        (freeze ? s1_valid_q : a_valid_q),
+    .read_tag_i    (freeze ? s1_q.tag : a_q.tag),
+    .read_data_o   (s1_info)
   );
 
   // ERROR EVENTS
@@ -776,7 +716,7 @@ module slc_data
     .err_evt_o    (err_evt_o)
   );
 
-  assign idle_o = !head_valid && !a_valid_q && !s1_valid_q && !w_valid_q;
+  assign idle_o = !head_valid && !a_valid_q && !s1_valid_q && !write_valid;
 
   // ASSERTIONS
   `SLC_ASSERT(inst_data_expected_a,
@@ -787,8 +727,6 @@ module slc_data
   `SLC_ASSERT(read_never_frozen_a, rsp_valid_o |-> !freeze)
   `SLC_ASSERT(pass_reads_only_a, use_second |-> (front.kind == DOP_READ) && (second.kind == DOP_READ))
   `SLC_ASSERT(read_mask_set_a, head_valid && (head.kind == DOP_READ) |-> head.beat_mask != '0)
-  `SLC_ASSERT(tag_left_a, incoming_valid |-> !(&tag_busy_q))
-  `SLC_ASSERT(write_stage_free_a, s1_copy |-> !s1_to_w && !inst_write)
   `SLC_ASSERT(wr_stable_a, wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(wr_o))
   `SLC_ASSERT(merge_stable_a, merge_valid_o && !merge_ready_i |=> merge_valid_o && $stable(merge_o))
 

@@ -14,6 +14,8 @@ slc_wb.sv
 slc_data_array.sv
 slc_data_opq.sv
 slc_data_err.sv
+slc_data_write.sv
+slc_data_info.sv
 slc_data.sv
 slc_slice_req.sv
 slc_slice_rsp.sv

@@ -5,5 +5,7 @@ rtl/pkg/slc_ecc_pkg.sv
 rtl/slice/slc_data_array.sv
 rtl/slice/slc_data_opq.sv
 rtl/slice/slc_data_err.sv
+rtl/slice/slc_data_write.sv
+rtl/slice/slc_data_info.sv
 rtl/slice/slc_data.sv
 dv/unit/data/tb_data.sv
