@@ -117,17 +117,6 @@ Commit outcome                             Data work
 others                                     nothing
 =========================================  ==================================================
 
-Fields that only S1 uses (``rb_slot``, ``wb`` and the line) are not kept in
-the queue and stage flops. They are written at the commit into an eight-entry
-``slc_ram_1r1w`` on a register file macro, and the op record carries the
-3-bit entry number instead. The entry is read in A, and again while S1
-stalls, like the write data buffer. Entries are taken from a free vector,
-lowest first, and an op gives its entry back when its last beat leaves S1
-(or when it completes without a beat, as an install does). They are not
-freed in commit order, because hit reads can pass a waiting hit read for as
-long as its port stays full. At most seven ops are held at once (four queued,
-one each in A and S1, one arriving), so an entry is always free.
-
 A victim read covers both beats of the victim way, which is ``commit.way``,
 and always comes before any write of the same commit to that way. Victim
 beats carry full strobes and one poison bit per word to ``slc_wb``.
@@ -138,6 +127,20 @@ it if it is also a hit read and its own port has room. Two reads can trade
 places without changing what either returns, and they go to different ports,
 so every port still sees its responses in commit order.
 
+Fields that only S1 uses (``rb_slot``, ``wb`` and the line) are not kept in
+the queue and stage flops. At the commit they are written into an
+eight-entry ``slc_ram_1r1w`` on a register file macro (``slc_data_info``),
+and the op record carries the 3-bit entry number instead. The entry is read
+in A, and again while S1 stalls, like the write data buffer.
+
+- Entries are taken from a free vector, lowest first.
+- An op gives its entry back when its last beat leaves S1, or when it
+  completes without a beat (an install).
+- Entries are not freed in commit order, because hit reads can pass a
+  waiting hit read for as long as its port stays full.
+- At most six ops hold an entry at once (four queued, one each in A and S1),
+  so an entry is always free.
+
 Pipeline
 --------
 
@@ -147,7 +150,7 @@ Stage       Work
 S0          pick the next beat of the oldest op, reserve response room for a hit read, load the bank access flops
 A           macro read, write data buffer and op RAM reads
 S1          bank data out, SECDED correction, push to the response queue, ``slc_wb`` or ``slc_mshr``, byte merge
-W           merged beat to ``slc_data_array``, which encodes it into the access flops
+W           merged beat (``slc_data_write``) to ``slc_data_array``, which encodes it into the access flops
 (W+1)       macro write
 ==========  ================================================================
 
@@ -341,3 +344,10 @@ outside the valid read cycle and under the earlier model that held the last
 word. ``slice_req_random`` passed in slc8 and slc2 on seed 11 and in slc8 on
 seeds 1 to 20 under both models. The request intake without its hold
 register fails it under the X model.
+
+With the banks split into parts, the shift-register op queue and the op
+field RAM, the ``data_*`` tests passed in both variants on seeds 1 to 5 and
+11, and the ``slice_*`` tests in both variants on seed 11 and
+``slice_smoke`` in slc8 on seeds 1 to 3. ``data_errors`` reaches the RAM
+parts through the back door of its testbench, so its injections cover the
+new hierarchy.
