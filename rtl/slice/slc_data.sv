@@ -41,10 +41,7 @@ module slc_data
   output logic [MSHR_W-1:0]      inst_rd_mshr_o,
   output logic                   inst_rd_beat_o,
   input  logic                   inst_rd_data_valid_i,
-  // verilator lint_off UNUSEDSIGNAL
-  // An installed line is always whole, so its strobes are not looked at.
   input  beat_t                  inst_rd_data_i,
-  // verilator lint_on UNUSEDSIGNAL
 
   // WRITE-BACK BUFFERS
   output logic                   wr_valid_o,
@@ -65,12 +62,11 @@ module slc_data
 
   localparam int unsigned BankW = 2;
   localparam int unsigned RowW = SET_W - BankW + WAY_W + BEAT_IDX_W;
-  localparam int unsigned WordStrbW = BEAT_STRB_W / WORDS_PER_BEAT;
   localparam int unsigned WdbEntries = WDB_LINES * BEATS;
   localparam int unsigned WdbAddrW = $clog2(WdbEntries);
   localparam int unsigned WdbLineW = (WDB_LINES > 1) ? $clog2(WDB_LINES) : 1;
-  localparam int unsigned OpqPtrW = (OPQ_DEPTH > 1) ? $clog2(OPQ_DEPTH) : 1;
   localparam int unsigned OpqCountW = $clog2(OPQ_DEPTH + 1);
+  localparam int unsigned TagW = 3;  // ops from commit to the end of S1, at most seven
 
   // OP RECORD
   typedef enum logic [2:0] {
@@ -95,12 +91,17 @@ module slc_data
     logic                  crit_beat;
     logic                  excl;
     logic [PORT_W-1:0]     port;
-    logic [RB_SLOT_W-1:0]  rb_slot;
     logic [WDB_W-1:0]      wdb_slot;
     logic [MSHR_W-1:0]     mshr;
+    logic [TagW-1:0]       tag;        // entry of the S1 fields in the op RAM
+  } data_op_t;
+
+  // Fields used only in S1 wait in a small RAM instead of the queue and stage flops.
+  typedef struct packed {
+    logic [RB_SLOT_W-1:0]  rb_slot;
     logic [WB_W-1:0]       wb;
     line_addr_t            line;       // line held in the array: the victim's when there is one
-  } data_op_t;
+  } op_info_t;
 
   typedef enum logic [2:0] {
     UOP_READ   = 3'd0,
@@ -125,11 +126,8 @@ module slc_data
     op.crit_beat = record.crit_beat;
     op.excl      = record.excl;
     op.port      = record.port;
-    op.rb_slot   = record.rb_slot;
     op.wdb_slot  = record.wdb_slot;
     op.mshr      = record.mshr;
-    op.wb        = record.wb;
-    op.line      = record.line;
     unique case (record.outcome)
       OUT_RD_HIT: op.kind = DOP_READ;
       OUT_WR_HIT: begin
@@ -169,7 +167,6 @@ module slc_data
       end
       default: ;
     endcase
-    if (op.victim) op.line = record.victim_line;
     if (!record.valid) begin
       op.kind    = DOP_NONE;
       op.victim  = 1'b0;
@@ -187,10 +184,11 @@ module slc_data
   logic [1:0] inst_got_q;     // install beats written
 
   // OP QUEUE
-  data_op_t             opq_q [OPQ_DEPTH];
-  logic [OpqPtrW-1:0]   opq_head_q;
-  logic [OpqPtrW-1:0]   opq_tail_q;
-  logic [OpqCountW-1:0] opq_count_q;
+  logic [TagW-1:0]      free_tag;
+  op_info_t             incoming_info;
+  op_info_t             s1_info;
+  logic [OpqCountW-1:0] opq_count;
+  data_op_t             queued;
   data_op_t             incoming;
   logic                 incoming_valid;
   logic                 opq_push;
@@ -208,14 +206,17 @@ module slc_data
   logic                 op_done;
   logic                 uop_go;
 
-  assign incoming       = decode_commit(commit_i);
+  always_comb begin
+    incoming     = decode_commit(commit_i);
+    incoming.tag = free_tag;
+  end
+
   assign incoming_valid = (incoming.kind != DOP_NONE) || incoming.victim;
 
   // A commit arriving on an empty queue is worked on in the same cycle, and is only
   // stored when it needs more than that cycle.
-  assign front       = (opq_count_q != '0) ? opq_q[opq_head_q] : incoming;
-  assign front_valid = (opq_count_q != '0) || incoming_valid;
-  assign second      = opq_q[opq_next(opq_head_q)];
+  assign front       = (opq_count != '0) ? queued : incoming;
+  assign front_valid = (opq_count != '0) || incoming_valid;
 
   // A hit read waiting for room in its port queue lets a hit read for another port pass.
   // Two reads can swap without changing what either returns.
@@ -228,45 +229,42 @@ module slc_data
     end
   end
 
-  assign skip_now   = !alt_q && (opq_count_q >= OpqCountW'(2)) && !step_q && !rsp_hold_i &&
+  assign skip_now   = !alt_q && (opq_count >= OpqCountW'(2)) && !step_q && !rsp_hold_i &&
                       (front.kind == DOP_READ) && !front.victim && !front_room &&
                       (second.kind == DOP_READ) && !second.victim && second_room;
   assign use_second = alt_q || skip_now;
   assign head       = use_second ? second : front;
   assign head_valid = use_second || front_valid;
-  assign opq_push   = incoming_valid && !((opq_count_q == '0) && op_done);
-  assign opq_pop    = (opq_count_q != '0) && op_done;
+  assign opq_push   = incoming_valid && !((opq_count == '0) && op_done);
+  assign opq_pop    = (opq_count != '0) && op_done;
 
   // Registered so the tag pipeline's hold does not depend on this cycle's commit.
-  assign data_ready_o = (opq_count_q < OpqCountW'(OPQ_DEPTH - 1));
-
-  function automatic logic [OpqPtrW-1:0] opq_next(logic [OpqPtrW-1:0] ptr);
-    return (ptr == OpqPtrW'(OPQ_DEPTH - 1)) ? '0 : ptr + 1'b1;
-  endfunction
+  assign data_ready_o = (opq_count < OpqCountW'(OPQ_DEPTH - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alt_q       <= 1'b0;
-      opq_head_q  <= '0;
-      opq_tail_q  <= '0;
-      opq_count_q <= '0;
-    end else begin
-      if (op_done) begin
-        alt_q <= 1'b0;
-      end else if (use_second && uop_go) begin
-        alt_q <= 1'b1;
-      end
-      if (opq_push) opq_tail_q <= opq_next(opq_tail_q);
-      if (opq_pop) opq_head_q <= opq_next(opq_head_q);
-      opq_count_q <= opq_count_q + OpqCountW'(opq_push) - OpqCountW'(opq_pop);
+      alt_q <= 1'b0;
+    end else if (op_done) begin
+      alt_q <= 1'b0;
+    end else if (use_second && uop_go) begin
+      alt_q <= 1'b1;
     end
   end
 
-  // The second op leaves from the middle: the first moves up into its place.
-  always_ff @(posedge clk_i) begin
-    if (opq_push) opq_q[opq_tail_q] <= incoming;
-    if (opq_pop && use_second) opq_q[opq_next(opq_head_q)] <= opq_q[opq_head_q];
-  end
+  slc_data_opq #(
+    .T     (data_op_t),
+    .DEPTH (OPQ_DEPTH)
+  ) u_opq (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_i       (opq_push),
+    .push_data_i  (incoming),
+    .pop_i        (opq_pop),
+    .pop_second_i (use_second),
+    .count_o      (opq_count),
+    .first_o      (queued),
+    .second_o     (second)
+  );
 
   // PIPELINE STATE
   // S0 picks a beat and loads the bank access flops, A is the macro access, S1 takes
@@ -274,23 +272,20 @@ module slc_data
   // after.
   typedef struct packed {
     uop_e                  uop;
-    logic [BankW-1:0]      bank;
-    logic [RowW-1:0]       row;
     logic                  beat;
     logic                  last;       // last beat of its phase
     logic                  blank;
     logic                  wdb_read;
     logic                  frees_line; // last access of an op that frees its buffer line
+    logic                  op_last;    // last access of its op
     logic                  excl;
     logic                  scrub;
     logic [PORT_W-1:0]     port;
-    logic [RB_SLOT_W-1:0]  rb_slot;
     logic [WDB_W-1:0]      wdb_slot;
     logic [MSHR_W-1:0]     mshr;
-    logic [WB_W-1:0]       wb;
     logic [SET_W-1:0]      set;
     logic [WAY_W-1:0]      way;
-    line_addr_t            line;
+    logic [TagW-1:0]       tag;
   } stage_t;
 
   logic                  freeze;
@@ -298,16 +293,16 @@ module slc_data
   stage_t                a_q;
   logic                  s1_valid_q;
   stage_t                s1_q;
-  logic                  s1_copied_q;  // victim word moved to the write stage flops
+  logic                  s1_copied;    // victim word held in the write stage
   stage_t                s0_stage;
   logic                  a_writes;
   logic                  s1_writes;
 
-  logic                  w_valid_q;
-  logic [BankW-1:0]      w_bank_q;
-  logic [RowW-1:0]       w_row_q;
-  logic [BEAT_W-1:0]     w_data_q;
-  logic [WORDS_PER_BEAT-1:0] w_poison_q;
+  logic                  write_valid;
+  logic [BankW-1:0]      write_bank;
+  logic [RowW-1:0]       write_row;
+  logic [BEAT_W-1:0]     write_data;
+  logic [WORDS_PER_BEAT-1:0] write_poison;
 
   // UOP SELECTION
   logic             in_victim;
@@ -418,9 +413,10 @@ module slc_data
   // keep its bank.
   assign a_writes  = a_valid_q && (a_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   assign s1_writes = s1_valid_q && (s1_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
-  assign bank_free = !(w_valid_q && (w_bank_q == head_bank)) &&
-                     !(s1_writes && (s1_q.bank == head_bank)) &&
-                     !(a_writes && (a_q.bank == head_bank) && (a_q.row == uop_row));
+  assign bank_free = !(write_valid && (write_bank == head_bank)) &&
+                     !(s1_writes && (s1_q.set[BankW-1:0] == head_bank)) &&
+                     !(a_writes && (a_q.set == head.set) && (a_q.way == head.way) &&
+                       (a_q.beat == uop_beat));
 
   assign port_room = use_second ? second_room : front_room;
 
@@ -441,9 +437,9 @@ module slc_data
 
   // The line buffer is read from the cycle after the install commit, when the MSHR has
   // registered the close.
-  assign inst_rd_valid_o = (opq_count_q != '0) && (head.kind == DOP_INSTALL) && !in_victim &&
+  assign inst_rd_valid_o = (opq_count != '0) && (head.kind == DOP_INSTALL) && !in_victim &&
                            (inst_sent_q < 2'd2) &&
-                           ((inst_sent_q != '0) || (!a_valid_q && !s1_valid_q && !w_valid_q));
+                           ((inst_sent_q != '0) || (!a_valid_q && !s1_valid_q && !write_valid));
   assign inst_rd_mshr_o  = head.mshr;
   assign inst_rd_beat_o  = inst_sent_q[0];
   assign inst_write      = inst_rd_data_valid_i;
@@ -487,23 +483,20 @@ module slc_data
   always_comb begin
     s0_stage          = '0;
     s0_stage.uop      = uop;
-    s0_stage.bank     = head_bank;
-    s0_stage.row      = uop_row;
     s0_stage.beat     = uop_beat;
     s0_stage.last     = uop_last_beat;
     s0_stage.blank    = uop_blank;
     s0_stage.wdb_read = uop_wdb_read;
     s0_stage.frees_line = uop_done && head.frees_wdb;
+    s0_stage.op_last  = uop_done;
     s0_stage.excl     = head.excl;
     s0_stage.scrub    = head.scrub;
     s0_stage.port     = head.port;
-    s0_stage.rb_slot  = head.rb_slot;
     s0_stage.wdb_slot = head.wdb_slot;
     s0_stage.mshr     = head.mshr;
-    s0_stage.wb       = head.wb;
     s0_stage.set      = head.set;
     s0_stage.way      = head.way;
-    s0_stage.line     = head.line;
+    s0_stage.tag      = head.tag;
   end
 
   // STAGES A AND S1
@@ -560,8 +553,6 @@ module slc_data
   // STAGE 1 OUTPUTS
   logic s1_reads_bank;
   logic s1_fire;
-  logic s1_any_ce;
-  logic s1_any_ue;
   logic s1_fresh;
   logic [BEAT_W-1:0]         read_data;
   logic [WORDS_PER_BEAT-1:0][DATA_CHECK_W-1:0] read_syndrome;
@@ -582,9 +573,7 @@ module slc_data
   end
 
   assign s1_reads_bank = s1_q.uop inside {UOP_READ, UOP_VICTIM, UOP_RMW, UOP_RCW};
-  assign s1_fresh      = s1_valid_q && !s1_copied_q;
-  assign s1_any_ce     = s1_reads_bank && (|read_ce);
-  assign s1_any_ue     = s1_reads_bank && (|read_ue);
+  assign s1_fresh      = s1_valid_q && !s1_copied;
 
   assign wr_valid_o    = s1_valid_q && (s1_q.uop inside {UOP_VICTIM, UOP_AROUND});
   assign merge_valid_o = s1_valid_q && (s1_q.uop == UOP_MERGE);
@@ -594,7 +583,7 @@ module slc_data
   always_comb begin
     rsp_valid_o = s1_valid_q && (s1_q.uop == UOP_READ);
     rsp_o.port   = s1_q.port;
-    rsp_o.slot   = s1_q.rb_slot;
+    rsp_o.slot   = s1_info.rb_slot;
     rsp_o.beat   = s1_q.beat;
     rsp_o.last   = s1_q.last;
     rsp_o.data   = read_data;
@@ -609,13 +598,13 @@ module slc_data
   end
 
   always_comb begin
-    wr_wb_o   = s1_q.wb;
+    wr_wb_o   = s1_info.wb;
     wr_beat_o = s1_q.beat;
     wr_o      = wdb_rdata;
     if (s1_q.uop == UOP_VICTIM) begin
-      wr_o.data   = s1_copied_q ? w_data_q : read_data;
+      wr_o.data   = s1_copied ? write_data : read_data;
       wr_o.strb   = '1;
-      wr_o.poison = s1_copied_q ? w_poison_q : read_poison;
+      wr_o.poison = s1_copied ? write_poison : read_poison;
     end else if (s1_q.blank) begin
       wr_o = '0;
     end
@@ -625,69 +614,35 @@ module slc_data
   assign merge_beat_o = s1_q.beat;
   assign merge_o      = wdb_rdata;
 
-  // Byte merge for writes and rewrites. A word keeps its poison unless all eight of
-  // its bytes are written.
-  logic [BEAT_W-1:0]         merged_data;
-  logic [WORDS_PER_BEAT-1:0] merged_poison;
-  logic                      s1_to_w;
-  logic                      s1_copy;
-
-  always_comb begin
-    merged_data   = read_data;
-    merged_poison = read_poison;
-    if (s1_q.uop == UOP_WRITE) begin
-      merged_data   = wdb_rdata.data;
-      merged_poison = wdb_rdata.poison;
-    end else if (s1_q.uop == UOP_RMW) begin
-      for (int unsigned byte_index = 0; byte_index < BEAT_STRB_W; byte_index++) begin
-        if (wdb_rdata.strb[byte_index]) begin
-          merged_data[byte_index*8+:8] = wdb_rdata.data[byte_index*8+:8];
-        end
-      end
-      for (int unsigned word = 0; word < WORDS_PER_BEAT; word++) begin
-        if (&wdb_rdata.strb[word*WordStrbW+:WordStrbW]) begin
-          merged_poison[word] = wdb_rdata.poison[word];
-        end else if (|wdb_rdata.strb[word*WordStrbW+:WordStrbW]) begin
-          merged_poison[word] = read_poison[word] || wdb_rdata.poison[word];
-        end
-      end
-    end
-  end
-
-  // A rewrite finding the beat clean writes nothing. A scrub also writes a beat with an
-  // uncorrectable word, so the word is stored as poison and reads stop logging it.
-  assign s1_to_w = s1_fire &&
-                   ((s1_q.uop inside {UOP_RMW, UOP_WRITE}) ||
-                    ((s1_q.uop == UOP_RCW) && ((|read_ce) || (s1_q.scrub && (|read_ue)))));
-
-  // A stalled victim beat keeps its word in the idle write stage flops, because the
-  // bank word is only good in its first cycle.
-  assign s1_copy = freeze && (s1_q.uop == UOP_VICTIM) && !s1_copied_q;
-
   // WRITE STAGE
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      w_valid_q   <= 1'b0;
-      s1_copied_q <= 1'b0;
-    end else begin
-      w_valid_q   <= s1_to_w || inst_write;
-      s1_copied_q <= freeze && (s1_copied_q || s1_copy);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s1_to_w || s1_copy) begin
-      w_bank_q   <= s1_q.bank;
-      w_row_q    <= s1_q.row;
-      w_data_q   <= merged_data;
-      w_poison_q <= merged_poison;
-    end else if (inst_write) begin
-      w_bank_q   <= head_bank;
-      w_row_q    <= {head.set[SET_W-1:BankW], head.way, inst_got_q[0]};
-      w_data_q   <= inst_rd_data_i.data;
-      w_poison_q <= inst_rd_data_i.poison;
-    end
-  end
+  slc_data_write u_write (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .fire_i         (s1_fire),
+    .hold_i         (freeze),
+    .victim_i       (s1_q.uop == UOP_VICTIM),
+    .full_write_i   (s1_q.uop == UOP_WRITE),
+    .rmw_i          (s1_q.uop == UOP_RMW),
+    .rewrite_i      (s1_q.uop == UOP_RCW),
+    .scrub_i        (s1_q.scrub),
+    .bank_i         (s1_q.set[BankW-1:0]),
+    .row_i          ({s1_q.set[SET_W-1:BankW], s1_q.way, s1_q.beat}),
+    .wdb_i          (wdb_rdata),
+    .read_data_i    (read_data),
+    .read_poison_i  (read_poison),
+    .read_ce_i      (read_ce),
+    .read_ue_i      (read_ue),
+    .inst_write_i   (inst_write),
+    .inst_bank_i    (head_bank),
+    .inst_row_i     ({head.set[SET_W-1:BankW], head.way, inst_got_q[0]}),
+    .inst_data_i    (inst_rd_data_i),
+    .write_valid_o  (write_valid),
+    .write_bank_o   (write_bank),
+    .write_row_o    (write_row),
+    .write_data_o   (write_data),
+    .write_poison_o (write_poison),
+    .copied_o       (s1_copied)
+  );
 
   // BANKS
   logic bank_read;
@@ -701,11 +656,11 @@ module slc_data
     .read_bank_i    (head_bank),
     .read_row_i     (uop_row),
     .hold_i         (freeze),
-    .write_i        (w_valid_q),
-    .write_bank_i   (w_bank_q),
-    .write_row_i    (w_row_q),
-    .write_data_i   (w_data_q),
-    .write_poison_i (w_poison_q),
+    .write_i        (write_valid),
+    .write_bank_i   (write_bank),
+    .write_row_i    (write_row),
+    .write_data_i   (write_data),
+    .write_poison_i (write_poison),
     .data_o         (read_data),
     .syndrome_o     (read_syndrome),
     .ce_o           (read_ce),
@@ -713,68 +668,57 @@ module slc_data
     .poison_o       (read_poison)
   );
 
-  // ERROR EVENTS
-  logic [DATA_CHECK_W-1:0] first_ue_syndrome;
-  logic [DATA_CHECK_W-1:0] first_ce_syndrome;
+  // OP FIELDS FOR S1
+  // Read like the write data buffer, so the fields are good in every S1 cycle. An op
+  // holds its entry until its last beat leaves S1, or until it is done when it has no
+  // beat left to issue (an install).
+  assign incoming_info.rb_slot = commit_i.rb_slot;
+  assign incoming_info.wb      = commit_i.wb;
+  assign incoming_info.line    = incoming.victim ? commit_i.victim_line : commit_i.line;
 
-  always_comb begin
-    first_ue_syndrome = '0;
-    first_ce_syndrome = '0;
-    for (int word = WORDS_PER_BEAT - 1; word >= 0; word--) begin
-      if (read_ue[word]) first_ue_syndrome = read_syndrome[word];
-      if (read_ce[word]) first_ce_syndrome = read_syndrome[word];
-    end
-  end
-
-  // Events are taken in the first S1 cycle, while the bank word is good. A rewrite does
-  // not log again the error that requested it, but a scrub logs what it finds.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      err_evt_o <= '0;
-    end else begin
-      err_evt_o.valid    <= s1_fresh &&
-                            (s1_any_ue || (s1_any_ce && (s1_q.uop != UOP_RCW || s1_q.scrub)));
-      err_evt_o.kind     <= s1_any_ue ? ERR_DATA_UE : ERR_DATA_CE;
-      err_evt_o.set      <= s1_q.set;
-      err_evt_o.way      <= s1_q.way;
-      err_evt_o.line     <= s1_q.line;
-      err_evt_o.syndrome <= s1_any_ue ? first_ue_syndrome : first_ce_syndrome;
-    end
-  end
-
-  // Rewrite requests are dropped while two are waiting. The error stays corrected on
-  // every read and is logged again, so nothing is lost but the early repair.
-  rcw_req_t rcw_push_data;
-  logic     rcw_push;
-  logic     rcw_push_ready;
-
-  assign rcw_push           = s1_fire && (s1_q.uop == UOP_READ) && s1_any_ce;
-  assign rcw_push_data.set  = s1_q.set;
-  assign rcw_push_data.way  = s1_q.way;
-  assign rcw_push_data.line = s1_q.line;
-
-  slc_fifo #(
-    .T     (rcw_req_t),
-    .DEPTH (2)
-  ) u_rcw_fifo (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (rcw_push && rcw_push_ready),
-    .push_ready_o (rcw_push_ready),
-    .push_data_i  (rcw_push_data),
-    .pop_valid_o  (rcw_valid_o),
-    .pop_ready_i  (rcw_ready_i),
-    .pop_data_o   (rcw_o),
-    // verilator lint_off PINCONNECTEMPTY
-    // Only the full flag of the rewrite FIFO matters.
-    .count_o      ()
-    // verilator lint_on PINCONNECTEMPTY
+  slc_data_info #(
+    .T    (op_info_t),
+    .TagW (TagW)
+  ) u_info (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .alloc_i       (incoming_valid),
+    .alloc_data_i  (incoming_info),
+    .alloc_tag_o   (free_tag),
+    .free_s0_i     (op_done && !(uop_go && uop_valid)),
+    .free_s0_tag_i (head.tag),
+    .free_s1_i     (s1_fire && s1_q.op_last),
+    .free_s1_tag_i (s1_q.tag),
+    .read_i        (freeze ? s1_valid_q : a_valid_q),
+    .read_tag_i    (freeze ? s1_q.tag : a_q.tag),
+    .read_data_o   (s1_info)
   );
 
-  assign idle_o = !head_valid && !a_valid_q && !s1_valid_q && !w_valid_q;
+  // ERROR EVENTS
+  slc_data_err u_err (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .fresh_i      (s1_fresh),
+    .fire_i       (s1_fire),
+    .reads_bank_i (s1_reads_bank),
+    .hit_read_i   (s1_q.uop == UOP_READ),
+    .rewrite_i    (s1_q.uop == UOP_RCW),
+    .scrub_i      (s1_q.scrub),
+    .set_i        (s1_q.set),
+    .way_i        (s1_q.way),
+    .line_i       (s1_info.line),
+    .syndrome_i   (read_syndrome),
+    .ce_i         (read_ce),
+    .ue_i         (read_ue),
+    .rcw_valid_o  (rcw_valid_o),
+    .rcw_ready_i  (rcw_ready_i),
+    .rcw_o        (rcw_o),
+    .err_evt_o    (err_evt_o)
+  );
+
+  assign idle_o = !head_valid && !a_valid_q && !s1_valid_q && !write_valid;
 
   // ASSERTIONS
-  `SLC_ASSERT(opq_overflow_a, opq_push |-> (opq_count_q < OpqCountW'(OPQ_DEPTH)))
   `SLC_ASSERT(inst_data_expected_a,
               inst_rd_data_valid_i |-> head_valid && (head.kind == DOP_INSTALL) &&
                                        (inst_got_q < inst_sent_q))
@@ -783,7 +727,6 @@ module slc_data
   `SLC_ASSERT(read_never_frozen_a, rsp_valid_o |-> !freeze)
   `SLC_ASSERT(pass_reads_only_a, use_second |-> (front.kind == DOP_READ) && (second.kind == DOP_READ))
   `SLC_ASSERT(read_mask_set_a, head_valid && (head.kind == DOP_READ) |-> head.beat_mask != '0)
-  `SLC_ASSERT(write_stage_free_a, s1_copy |-> !s1_to_w && !inst_write)
   `SLC_ASSERT(wr_stable_a, wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(wr_o))
   `SLC_ASSERT(merge_stable_a, merge_valid_o && !merge_ready_i |=> merge_valid_o && $stable(merge_o))
 
