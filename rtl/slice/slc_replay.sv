@@ -43,85 +43,167 @@ module slc_replay
 
   `include "slc_assert.svh"
 
+  localparam int unsigned Pairs = REPLAYS * (REPLAYS - 1) / 2;
+
   typedef struct packed {
     wait_e                   kind;
     logic [WAIT_INDEX_W-1:0] index;
   } wait_t;
+
+  // Bit of the pair (low, high) in the age triangle, low < high
+  function automatic int unsigned pair_bit(int unsigned low, int unsigned high);
+    return low * (2 * REPLAYS - low - 1) / 2 + (high - low - 1);
+  endfunction
 
   logic [REPLAYS-1:0]                valid_q;
   logic [REPLAYS-1:0]                busy_q;   // replaying, between issue and commit
   logic [REPLAYS-1:0]                woken_q;
   wait_t [REPLAYS-1:0]               wait_q;
   line_addr_t [REPLAYS-1:0]          line_q;
-  logic [REPLAYS-1:0][REPLAYS-1:0]   older_q;  // [i][j]: i parked before j
+  logic [Pairs-1:0]                  first_q;  // low entry of the pair parked first
   logic [REPLAY_W:0]                 count_q;
+  logic                              issue_valid_q;
+  logic [REPLAY_W-1:0]               issue_entry_q;
 
+  logic [REPLAYS-1:0][REPLAYS-1:0]   older;    // [i][j]: i parked before j
+  logic [REPLAYS-1:0]                resource_event;
+  logic [REPLAYS-1:0]                line_event;
   logic [REPLAYS-1:0]                event_now;
   logic [REPLAYS-1:0]                ready;
   logic [REPLAYS-1:0]                free_first;
   logic [REPLAY_W-1:0]               free_index;
   logic [REPLAY_W-1:0]               park_index;
+  logic [REPLAYS-1:0]                park_select;
   logic                              park_event;
+  logic                              park_ready;
   logic                              issue;
 
   function automatic logic wait_met(wait_t waiting, logic [MSHRS-1:0] freed_mshrs,
-                                    logic [WBS-1:0] freed_wbs, logic released,
-                                    logic [REPLAY_W-1:0] released_entry);
+                                    logic [WBS-1:0] freed_wbs);
     case (waiting.kind)
       WAIT_ANY_MSHR: return (|freed_mshrs) || (|freed_wbs);
       WAIT_SET:      return |freed_mshrs;
       WAIT_MSHR:     return freed_mshrs[MSHR_W'(waiting.index)];
       WAIT_WB:       return freed_wbs[WB_W'(waiting.index)];
-      WAIT_LINE:     return released && (REPLAY_W'(waiting.index) == released_entry);
+      WAIT_LINE:     return 1'b0;
       default:       return 1'b1;
     endcase
   endfunction
 
-  // WAKE EVENTS
-  always_comb begin
+  function automatic logic [REPLAY_W-1:0] encode(logic [REPLAYS-1:0] onehot);
+    logic [REPLAY_W-1:0] index;
+    index = '0;
     for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      event_now[entry] = wait_met(wait_q[entry], mshr_freed_i, wb_freed_i, release_valid_i,
-                                  release_entry_i);
+      if (onehot[entry]) index |= REPLAY_W'(entry);
     end
-    park_event = wait_met('{kind: park_wait_i, index: park_index_i}, mshr_freed_i, wb_freed_i,
-                          1'b0, '0);
-  end
+    return index;
+  endfunction
 
-  // OLDEST READY ENTRY
-  // The candidate is picked from the next state and registered, so the issue choice at T0
-  // starts from flops. It is the same entry the current state would give.
-  logic [REPLAYS-1:0]              valid_d;
-  logic [REPLAYS-1:0]              busy_d;
-  logic [REPLAYS-1:0]              woken_d;
-  logic [REPLAYS-1:0][REPLAYS-1:0] older_d;
-  logic [REPLAYS-1:0]              ready_d;
-  logic [REPLAYS-1:0]              oldest_d;
-  logic [REPLAY_W-1:0]             entry_d;
-  logic                            issue_valid_q;
-  logic [REPLAY_W-1:0]             issue_entry_q;
-
-  assign ready = valid_q & woken_q & ~busy_q;
-
+  // AGE ORDER
+  // Only the upper triangle is stored. Any two valid entries were parked one after the
+  // other, so the lower half is its complement.
   always_comb begin
-    for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      oldest_d[entry] = ready_d[entry];
-      for (int unsigned other = 0; other < REPLAYS; other++) begin
-        if (other != entry && ready_d[other] && older_d[other][entry]) oldest_d[entry] = 1'b0;
+    for (int unsigned row = 0; row < REPLAYS; row++) begin
+      for (int unsigned col = 0; col < REPLAYS; col++) begin
+        if (row < col) begin
+          older[row][col] = first_q[pair_bit(row, col)];
+        end else if (row > col) begin
+          older[row][col] = !first_q[pair_bit(col, row)];
+        end else begin
+          older[row][col] = 1'b0;
+        end
       end
     end
-    entry_d = '0;
+  end
+
+  assign older_o = older;
+
+  // WAKE EVENTS
+  // A line wait is matched against the released entry early, the release itself is late.
+  always_comb begin
     for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      if (oldest_d[entry]) entry_d = REPLAY_W'(entry);
+      resource_event[entry] = wait_met(wait_q[entry], mshr_freed_i, wb_freed_i);
+      line_event[entry]     = (wait_q[entry].kind == WAIT_LINE) &&
+                              (REPLAY_W'(wait_q[entry].index) == release_entry_i);
+    end
+    park_event = wait_met('{kind: park_wait_i, index: park_index_i}, mshr_freed_i, wb_freed_i);
+  end
+
+  assign event_now  = resource_event | (line_event & {REPLAYS{release_valid_i}});
+  assign park_ready = park_valid_i && (park_woken_i || park_event);
+
+  // FREE ENTRY FOR A NEW PARK
+  assign free_first = ~valid_q & (valid_q + 1'b1);
+  assign free_index = encode(free_first);
+
+  assign park_index  = park_new_i ? free_index : park_entry_i;
+  assign park_select = REPLAYS'(1) << park_index;
+
+  // OLDEST READY ENTRY
+  // The choice is registered so that T0 starts from flops. The commit inputs arrive late,
+  // so the oldest entry is found for each commit case ahead of them (nothing, a release
+  // that wakes line waiters, a woken park) and the case picks one at the end. A released
+  // or re-parked entry is busy and a new park takes an invalid one, so none of them is
+  // among the ready entries otherwise.
+  logic [REPLAYS-1:0] live;
+  logic [REPLAYS-1:0] stay_ready;
+  logic [REPLAYS-1:0] line_ready;
+  logic [REPLAYS-1:0] older_ready;     // a ready entry is older
+  logic [REPLAYS-1:0] older_line;      // a line waiter is older
+  logic [REPLAYS-1:0] older_than_park; // older than the parking entry
+  logic               ready_before_park;
+  logic [REPLAYS-1:0] oldest_quiet;
+  logic [REPLAYS-1:0] oldest_release;
+  logic [REPLAYS-1:0] oldest_park;
+  logic [REPLAY_W-1:0] entry_quiet;
+  logic [REPLAY_W-1:0] entry_release;
+  logic [REPLAY_W-1:0] entry_park;
+  logic               park_first;
+
+  assign issue = issue_valid_q && issue_ready_i;
+  assign live  = valid_q & ~busy_q & ~({REPLAYS{issue}} & (REPLAYS'(1) << issue_entry_q));
+
+  assign stay_ready = live & (woken_q | resource_event);
+  assign line_ready = live & line_event;
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
+      older_ready[entry]     = 1'b0;
+      older_line[entry]      = 1'b0;
+      older_than_park[entry] = 1'b0;
+      for (int unsigned other = 0; other < REPLAYS; other++) begin
+        older_ready[entry]     |= stay_ready[other] && older[other][entry];
+        older_line[entry]      |= line_ready[other] && older[other][entry];
+        older_than_park[entry] |= park_select[other] && older[entry][other];
+      end
     end
   end
+
+  // A new park is the youngest entry.
+  assign ready_before_park = park_new_i ? (|stay_ready) : (|(stay_ready & older_than_park));
+  assign park_first        = !ready_before_park;
+
+  assign oldest_quiet   = stay_ready & ~older_ready;
+  assign oldest_release = (stay_ready | line_ready) & ~older_ready & ~older_line;
+  assign oldest_park    = oldest_quiet & ({REPLAYS{park_new_i}} | older_than_park);
+
+  assign entry_quiet   = encode(oldest_quiet);
+  assign entry_release = encode(oldest_release);
+  assign entry_park    = park_first ? park_index : encode(oldest_park);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issue_valid_q <= 1'b0;
       issue_entry_q <= '0;
+    end else if (park_ready) begin
+      issue_valid_q <= 1'b1;
+      issue_entry_q <= entry_park;
+    end else if (release_valid_i) begin
+      issue_valid_q <= |(stay_ready | line_ready);
+      issue_entry_q <= entry_release;
     end else begin
-      issue_valid_q <= |ready_d;
-      issue_entry_q <= entry_d;
+      issue_valid_q <= |stay_ready;
+      issue_entry_q <= entry_quiet;
     end
   end
 
@@ -129,7 +211,6 @@ module slc_replay
   assign issue_entry_o = issue_entry_q;
   assign issue_line_o  = line_q[issue_entry_o];
   assign issue_set_o   = set_of(line_q[issue_entry_o], SLICE_BITS);
-  assign issue         = issue_valid_o && issue_ready_i;
 
   // PAYLOAD ARRAY
   // The candidate is read in every cycle that there is one, so the read does not wait for
@@ -148,36 +229,26 @@ module slc_replay
     .rdata_o (payload_o)
   );
 
-  // FREE ENTRY FOR A NEW PARK
-  assign free_first = ~valid_q & (valid_q + 1'b1);
-
-  always_comb begin
-    free_index = '0;
-    for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      if (free_first[entry]) free_index = REPLAY_W'(entry);
-    end
-  end
-
-  assign park_index = park_new_i ? free_index : park_entry_i;
-
   // LINE CAM
   always_comb begin
     for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
       cam_match_o[entry] = valid_q[entry] && (line_q[entry] == cam_line_i) &&
                            (!cam_replay_i ||
-                            (REPLAY_W'(entry) != cam_entry_i && older_q[entry][cam_entry_i]));
+                            (REPLAY_W'(entry) != cam_entry_i && older[entry][cam_entry_i]));
     end
   end
 
-  assign older_o = older_q;
   assign count_o = count_q;
 
   // STATE
+  logic [REPLAYS-1:0] valid_d;
+  logic [REPLAYS-1:0] busy_d;
+  logic [REPLAYS-1:0] woken_d;
+
   always_comb begin
     valid_d = valid_q;
     busy_d  = busy_q;
     woken_d = woken_q;
-    older_d = older_q;
     for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
       if (valid_q[entry] && !busy_q[entry] && event_now[entry]) woken_d[entry] = 1'b1;
     end
@@ -189,19 +260,12 @@ module slc_replay
       valid_d[park_index] = 1'b1;
       busy_d[park_index]  = 1'b0;
       woken_d[park_index] = park_woken_i || park_event;
-      if (park_new_i) begin
-        for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-          older_d[entry][park_index] = 1'b1;
-          older_d[park_index][entry] = 1'b0;
-        end
-      end
     end
     if (release_valid_i) begin
       valid_d[release_entry_i] = 1'b0;
       busy_d[release_entry_i]  = 1'b0;
       woken_d[release_entry_i] = 1'b0;
     end
-    ready_d = valid_d & woken_d & ~busy_d;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -219,16 +283,25 @@ module slc_replay
     end
   end
 
-  // Lines and age are not reset, they are read only for valid entries.
+  // Lines, waits and age are not reset, they are read only for valid entries.
   always_ff @(posedge clk_i) begin
-    older_q <= older_d;
     if (park_valid_i) begin
       wait_q[park_index] <= '{kind: park_wait_i, index: park_index_i};
-      if (park_new_i) line_q[park_index] <= park_req_i.line;
+    end
+    if (park_valid_i && park_new_i) begin
+      line_q[park_index] <= park_req_i.line;
+      for (int unsigned low = 0; low < REPLAYS; low++) begin
+        for (int unsigned high = low + 1; high < REPLAYS; high++) begin
+          if (park_index == REPLAY_W'(high)) first_q[pair_bit(low, high)] <= 1'b1;
+          if (park_index == REPLAY_W'(low)) first_q[pair_bit(low, high)] <= 1'b0;
+        end
+      end
     end
   end
 
   // ASSERTIONS
+  assign ready = valid_q & woken_q & ~busy_q;
+
   `SLC_ASSERT(no_overflow_a, park_valid_i && park_new_i |-> !(&valid_q))
   `SLC_ASSERT(count_matches_a, count_q == (REPLAY_W + 1)'($countones(valid_q)))
   `SLC_ASSERT(replay_park_owns_entry_a,
@@ -237,8 +310,10 @@ module slc_replay
               release_valid_i |-> valid_q[release_entry_i] && busy_q[release_entry_i])
   `SLC_ASSERT(park_and_release_a, !(park_valid_i && release_valid_i))
   `SLC_ASSERT(issue_oldest_ready_a,
-              issue |-> ((ready & ~older_q[issue_entry_o] & ~(REPLAYS'(1) << issue_entry_o)) == '0))
+              issue |-> ((ready & ~older[issue_entry_o] & ~(REPLAYS'(1) << issue_entry_o)) == '0))
   `SLC_ASSERT(issue_candidate_a, issue_valid_o == (|ready))
   `SLC_ASSERT(issue_ready_entry_a, issue_valid_o |-> ready[issue_entry_o])
+  `SLC_ASSERT(age_antisymmetric_a,
+              $onehot0(oldest_quiet) && $onehot0(oldest_release) && $onehot0(oldest_park))
 
 endmodule
