@@ -58,12 +58,17 @@ module slc_replay
   logic [REPLAYS-1:0]                valid_q;
   logic [REPLAYS-1:0]                busy_q;   // replaying, between issue and commit
   logic [REPLAYS-1:0]                woken_q;
+  logic                              late_woken_q;  // last park woken by an event of its cycle
+  logic [REPLAY_W-1:0]               late_entry_q;
+  logic [REPLAYS-1:0]                woken;
   wait_t [REPLAYS-1:0]               wait_q;
   line_addr_t [REPLAYS-1:0]          line_q;
   logic [Pairs-1:0]                  first_q;  // low entry of the pair parked first
   logic [REPLAY_W:0]                 count_q;
-  logic                              issue_valid_q;
-  logic [REPLAY_W-1:0]               issue_entry_q;
+  logic                              quiet_valid_q;  // choice without a woken park
+  logic [REPLAY_W-1:0]               quiet_entry_q;
+  logic [REPLAY_W-1:0]               park_entry_q;   // choice with one
+  logic                              park_ready_q;
 
   logic [REPLAYS-1:0][REPLAYS-1:0]   older;    // [i][j]: i parked before j
   logic [REPLAYS-1:0]                resource_event;
@@ -130,6 +135,9 @@ module slc_replay
   end
 
   assign event_now  = resource_event | (line_event & {REPLAYS{release_valid_i}});
+
+  // The wake of a park by an event in its own cycle reaches the woken bit a cycle later.
+  assign woken = woken_q | ({REPLAYS{late_woken_q}} & (REPLAYS'(1) << late_entry_q));
   assign park_ready = park_valid_i && (park_woken_i || park_event);
 
   // FREE ENTRY FOR A NEW PARK
@@ -140,31 +148,40 @@ module slc_replay
   assign park_select = REPLAYS'(1) << park_index;
 
   // OLDEST READY ENTRY
-  // The choice is registered so that T0 starts from flops. The commit inputs arrive late,
-  // so the oldest entry is found for each commit case ahead of them (nothing, a release
-  // that wakes line waiters, a woken park) and the case picks one at the end. A released
-  // or re-parked entry is busy and a new park takes an invalid one, so none of them is
-  // among the ready entries otherwise.
-  logic [REPLAYS-1:0] live;
-  logic [REPLAYS-1:0] stay_ready;
-  logic [REPLAYS-1:0] line_ready;
-  logic [REPLAYS-1:0] older_ready;     // a ready entry is older
-  logic [REPLAYS-1:0] older_line;      // a line waiter is older
-  logic [REPLAYS-1:0] older_than_park; // older than the parking entry
-  logic               ready_before_park;
-  logic [REPLAYS-1:0] oldest_quiet;
-  logic [REPLAYS-1:0] oldest_release;
-  logic [REPLAYS-1:0] oldest_park;
+  // The commit inputs and the issue at T0 settle last, so the oldest entry is found ahead
+  // of them for each commit case (none, a release that wakes line waiters, a woken park)
+  // and they only select. A released or re-parked entry is busy and a new park takes an
+  // invalid one, so none of them is ready before the commit. The offered entry is kept out
+  // of the age compare and added back when it does not issue.
+  logic [REPLAYS-1:0]  issue_select;
+  logic [REPLAYS-1:0]  live;
+  logic [REPLAYS-1:0]  stay_ready;
+  logic [REPLAYS-1:0]  line_ready;
+  logic [REPLAYS-1:0]  older_ready;      // a ready entry other than the offered one is older
+  logic [REPLAYS-1:0]  older_line;       // a line waiter is older
+  logic [REPLAYS-1:0]  older_offered;    // the offered entry is older
+  logic [REPLAYS-1:0]  older_quiet_q;
+  logic [REPLAYS-1:0]  older_park_q;
+  logic [REPLAYS-1:0]  offered_quiet;
+  logic [REPLAYS-1:0]  offered_release;
+  logic [REPLAYS-1:0]  offered_park;
+  logic [REPLAYS-1:0]  older_than_park;  // older than the parking entry
+  logic [REPLAYS-1:0]  older_kept;
+  logic                ready_before_park;
+  logic                park_first;
+  logic [REPLAYS-1:0]  oldest_quiet;
+  logic [REPLAYS-1:0]  oldest_release;
+  logic [REPLAYS-1:0]  oldest_park;
   logic [REPLAY_W-1:0] entry_quiet;
   logic [REPLAY_W-1:0] entry_release;
   logic [REPLAY_W-1:0] entry_park;
-  logic               park_first;
 
-  assign issue = issue_valid_q && issue_ready_i;
-  assign live  = valid_q & ~busy_q & ~({REPLAYS{issue}} & (REPLAYS'(1) << issue_entry_q));
+  assign issue        = issue_valid_o && issue_ready_i;
+  assign issue_select = {REPLAYS{issue_valid_o}} & (REPLAYS'(1) << issue_entry_o);
+  assign live         = valid_q & ~busy_q;
 
-  assign stay_ready = live & (woken_q | resource_event);
-  assign line_ready = live & line_event;
+  assign stay_ready = live & (woken | resource_event) & ~(issue_select & {REPLAYS{issue}});
+  assign line_ready = live & line_event & ~(issue_select & {REPLAYS{issue}});
 
   always_comb begin
     for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
@@ -172,45 +189,74 @@ module slc_replay
       older_line[entry]      = 1'b0;
       older_than_park[entry] = 1'b0;
       for (int unsigned other = 0; other < REPLAYS; other++) begin
-        older_ready[entry]     |= stay_ready[other] && older[other][entry];
-        older_line[entry]      |= line_ready[other] && older[other][entry];
+        older_ready[entry]     |= live[other] && (woken[other] || resource_event[other]) &&
+                                  !issue_select[other] && older[other][entry];
+        older_line[entry]      |= live[other] && line_event[other] && !issue_select[other] &&
+                                  older[other][entry];
         older_than_park[entry] |= park_select[other] && older[entry][other];
       end
     end
   end
 
+  assign older_kept = older_ready | (older_offered & {REPLAYS{!issue}});
+
   // A new park is the youngest entry.
   assign ready_before_park = park_new_i ? (|stay_ready) : (|(stay_ready & older_than_park));
   assign park_first        = !ready_before_park;
 
-  assign oldest_quiet   = stay_ready & ~older_ready;
-  assign oldest_release = (stay_ready | line_ready) & ~older_ready & ~older_line;
+  assign oldest_quiet   = stay_ready & ~older_kept;
+  assign oldest_release = (stay_ready | line_ready) & ~older_kept & ~older_line;
   assign oldest_park    = oldest_quiet & ({REPLAYS{park_new_i}} | older_than_park);
 
   assign entry_quiet   = encode(oldest_quiet);
   assign entry_release = encode(oldest_release);
   assign entry_park    = park_first ? park_index : encode(oldest_park);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issue_valid_q <= 1'b0;
-      issue_entry_q <= '0;
-    end else if (park_ready) begin
-      issue_valid_q <= 1'b1;
-      issue_entry_q <= entry_park;
-    end else if (release_valid_i) begin
-      issue_valid_q <= |(stay_ready | line_ready);
-      issue_entry_q <= entry_release;
-    end else begin
-      issue_valid_q <= |stay_ready;
-      issue_entry_q <= entry_quiet;
+  // ROW OF THE OFFERED ENTRY
+  // The offered entry is the oldest ready one, so it is older than an entry exactly when
+  // some ready entry is. That is registered with the choice instead of selecting its row
+  // of the age order. A new park is younger than every ready entry.
+  always_comb begin
+    offered_quiet   = older_kept;
+    offered_release = older_kept | older_line;
+    offered_park    = older_kept | ({REPLAYS{!park_new_i}} & ~older_than_park & ~park_select);
+    if (park_valid_i && park_new_i) begin
+      offered_quiet[park_index] = |stay_ready;
+      offered_park[park_index]  = |stay_ready;
     end
   end
 
-  assign issue_valid_o = issue_valid_q;
-  assign issue_entry_o = issue_entry_q;
+  // A park woken by an event of its own cycle is known last, so both choices are
+  // registered and the park selects between them after the flops.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      quiet_valid_q <= 1'b0;
+      quiet_entry_q <= '0;
+      older_quiet_q <= '0;
+      park_ready_q  <= 1'b0;
+      park_entry_q  <= '0;
+      older_park_q  <= '0;
+    end else begin
+      if (release_valid_i) begin
+        quiet_valid_q <= |(stay_ready | line_ready);
+        quiet_entry_q <= entry_release;
+        older_quiet_q <= offered_release;
+      end else begin
+        quiet_valid_q <= |stay_ready;
+        quiet_entry_q <= entry_quiet;
+        older_quiet_q <= offered_quiet;
+      end
+      park_ready_q <= park_ready;
+      park_entry_q <= entry_park;
+      older_park_q <= offered_park;
+    end
+  end
+
+  assign issue_valid_o = park_ready_q || quiet_valid_q;
+  assign issue_entry_o = park_ready_q ? park_entry_q : quiet_entry_q;
+  assign older_offered = park_ready_q ? older_park_q : older_quiet_q;
   assign issue_line_o  = line_q[issue_entry_o];
-  assign issue_set_o   = set_of(line_q[issue_entry_o], SLICE_BITS);
+  assign issue_set_o   = set_of(issue_line_o, SLICE_BITS);
 
   // PAYLOAD ARRAY
   // The candidate is read in every cycle that there is one, so the read does not wait for
@@ -248,7 +294,7 @@ module slc_replay
   always_comb begin
     valid_d = valid_q;
     busy_d  = busy_q;
-    woken_d = woken_q;
+    woken_d = woken;
     for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
       if (valid_q[entry] && !busy_q[entry] && event_now[entry]) woken_d[entry] = 1'b1;
     end
@@ -259,7 +305,7 @@ module slc_replay
     if (park_valid_i) begin
       valid_d[park_index] = 1'b1;
       busy_d[park_index]  = 1'b0;
-      woken_d[park_index] = park_woken_i || park_event;
+      woken_d[park_index] = park_woken_i;
     end
     if (release_valid_i) begin
       valid_d[release_entry_i] = 1'b0;
@@ -270,16 +316,20 @@ module slc_replay
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q <= '0;
-      busy_q  <= '0;
-      woken_q <= '0;
-      count_q <= '0;
+      valid_q      <= '0;
+      busy_q       <= '0;
+      woken_q      <= '0;
+      late_woken_q <= 1'b0;
+      late_entry_q <= '0;
+      count_q      <= '0;
     end else begin
-      valid_q <= valid_d;
-      busy_q  <= busy_d;
-      woken_q <= woken_d;
-      count_q <= count_q + (REPLAY_W + 1)'(park_valid_i && park_new_i) -
-                 (REPLAY_W + 1)'(release_valid_i);
+      valid_q      <= valid_d;
+      busy_q       <= busy_d;
+      woken_q      <= woken_d;
+      late_woken_q <= park_valid_i && !park_woken_i && park_event;
+      late_entry_q <= park_index;
+      count_q      <= count_q + (REPLAY_W + 1)'(park_valid_i && park_new_i) -
+                      (REPLAY_W + 1)'(release_valid_i);
     end
   end
 
@@ -300,7 +350,7 @@ module slc_replay
   end
 
   // ASSERTIONS
-  assign ready = valid_q & woken_q & ~busy_q;
+  assign ready = valid_q & woken & ~busy_q;
 
   `SLC_ASSERT(no_overflow_a, park_valid_i && park_new_i |-> !(&valid_q))
   `SLC_ASSERT(count_matches_a, count_q == (REPLAY_W + 1)'($countones(valid_q)))
@@ -313,6 +363,8 @@ module slc_replay
               issue |-> ((ready & ~older[issue_entry_o] & ~(REPLAYS'(1) << issue_entry_o)) == '0))
   `SLC_ASSERT(issue_candidate_a, issue_valid_o == (|ready))
   `SLC_ASSERT(issue_ready_entry_a, issue_valid_o |-> ready[issue_entry_o])
+  `SLC_ASSERT(offered_row_a, issue_valid_o |-> (older_offered & valid_q) ==
+                                               (older[issue_entry_o] & valid_q))
   `SLC_ASSERT(age_antisymmetric_a,
               $onehot0(oldest_quiet) && $onehot0(oldest_release) && $onehot0(oldest_park))
 
