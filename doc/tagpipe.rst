@@ -284,22 +284,22 @@ age order keeps only the 120 bits above the diagonal of the 16 x 16 matrix,
 because of two valid entries exactly one parked first. The rest of the
 request (35 bits) is held in a 16 x 35 ``slc_ram_1r1w`` on a macro.
 
-The oldest woken entry of the next state is registered, so T0 sees the
-candidate from flops. The commit in T4 and the issue at T0 are the last
-inputs to settle, so the pick does not wait for them. We find the oldest
-entry for each commit case in parallel (no change, a release that wakes line
-waiters, a park that is woken at once) and the commit selects among them.
-Whether a park is woken at once depends on an event in its own cycle and is
-known last, so that choice has its own registers and a 2:1 mux behind the
-flops selects it. The offered entry is left out of the age compare and added
-back when it does not issue. Its row of the age order is registered with the
-choice, because the oldest ready entry is older than another entry exactly
-when some ready entry is. Its payload word is read
-in every cycle that there is a candidate and merged into the op in its
-first T1 cycle, where the read or write choice is also taken from it. A
-replaying op keeps its entry and age until it commits and, if it parks
-again, waits in the same entry for its new event. Each entry waits for one
-event:
+The oldest woken entry of the next state is registered. The commit in T4
+and the issue at T0 are the last inputs to settle, so the pick does not wait
+for them. We find the oldest entry for each commit case in parallel (no
+change, a release that wakes line waiters, a park that is woken at once) and
+the commit only selects among them. Whether a park is woken at once depends
+on an event in its own cycle and is known last. That choice therefore has
+its own registers, T0 sees the candidate through a 2:1 mux behind the flops,
+and the woken bit of such a park is set a cycle later. The offered entry is
+left out of the age compare and added back when it does not issue. Its row
+of the age order is registered with the choice, because the oldest ready
+entry is older than another entry exactly when some ready entry is. Its
+payload word is read in every cycle that there is a candidate and merged
+into the op in its first T1 cycle, where the read or write choice is also
+taken from it. A replaying op keeps its entry and age until it commits and,
+if it parks again, waits in the same entry for its new event. Each entry
+waits for one event:
 
 =============  ========================================
 Wait           Event
