@@ -127,6 +127,7 @@ module slc_maint
       pass_active_q <= 1'b0;
     end else begin
       late_pulse_q <= 1'b0;
+      pass_q       <= pass_d;
 
       if (pass_start) begin
         timer_q       <= '0;
@@ -134,7 +135,6 @@ module slc_maint
         walk_issued_q <= '0;
         walk_done_q   <= '0;
         pass_active_q <= 1'b1;
-        pass_q        <= pass_d;
       end else if (pass_active_q) begin
         if (!late_q) timer_q <= timer_q + 1'b1;
         if (timer_end) begin
@@ -173,10 +173,10 @@ module slc_maint
   end
 
   // SCRUB SELECTION
-  // Loaded from the next pass number, so set 0 of a new pass already sees its own phase.
+  // The way is loaded from the next pass number, so set 0 of a new pass already sees its own
+  // way. The phase is the pass number itself.
   logic [3:0]       scrub_shift;
   logic [SET_W-1:0] scrub_mask_q;
-  logic [SET_W-1:0] scrub_phase_q;
   logic [WAY_W-1:0] scrub_way_q;
   logic             scrub_en_q;
 
@@ -186,12 +186,10 @@ module slc_maint
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       scrub_mask_q  <= '0;
-      scrub_phase_q <= '0;
       scrub_way_q   <= '0;
       scrub_en_q    <= 1'b0;
     end else begin
       scrub_mask_q  <= SET_W'((SetCountW'(1) << scrub_shift) - 1'b1);
-      scrub_phase_q <= pass_d[SET_W-1:0];
       scrub_way_q   <= WAY_W'(pass_d >> scrub_shift);
       scrub_en_q    <= walk_cfg_i.scrub_en;
     end
@@ -201,7 +199,7 @@ module slc_maint
   logic             walk_scrub;
 
   assign walk_set   = walk_issued_q[SET_W-1:0];
-  assign walk_scrub = scrub_en_q && ((walk_set ^ scrub_phase_q) & scrub_mask_q) == '0;
+  assign walk_scrub = scrub_en_q && ((walk_set ^ pass_q[SET_W-1:0]) & scrub_mask_q) == '0;
   assign walk_offer = pass_active_q && !walk_issued_q[SET_W];
 
   // FLUSH COMMAND
@@ -257,20 +255,60 @@ module slc_maint
                               mshr_marked_i[commit_i.mshr]));
   assign revisit_push_set = commit_i.set;
 
-  slc_fifo #(
-    .T     (logic [SET_W-1:0]),
-    .DEPTH (RevisitDepth)
+  // REVISIT LIST
+  // The sets sit in a RAM whose head is read every cycle. A set pushed into a list that is
+  // empty after this cycle's pop is kept in a register too, because the RAM still returns the
+  // old word at that address in the next cycle.
+  localparam int unsigned RevisitPtrW = $clog2(RevisitDepth);
+
+  logic [RevisitPtrW-1:0]   revisit_head_q;
+  logic [RevisitPtrW-1:0]   revisit_head_d;
+  logic [RevisitPtrW-1:0]   revisit_tail_q;
+  logic [RevisitCountW-1:0] revisit_count_q;
+  logic                     revisit_fresh_q;
+  logic [SET_W-1:0]         revisit_fresh_set_q;
+  logic [SET_W-1:0]         revisit_ram_set;
+  logic                     revisit_write;
+
+  assign revisit_push_ready = revisit_count_q != RevisitCountW'(RevisitDepth);
+  assign revisit_valid      = revisit_count_q != '0;
+  assign revisit_count      = revisit_count_q;
+  assign revisit_write      = revisit_push && revisit_push_ready;
+  assign revisit_head_d     = revisit_head_q + RevisitPtrW'(revisit_pop);
+  assign revisit_set        = revisit_fresh_q ? revisit_fresh_set_q : revisit_ram_set;
+
+  slc_ram_1r1w #(
+    .WIDTH (SET_W),
+    .DEPTH (RevisitDepth),
+    .MACRO (1'b1)
   ) u_revisit (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (revisit_push),
-    .push_ready_o (revisit_push_ready),
-    .push_data_i  (revisit_push_set),
-    .pop_valid_o  (revisit_valid),
-    .pop_ready_i  (revisit_pop),
-    .pop_data_o   (revisit_set),
-    .count_o      (revisit_count)
+    .clk_i   (clk_i),
+    .we_i    (revisit_write),
+    .waddr_i (revisit_tail_q),
+    .wdata_i (revisit_push_set),
+    .re_i    (revisit_valid),
+    .raddr_i (revisit_head_d),
+    .rdata_o (revisit_ram_set)
   );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      revisit_head_q  <= '0;
+      revisit_tail_q  <= '0;
+      revisit_count_q <= '0;
+      revisit_fresh_q <= 1'b0;
+    end else begin
+      revisit_head_q  <= revisit_head_d;
+      revisit_tail_q  <= revisit_tail_q + RevisitPtrW'(revisit_write);
+      revisit_count_q <= revisit_count_q + RevisitCountW'(revisit_write) -
+                         RevisitCountW'(revisit_pop);
+      revisit_fresh_q <= revisit_write && revisit_count_q == RevisitCountW'(revisit_pop);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (revisit_write) revisit_fresh_set_q <= revisit_push_set;
+  end
 
   assign offer_load = flush_busy_q && !flush_mark_q && (!offer_valid_q || flush_step);
   assign sweep_room = (RevisitCountW + 1)'(revisit_count) + (RevisitCountW + 1)'(inflight_q) <
@@ -359,6 +397,7 @@ module slc_maint
                               maint_valid_o && $stable(maint_o))
   `SLC_ASSERT(no_start_while_busy_a, flush_i.start |-> !flush_busy_q)
   `SLC_ASSERT(revisit_room_a, revisit_push |-> revisit_push_ready)
+  `SLC_ASSERT(revisit_count_a, revisit_count_q <= RevisitCountW'(RevisitDepth))
   `SLC_ASSERT(inflight_limit_a, inflight_q <= StepCountW'(StepLimit))
   `SLC_ASSERT(flush_commit_owned_a, flush_commit |-> inflight_q != '0)
   `SLC_ASSERT(walk_commit_in_pass_a, walk_commit |-> walk_done_q < walk_issued_q)
