@@ -263,7 +263,9 @@ module slc_slice
   logic            wb_rsp_ready;
   rd_rsp_t         wb_rsp;
 
-  slc_wb u_wb (
+  slc_wb #(
+    .SLICE_BITS (SLICE_BITS)
+  ) u_wb (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .lookup_line_i  (lookup_line),

@@ -1,12 +1,16 @@
 // Write-back entries of one slice: dirty victims and write-arounds on their way to memory.
 module slc_wb
   import slc_pkg::*;
-(
+#(
+  parameter int unsigned SLICE_BITS = 3
+) (
   input  logic            clk_i,
   input  logic            rst_ni,
 
   // LOOKUP AT T1
-  input  line_addr_t      lookup_line_i,
+  // verilator lint_off UNUSEDSIGNAL
+  input  line_addr_t      lookup_line_i,  // the bits below the slice hash are not compared
+  // verilator lint_on UNUSEDSIGNAL
   output wb_cam_t         cam_o,
   output logic            free_valid_o,
   output logic [WB_W-1:0] free_index_o,
@@ -50,6 +54,9 @@ module slc_wb
   // An entry is freed this many cycles after its B response at the earliest, so a forward
   // decided on an older lookup still finds the line buffer intact.
   localparam int unsigned AckDrain = 6;
+  // Every line held here maps to this slice, so its low SLICE_BITS follow from the rest through
+  // the slice hash. The CAM keeps and compares only the bits above them.
+  localparam int unsigned KeyW = LA_W - SLICE_BITS;
 
   typedef struct packed {
     logic [WB_W-1:0]      wb;
@@ -74,7 +81,7 @@ module slc_wb
   logic       [WBS-1:0]                busy_q;      // B response not yet received
   logic       [WBS-1:0]                drained_q;
   logic       [WBS-1:0][FwdCountW-1:0] forwards_q;  // forwards queued or in progress
-  line_addr_t [WBS-1:0]                line_q;
+  logic       [WBS-1:0][KeyW-1:0]      line_q;
 
   assign wb_busy_o = busy_q;
 
@@ -102,7 +109,7 @@ module slc_wb
   always_comb begin
     cam_o = '0;
     for (int unsigned entry = 0; entry < WBS; entry++) begin
-      line_match[entry] = valid_q[entry] && line_q[entry] == lookup_line_i;
+      line_match[entry] = valid_q[entry] && line_q[entry] == lookup_line_i[LA_W-1:SLICE_BITS];
       full_line[entry]  = !around_q[entry] && (&got_q[entry]) && busy_q[entry];
       if (line_match[entry]) cam_o.index = WB_W'(entry);
     end
@@ -505,7 +512,7 @@ module slc_wb
 
     always_ff @(posedge clk_i) begin
       if (alloc) begin
-        line_q[entry] <= commit_line;
+        line_q[entry] <= commit_line[LA_W-1:SLICE_BITS];
       end
     end
   end

@@ -6,6 +6,7 @@ module tb_wb;
   localparam int unsigned Ops = 3000;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned LookupDelay = 4;  // T1 lookup to commit_i
+  localparam int unsigned SliceBits = 3;
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -36,7 +37,9 @@ module tb_wb;
 
   logic [WBS-1:0] wb_busy;
 
-  slc_wb u_dut (
+  slc_wb #(
+    .SLICE_BITS (SliceBits)
+  ) u_dut (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .lookup_line_i (lookup_line),
@@ -187,7 +190,11 @@ module tb_wb;
     if (!$value$plusargs("rsp_pct=%d", rsp_pct)) rsp_pct = 70;
     if (!$value$plusargs("forward_pct=%d", forward_pct)) forward_pct = 50;
     void'($urandom(seed));
-    for (int i = 0; i < Lines; i++) pool[i] = {24'($urandom), 10'(i)};
+    // Lines of slice 0, as the slice hash routes them
+    for (int i = 0; i < Lines; i++) begin
+      pool[i] = {24'($urandom), 10'(i << SliceBits)};
+      pool[i][SliceBits-1:0] = SliceBits'(slice_hash(pool[i], SliceBits));
+    end
 
     commit       = '0;
     lookup_line  = '0;
