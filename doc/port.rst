@@ -105,7 +105,11 @@ Writes
 ------
 
 WREADY stays low until the AW of the burst has been split, so W data may come
-before, with or after its address. W beats are merged into a 32 B staging
+before, with or after its address. The first op of a write burst takes its
+last flag and the transfers left for the cursor from a separate path. It
+computes both with one add per AxSIZE and selects by AWSIZE at the end,
+because the AW inputs arrive late in the cycle and the general split would
+put the size decode, a compare, the count mux and a subtract behind them. W beats are merged into a 32 B staging
 register and written to the line buffer when the op moves on to its other
 beat or ends. Each 64-bit word is marked poisoned when a transfer writes any
 byte of it with its WUSER bit set. An op enters the send queue only with all

@@ -53,6 +53,7 @@ module slc_port_wr
   localparam int unsigned RamW = WORDS_PER_BEAT + BEAT_STRB_W + BEAT_W;
   localparam int unsigned Halves = BEAT_W / DATA_W;
   localparam int unsigned BusOffW = $clog2(StrbW);
+  localparam int unsigned Sizes = 2 ** AXSIZE_W;
 
   // line op waiting for its W data
   typedef struct packed {
@@ -111,6 +112,8 @@ module slc_port_wr
   line_addr_t            op_line;
   logic [6:0]            op_count;
   logic                  op_last;
+  logic                  split_last;
+  logic [AXLEN_W:0]      split_next_remaining;
   logic [PA_W-1:0]       next_addr;
   logic [AXLEN_W:0]      next_remaining;
   logic [BEATS-1:0]      unused_beat_mask;
@@ -169,11 +172,75 @@ module slc_port_wr
     .beat_mask_o      (unused_beat_mask),
     .crit_beat_o      (unused_crit_beat),
     .count_o          (op_count),
-    .last_o           (op_last),
+    .last_o           (split_last),
     .walk_mask_o      (unused_walk_mask),
     .next_addr_o      (next_addr),
-    .next_remaining_o (next_remaining)
+    .next_remaining_o (split_next_remaining)
   );
+
+  // FIRST OP OF A BURST
+  // The op cut in the AW handshake cycle gets its rest and last flag from the AW fields with a
+  // single add per AxSIZE, and awsize_i only picks the result. The AW inputs arrive late in the
+  // cycle, and the general split would put the size decode, a compare, the count mux and a
+  // subtract behind them.
+  logic [Sizes-1:0][AXLEN_W:0] size_rest;
+  logic [Sizes-1:0]            size_last;
+  logic [Sizes-1:0]            size_small_wrap;
+  logic [5:0]                  aw_index;       // transfer slot of the address in its line
+  logic [AXLEN_W-1:0]          aw_above;       // slot count bits above the index
+  logic [AXLEN_W-1:0]          wrap_rest;
+  logic [AXLEN_W:0]            first_remaining;
+  logic                        first_last;
+
+  for (genvar size = 0; size < Sizes; size++) begin : g_first
+    if (size < 6) begin : g_in_line
+      localparam int unsigned IndexW = 6 - size;  // log2 of the transfers in a line
+
+      logic [AXLEN_W+1:0] line_rest;              // negative when the burst ends in this line
+
+      // AxLEN + 1 + index - 2^IndexW
+      assign line_rest = {2'b0, awlen_i} + {{(AXLEN_W + 2 - IndexW){1'b1}}, awaddr_i[5:size]} +
+                         1'b1;
+
+      assign size_rest[size]       = line_rest[AXLEN_W:0];
+      assign size_last[size]       = line_rest[AXLEN_W+1] || line_rest == '0;
+      assign size_small_wrap[size] = slc_port_wrap_mask(awlen_i, AXSIZE_W'(size)) < 12'd64;
+    end else if (size == 6) begin : g_line
+      // One transfer per line, so a small WRAP op gives the same rest
+      assign size_rest[size]       = {1'b0, awlen_i};
+      assign size_last[size]       = awlen_i == '0;
+      assign size_small_wrap[size] = 1'b0;
+    end else begin : g_wide
+      // Wider than a line, the split gives an empty op and leaves the whole burst
+      assign size_rest[size]       = {1'b0, awlen_i} + 1'b1;
+      assign size_last[size]       = 1'b0;
+      assign size_small_wrap[size] = 1'b0;
+    end
+  end
+
+  // A small WRAP op runs to the container end and leaves the slots below the start
+  assign aw_index  = awaddr_i[5:0] >> awsize_i;
+  assign aw_above  = {AXLEN_W{1'b1}} << (AXSIZE_W'(6) - awsize_i);
+  assign wrap_rest = awlen_i & (aw_above | AXLEN_W'(aw_index));
+
+  always_comb begin
+    if (awburst_i == BURST_FIXED) begin
+      first_remaining = {1'b0, awlen_i};
+      first_last      = awlen_i == '0;
+    end else if (awburst_i == BURST_WRAP && size_small_wrap[awsize_i]) begin
+      first_remaining = {1'b0, wrap_rest};
+      first_last      = wrap_rest == '0;
+    end else if (size_last[awsize_i]) begin
+      first_remaining = '0;
+      first_last      = 1'b1;
+    end else begin
+      first_remaining = size_rest[awsize_i];
+      first_last      = 1'b0;
+    end
+  end
+
+  assign op_last        = cur_valid_q ? split_last : first_last;
+  assign next_remaining = cur_valid_q ? split_next_remaining : first_remaining;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -489,6 +556,8 @@ module slc_port_wr
   `SLC_ASSERT(sop_no_overflow_a, wop_done |-> sop_ready)
   `SLC_ASSERT(line_count_a, lines_used_q <= LinesCountW'(LINES))
   `SLC_ASSERT(excl_single_op_a, emit && split_excl |-> op_last)
+  `SLC_ASSERT(first_op_split_a, aw_fire |-> first_last == split_last &&
+                                            first_remaining == split_next_remaining)
   `SLC_ASSERT(send_beats_consecutive_a,
               send_taken && !send_last_q |=> wr_valid_o && wr_o.last)
 
