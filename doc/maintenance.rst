@@ -155,6 +155,12 @@ Steps come from two sources, and a revisit goes first:
   ``again = 1`` pushes its set, and so does the commit of an install op
   (OP_INSTALL) of a marked MSHR.
 
+The revisit list is kept in a 32 x 10 ``slc_ram_1r1w`` on a macro, and its
+head word is read again in every cycle that the list holds a set. A set pushed
+into a list that is empty after this cycle's pop is also kept in a register,
+because the RAM returns the old word at that address in the next cycle. A
+pushed set can therefore be taken in the next cycle, as from a flop FIFO.
+
 The next step waits in an offer register, which is refilled in the cycle its
 step is taken, so flush steps can issue in consecutive cycles. A step never
 waits for the commit of an earlier step, except that a revisit exists only

@@ -272,6 +272,11 @@ forward queue       8 x 16       committed forwards
 memory beat         flops        ``wb_o`` except its line
 ==================  ===========  ====================================================
 
+The CAM copy keeps only the line bits above the low ``SLICE_BITS`` (31 bits in
+slc8, 33 in slc2). Every line held here maps to this slice, and the slice hash
+gives the low bits from the others, so the shorter compare hits the same
+entries.
+
 The two queues (``slc_wb_queue``) read their head word again in every cycle
 that they hold an entry, because a word is valid only in the cycle after its
 read. An entry pushed into an empty forward queue therefore reaches the head
