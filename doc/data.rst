@@ -350,4 +350,8 @@ field RAM, the ``data_*`` tests passed in both variants on seeds 1 to 5 and
 11, and the ``slice_*`` tests in both variants on seed 11 and
 ``slice_smoke`` in slc8 on seeds 1 to 3. ``data_errors`` reaches the RAM
 parts through the back door of its testbench, so its injections cover the
-new hierarchy.
+new hierarchy. The slc8 regression on seed 11 passed every test outside the
+known-issues list, among them ``top_scrub`` and ``top_err_log``, which plant
+data errors through the top-level back door, and a read-hit latency of 15
+cycles (``top_hit_latency``). slc2 was not run at the top level, because
+nothing in these changes depends on the variant.

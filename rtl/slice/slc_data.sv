@@ -66,7 +66,7 @@ module slc_data
   localparam int unsigned WdbAddrW = $clog2(WdbEntries);
   localparam int unsigned WdbLineW = (WDB_LINES > 1) ? $clog2(WDB_LINES) : 1;
   localparam int unsigned OpqCountW = $clog2(OPQ_DEPTH + 1);
-  localparam int unsigned TagW = 3;  // ops from commit to the end of S1, at most seven
+  localparam int unsigned TagW = 3;  // entries for the ops between commit and S1, six at most
 
   // OP RECORD
   typedef enum logic [2:0] {
