@@ -91,19 +91,19 @@ module slc_tagpipe_lookup
   // PARTITION FACTS
   logic [PARTS-1:0] decay;
   logic [PARTS-1:0] dead_ok;  // decay on and armed
-  logic [PARTS-1:0] moved;    // walk pair differs
+  logic [PARTS-1:0] moved;    // walk step moves the epoch
 
   always_comb begin
     for (int unsigned part = 0; part < PARTS; part++) begin
       decay[part]   = tables_i.entry[part].decay;
       dead_ok[part] = tables_i.entry[part].decay && tables_i.armed[part];
-      moved[part]   = walk_prev[part] != walk_cur[part];
+      moved[part]   = (op_i.op == OP_WALK) && (walk_prev[part] != walk_cur[part]);
     end
   end
 
   // DEAD, STALE AND RESTAMP PER WAY
   // Each way selects the few facts of its owner with a one-hot AND-OR, then tests its stamp.
-  logic [WAYS-1:0]              dead;
+  logic [WAYS-1:0]              dead;     // slc_repl adds the valid bit
   logic [WAYS-1:0]              stale;
   logic [WAYS-1:0]              restamp;
   logic [WAYS-1:0][STAMP_W-1:0] way_view;
@@ -126,8 +126,8 @@ module slc_tagpipe_lookup
       owner_decay   = 1'b0;
       owner_dead_ok = 1'b0;
       owner_moved   = 1'b0;
+      owner         = PARTS'(1) << entries_i[way].part;
       for (int unsigned part = 0; part < PARTS; part++) begin
-        owner[part]   = entries_i[way].part == PART_W'(part);
         owner_view    |= view[part] & {EPOCH_W{owner[part]}};
         owner_prev    |= walk_prev[part] & {EPOCH_W{owner[part]}};
         owner_decay   |= decay[part] && owner[part];
@@ -136,9 +136,9 @@ module slc_tagpipe_lookup
       end
 
       way_view[way] = owner_view;
-      dead[way]     = entries_i[way].valid && owner_dead_ok && (stamp_before == owner_view);
+      dead[way]     = owner_dead_ok && (stamp_before == owner_view);
       stale[way]    = owner_decay && (stamp != owner_view);
-      restamp[way]  = (op_i.op == OP_WALK) && entries_i[way].valid && owner_moved &&
+      restamp[way]  = entries_i[way].valid && owner_moved &&
                       (stamp_before == owner_prev);
       if (!HAS_STAMP) begin
         way_view[way] = '0;
