@@ -290,5 +290,8 @@ module slc_tagpipe_lookup
   // ASSERTIONS
   `SLC_ASSERT(one_way_per_line_a, valid_i && op_reads_tags(op_i.op) |-> $onehot0(hit_ways))
   `SLC_ASSERT(one_victim_a, valid_i |-> $onehot(victim_select))
+  `SLC_ASSERT(flush_bounds_current_a, valid_i && (op_i.op == OP_FLUSH) |->
+              (base_q == flush_sel_i.base) &&
+              (range_end_q == {1'b0, flush_sel_i.base} + {1'b0, flush_sel_i.lines}))
 
 endmodule
