@@ -41,9 +41,10 @@ Stage     Work
 ========  ====================================================================
 T0        Pick one op: install, replay, correctable-data rewrite, maintenance, new request
 T1        Tag and PLRU read, MSHR and write-back CAMs (``lookup_*_o``), replay-queue CAM
-T2        SECDED decode and correction of the 16 ways (16 ``slc_ecc_tag_dec``) into codewords
-T3        Tag compare, epoch view, dead, stale and restamp tests, flush match, victim
-          choice, partition tables, youngest parked op (``slc_tagpipe_lookup``), exclusive lookup
+T2        SECDED syndromes of the 16 ways from the RAM outputs
+T3        Correction cycle if a syndrome is not zero. Tag compare, epoch view, dead, stale
+          and restamp tests, flush match, victim choice, partition tables, youngest parked
+          op (``slc_tagpipe_lookup``), exclusive lookup
 T4        Focus way, decision, replay queue and exclusive monitor update, PLRU write and
           set write scheduled
 ========  ====================================================================
@@ -71,7 +72,7 @@ initialized every cycle.
 
 The tag and PLRU outputs are used only in the cycle right after their read,
 because a macro may drive unknown data while it is idle or being written.
-T2 decodes straight from the RAM outputs, and it moves only in a cycle in
+T2 works straight from the RAM outputs, and it moves only in a cycle in
 which they carry its set. We keep no copy of the words. An op held in T2
 reads its set again, so it can move from the cycle after its hold ends, and
 the op behind it in T1 can move one cycle after that. A hold at T2 thus
@@ -96,11 +97,16 @@ only, so the read never waits for the decision.
 Set storage
 ~~~~~~~~~~~
 
-We keep the set as SECDED codewords from T2 on. Every decoder also gives
-the check bits of its corrected entry, so T3, T4 and the set write register
-hold 16 x 36 bits and no stage re-encodes the set. An uncorrectable way is
-stored with its valid bit cleared and the check bits moved by that bit's H
-column.
+We keep the set as SECDED codewords from T2 on, so T3, T4 and the set write
+register hold 16 x 36 bits and no stage re-encodes the set. T2 forms only the
+16 syndromes, and T3 takes the words as read together with their syndromes.
+A set with a nonzero syndrome spends one extra cycle in T3, in which every
+way is replaced by its corrected word. The check bits of a corrected word
+always match its data, also for an uncorrectable way, which is stored with
+its valid bit cleared and the check bits moved by that bit's H column. The
+lookup results of the first T3 cycle are not used. The correction thus
+works from flops and stays off the path from the tag macros, where the
+timing-driven mapping made the 16 full decoders much larger.
 
 The set write is performed from a register that loads the T4 words in
 every cycle, together with the edits the commit decided:
@@ -353,8 +359,9 @@ exclusive read EXOKAY.
 Tag errors
 ----------
 
-A correctable entry is corrected at T2 and the whole set is rewritten by the
-op's own set write, whatever its outcome. A corrected check bit is rewritten
+A correctable entry is corrected in the extra T3 cycle described under Set
+storage, so an op whose set has an error commits one cycle later. The whole
+set is rewritten by the op's own set write, whatever its outcome. A corrected check bit is rewritten
 as well. An uncorrectable entry is treated as invalid and written back
 invalid in the same way. It sends no removal,
 pulses ``occ_evt_o.inexact`` and is reported as ``ERR_TAG_UE``. One error

@@ -4,7 +4,6 @@ module slc_ecc_tag_dec
 (
   input  logic [TAG_K+TAG_R-1:0] word_i,
   output logic [TAG_K-1:0]       data_o,
-  output logic [TAG_R-1:0]       check_o,  // check bits of data_o
   output logic [TAG_R-1:0]       syndrome_o,
   output logic                   ce_o,  // corrected single-bit error
   output logic                   ue_o   // uncorrectable
@@ -27,10 +26,6 @@ module slc_ecc_tag_dec
   assign check_bit_error = ($countones(syndrome) == 1);
 
   assign data_o     = data ^ flip;
-
-  // A data bit flip leaves the stored check bits right for the corrected data. In every other
-  // case the syndrome turns the stored check bits into those of the data as read.
-  assign check_o    = word_i[TAG_K+TAG_R-1:TAG_K] ^ ((|flip) ? '0 : syndrome);
   assign syndrome_o = syndrome;
   assign ce_o       = (|flip) || check_bit_error;
   assign ue_o       = (syndrome != '0) && !(|flip) && !check_bit_error;

@@ -86,6 +86,8 @@ module slc_tagpipe
   pipe_op_t        t3_op_q;
   hazard_t         t3_hazard_q;
   tag_word_set_t   t3_words_q;
+  logic [WAYS-1:0][TAG_CHECK_W-1:0] t3_syndrome_q;
+  logic            t3_fix_q;      // the words still need their correction cycle
   logic [PLRU_W-1:0] t3_plru_q;
   tag_err_t        t3_err_q;
 
@@ -151,7 +153,7 @@ module slc_tagpipe
   endfunction
 
   assign t4_free = !t4_valid_q || commit_fire;
-  assign t3_move = t3_valid_q && t4_free;
+  assign t3_move = t3_valid_q && t4_free && !t3_fix_q;
   assign t3_free = !t3_valid_q || t3_move;
 
   assign t2_needs_data = op_reads_tags(t2_op_q.op);
@@ -443,62 +445,83 @@ module slc_tagpipe
     end
   end
 
-  // T2 TAG SECDED
+  // T2 TAG CHECK
+  // Only the syndromes are formed from the RAM outputs. A set with an error is corrected in
+  // place at T3, in one extra cycle, so that no decoder sits on the RAM output path.
   tag_word_set_t                     t2_words;
-  logic [WAYS-1:0]                   t2_ce;
-  logic [WAYS-1:0]                   t2_ue;
   logic [WAYS-1:0][TAG_CHECK_W-1:0]  t2_syndrome;
-  tag_err_t                          t2_err;
 
-  for (genvar way = 0; way < WAYS; way++) begin : g_decode
-    tag_word_t corrected;
+  always_comb begin
+    t2_words = tag_rdata;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      t2_syndrome[way] = slc_ecc_pkg::tag_check(t2_words[way].entry) ^ t2_words[way].check;
+    end
+  end
 
-    slc_ecc_tag_dec u_dec (
-      .word_i     (tag_rdata[way*TAG_ENTRY_W+:TAG_ENTRY_W]),
-      .data_o     (corrected.entry),
-      .check_o    (corrected.check),
-      .syndrome_o (t2_syndrome[way]),
-      .ce_o       (t2_ce[way]),
-      .ue_o       (t2_ue[way])
-    );
+  // T3 CORRECTION
+  tag_word_set_t   t3_fixed;
+  logic [WAYS-1:0] t3_ce;
+  logic [WAYS-1:0] t3_ue;
+  tag_err_t        t3_err;
 
-    // An uncorrectable entry is dropped, because its fields can't be trusted.
-    assign t2_words[way] = t2_ue[way] ? invalid_word(corrected) : corrected;
+  always_comb begin
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      t3_ue[way]    = uncorrectable(t3_syndrome_q[way]);
+      t3_ce[way]    = (t3_syndrome_q[way] != '0) && !t3_ue[way];
+      t3_fixed[way] = corrected_word(t3_words_q[way], t3_syndrome_q[way]);
+
+      // An uncorrectable entry is dropped, because its fields can't be trusted.
+      if (t3_ue[way]) t3_fixed[way] = invalid_word(t3_fixed[way]);
+    end
   end
 
   always_comb begin
     logic [WAYS-1:0] report;
-    t2_err     = '0;
-    t2_err.ce  = |t2_ce;
-    t2_err.ue  = |t2_ue;
-    report     = (|t2_ue) ? t2_ue : t2_ce;
+    t3_err    = '0;
+    t3_err.ce = |t3_ce;
+    t3_err.ue = |t3_ue;
+    report    = (|t3_ue) ? t3_ue : t3_ce;
     for (int way = WAYS - 1; way >= 0; way--) begin
       if (report[way]) begin
-        t2_err.way      = WAY_W'(way);
-        t2_err.syndrome = t2_syndrome[way];
+        t3_err.way      = WAY_W'(way);
+        t3_err.syndrome = t3_syndrome_q[way];
       end
     end
-    if (!t2_needs_data) t2_err = '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t3_valid_q <= 1'b0;
-    end else if (t3_free) begin
-      t3_valid_q <= t2_move;
+      t3_fix_q   <= 1'b0;
+    end else begin
+      if (t3_free) t3_valid_q <= t2_move;
+      if (t2_move) begin
+        t3_fix_q <= t2_needs_data && (t2_syndrome != '0);
+      end else begin
+        t3_fix_q <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (t2_move) begin
-      t3_op_q      <= t2_op_q;
-      t3_hazard_q  <= track(t2_hazard_q);
-      t3_words_q   <= t2_words;
-      t3_plru_q    <= plru_rdata;
-      t3_err_q     <= t2_err;
+      t3_op_q       <= t2_op_q;
+      t3_hazard_q   <= track(t2_hazard_q);
+      t3_words_q    <= t2_words;
+      t3_plru_q     <= plru_rdata;
+      t3_err_q      <= '0;
     end else begin
       t3_hazard_q <= track(t3_hazard_q);
+      if (t3_fix_q) begin
+        t3_words_q <= t3_fixed;
+        t3_err_q   <= t3_err;
+      end
     end
+  end
+
+  // The syndromes are needed only in the cycle right after the move, so they load in every cycle.
+  always_ff @(posedge clk_i) begin
+    t3_syndrome_q <= t2_syndrome;
   end
 
   // T3 LOOKUP

@@ -189,6 +189,28 @@ package slc_tagpipe_pkg;
     return result;
   endfunction
 
+  // Single-bit correction from a syndrome. The check bits returned always match the data
+  // returned, also for an uncorrectable word, whose data is left as read.
+  function automatic tag_word_t corrected_word(tag_word_t word, logic [TAG_CHECK_W-1:0] syndrome);
+    tag_word_t           result;
+    logic [TAG_DATA_W-1:0] flip;
+    for (int unsigned index = 0; index < TAG_DATA_W; index++) begin
+      flip[index] = syndrome == slc_ecc_pkg::TAG_H[index];
+    end
+    result.entry = word.entry ^ flip;
+    result.check = word.check ^ ((|flip) ? '0 : syndrome);
+    return result;
+  endfunction
+
+  function automatic logic uncorrectable(logic [TAG_CHECK_W-1:0] syndrome);
+    logic data_bit;
+    data_bit = 1'b0;
+    for (int unsigned index = 0; index < TAG_DATA_W; index++) begin
+      if (syndrome == slc_ecc_pkg::TAG_H[index]) data_bit = 1'b1;
+    end
+    return (syndrome != '0) && !data_bit && ($countones(syndrome) != 1);
+  endfunction
+
   function automatic tag_word_t invalid_word(tag_word_t word);
     tag_word_t result;
     result             = word;

@@ -259,6 +259,55 @@ task automatic test_ecc();
   if (err_seen != 12) fail($sformatf("%0d tag error events, expected 12", err_seen));
 endtask
 
+// Several bad ways in one set: one event per op, for the lowest uncorrectable way or else the
+// lowest corrected way, and every bad way repaired by the op's set write
+task automatic test_ecc_multi();
+  line_addr_t lines [$];
+  int         ways [4];
+  int         low;
+  stall_percent = 0;
+  error_percent = 0;
+  for (int round = 0; round < 4; round++) begin
+    lines.delete();
+    lines_in_set(lines, 60 + round, 6, 11);
+    foreach (lines[index]) push(lines[index], round % 2, 1, HINT_NORMAL, 0);
+    wait_idle();
+    drain_resources();
+    run_cycles(5);
+    for (int index = 0; index < 4; index++) ways[index] = hit_way(lines[index + 1]);
+
+    // Two correctable ways
+    flip_tag_bit(60 + round, ways[0], (round * 7 + 2) % TAG_ENTRY_W);
+    flip_tag_bit(60 + round, ways[1], (round * 3 + 30) % TAG_ENTRY_W);
+    low = (ways[0] < ways[1]) ? ways[0] : ways[1];
+    expect_err_set = 60 + round;
+    expect_err_way = low;
+    expect_err_kind = ERR_TAG_CE;
+    injected_ue = 1'b0;
+    push(lines[0], 0, 0, HINT_NORMAL, 0);
+    wait_idle();
+
+    // A correctable way below an uncorrectable one
+    low = (ways[2] < ways[3]) ? ways[2] : ways[3];
+    flip_tag_bit(60 + round, low, 5 + round);
+    flip_tag_bit(60 + round, ways[2] + ways[3] - low, 1);
+    flip_tag_bit(60 + round, ways[2] + ways[3] - low, 20 + round);
+    model_tags[60 + round][ways[2] + ways[3] - low].valid = 1'b0;
+    expect_err_way = ways[2] + ways[3] - low;
+    expect_err_kind = ERR_TAG_UE;
+    injected_ue = 1'b1;
+    push(lines[0], 0, 0, HINT_NORMAL, 0);
+    wait_idle();
+    drain_resources();
+    injected_ue = 1'b0;
+
+    // Nothing is left to report
+    push(lines[0], 0, 0, HINT_NORMAL, 0);
+    wait_idle();
+  end
+  if (err_seen != 8) fail($sformatf("%0d tag error events, expected 8", err_seen));
+endtask
+
 // Read hits spread over many sets
 task automatic test_bandwidth();
   line_addr_t lines [$];
@@ -882,6 +931,7 @@ task automatic run_test();
     "l8":          test_l8();
     "excl":        test_excl();
     "ecc":         test_ecc();
+    "ecc_multi":   test_ecc_multi();
     "bandwidth":   test_bandwidth();
     "held_t2":     test_held_t2();
     "ord_o1":      test_ord_o1();
