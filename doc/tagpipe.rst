@@ -458,6 +458,7 @@ l2                  replay queue filled with new requests still arriving
 l8                  partition masks changing every cycle during a miss stream
 excl                exclusive pairs against plain writes, table replacement
 ecc                 injected correctable and uncorrectable tag entries
+ecc_multi           two corrected ways in one set, then a corrected way with an uncorrectable one
 bandwidth           read hits over 64 sets, rate must reach 0.25 per cycle
 held_t2             hits and misses over 72 sets with half of the commits refused, ops held in T2
 ord_o1              ORD-O1 stimulus: read behind a no-allocate write of its line

@@ -287,7 +287,8 @@ task automatic test_ecc_multi();
     push(lines[0], 0, 0, HINT_NORMAL, 0);
     wait_idle();
 
-    // A correctable way below an uncorrectable one
+    // A correctable way below an uncorrectable one, flipped after the repair has been written
+    run_cycles(5);
     low = (ways[2] < ways[3]) ? ways[2] : ways[3];
     flip_tag_bit(60 + round, low, 5 + round);
     flip_tag_bit(60 + round, ways[2] + ways[3] - low, 1);
