@@ -104,8 +104,8 @@ A set with a nonzero syndrome spends one extra cycle in T3, in which every
 way is replaced by its corrected word. The check bits of a corrected word
 always match its data, also for an uncorrectable way, which is stored with
 its valid bit cleared and the check bits moved by that bit's H column. The
-lookup results of the first T3 cycle are not used. The correction thus
-works from flops and stays off the path from the tag macros, where the
+lookup results of the first T3 cycle are not used. The correction works
+from flops, which keeps it off the path from the tag macros, where the
 timing-driven mapping made the 16 full decoders much larger.
 
 The set write is performed from a register that loads the T4 words in
