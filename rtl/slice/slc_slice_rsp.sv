@@ -164,15 +164,18 @@ module slc_slice_rsp
                             CreditW'(other_go && (other_rsp.port == PORT_W'(port))) +
                             CreditW'(pop[port]);
 
-    // A read not yet loaded stays stored and is read again.
-    assign waiting[port]  = stored_q[port] > CountW'(load[port]);
-    assign starving[port] = waiting[port] && !head_valid_d[port];
+    // The read choice sees registered state only, because the pops come late from the
+    // crossbar. It counts a word in flight as loaded, and if that word is dropped the
+    // choice finds the port again in the next cycle.
+    assign waiting[port]  = stored_q[port] > CountW'(fetch_q && (fetch_port_q == PortIdxW'(port)));
+    assign starving[port] = waiting[port] && !head_valid_q[port];
   end
 
   // ARRAY READ
   // One read per cycle. An empty head is served first, otherwise the read fetches the
   // next word for a head that may leave next cycle, taking the ports in turn. A word
-  // that finds its head still full is dropped and read again later.
+  // that finds its head still full is dropped and read again later. Only the address
+  // step of a word loaded in this cycle depends on the pops.
   always_comb begin
     logic [NUM_PORTS-1:0] want;
     want       = (|starving) ? starving : waiting;
