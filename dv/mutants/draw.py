@@ -370,6 +370,48 @@ def draw(units, control, datapath):
           f"{len(pools['datapath'])} datapath lines in {len(files)} files")
 
 
+def refill(target):
+    """Draw rows across every unit until the table holds target rows, half of them control."""
+    rows = read_table()
+    files = rtl_files()
+    taken = {row["location"] for row in rows}
+    wanted = {"control": target // 2, "datapath": target - target // 2}
+    for row in rows:
+        wanted[row["kind"]] -= 1
+    pools = {"control": [], "datapath": []}
+    details = {}
+    for path in files:
+        for number, kind, old, operator, new in candidate_lines(path):
+            location = f"{path}:{number}"
+            if location in taken or any(row["old"] == old for row in rows):
+                continue
+            pools[kind].append(location)
+            details[location] = (old, operator, new)
+
+    tests = load_tests()
+    modules, _ = module_graph(files)
+    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
+    for kind in ("control", "datapath"):
+        count = max(wanted[kind], 0)
+        if count == 0:
+            continue
+        if len(pools[kind]) < count:
+            sys.exit(f"only {len(pools[kind])} {kind} lines to draw from")
+        for location in shuf(pools[kind], count):
+            path = location.split(":")[0]
+            old, operator, new = details[location]
+            test = pick_test(path, modules[path], tests)
+            rows.append({
+                "id": f"m{next_id:02d}", "unit": unit_of(path), "kind": kind, "location": location,
+                "occurrence": occurrence(location, old),
+                "operator": operator, "old": old, "new": new, "test": test,
+                "result": "waits" if test.startswith("top_") else "pending", "measured": "", "note": "",
+            })
+            next_id += 1
+    write_table(rows)
+    print(f"table holds {len(rows)} rows")
+
+
 def render():
     """Rewrite the results table of the mutation document from the mutant table."""
     rows = read_table()
@@ -423,6 +465,8 @@ def main():
     parser.add_argument("--control", type=int, default=15)
     parser.add_argument("--datapath", type=int, default=15)
     parser.add_argument("--render", action="store_true", help="only rewrite the document table")
+    parser.add_argument("--refill", type=int, metavar="ROWS",
+                        help="draw across every unit until the table holds this many rows")
     parser.add_argument("--list", action="store_true", help="print the drawable lines and draw nothing")
     parser.add_argument("--record", metavar="RESULTS", help="write run results into the table and document")
     parser.add_argument("--measured", default="", help="command that measured the recorded results")
@@ -432,6 +476,8 @@ def main():
         record(args.record, args.measured)
     elif args.render:
         render()
+    elif args.refill:
+        refill(args.refill)
     elif args.list:
         for path in rtl_files(strict=False):
             if units and unit_of(path) not in units:
