@@ -13,12 +13,6 @@ Failing tests
   114.3 of the 115 B per cycle target. Each such read is two line ops of one
   beat, and a port splits one line op per cycle, so the pattern has no slack
   left for slice conflicts between ports.
-- ``top_stress_mix``: in slc2 at seed 11 no failed fill is dropped at its
-  install, so the test's cover point for ``OUT_INSTALL_DROP`` is not reached
-  and the test fails on that check alone. No functional check failed. The
-  test was written against the RTL before the response queues were
-  restructured, and with the new timing this seed no longer produces the
-  case.
 
 Features not yet built
 ----------------------
@@ -30,22 +24,19 @@ Missed targets
 --------------
 
 - Slice area: ``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to
-  107,139 cells, of which 213 are macros, so 106,926 cells of logic against
-  the target of 60,000 (168,006 before the slice was restructured). The
-  per-unit table and the largest items left are in the Synthesis notes.
-- Timing at 600 MHz: ``make synth VARIANT=slc2`` gives a worst setup slack
-  of -43 ps over 4 endpoints at the slow corner before placement, all on the
-  read enables of the PLRU macros, driven by one address flop whose fanout is
-  not buffered before placement. ``make synth-slice VARIANT=slc8`` gives
-  -191 ps over 50 endpoints, all starting at the tag pipeline's registered
-  commit record and running through the replay wake (-191 ps), the PLRU
-  write data (-33 ps) and the commit trace (-12 ps), plus the partition
-  tables input of the slice to the T3 result register (-68 ps, with the 30%
-  input delay of a slice run).
-  ``make synth VARIANT=slc8`` gives -43 ps over 18 endpoints: the PLRU
-  read enables of every slice as in slc2, and the ports' write burst table
-  from ``s_awsize_i`` (-25 ps). It was -753 ps over 17,452 endpoints before
-  the slice was restructured.
+  88,581 cells, of which 216 are macros, so 88,365 cells of logic against the
+  target of 60,000. This is the best figure after two restructuring passes
+  (168,006 before them, 106,926 after the first). The per-unit table and the
+  largest items left are in the Synthesis notes. The tag pipeline, the MSHR
+  and the replay queue hold most of the excess.
+- Timing at 600 MHz: ``make synth VARIANT=slc8`` gives a worst setup slack
+  of -29 ps over 2 endpoints at the slow corner before placement, both on
+  the write burst state of a port (``u_wr.cur_valid_q`` and the B response
+  emitter) from ``s_awsize_i``, which carries 500 ps of input delay. This is
+  the best figure after two passes (-753 ps over 17,452 endpoints before
+  them, -43 ps over 18 after the first). ``make synth VARIANT=slc2`` and
+  ``make synth-slice VARIANT=slc8`` meet 1667 ps. Registering the AW channel
+  would remove the path and add a cycle from AW to the first write op.
 - Read-hit bandwidth at a 32 B offset, see ``perf_read_bw_offset`` above.
 
 Weaknesses found
@@ -62,14 +53,11 @@ Weaknesses found
 - A range flush of the whole 40-bit space is sent to the slices as the
   every-way selector, because the range size in lines is 34 bits wide. It
   selects the same lines and MSHRs.
-- Three files are past the point where a module is split: ``slc_mshr.sv``
-  (about 690 lines of code), ``slc_data.sv`` (660) and ``slc_tagpipe.sv``
-  (630, after its lookup and commit stages moved into files of their own).
-  The MSHR's fill request queue and the data unit's operation queue are the
+- Three files are past the point where a module is split: ``slc_tagpipe.sv``
+  (about 710 lines of code with its declarations and assertions),
+  ``slc_mshr.sv`` (680) and ``slc_data.sv`` (620). The tag pipeline's set
+  write and error correction, and the MSHR's fill request queue, are the
   natural next cuts.
-- The mutant table holds 27 rows, three short of the 30 the flow asks for,
-  because the lines of m12, m01 and m07 are gone. No further row has been
-  drawn yet.
 
 Flow
 ----

@@ -145,8 +145,11 @@ Flush engine
 
 When ``flush_i.start`` arrives, ``slc_maint`` latches the command into
 ``flush_sel_o`` and raises ``flush_busy_o`` and ``flush_mark_o`` in the next
-cycle. ``slc_mshr`` marks its MSHRs in that cycle (MSHRs and write-back
-entries, Flush marks). The sweep starts in the cycle after the mark.
+cycle. ``slc_mshr`` takes its open MSHRs as candidates in that cycle and
+compares them with the selector one per cycle, so every mark shows within 50
+cycles, long before the sweep ends. The mark of an MSHR whose install commits
+is always current in its commit cycle (MSHRs and write-back entries, Flush
+marks). The sweep starts in the cycle after the mark.
 
 Steps come from two sources, and a revisit goes first:
 

@@ -16,8 +16,11 @@ the tag pipeline's issue logic) has left the table, because its line is gone
 after the issue logic was rewritten for walk and flush steps. Rows m01 (the
 tag pipeline's set-write condition) and m07 (the replay queue's busy bit at
 park) left it for the same reason, when the set write moved into a continuous
-assignment and the replay queue's state into next-state logic. The table now
-holds 27 rows.
+assignment and the replay queue's state into next-state logic. Row m08 (the
+data unit's op queue count at reset) left when the op queue moved into a
+module of its own. A later draw (``draw.py --refill 30``) then added m31 to
+m34 from the lines of every unit that no row names yet, all four in control
+logic, so that the table again holds 30 rows, 15 of each kind.
 
 Drawing the lines
 -----------------
@@ -25,7 +28,9 @@ Drawing the lines
 ``dv/mutants/draw.py`` collects the drawable lines and draws them with
 ``shuf -n 15 --random-source=dv/mutants/random_source.bin``, once for the
 control pool and once for the datapath pool. The random source is a fixed,
-committed file, so the draw can be repeated and checked.
+committed file, so the draw can be repeated and checked. A refill draw uses
+the same source and pools, leaves out the lines and texts that rows already
+name, and draws only as many rows of each kind as the table lacks.
 
 A line is drawable when it is logic of a unit that ships:
 
@@ -253,17 +258,7 @@ The table below is rewritten from the mutant table after every run.
      - ``if (install_fire && select_index_q == MSHR_W'(entry)) begin``
      - ``if (install_fire && select_index_q != MSHR_W'(entry)) begin``
      - ``mshr_random``
-     - killed by mshr_random, line moved to 584
-     - ``make mutants VARIANT=slc8 SEED=11``
-   * - m08
-     - data
-     - control
-     - ``rtl/slice/slc_data.sv:241``
-     - fill-zero-to-one
-     - ``opq_count_q <= '0;``
-     - ``opq_count_q <= '1;``
-     - ``data_install_latency2``
-     - killed by data_install_latency2, line moved to 252
+     - killed by mshr_random, line moved to 568
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m09
      - mshr
@@ -273,7 +268,7 @@ The table below is rewritten from the mutant table after every run.
      - ``open_q[entry]      <= 1'b0;``
      - ``open_q[entry]      <= 1'b1;``
      - ``mshr_random``
-     - killed by mshr_random, line moved to 552
+     - killed by mshr_random, line moved to 536
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m10
      - slice
@@ -283,7 +278,7 @@ The table below is rewritten from the mutant table after every run.
      - ``if (other_go) prefer_wb_q <= !other_wb;``
      - ``if (other_go) prefer_wb_q <= other_wb;``
      - ``slice_smoke``
-     - killed by slice_smoke, line moved to 130
+     - killed by slice_smoke, line moved to 132
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m11
      - mshr
@@ -313,7 +308,7 @@ The table below is rewritten from the mutant table after every run.
      - ``t3_valid_q <= 1'b0;``
      - ``t3_valid_q <= 1'b1;``
      - ``tagpipe_o1``
-     - killed by tagpipe_o1, line moved to 451
+     - killed by tagpipe_o1, line moved to 494
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m15
      - data
@@ -323,7 +318,7 @@ The table below is rewritten from the mutant table after every run.
      - ``victim_done_q <= 1'b0;``
      - ``victim_done_q <= 1'b1;``
      - ``data_install_latency2``
-     - killed by data_install_latency2, line moved to 463
+     - killed by data_install_latency2, line moved to 459
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m16
      - tagpipe
@@ -333,7 +328,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_touch = !excl_fail;``
      - ``result.plru_touch = excl_fail;``
      - ``tagpipe_random_set``
-     - killed by tagpipe_random_set, line moved to 144
+     - killed by tagpipe_random_set, line moved to 145
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m17
      - wb
@@ -343,7 +338,7 @@ The table below is rewritten from the mutant table after every run.
      - ``sent_q[entry] <= 1'b1;``
      - ``sent_q[entry] <= 1'b0;``
      - ``mshr_wb_random``
-     - killed by mshr_wb_random, line moved to 493
+     - killed by mshr_wb_random, line moved to 500
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m18
      - csr
@@ -373,7 +368,7 @@ The table below is rewritten from the mutant table after every run.
      - ``(mshr_free_index_i == mshr_alloc_q);``
      - ``(mshr_free_index_i != mshr_alloc_q);``
      - ``tagpipe_random_sets``
-     - killed by tagpipe_random_sets, line moved to 553
+     - killed by tagpipe_random_sets, line moved to 638
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m21
      - mshr
@@ -383,7 +378,7 @@ The table below is rewritten from the mutant table after every run.
      - ``served_q[entry]     <= '0;``
      - ``served_q[entry]     <= '1;``
      - ``mshr_random``
-     - killed by mshr_random, line moved to 526
+     - killed by mshr_random, line moved to 517
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m22
      - tagpipe
@@ -393,7 +388,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result.clear_set  = 1'b1;``
      - ``result.clear_set  = 1'b0;``
      - ``tagpipe_o1``
-     - killed by tagpipe_o1, line moved to 273
+     - killed by tagpipe_o1, line moved to 269
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m23
      - part
@@ -423,7 +418,7 @@ The table below is rewritten from the mutant table after every run.
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b1;``
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b0;``
      - ``mshr_random``
-     - killed by mshr_random, line moved to 141
+     - killed by mshr_random, line moved to 137
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m26
      - tagpipe
@@ -433,7 +428,7 @@ The table below is rewritten from the mutant table after every run.
      - ``(t3_valid_q && t3_op_q.set == set) || (t4_valid_q && t4_op_q.set == set);``
      - ``(t3_valid_q && t3_op_q.set != set) || (t4_valid_q && t4_op_q.set == set);``
      - ``tagpipe_o1``
-     - killed by tagpipe_o1, line moved to 179
+     - killed by tagpipe_o1, line moved to 191
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m27
      - tagpipe
@@ -443,7 +438,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
      - ``tagpipe_targets_full``
-     - killed by tagpipe_targets_full, line moved to 116
+     - killed by tagpipe_targets_full, line moved to 117
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m28
      - tagpipe
@@ -453,7 +448,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_write = 1'b1;``
      - ``result.plru_write = 1'b0;``
      - ``tagpipe_*``
-     - survived, line moved to 274 (waived: the masked PLRU walk reads a node only where both subtrees hold candidates, and a victim is chosen by PLRU only when every candidate way was installed, and so touched, since init. The bits left from before init are never read. A proof needs an invariant over the PLRU RAM and was not finished.)
+     - survived, line moved to 270 (waived: the masked PLRU walk reads a node only where both subtrees hold candidates, and a victim is chosen by PLRU only when every candidate way was installed, and so touched, since init. The bits left from before init are never read. A proof needs an invariant over the PLRU RAM and was not finished.)
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m29
      - port
@@ -473,7 +468,47 @@ The table below is rewritten from the mutant table after every run.
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
      - ``tagpipe_ord_o3``
-     - killed by tagpipe_ord_o3, line moved to 124
+     - killed by tagpipe_ord_o3, line moved to 125
      - ``make mutants VARIANT=slc8 SEED=11``
+   * - m31
+     - port
+     - control
+     - ``rtl/port/slc_port_rob.sv:347``
+     - gt-to-ge
+     - ``if (Halves > 1) begin``
+     - ``if (Halves >= 1) begin``
+     - ``port_*``
+     - killed by port_random port_same_id port_backpressure port_reset
+     - ``make mutants VARIANT=slc8 SEED=11``
+   * - m32
+     - data
+     - control
+     - ``rtl/slice/slc_data.sv:507``
+     - drop-not
+     - ``end else if (!freeze) begin``
+     - ``end else if (freeze) begin``
+     - ``data_*``
+     - killed by data_random data_install_latency2 data_errors
+     - ``make mutants VARIANT=slc8 SEED=11``
+   * - m33
+     - csr
+     - control
+     - ``rtl/csr/slc_csr.sv:463``
+     - fill-zero-to-one
+     - ``err_info_word = '0;``
+     - ``err_info_word = '1;``
+     - ``csr_*``
+     - killed by csr_regs csr_reset csr_errors
+     - ``make mutants VARIANT=slc8 SEED=11``
+   * - m34
+     - maint
+     - control
+     - ``rtl/slice/slc_maint.sv:127``
+     - zero-to-one
+     - ``pass_active_q <= 1'b0;``
+     - ``pass_active_q <= 1'b1;``
+     - ``@(slice_smoke|slice_maint_walk|slice_maint_flush_way|slice_maint_flush_speed|slice_maint_flush_marked|slice_maint_flush_r1|slice_maint_flush_random)``
+     - killed by slice_maint_walk slice_maint_flush_way slice_maint_flush_speed slice_maint_flush_marked slice_maint_flush_r1 slice_maint_flush_random
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="maint"``
 
 .. mutant rows end

@@ -163,7 +163,9 @@ Results
 Every figure below comes from the slow corner at 1667 ps. Cell counts
 include the macros, and slack is in ps. The "before" rows are the RTL as it
 stood with decay, walker and flush in place and before the slice was
-restructured for area and timing. The other rows are the restructured RTL.
+restructured for area and timing. The "first pass" rows follow the first
+restructuring, and the rows without a label are the RTL as it is now, after
+the second (Slice area budget).
 
 =================================  ===========================================================  ==================================
 Run                                Result                                                       Make target
@@ -172,122 +174,145 @@ slc8, whole design, before         1,575,566 cells, worst slack -753, total nega
                                    -5,089,218 over 17,452 endpoints
 slc8 slice, before                 168,197 cells (191 macros), worst slack -1,361, total        ``make synth-slice VARIANT=slc8``
                                    negative slack -1,846,784 over 3,612 endpoints
-slc8, whole design                 1,104,485 cells (1,752 macros), worst slack -43, total       ``make synth VARIANT=slc8``
-                                   negative slack -706 over 18 endpoints, slice 104,081 cells
-slc8 slice                         107,139 cells (213 macros), worst slack -191, total          ``make synth-slice VARIANT=slc8``
+slc8, whole design, first pass     1,104,485 cells (1,752 macros), worst slack -43, total       ``make synth VARIANT=slc8``
+                                   negative slack -706 over 18 endpoints
+slc8 slice, first pass             107,139 cells (213 macros), worst slack -191, total          ``make synth-slice VARIANT=slc8``
                                    negative slack -1,971 over 50 endpoints
-slc2, whole design                 297,878 cells (453 macros), worst slack -43, total           ``make synth VARIANT=slc2``
+slc2, whole design, first pass     297,878 cells (453 macros), worst slack -43, total           ``make synth VARIANT=slc2``
                                    negative slack -170 over 4 endpoints
+slc8, whole design                 945,600 cells (1,776 macros), worst slack -29, total         ``make synth VARIANT=slc8``
+                                   negative slack -48 over 2 endpoints, slice 84,107 cells
+slc8 slice                         88,581 cells (216 macros), worst slack +38, no failing       ``make synth-slice VARIANT=slc8``
+                                   endpoint
+slc2, whole design                 261,029 cells (459 macros), worst slack +60, no failing      ``make synth VARIANT=slc2``
+                                   endpoint, slice 78,107 cells
 =================================  ===========================================================  ==================================
 
 The whole design synthesizes the slice once. A slc8 run takes about half an
 hour and a slc2 run about a quarter of an hour on one core, and a slice alone
 about ten minutes. The slice alone carries the 30% port delays of the SDC on
 its own ports, so paths that start at its inputs are pessimistic against the
-whole design. These runs used the RTL one change before the response queue
-array was sized for a full queue (Data array, Response queues and acks). That
-change widens four credit counters and uses the spare rows of the same macros.
+whole design, and its mapping differs from the slice inside the whole design
+by a few thousand cells.
 
 Worst paths
 -----------
 
-The worst path that ends in each kept module of the restructured slc8 slice
-and of the slc2 design follows. Depth is the number of cells between the
-launching and the capturing flop, port or macro pin.
+The worst path that ends in each kept module of the slc8 slice run and of
+the two whole designs follows, for the modules with less than 300 ps of
+slack. Depth is the number of cells between the launching and the capturing
+flop, port or macro pin.
 
 ====================  ======  =====  ===============================================================
 Module                Slack   Depth  Worst path
 ====================  ======  =====  ===============================================================
-slc_replay (slc8)     -191    37     registered commit record (``u_commit.commit_o``) through the
-                                     wake of parked ops to the registered issue choice
-                                     (``u_replay.issue_entry_o``)
-slc_tagpipe (slc8)    -68     28     partition tables input (``tables_i``) to the T3 result
-                                     register (``t4_lookup_q``), a slice input with 30% delay
-slc_slice (both)      -43     2      PLRU read address flop to the read enables of the 8 PLRU
-                                     macros, a fanout that is not buffered before placement
-slc_tagpipe_commit    -12     37     registered commit record to the commit trace register
-slc_data              91      31     data bank macro output through SECDED correction to the write
-                                     stage register
-slc_mshr              170     33     commit trace valid to the install arbiter mask
-slc_port (slc8)       -25     25     ``s_awsize_i`` to the write burst table (``u_wr.cur_remaining_q``),
+slc_port (slc8)       -29     24     ``s_awsize_i`` to the write burst state (``u_wr.cur_valid_q``),
                                      an input with 30% delay
+slc_port (slc2)       60      24     ``s_awsize_i`` to ``u_wr.cur_remaining_q``
+slc_maint             38      32     replay park ready flop through the slice request unit's hold
+                                     to the flush sweep pointer (slice run)
+slc_tagpipe           114     32     T3 op register through the lookup to ``t4_lookup_q``
+                                     (slice run)
+slc_replay            183     33     commit trace valid to the park entry register (slice run)
+slc_mshr              194     33     commit trace valid to the install arbiter mask (slice run)
+slc_slice (slc2)      221     26     commit record to the MSHR buffer's touched register
+slc_mshr_buf          221     26     MSHR merge count to the forward register (slice run)
+slc_slice (slc8)      253     23     MSHR merges owed to the MSHR buffer's touched register
+slc_data_err          292     25     data bank macro output through SECDED to the rewrite queue
+                                     (slice run)
 ====================  ======  =====  ===============================================================
 
-In the whole slc8 design only two groups fail: the PLRU read enables
-(-43 ps, 16 endpoints) and the write burst table of the ports (-25 ps, 2
-endpoints). The tag pipeline paths below meet there, so they fail only in the
-slice run, whose mapping of the same logic differs. The failing endpoints of
-the slc8 slice run fall into these groups:
+The slice meets 1667 ps in the slice run and in both whole designs. The one
+failing group left is the write burst state of the slc8 ports (-29 ps, 2
+endpoints), which starts at ``s_awsize_i`` with 500 ps of input delay. The
+write path now computes the first op of a burst with one add per AxSIZE and
+selects by ``s_awsize_i`` at the end, which meets by 125 ps in a run of
+``slc_port`` alone and by 60 ps in slc2, but the slc8 design maps it 29 ps
+short. A register stage on the AW channel would remove it at the cost of a
+cycle from AW to the first write op.
 
-==========================================================  ======  ==========
-Start to end                                                Slack   Endpoints
-==========================================================  ======  ==========
-commit record to replay issue choice                        -191    5
-``tables_i`` to ``t4_lookup_q``                             -68     3
-commit record to PLRU RAM write data                        -33     40
-commit record to commit trace                               -12     2
-==========================================================  ======  ==========
-
-The paths that failed before are gone: the response queue room and the
-write-back response queue no longer reach the data bank pins, because a hit
-read takes a registered response credit at issue and each bank's macro
-address, enable and write word come from flops that only the macros load.
-The tag RAM address and enable come from registers set a cycle early in the
-same way. The cost is one cycle of read-hit latency in the data unit (Data
-array, Pipeline), which takes the unloaded latency from 14 to 15 cycles
-against the limit of 16. Every remaining failure starts at the registered
-commit record and runs through the replay wake, the PLRU update or the trace
-in the same cycle.
+The paths that failed in the first pass are gone. The MSHR releases its
+entries from a register and the replay queue decides its issue choice for
+each commit case in parallel, so the commit record no longer reaches the
+issue choice. The PLRU array has its own read address flop and a registered
+write, and the T3 lookup selects per partition before it selects per way.
+The response queue chooses its array read from registered state, so the
+crossbar's pops reach only the address step of the read. Once the queue had
+been sized for a full queue, this path failed by -54 ps in the whole slc8
+design.
 
 Slice area budget
 -----------------
 
-``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 107,139 cells, of
-which 213 are macros, so the slice holds 106,926 cells of logic against the
-target of 60,000. The table gives the cells of each kept unit without its
-kept children and without macros, before and after the restructuring, next
-to the budget. The budgets add up to 54,100 cells, which leaves about 10% of
-the target as margin. The tag pipeline's budget covers ``slc_tagpipe``,
-``slc_tagpipe_lookup`` and ``slc_tagpipe_commit`` together.
+``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 88,581 cells, of
+which 216 are macros, so the slice holds 88,365 cells of logic against the
+target of 60,000. The target is missed after two restructuring passes (Known
+issues). The table gives the cells of each kept unit without its kept
+children and without macros, before any restructuring, after the first pass
+and after the second, next to the budget. The budgets add up to 54,100
+cells, which leaves about 10% of the target as margin. Rows that name
+several modules add up their kept modules (``slc_tagpipe`` with
+``slc_tagpipe_lookup`` and ``slc_tagpipe_commit``, ``slc_mshr`` with
+``slc_mshr_mark``, ``slc_data`` with ``slc_data_opq``, ``slc_data_info``,
+``slc_data_write`` and ``slc_data_err``).
 
-The restructuring moved payloads into 1R1W arrays on macros (request and
+The first pass moved payloads into 1R1W arrays on macros (request and
 header queues, response and ack queues, error queues, MSHR target fields and
 install records, fill request queue, write-back line addresses and queues,
 replay payload), registered every RAM address and enable, and removed the
-tag pipeline's T2 hold flops, so that an op held in T2 reads its set again.
+tag pipeline's T2 hold flops. The second pass made these changes:
 
-===================  ========  ========  ======  ===============================================================
-Unit                 Before    After     Budget  What it must hold
-===================  ========  ========  ======  ===============================================================
-slc_slice_req          15,924     1,703   3,000  per-port read queues and write headers in 1R1W arrays, arbiter
-slc_tagpipe            36,260    33,830  11,000  16 tag decoders and encoders, 16 tag compares, T0 to T4 op
-                                                 registers, set hazard compares
-slc_replay              9,921     7,658   3,000  CAM on 16 line addresses, age order, payload in a 1R1W array
-slc_excl                2,442     2,398   1,500  reservation table of the exclusive monitor
-slc_repl, decide        2,675     2,675     500  victim choice and commit decision (combinational)
-slc_mshr               36,571    19,122   9,000  CAM on 24 line addresses, per-entry state, targets in a 1R1W
-                                                 array, free index
-slc_mshr_buf            7,045     4,712   2,000  merge of one beat with its strobes and the forward register
-slc_wb                 12,504     4,957   5,000  16 line addresses with a CAM for forwarding, entry state
-slc_data                7,488     8,265   6,000  strobe merge and pipeline registers of one 32 B beat
-slc_data_array         11,711    11,297   6,000  four data decoders and encoders, bank and tile row muxes
-slc_slice_rsp          11,361     5,795   3,000  per-port response queues with their payload in one 1R1W array
-slc_slice_ack           5,404       475   1,000  per-port ack heads, ack payload in a 1R1W array
-slc_slice_err           5,514       853   1,000  error event queues
-slc_maint               3,180     3,180   2,000  reset initialization, walker and flush engine
-slc_slice                   6         6     100  glue
-Total                 168,006   106,926  54,100
-===================  ========  ========  ======  ===============================================================
+- The tag pipeline keeps the set as codewords from T2 on, with one tag
+  encoder for the rewritten way, corrects a set with a tag error in an extra
+  T3 cycle, and reads one focus way at T4 for the decision and the commit
+  record.
+- The T3 lookup derives its epoch facts once per partition and compares only
+  the tag of each way against the range bounds of a flush.
+- The MSHR compares its flush marks one entry per cycle from an array, and
+  releases entries from a register.
+- The data array splits every bank into four 2048-row parts with a one-hot
+  read select, and the data unit keeps its op queue as a shift register and
+  the fields that only S1 reads in a small array.
+- The flush revisit list moved into an array, and the write-back CAM
+  compares only the line bits above the slice hash.
 
-The largest items left are these:
+======================  ========  ==========  ===========  ======  ==========================================================
+Unit                    Before    First pass  Second pass  Budget  What it must hold
+======================  ========  ==========  ===========  ======  ==========================================================
+slc_slice_req             15,924       1,703        1,686   3,000  per-port read queues and write headers in 1R1W arrays
+slc_tagpipe               36,260      33,830       29,564  11,000  16 syndrome trees, set codewords in T3, T4 and the set
+                                                                   write, tag compares, range compares, stage records
+slc_replay                 9,921       7,658        8,228   3,000  CAM on 16 line addresses, age order, wake, payload array
+slc_excl                   2,442       2,398        2,411   1,500  reservation table of the exclusive monitor
+slc_repl, decide           2,675       2,675          774     500  victim choice and commit decision (combinational)
+slc_mshr                  36,571      19,122       14,398   9,000  CAM on 24 line addresses, per-entry state, free index
+slc_mshr_buf               7,045       4,712        4,712   2,000  merge of one beat with its strobes, forward register
+slc_wb                    12,504       4,957        4,742   5,000  16 line addresses with a CAM for forwarding, entry state
+slc_data                   7,488       8,265        6,238   6,000  op queue, strobe merge and stage registers of one beat
+slc_data_array            11,711      11,297        6,762   6,000  data decoder and encoder, bank macro flops, read select
+slc_slice_rsp             11,361       5,795        6,085   3,000  per-port response heads over one 1R1W array
+slc_slice_ack              5,404         475          475   1,000  per-port ack heads, ack payload in a 1R1W array
+slc_slice_err              5,514         853          853   1,000  error event queues
+slc_maint                  3,180       3,180        1,431   2,000  reset initialization, walker and flush engine
+slc_slice                      6           6            6     100  glue
+Total                    168,006     106,926       88,365  54,100
+======================  ========  ==========  ===========  ======  ==========================================================
 
-- The tag pipeline's decoded copies of the set in T3, T4 and the set-write
-  register, and the per-way partition lookups of T3. One encoded copy with
-  only the written way encoded again is the next step.
-- The MSHR's flush mark compare, two 34-bit compares for each of 24 entries
-  (about 6,000 cells), and its CAM (about 2,500).
-- The data array's read mux over the four tile rows of each bank. A split of
-  each bank into four RAMs with a one-hot read select measured 6,858 cells for
-  ``slc_data_array`` alone.
-- The response queue heads, four registers of 270 bits, about 3,200 cells,
-  because the library has no flop with an enable.
+Of the 88,581 cells, 12,157 are flops and 8,311 are buffers that the flow's
+speed-oriented ABC script inserts before placement. The largest items left
+are these:
+
+- The tag pipeline's three copies of the set (T3, T4 and the set write
+  register, 16 x 36 bits each) with their load muxes, the 4:1 read mux over
+  the tag RAM's four tile rows (about 1,700 cells) and the 16 syndrome
+  trees. Going further would need the set write to read its set again
+  instead of carrying it through T4, which costs a tag port cycle for every
+  set write.
+- The T3 lookup's per-way work: seven epoch bits selected per way, 32 range
+  compares and 16 hit compares.
+- The MSHR's line CAM (24 x 34 flops and compares) and per-entry state, and
+  the MSHR buffer's 1,400 flops of beat registers.
+- The replay queue's line CAM, wake compares and issue choice, whose input
+  paths were shortened in the second pass at a small cost in cells.
+- The response queue heads, four registers of 270 bits, because the
+  crossbar requires a slice to hold its response data while it is not taken.

@@ -494,9 +494,7 @@ bursts of this size, and LOST is exact either way.
 
 The RAM models drive X wherever a read has no valid word (Synthesis, Read
 contract), so every test also checks that no reader uses a stale RAM output.
-At seed 11 all eight stress tests pass in slc8, and seven in slc2, where
-``top_stress_mix`` misses its cover point for a failed fill dropped at
-install (known issues).
+At seed 11 all eight stress tests pass in both variants.
 
 Cover points
 ------------

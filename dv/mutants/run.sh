@@ -146,7 +146,10 @@ if [ ${#runnable[@]} -gt 0 ]; then
   patterns=$(printf '%s|' "${!baseline_of[@]}")
   (cd "$root" && timeout "$limit" bash dv/run_tests.sh "$variant" "$seed" "@(${patterns%|})") >"$out/baseline.log" 2>&1
   declare -A passed_test
-  for name in $(sed -n 's/^PASS \([^ ]*\).*/\1/p' "$out/baseline.log"); do passed_test[$name]=1; done
+  # A listed known issue that passes counts as a pass here.
+  for name in $(sed -n 's/^\(KNOWN-ISSUE-\)\{0,1\}PASS \([^ ]*\).*/\2/p' "$out/baseline.log"); do
+    passed_test[$name]=1
+  done
   for test in "${!baseline_of[@]}"; do
     baseline_of[$test]=fail
     for name in "${all_tests[@]}"; do

@@ -93,13 +93,11 @@ them in `build/<variant>/figures.txt`.
 | memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.4 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
 | isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 0 hits apart, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
 | read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.3 B/cycle, no late pass | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
-| slice area without macros | | under 60,000 cells | 106,926 cells of logic (107,139 with 213 macros), missed | `make synth-slice VARIANT=slc8` |
-| timing at 600 MHz, slow corner, before placement | | no negative slack | -43 ps worst slack over 18 endpoints in slc8 and 4 in slc2, missed | `make synth VARIANT=slc8`, `make synth VARIANT=slc2` |
+| slice area without macros | | under 60,000 cells | 88,365 cells of logic (88,581 with 216 macros), missed | `make synth-slice VARIANT=slc8` |
+| timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 -29 ps over 2 endpoints in the ports' write path, missed; slc2 +60 ps; slice alone +38 ps | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8` |
 
-The test figures come from one `make test` per variant with seed 11. The
-synthesis figures come from the RTL one change before the response queue
-array was sized for a full queue, a change that widens four credit counters
-and uses spare rows of the same macros.
+The test figures come from one `make test` per variant with seed 11, and the
+synthesis figures from one run of each make target, all on the same RTL.
 
 `.ci/run` on a clean clone with 8 cores, while other builds shared the
 machine, spent about 3 minutes in lint and elab, 14 minutes in the slc8 tests
