@@ -277,14 +277,17 @@ cover the four-cycle loop from issue to pop.
 
 A beat is written straight into an empty or leaving head when its queue has
 nothing stored, so an unloaded beat leaves in the cycle after its push.
-Otherwise it is stored in the array. The array is read once per cycle:
+Otherwise it is stored in the array. The array is read once per cycle, and
+the choice sees only registered state, because the crossbar's pops arrive
+late in the cycle:
 
-- A port whose head will be empty and that has beats stored is served
-  first.
-- Otherwise the next beat of a port that has beats stored is fetched ahead,
-  taking the ports in turn, so a head that leaves is refilled in the next
-  cycle.
+- A port whose head is empty and that has beats stored beyond the one in
+  flight is served first.
+- Otherwise the next beat of a port that has beats stored beyond the one in
+  flight is fetched ahead, taking the ports in turn, so a head that leaves is
+  refilled in the next cycle.
 - A fetched beat that finds its head still full is dropped and read again.
+  Only the read address steps past a beat that loads in the same cycle.
 - The heads share one load source. A beat pushed in a cycle in which a head
   loads from the array is stored, even when its own head is free, so that a
   stream of beats to one port never starves the others.
