@@ -328,16 +328,10 @@ def shuf(entries, count):
     return [line for line in result.stdout.split("\n") if line]
 
 
-def draw(units, control, datapath):
-    rows = read_table()
-    drawn_units = {row["unit"] for row in rows}
-    files = [path for path in rtl_files() if not units or unit_of(path) in units]
-    again = sorted({unit_of(path) for path in files} & drawn_units)
-    if again:
-        sys.exit("already drawn for units: " + " ".join(again))
-    if not files:
-        sys.exit("no RTL file to draw from")
-
+def drawable(files, rows):
+    """Control and datapath pools of drawable locations that no row names yet, with their change."""
+    taken = {row["location"] for row in rows}
+    used = {row["old"] for row in rows}
     pools = {"control": [], "datapath": []}
     details = {}
     for path in files:
@@ -345,55 +339,21 @@ def draw(units, control, datapath):
             if "\t" in old:
                 sys.exit(f"tab in {path}:{number}")
             location = f"{path}:{number}"
-            pools[kind].append(location)
-            details[location] = (kind, old, operator, new)
-
-    tests = load_tests()
-    modules, _ = module_graph(files)
-    next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
-    for kind, count in (("control", control), ("datapath", datapath)):
-        if len(pools[kind]) < count:
-            sys.exit(f"only {len(pools[kind])} {kind} lines to draw from")
-        for location in shuf(pools[kind], count):
-            path = location.split(":")[0]
-            _, old, operator, new = details[location]
-            test = pick_test(path, modules[path], tests)
-            rows.append({
-                "id": f"m{next_id:02d}", "unit": unit_of(path), "kind": kind, "location": location,
-                "occurrence": occurrence(location, old),
-                "operator": operator, "old": old, "new": new, "test": test,
-                "result": "waits" if test.startswith("top_") else "pending", "measured": "", "note": "",
-            })
-            next_id += 1
-    write_table(rows)
-    print(f"{control + datapath} rows drawn from {len(pools['control'])} control and "
-          f"{len(pools['datapath'])} datapath lines in {len(files)} files")
-
-
-def refill(target):
-    """Draw rows across every unit until the table holds target rows, half of them control."""
-    rows = read_table()
-    files = rtl_files()
-    taken = {row["location"] for row in rows}
-    wanted = {"control": target // 2, "datapath": target - target // 2}
-    for row in rows:
-        wanted[row["kind"]] -= 1
-    pools = {"control": [], "datapath": []}
-    details = {}
-    for path in files:
-        for number, kind, old, operator, new in candidate_lines(path):
-            location = f"{path}:{number}"
-            if location in taken or any(row["old"] == old for row in rows):
+            if location in taken or old in used:
                 continue
             pools[kind].append(location)
             details[location] = (old, operator, new)
+    return pools, details
 
+
+def add_rows(rows, files, pools, details, counts):
+    """Draw counts[kind] locations from each pool and append them to the table as new rows."""
     tests = load_tests()
     modules, _ = module_graph(files)
     next_id = 1 + max((int(row["id"][1:]) for row in rows), default=0)
     for kind in ("control", "datapath"):
-        count = max(wanted[kind], 0)
-        if count == 0:
+        count = counts[kind]
+        if count <= 0:
             continue
         if len(pools[kind]) < count:
             sys.exit(f"only {len(pools[kind])} {kind} lines to draw from")
@@ -409,6 +369,33 @@ def refill(target):
             })
             next_id += 1
     write_table(rows)
+
+
+def draw(units, control, datapath):
+    rows = read_table()
+    drawn_units = {row["unit"] for row in rows}
+    files = [path for path in rtl_files() if not units or unit_of(path) in units]
+    again = sorted({unit_of(path) for path in files} & drawn_units)
+    if again:
+        sys.exit("already drawn for units: " + " ".join(again))
+    if not files:
+        sys.exit("no RTL file to draw from")
+
+    pools, details = drawable(files, [])
+    add_rows(rows, files, pools, details, {"control": control, "datapath": datapath})
+    print(f"{control + datapath} rows drawn from {len(pools['control'])} control and "
+          f"{len(pools['datapath'])} datapath lines in {len(files)} files")
+
+
+def refill(target):
+    """Draw rows across every unit until the table holds target rows, half of them control."""
+    rows = read_table()
+    files = rtl_files()
+    counts = {"control": target // 2, "datapath": target - target // 2}
+    for row in rows:
+        counts[row["kind"]] -= 1
+    pools, details = drawable(files, rows)
+    add_rows(rows, files, pools, details, counts)
     print(f"table holds {len(rows)} rows")
 
 
