@@ -67,7 +67,8 @@ Flow
   arguments of the assertion macros (``$stable(x)`` becomes ``$stable``
   and ``(x)`` on two lines). The files would need format-off markers
   around their assertion sections first.
-- CI misses the 10-minute aim for lint, test and elab: about 27 minutes on
-  8 cores, and about 58 minutes with the mutants, against the half-hour aim.
-  Most of the time is the C++ compilation of the top-level testbench, once
-  per variant, and the unit bench builds of the mutant copies.
+- CI misses the 10-minute aim for lint, test and elab: about 31 minutes on
+  8 cores while other builds shared the machine, and about 50 minutes with
+  the mutants, against the half-hour aim. Most of the time is the C++
+  compilation of the top-level testbench, once per variant, and the unit
+  bench builds of the mutant copies.

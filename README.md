@@ -100,8 +100,8 @@ The test figures come from one `make test` per variant with seed 11, and the
 synthesis figures from one run of each make target, all on the same RTL.
 
 `.ci/run` on a clean clone with 8 cores, while other builds shared the
-machine, spent about 3 minutes in lint and elab, 14 minutes in the slc8 tests
-and 10 minutes in the slc2 tests, so lint, test and elab took about 27
+machine, spent about 3 minutes in lint and elab, 16 minutes in the slc8 tests
+and 11 minutes in the slc2 tests, so lint, test and elab took about 31
 minutes against the 10-minute aim. Most of it is the C++ compilation of the
-top-level testbench, once per variant. The mutant phase took 31 minutes in a
-separate run of `make mutants VARIANT=slc8 SEED=11` under the same load.
+top-level testbench, once per variant. Its mutant phase took 20 minutes, and
+the whole run 50 minutes.
