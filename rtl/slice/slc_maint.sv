@@ -256,59 +256,21 @@ module slc_maint
   assign revisit_push_set = commit_i.set;
 
   // REVISIT LIST
-  // The sets sit in a RAM whose head is read every cycle. A set pushed into a list that is
-  // empty after this cycle's pop is kept in a register too, because the RAM still returns the
-  // old word at that address in the next cycle.
-  localparam int unsigned RevisitPtrW = $clog2(RevisitDepth);
-
-  logic [RevisitPtrW-1:0]   revisit_head_q;
-  logic [RevisitPtrW-1:0]   revisit_head_d;
-  logic [RevisitPtrW-1:0]   revisit_tail_q;
-  logic [RevisitCountW-1:0] revisit_count_q;
-  logic                     revisit_fresh_q;
-  logic [SET_W-1:0]         revisit_fresh_set_q;
-  logic [SET_W-1:0]         revisit_ram_set;
-  logic                     revisit_write;
-
-  assign revisit_push_ready = revisit_count_q != RevisitCountW'(RevisitDepth);
-  assign revisit_valid      = revisit_count_q != '0;
-  assign revisit_count      = revisit_count_q;
-  assign revisit_write      = revisit_push && revisit_push_ready;
-  assign revisit_head_d     = revisit_head_q + RevisitPtrW'(revisit_pop);
-  assign revisit_set        = revisit_fresh_q ? revisit_fresh_set_q : revisit_ram_set;
-
-  slc_ram_1r1w #(
-    .WIDTH (SET_W),
+  slc_wb_queue #(
+    .T     (logic [SET_W-1:0]),
     .DEPTH (RevisitDepth),
-    .MACRO (1'b1)
+    .EARLY (1'b1)
   ) u_revisit (
-    .clk_i   (clk_i),
-    .we_i    (revisit_write),
-    .waddr_i (revisit_tail_q),
-    .wdata_i (revisit_push_set),
-    .re_i    (revisit_valid),
-    .raddr_i (revisit_head_d),
-    .rdata_o (revisit_ram_set)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .push_valid_i (revisit_push),
+    .push_ready_o (revisit_push_ready),
+    .push_data_i  (revisit_push_set),
+    .pop_valid_o  (revisit_valid),
+    .pop_ready_i  (revisit_pop),
+    .pop_data_o   (revisit_set),
+    .count_o      (revisit_count)
   );
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      revisit_head_q  <= '0;
-      revisit_tail_q  <= '0;
-      revisit_count_q <= '0;
-      revisit_fresh_q <= 1'b0;
-    end else begin
-      revisit_head_q  <= revisit_head_d;
-      revisit_tail_q  <= revisit_tail_q + RevisitPtrW'(revisit_write);
-      revisit_count_q <= revisit_count_q + RevisitCountW'(revisit_write) -
-                         RevisitCountW'(revisit_pop);
-      revisit_fresh_q <= revisit_write && revisit_count_q == RevisitCountW'(revisit_pop);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (revisit_write) revisit_fresh_set_q <= revisit_push_set;
-  end
 
   assign offer_load = flush_busy_q && !flush_mark_q && (!offer_valid_q || flush_step);
   assign sweep_room = (RevisitCountW + 1)'(revisit_count) + (RevisitCountW + 1)'(inflight_q) <
@@ -397,7 +359,6 @@ module slc_maint
                               maint_valid_o && $stable(maint_o))
   `SLC_ASSERT(no_start_while_busy_a, flush_i.start |-> !flush_busy_q)
   `SLC_ASSERT(revisit_room_a, revisit_push |-> revisit_push_ready)
-  `SLC_ASSERT(revisit_count_a, revisit_count_q <= RevisitCountW'(RevisitDepth))
   `SLC_ASSERT(inflight_limit_a, inflight_q <= StepCountW'(StepLimit))
   `SLC_ASSERT(flush_commit_owned_a, flush_commit |-> inflight_q != '0)
   `SLC_ASSERT(walk_commit_in_pass_a, walk_commit |-> walk_done_q < walk_issued_q)

@@ -1,4 +1,4 @@
-// Write-back queue whose payload sits in a RAM, with the head read straight from the RAM word.
+// Queue whose payload sits in a RAM, with the head read straight from the RAM word.
 module slc_wb_queue #(
   parameter type         T     = logic [7:0],
   parameter int unsigned DEPTH = 8,
