@@ -7,7 +7,7 @@ VARIANTS := slc8 slc2
 RANDOM_TESTS := @(smoke_random|top_random_mix|top_random_clean|top_one_set|top_reset|top_commit_stream)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test seeds elab model mutants synth synth-slice pnr clean
+.PHONY: all lint test seeds elab model prove mutants synth synth-slice pnr clean
 
 all: lint test elab
 
@@ -31,6 +31,9 @@ elab:
 
 model:
 	$(MAKE) -C dv/model
+
+prove:
+	bash dv/formal/prove.sh
 
 mutants:
 	bash dv/mutants/run.sh $(VARIANT) $(SEED) "$(UNITS)"

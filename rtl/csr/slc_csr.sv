@@ -275,26 +275,22 @@ module slc_csr
     endcase
   end
 
-  // A size beyond the address space is cut to the largest line count, because
-  // the range ends at the top of the address space anyway. A range over the
-  // whole address space has no line count that fits, so it is sent as the way
-  // selector with every way, which selects the same lines and MSHRs.
-  logic oversize;
-  logic whole_space;
+  // A size beyond the address space is cut to the whole space, which keeps the range end
+  // inside the width of a line count.
+  line_count_t range_lines;
 
-  assign oversize    = (flush_size_q[SizeW-1:LA_W] != '0);
-  assign whole_space = (command_sel == SEL_RANGE) && (flush_base_q == '0) && oversize;
+  assign range_lines = flush_size_q[LA_W] ? line_count_t'(1) << LA_W : line_count_t'(flush_size_q);
 
   always_comb begin
     flush_d = flush_q;
     flush_d.start = accept;
     if (accept) begin
       flush_d.op    = command_op;
-      flush_d.sel   = whole_space ? SEL_WAY : command_sel;
+      flush_d.sel   = command_sel;
       flush_d.part  = flush_part_q;
       flush_d.base  = flush_base_q;
-      flush_d.lines = oversize ? '1 : flush_size_q[LA_W-1:0];
-      flush_d.ways  = whole_space ? '1 : flush_ways_q;
+      flush_d.lines = range_lines;
+      flush_d.ways  = flush_ways_q;
     end
   end
 

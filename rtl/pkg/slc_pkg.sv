@@ -199,6 +199,7 @@ package slc_pkg;
 
   // ADDRESS FIELDS
   typedef logic [LA_W-1:0] line_addr_t;
+  typedef logic [LA_W:0]   line_count_t;  // up to every line of the address space
 
   // Slice index: LA[k-1:0] XOR the upper line-address bits folded in k-bit groups.
   function automatic logic [SLICE_W-1:0] slice_hash(line_addr_t line, int unsigned k);
@@ -233,6 +234,17 @@ package slc_pkg;
       if (bit_index < k) line[bit_index] = low[bit_index];
     end
     return line;
+  endfunction
+
+  // FLUSH RANGE RULE
+  // A range selects the lines from base up to, but not including, base + lines. The end
+  // is one bit wider than a line address, so a range may run to the top of the space.
+  function automatic line_count_t range_end(line_addr_t base, line_count_t lines);
+    return line_count_t'(base) + lines;
+  endfunction
+
+  function automatic logic in_range(line_addr_t line, line_addr_t base, line_count_t limit);
+    return (line >= base) && (line_count_t'(line) < limit);
   endfunction
 
   // TAG ENTRY
@@ -387,7 +399,7 @@ package slc_pkg;
     flush_sel_e         sel;
     logic [PART_W-1:0]  part;
     line_addr_t         base;
-    line_addr_t         lines;   // range size in lines
+    line_count_t        lines;   // range size in lines
     logic [WAYS-1:0]    ways;
   } flush_cmd_t;
 

@@ -38,13 +38,11 @@ module slc_mshr_mark
   } mark_place_t;
 
   // SELECTOR
-  // The range end is registered one bit wider, so a range that runs past the top of the
-  // address space still selects every line above its base.
   flush_sel_e        sel_q;
   logic [PART_W-1:0] part_q;
   logic [WAYS-1:0]   ways_q;
   line_addr_t        base_q;
-  logic [LA_W:0]     end_q;
+  line_count_t       end_q;
 
   always_ff @(posedge clk_i) begin
     if (flush_mark_i) begin
@@ -52,14 +50,14 @@ module slc_mshr_mark
       part_q <= flush_sel_i.part;
       ways_q <= flush_sel_i.ways;
       base_q <= flush_sel_i.base;
-      end_q  <= {1'b0, flush_sel_i.base} + {1'b0, flush_sel_i.lines};
+      end_q  <= range_end(flush_sel_i.base, flush_sel_i.lines);
     end
   end
 
   function automatic logic selects(mark_place_t place);
     unique case (sel_q)
       SEL_PART:  return place.part == part_q;
-      SEL_RANGE: return place.line >= base_q && {1'b0, place.line} < end_q;
+      SEL_RANGE: return in_range(place.line, base_q, end_q);
       SEL_WAY:   return ways_q[place.way];
       default:   return 1'b0;
     endcase

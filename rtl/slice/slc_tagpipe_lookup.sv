@@ -153,7 +153,7 @@ module slc_tagpipe_lookup
   // The bounds are registered from the held selector. A flush step reaches T3 at least
   // three cycles after the flush starts, so the registers are current by then.
   line_addr_t       base_q;
-  logic [LA_W:0]    range_end_q;  // saturated by the extra bit
+  line_count_t      range_end_q;
   logic [TAG_W-1:0] base_tag;
   logic [TAG_W-1:0] end_tag;
   logic [LOW_W-1:0] base_low;
@@ -165,7 +165,7 @@ module slc_tagpipe_lookup
 
   always_ff @(posedge clk_i) begin
     base_q      <= flush_sel_i.base;
-    range_end_q <= {1'b0, flush_sel_i.base} + {1'b0, flush_sel_i.lines};
+    range_end_q <= range_end(flush_sel_i.base, flush_sel_i.lines);
   end
 
   assign {base_tag, base_low} = base_q;
@@ -292,6 +292,6 @@ module slc_tagpipe_lookup
   `SLC_ASSERT(one_victim_a, valid_i |-> $onehot(victim_select))
   `SLC_ASSERT(flush_bounds_current_a, valid_i && (op_i.op == OP_FLUSH) |->
               (base_q == flush_sel_i.base) &&
-              (range_end_q == {1'b0, flush_sel_i.base} + {1'b0, flush_sel_i.lines}))
+              (range_end_q == range_end(flush_sel_i.base, flush_sel_i.lines)))
 
 endmodule
