@@ -3,7 +3,9 @@ module slc_replay
   import slc_pkg::*;
   import slc_tagpipe_pkg::*;
 #(
-  parameter int unsigned SLICE_BITS = 3
+  parameter int unsigned SLICE_BITS = 3,
+  parameter int unsigned ENTRIES = REPLAYS,
+  localparam int unsigned EntryW = $clog2(ENTRIES)
 ) (
   input  logic                               clk_i,
   input  logic                               rst_ni,
@@ -11,39 +13,41 @@ module slc_replay
   // Park and release at commit
   input  logic                               park_valid_i,
   input  logic                               park_new_i,     // first park, takes a free entry
-  input  logic [REPLAY_W-1:0]                park_entry_i,   // entry of a replayed op
+  input  logic [EntryW-1:0]                  park_entry_i,   // entry of a replayed op
   input  req_t                               park_req_i,
   input  wait_e                              park_wait_i,
   input  logic [WAIT_INDEX_W-1:0]            park_index_i,
   input  logic                               park_woken_i,
   input  logic                               release_valid_i,
-  input  logic [REPLAY_W-1:0]                release_entry_i,
+  input  logic [EntryW-1:0]                  release_entry_i,
 
   // Issue at T0, the rest of the request follows a cycle later
   output logic                               issue_valid_o,
-  output logic [REPLAY_W-1:0]                issue_entry_o,
+  output logic [EntryW-1:0]                  issue_entry_o,
   output line_addr_t                         issue_line_o,
   output logic [SET_W-1:0]                   issue_set_o,
   input  logic                               issue_ready_i,
   output replay_payload_t                    payload_o,
 
   // Line CAM at T1: parked ops older than the looked-up op
-  input  line_addr_t                         cam_line_i,
+  // verilator lint_off UNUSEDSIGNAL
+  input  line_addr_t                         cam_line_i,     // the bits below the slice hash are not compared
+  // verilator lint_on UNUSEDSIGNAL
   input  logic                               cam_replay_i,
-  input  logic [REPLAY_W-1:0]                cam_entry_i,
-  output logic [REPLAYS-1:0]                 cam_match_o,
-  output logic [REPLAYS-1:0][REPLAYS-1:0]    older_o,
+  input  logic [EntryW-1:0]                  cam_entry_i,
+  output logic [ENTRIES-1:0]                 cam_match_o,
+  output logic [ENTRIES-1:0][ENTRIES-1:0]    older_o,
 
   // Wake events
   input  logic [MSHRS-1:0]                   mshr_freed_i,
   input  logic [WBS-1:0]                     wb_freed_i,
 
-  output logic [REPLAY_W:0]                  count_o
+  output logic [EntryW:0]                    count_o
 );
 
   `include "slc_assert.svh"
 
-  localparam int unsigned Pairs = REPLAYS * (REPLAYS - 1) / 2;
+  localparam int unsigned Pairs = ENTRIES * (ENTRIES - 1) / 2;
 
   typedef struct packed {
     wait_e                   kind;
@@ -52,36 +56,8 @@ module slc_replay
 
   // Bit of the pair (low, high) in the age triangle, low < high
   function automatic int unsigned pair_bit(int unsigned low, int unsigned high);
-    return low * (2 * REPLAYS - low - 1) / 2 + (high - low - 1);
+    return low * (2 * ENTRIES - low - 1) / 2 + (high - low - 1);
   endfunction
-
-  logic [REPLAYS-1:0]                valid_q;
-  logic [REPLAYS-1:0]                busy_q;   // replaying, between issue and commit
-  logic [REPLAYS-1:0]                woken_q;
-  logic                              late_woken_q;  // last park woken by an event of its cycle
-  logic [REPLAY_W-1:0]               late_entry_q;
-  logic [REPLAYS-1:0]                woken;
-  wait_t [REPLAYS-1:0]               wait_q;
-  line_addr_t [REPLAYS-1:0]          line_q;
-  logic [Pairs-1:0]                  first_q;  // low entry of the pair parked first
-  logic [REPLAY_W:0]                 count_q;
-  logic                              quiet_valid_q;  // choice without a woken park
-  logic [REPLAY_W-1:0]               quiet_entry_q;
-  logic [REPLAY_W-1:0]               park_entry_q;   // choice with one
-  logic                              park_ready_q;
-
-  logic [REPLAYS-1:0][REPLAYS-1:0]   older;    // [i][j]: i parked before j
-  logic [REPLAYS-1:0]                resource_event;
-  logic [REPLAYS-1:0]                line_event;
-  logic [REPLAYS-1:0]                event_now;
-  logic [REPLAYS-1:0]                ready;
-  logic [REPLAYS-1:0]                free_first;
-  logic [REPLAY_W-1:0]               free_index;
-  logic [REPLAY_W-1:0]               park_index;
-  logic [REPLAYS-1:0]                park_select;
-  logic                              park_event;
-  logic                              park_ready;
-  logic                              issue;
 
   function automatic logic wait_met(wait_t waiting, logic [MSHRS-1:0] freed_mshrs,
                                     logic [WBS-1:0] freed_wbs);
@@ -95,21 +71,49 @@ module slc_replay
     endcase
   endfunction
 
-  function automatic logic [REPLAY_W-1:0] encode(logic [REPLAYS-1:0] onehot);
-    logic [REPLAY_W-1:0] index;
+  // A miss that found no MSHR, write-back entry or way to allocate
+  function automatic logic parked_miss(wait_e kind);
+    return (kind == WAIT_ANY_MSHR) || (kind == WAIT_SET);
+  endfunction
+
+  function automatic logic [EntryW-1:0] encode(logic [ENTRIES-1:0] onehot);
+    logic [EntryW-1:0] index;
     index = '0;
-    for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      if (onehot[entry]) index |= REPLAY_W'(entry);
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      if (onehot[entry]) index |= EntryW'(entry);
     end
     return index;
   endfunction
+
+  logic [ENTRIES-1:0]              valid_q;
+  logic [ENTRIES-1:0]              busy_q;          // replaying, between issue and commit
+  logic [ENTRIES-1:0]              woken_q;
+  wait_t [ENTRIES-1:0]             wait_q;
+  line_addr_t [ENTRIES-1:0]        line_q;
+  logic [Pairs-1:0]                first_q;         // low entry of the pair parked first
+  logic [EntryW:0]                 count_q;
+  logic [ENTRIES-1:0]              offer_q;         // entry offered to T0, one-hot
+  logic                            late_release_q;  // commit of the last cycle
+  logic                            late_woken_q;
+  logic                            late_replay_q;
+  logic [EntryW-1:0]               late_entry_q;
+
+  logic [ENTRIES-1:0][ENTRIES-1:0] older;           // [i][j]: i parked before j
+  logic [ENTRIES-1:0]              miss;
+  logic [ENTRIES-1:0]              live;
+  logic [ENTRIES-1:0]              event_now;
+  logic [ENTRIES-1:0]              free_first;
+  logic [EntryW-1:0]               free_index;
+  logic [EntryW-1:0]               park_index;
+  logic                            park_event;
+  logic                            issue;
 
   // AGE ORDER
   // Only the upper triangle is stored. Any two valid entries were parked one after the
   // other, so the lower half is its complement.
   always_comb begin
-    for (int unsigned row = 0; row < REPLAYS; row++) begin
-      for (int unsigned col = 0; col < REPLAYS; col++) begin
+    for (int unsigned row = 0; row < ENTRIES; row++) begin
+      for (int unsigned col = 0; col < ENTRIES; col++) begin
         if (row < col) begin
           older[row][col] = first_q[pair_bit(row, col)];
         end else if (row > col) begin
@@ -124,138 +128,84 @@ module slc_replay
   assign older_o = older;
 
   // WAKE EVENTS
-  // A line wait is matched against the released entry early, the release itself is late.
+  // A commit reaches the wake-up a cycle later, from the late registers: the release of an
+  // entry wakes its line waiters, and a park woken at commit wakes its own entry.
   always_comb begin
-    for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      resource_event[entry] = wait_met(wait_q[entry], mshr_freed_i, wb_freed_i);
-      line_event[entry]     = (wait_q[entry].kind == WAIT_LINE) &&
-                              (REPLAY_W'(wait_q[entry].index) == release_entry_i);
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      miss[entry]      = parked_miss(wait_q[entry].kind);
+      event_now[entry] = wait_met(wait_q[entry], mshr_freed_i, wb_freed_i) ||
+                         (late_release_q && (wait_q[entry].kind == WAIT_LINE) &&
+                          (EntryW'(wait_q[entry].index) == late_entry_q)) ||
+                         (late_woken_q && (EntryW'(entry) == late_entry_q));
     end
-    park_event = wait_met('{kind: park_wait_i, index: park_index_i}, mshr_freed_i, wb_freed_i);
   end
 
-  assign event_now  = resource_event | (line_event & {REPLAYS{release_valid_i}});
-
-  // The wake of a park by an event in its own cycle reaches the woken bit a cycle later.
-  assign woken = woken_q | ({REPLAYS{late_woken_q}} & (REPLAYS'(1) << late_entry_q));
-  assign park_ready = park_valid_i && (park_woken_i || park_event);
+  assign park_event = wait_met('{kind: park_wait_i, index: park_index_i}, mshr_freed_i, wb_freed_i);
+  assign live       = valid_q & ~busy_q;
 
   // FREE ENTRY FOR A NEW PARK
   assign free_first = ~valid_q & (valid_q + 1'b1);
   assign free_index = encode(free_first);
+  assign park_index = park_new_i ? free_index : park_entry_i;
 
-  assign park_index  = park_new_i ? free_index : park_entry_i;
-  assign park_select = REPLAYS'(1) << park_index;
+  // NEXT OFFER
+  // The offer is registered, so it is chosen a cycle ahead from the queue state and the
+  // wake events. Entries changed by the commit of this cycle are busy or invalid now and are
+  // first offered in the cycle after next. An issue leaves a cycle without an offer, so the
+  // late issue input only clears the next offer and never enters the age compare.
+  logic [ENTRIES-1:0] awake;
+  logic [ENTRIES-1:0] barrier;         // parked miss or replaying
+  logic [ENTRIES-1:0] blocked;         // a barrier is older
+  logic [ENTRIES-1:0] candidate;
+  logic [ENTRIES-1:0] candidate_older;
+  logic [ENTRIES-1:0] offer_next;
 
-  // OLDEST READY ENTRY
-  // The commit inputs and the issue at T0 settle last, so the oldest entry is found ahead
-  // of them for each commit case (none, a release that wakes line waiters, a woken park)
-  // and they only select. A released or re-parked entry is busy and a new park takes an
-  // invalid one, so none of them is ready before the commit. The offered entry is kept out
-  // of the age compare and added back when it does not issue.
-  logic [REPLAYS-1:0]  issue_select;
-  logic [REPLAYS-1:0]  live;
-  logic [REPLAYS-1:0]  stay_ready;
-  logic [REPLAYS-1:0]  line_ready;
-  logic [REPLAYS-1:0]  older_ready;      // a ready entry other than the offered one is older
-  logic [REPLAYS-1:0]  older_line;       // a line waiter is older
-  logic [REPLAYS-1:0]  older_offered;    // the offered entry is older
-  logic [REPLAYS-1:0]  older_quiet_q;
-  logic [REPLAYS-1:0]  older_park_q;
-  logic [REPLAYS-1:0]  offered_quiet;
-  logic [REPLAYS-1:0]  offered_release;
-  logic [REPLAYS-1:0]  offered_park;
-  logic [REPLAYS-1:0]  older_than_park;  // older than the parking entry
-  logic [REPLAYS-1:0]  older_kept;
-  logic                ready_before_park;
-  logic                park_first;
-  logic [REPLAYS-1:0]  oldest_quiet;
-  logic [REPLAYS-1:0]  oldest_release;
-  logic [REPLAYS-1:0]  oldest_park;
-  logic [REPLAY_W-1:0] entry_quiet;
-  logic [REPLAY_W-1:0] entry_release;
-  logic [REPLAY_W-1:0] entry_park;
+  assign issue   = (|offer_q) && issue_ready_i;
+  assign awake   = live & (woken_q | event_now);
+  assign barrier = valid_q & (miss | busy_q);
 
-  assign issue        = issue_valid_o && issue_ready_i;
-  assign issue_select = {REPLAYS{issue_valid_o}} & (REPLAYS'(1) << issue_entry_o);
-  assign live         = valid_q & ~busy_q;
-
-  assign stay_ready = live & (woken | resource_event) & ~(issue_select & {REPLAYS{issue}});
-  assign line_ready = live & line_event & ~(issue_select & {REPLAYS{issue}});
-
+  // A parked miss may replay only with no older barrier, so at most one is a candidate.
   always_comb begin
-    for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      older_ready[entry]     = 1'b0;
-      older_line[entry]      = 1'b0;
-      older_than_park[entry] = 1'b0;
-      for (int unsigned other = 0; other < REPLAYS; other++) begin
-        older_ready[entry]     |= live[other] && (woken[other] || resource_event[other]) &&
-                                  !issue_select[other] && older[other][entry];
-        older_line[entry]      |= live[other] && line_event[other] && !issue_select[other] &&
-                                  older[other][entry];
-        older_than_park[entry] |= park_select[other] && older[entry][other];
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      blocked[entry] = 1'b0;
+      for (int unsigned other = 0; other < ENTRIES; other++) begin
+        blocked[entry] |= barrier[other] && older[other][entry];
       end
     end
   end
 
-  assign older_kept = older_ready | (older_offered & {REPLAYS{!issue}});
+  assign candidate = awake & ~(miss & blocked);
 
-  // A new park is the youngest entry.
-  assign ready_before_park = park_new_i ? (|stay_ready) : (|(stay_ready & older_than_park));
-  assign park_first        = !ready_before_park;
-
-  assign oldest_quiet   = stay_ready & ~older_kept;
-  assign oldest_release = (stay_ready | line_ready) & ~older_kept & ~older_line;
-  assign oldest_park    = oldest_quiet & ({REPLAYS{park_new_i}} | older_than_park);
-
-  assign entry_quiet   = encode(oldest_quiet);
-  assign entry_release = encode(oldest_release);
-  assign entry_park    = park_first ? park_index : encode(oldest_park);
-
-  // ROW OF THE OFFERED ENTRY
-  // The offered entry is the oldest ready one, so it is older than an entry exactly when
-  // some ready entry is. That is registered with the choice instead of selecting its row
-  // of the age order. A new park is younger than every ready entry.
   always_comb begin
-    offered_quiet   = older_kept;
-    offered_release = older_kept | older_line;
-    offered_park    = older_kept | ({REPLAYS{!park_new_i}} & ~older_than_park & ~park_select);
-    if (park_valid_i && park_new_i) begin
-      offered_quiet[park_index] = |stay_ready;
-      offered_park[park_index]  = |stay_ready;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      candidate_older[entry] = 1'b0;
+      for (int unsigned other = 0; other < ENTRIES; other++) begin
+        candidate_older[entry] |= candidate[other] && older[other][entry];
+      end
     end
   end
 
-  // A park woken by an event of its own cycle is known last, so both choices are
-  // registered and the park selects between them after the flops.
+  assign offer_next = (candidate & ~candidate_older) & {ENTRIES{!issue}};
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      quiet_valid_q <= 1'b0;
-      quiet_entry_q <= '0;
-      older_quiet_q <= '0;
-      park_ready_q  <= 1'b0;
-      park_entry_q  <= '0;
-      older_park_q  <= '0;
+      offer_q <= '0;
     end else begin
-      if (release_valid_i) begin
-        quiet_valid_q <= |(stay_ready | line_ready);
-        quiet_entry_q <= entry_release;
-        older_quiet_q <= offered_release;
-      end else begin
-        quiet_valid_q <= |stay_ready;
-        quiet_entry_q <= entry_quiet;
-        older_quiet_q <= offered_quiet;
-      end
-      park_ready_q <= park_ready;
-      park_entry_q <= entry_park;
-      older_park_q <= offered_park;
+      offer_q <= offer_next;
     end
   end
 
-  assign issue_valid_o = park_ready_q || quiet_valid_q;
-  assign issue_entry_o = park_ready_q ? park_entry_q : quiet_entry_q;
-  assign older_offered = park_ready_q ? older_park_q : older_quiet_q;
-  assign issue_line_o  = line_q[issue_entry_o];
+  // The offered line is an AND-OR of the entries, a one-hot select being cheaper than an
+  // indexed one.
+  always_comb begin
+    issue_line_o = '0;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      issue_line_o |= {LA_W{offer_q[entry]}} & line_q[entry];
+    end
+  end
+
+  assign issue_valid_o = |offer_q;
+  assign issue_entry_o = encode(offer_q);
   assign issue_set_o   = set_of(issue_line_o, SLICE_BITS);
 
   // PAYLOAD ARRAY
@@ -263,7 +213,7 @@ module slc_replay
   // the issue decision at T0.
   slc_ram_1r1w #(
     .WIDTH ($bits(replay_payload_t)),
-    .DEPTH (REPLAYS),
+    .DEPTH (ENTRIES),
     .MACRO (1'b1)
   ) u_payload_ram (
     .clk_i   (clk_i),
@@ -276,36 +226,45 @@ module slc_replay
   );
 
   // LINE CAM
+  // Every parked line maps to this slice, so its low SLICE_BITS follow from the rest through
+  // the slice hash and are not compared.
+  logic [ENTRIES-1:0] cam_self;
+  logic [ENTRIES-1:0] cam_older;
+
+  assign cam_self = {ENTRIES{cam_replay_i}} & (ENTRIES'(1) << cam_entry_i);
+
   always_comb begin
-    for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      cam_match_o[entry] = valid_q[entry] && (line_q[entry] == cam_line_i) &&
-                           (!cam_replay_i ||
-                            (REPLAY_W'(entry) != cam_entry_i && older[entry][cam_entry_i]));
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      cam_older[entry] = !cam_replay_i;
+      for (int unsigned other = 0; other < ENTRIES; other++) begin
+        cam_older[entry] |= cam_self[other] && older[entry][other];
+      end
+      cam_match_o[entry] = valid_q[entry] && cam_older[entry] &&
+                           (line_q[entry][LA_W-1:SLICE_BITS] == cam_line_i[LA_W-1:SLICE_BITS]);
     end
   end
 
   assign count_o = count_q;
 
   // STATE
-  logic [REPLAYS-1:0] valid_d;
-  logic [REPLAYS-1:0] busy_d;
-  logic [REPLAYS-1:0] woken_d;
+  // A park clears the woken bit. The wake-up of a woken park arrives through the late
+  // registers, so it is seen by the offer and the state in the same cycle.
+  logic [ENTRIES-1:0] valid_d;
+  logic [ENTRIES-1:0] busy_d;
+  logic [ENTRIES-1:0] woken_d;
 
   always_comb begin
     valid_d = valid_q;
     busy_d  = busy_q;
-    woken_d = woken;
-    for (int unsigned entry = 0; entry < REPLAYS; entry++) begin
-      if (valid_q[entry] && !busy_q[entry] && event_now[entry]) woken_d[entry] = 1'b1;
-    end
+    woken_d = woken_q | (live & event_now);
     if (issue) begin
-      busy_d[issue_entry_o]  = 1'b1;
-      woken_d[issue_entry_o] = 1'b0;
+      busy_d  = busy_d | offer_q;
+      woken_d = woken_d & ~offer_q;
     end
     if (park_valid_i) begin
       valid_d[park_index] = 1'b1;
       busy_d[park_index]  = 1'b0;
-      woken_d[park_index] = park_woken_i;
+      woken_d[park_index] = 1'b0;
     end
     if (release_valid_i) begin
       valid_d[release_entry_i] = 1'b0;
@@ -316,20 +275,24 @@ module slc_replay
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      valid_q      <= '0;
-      busy_q       <= '0;
-      woken_q      <= '0;
-      late_woken_q <= 1'b0;
-      late_entry_q <= '0;
-      count_q      <= '0;
+      valid_q        <= '0;
+      busy_q         <= '0;
+      woken_q        <= '0;
+      late_release_q <= 1'b0;
+      late_woken_q   <= 1'b0;
+      late_replay_q  <= 1'b0;
+      late_entry_q   <= '0;
+      count_q        <= '0;
     end else begin
-      valid_q      <= valid_d;
-      busy_q       <= busy_d;
-      woken_q      <= woken_d;
-      late_woken_q <= park_valid_i && !park_woken_i && park_event;
-      late_entry_q <= park_index;
-      count_q      <= count_q + (REPLAY_W + 1)'(park_valid_i && park_new_i) -
-                      (REPLAY_W + 1)'(release_valid_i);
+      valid_q        <= valid_d;
+      busy_q         <= busy_d;
+      woken_q        <= woken_d;
+      late_release_q <= release_valid_i;
+      late_woken_q   <= park_valid_i && (park_woken_i || park_event);
+      late_replay_q  <= release_valid_i || (park_valid_i && !park_new_i);
+      late_entry_q   <= release_valid_i ? release_entry_i : park_index;
+      count_q        <= count_q + (EntryW + 1)'(park_valid_i && park_new_i) -
+                        (EntryW + 1)'(release_valid_i);
     end
   end
 
@@ -340,32 +303,70 @@ module slc_replay
     end
     if (park_valid_i && park_new_i) begin
       line_q[park_index] <= park_req_i.line;
-      for (int unsigned low = 0; low < REPLAYS; low++) begin
-        for (int unsigned high = low + 1; high < REPLAYS; high++) begin
-          if (park_index == REPLAY_W'(high)) first_q[pair_bit(low, high)] <= 1'b1;
-          if (park_index == REPLAY_W'(low)) first_q[pair_bit(low, high)] <= 1'b0;
+      for (int unsigned low = 0; low < ENTRIES; low++) begin
+        for (int unsigned high = low + 1; high < ENTRIES; high++) begin
+          if (park_index == EntryW'(high)) first_q[pair_bit(low, high)] <= 1'b1;
+          if (park_index == EntryW'(low)) first_q[pair_bit(low, high)] <= 1'b0;
         end
       end
     end
   end
 
   // ASSERTIONS
-  assign ready = valid_q & woken & ~busy_q;
+  // An entry is ready when it is woken, and a parked miss only with no older barrier. An
+  // entry that left the barriers in the last cycle still counts, because the offer is
+  // chosen a cycle ahead. The cycle after an issue has no offer.
+  logic               issued_q;
+  logic [ENTRIES-1:0] barrier_seen;
+  logic [ENTRIES-1:0] ready;
+  logic [ENTRIES-1:0] offer_older;    // the offered entry is older
+  logic [ENTRIES-1:0] release_older;  // older than the released entry
+  logic [ENTRIES-1:0] release_select;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      issued_q <= 1'b0;
+    end else begin
+      issued_q <= issue;
+    end
+  end
+
+  assign release_select = ENTRIES'(1) << release_entry_i;
+
+  always_comb begin
+    barrier_seen = barrier;
+    if (late_replay_q) barrier_seen[late_entry_q] = 1'b1;
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      ready[entry]         = live[entry] && woken_q[entry];
+      offer_older[entry]   = 1'b0;
+      release_older[entry] = 1'b0;
+      for (int unsigned other = 0; other < ENTRIES; other++) begin
+        if (miss[entry] && barrier_seen[other] && older[other][entry]) ready[entry] = 1'b0;
+        if (offer_q[other] && older[other][entry]) offer_older[entry] = 1'b1;
+        if (release_select[other] && older[entry][other]) release_older[entry] = 1'b1;
+      end
+    end
+  end
 
   `SLC_ASSERT(no_overflow_a, park_valid_i && park_new_i |-> !(&valid_q))
-  `SLC_ASSERT(count_matches_a, count_q == (REPLAY_W + 1)'($countones(valid_q)))
+  `SLC_ASSERT(count_matches_a, count_q == (EntryW + 1)'($countones(valid_q)))
   `SLC_ASSERT(replay_park_owns_entry_a,
               park_valid_i && !park_new_i |-> valid_q[park_entry_i] && busy_q[park_entry_i])
   `SLC_ASSERT(release_owns_entry_a,
               release_valid_i |-> valid_q[release_entry_i] && busy_q[release_entry_i])
   `SLC_ASSERT(park_and_release_a, !(park_valid_i && release_valid_i))
+  `SLC_ASSERT(offer_onehot_a, $onehot0(offer_q))
+
+  // Age order: the offer is the oldest ready entry, and it is there whenever one is ready.
   `SLC_ASSERT(issue_oldest_ready_a,
-              issue |-> ((ready & ~older[issue_entry_o] & ~(REPLAYS'(1) << issue_entry_o)) == '0))
-  `SLC_ASSERT(issue_candidate_a, issue_valid_o == (|ready))
-  `SLC_ASSERT(issue_ready_entry_a, issue_valid_o |-> ready[issue_entry_o])
-  `SLC_ASSERT(offered_row_a, issue_valid_o |-> (older_offered & valid_q) ==
-                                               (older[issue_entry_o] & valid_q))
-  `SLC_ASSERT(age_antisymmetric_a,
-              $onehot0(oldest_quiet) && $onehot0(oldest_release) && $onehot0(oldest_park))
+              issue_valid_o |-> ((ready & offer_q) != '0) && ((ready & ~offer_q & ~offer_older) == '0))
+  `SLC_ASSERT(issue_candidate_a, !issued_q |-> issue_valid_o == (|ready))
+
+  // Miss order: a parked miss replays with no older parked miss or replay, and leaves the
+  // queue with no older parked miss left behind it.
+  `SLC_ASSERT(miss_issue_order_a, issue && ((offer_q & miss) != '0) |-> (offer_q & blocked) == '0)
+  `SLC_ASSERT(miss_release_order_a,
+              release_valid_i && miss[release_entry_i] |-> (valid_q & miss & release_older) == '0)
+  `SLC_ASSERT(one_miss_replaying_a, $onehot0(busy_q & miss))
 
 endmodule
