@@ -324,29 +324,9 @@ Replay queue
 ------------
 
 The queue has 16 entries and an age order. A new request that parks takes
-the lowest free entry and becomes the youngest. The line address of each
-entry, its wait, the valid, woken and busy bits and the age order are
-flops, because the CAM and the wake and age logic read them every cycle. The
-age order keeps only the 120 bits above the diagonal of the 16 x 16 matrix,
-because of two valid entries exactly one parked first. The rest of the
-request (35 bits) is held in a 16 x 35 ``slc_ram_1r1w`` on a macro.
-
-The oldest woken entry of the next state is registered. The commit in T4
-and the issue at T0 are the last inputs to settle, so the pick does not wait
-for them. We find the oldest entry for each commit case in parallel (no
-change, a release that wakes line waiters, a park that is woken at once) and
-the commit only selects among them. Whether a park is woken at once depends
-on an event in its own cycle and is known last. That choice therefore has
-its own registers, T0 sees the candidate through a 2:1 mux behind the flops,
-and the woken bit of such a park is set a cycle later. The offered entry is
-left out of the age compare and added back when it does not issue. Its row
-of the age order is registered with the choice, because the oldest ready
-entry is older than another entry exactly when some ready entry is. Its
-payload word is read in every cycle that there is a candidate and merged
-into the op in its first T1 cycle, where the read or write choice is also
-taken from it. A replaying op keeps its entry and age until it commits and,
-if it parks again, waits in the same entry for its new event. Each entry
-waits for one event:
+the lowest free entry and becomes the youngest. A replaying op keeps its
+entry and age until it commits and, if it parks again, waits in the same
+entry for its new event. Each entry waits for one event:
 
 =============  ========================================
 Wait           Event
@@ -358,9 +338,92 @@ WAIT_SET       any MSHR retires
 WAIT_ANY_MSHR  any MSHR or write-back entry is released
 =============  ========================================
 
-Of the woken entries, the oldest is offered to T0. The replay CAM at T1
-matches valid entries on the same line that are older than the op (every
-entry for a new request), and T3 picks the youngest match for ``WAIT_LINE``.
+An entry parked on ``WAIT_ANY_MSHR`` or ``WAIT_SET`` is a parked miss. It
+found no MSHR, write-back entry or way to allocate, and it competes with the
+other parked misses for the next one that is released.
+
+The replay CAM at T1 matches valid entries on the same line that are older
+than the op (every entry for a new request), and T3 picks the youngest match
+for ``WAIT_LINE``. Every parked line maps to this slice, so its low slice
+bits follow from the rest through the slice hash. The CAM compares only the
+bits above them (31 bits in slc8, 33 in slc2).
+
+Issue order
+~~~~~~~~~~~
+
+We offer at most one entry to T0 in a cycle. Two rules pick it:
+
+- An entry is ready when it is valid, not replaying and woken. A parked miss
+  is ready only when no older entry is a parked miss or is replaying.
+- The oldest ready entry is offered.
+
+The second rule alone is not enough for misses. A release wakes every
+waiting miss, only the first to reach T4 gets the entry, and the others park
+again, usually not woken. If a younger miss were already replaying at that
+point, it could take an MSHR released a few cycles later ahead of the older
+one. With the first rule, parked misses replay one at a time in age order:
+
+- A miss that is older but not yet woken holds back every younger miss,
+  woken or not, until it replays.
+- A miss in T1-T4 holds back every younger miss until it commits. If it
+  parks again as a miss it keeps its age, so it stays ahead.
+- An older op that is replaying for a line, an MSHR or a write-back entry
+  may miss and park again as a miss, so it also holds back younger misses
+  until it commits.
+
+Because the pipe commits in issue order, no younger parked miss can then
+allocate while an older parked miss waits. This holds for any pattern of
+releases, several in one cycle or in adjacent cycles. Ops waiting for a
+line, an MSHR or a write-back entry are not held back by waiting misses. If
+such an op misses on its replay, it allocates like a new request, and if it
+has to park it becomes a parked miss at its original age. New requests are
+not ordered against parked ops, so a new request in T1-T4 can take an entry
+released while a woken miss is still at T0.
+
+The offer is a register. It is chosen a cycle ahead from the queue state and
+the wake events of that cycle (``mshr_freed_i``, ``wb_freed_i``), so the
+commit in T4 and the issue at T0, which settle last, are kept off the age
+compare:
+
+- A commit changes only an entry that is replaying or free, so it never
+  removes a candidate. Its wake-ups reach the queue from registers a cycle
+  later: the release of an entry wakes its line waiters, and a park woken at
+  commit (``park_woken_i``, or an event of its own cycle) wakes its entry.
+  An entry that stops being a parked miss or replaying at a commit still
+  counts as one in the next cycle.
+- An issue leaves the next cycle without an offer.
+
+This puts the following bounds on throughput:
+
+=============================================  ===================================
+Case                                           Earliest offer
+=============================================  ===================================
+Woken by a release in cycle *c*                *c* + 1
+Woken or released by a commit in cycle *c*     *c* + 2
+Next replay after an issue in cycle *c*        *c* + 2
+Next parked miss after a miss issued in *c*    *c* + 6, with T4 not held
+=============================================  ===================================
+
+Parked misses therefore replay at most once every six cycles. New requests
+still allocate directly at their own commit, so the bound applies only to
+misses that have already parked. Both rules are proved with four entries and
+free inputs by the ``replay_age`` proof. Its interface rules are one commit
+a cycle, a new park only while an entry is free, a replay committing only
+its own entry, replays committing in issue order, and wait indices that name
+an existing resource. The same properties are assertions in ``slc_replay``.
+
+Storage
+~~~~~~~
+
+The line address of each entry, its wait, the valid, woken and busy bits and
+the age order are flops, because the CAM, the wake-up and the issue choice
+read them every cycle. The age order keeps only the 120 bits above the
+diagonal of the 16 x 16 matrix, because of two valid entries exactly one
+parked first. The offered line is taken from the flops with a one-hot select
+and sent to T0 with the offer. The rest of the request (35 bits) is held in
+a 16 x 35 ``slc_ram_1r1w`` on a macro. Its word is read in every cycle that
+there is an offer and merged into the op in its first T1 cycle, where the
+read or write choice is also taken from it.
 
 Exclusive monitor
 -----------------
