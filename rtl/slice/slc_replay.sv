@@ -128,7 +128,7 @@ module slc_replay
   assign older_o = older;
 
   // WAKE EVENTS
-  // A commit reaches the wake-up a cycle later, from the late registers: the release of an
+  // A commit reaches the wake-up a cycle later through the late registers. The release of an
   // entry wakes its line waiters, and a park woken at commit wakes its own entry.
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
@@ -195,8 +195,8 @@ module slc_replay
     end
   end
 
-  // The offered line is an AND-OR of the entries, a one-hot select being cheaper than an
-  // indexed one.
+  // The line is selected with the one-hot offer, which maps to far fewer cells than an
+  // indexed read.
   always_comb begin
     issue_line_o = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
