@@ -31,11 +31,27 @@ Port               Dir     Meaning
 ``wb_busy_i``      in      write-back entries allocated and without their B response
 =================  ======  ==========================================================
 
-Initialization steps are offered first. After that a flush step is offered
-whenever the flush engine has one, and otherwise the walker's next step. A
-walk step that is not taken may be replaced by a flush step in the next
-cycle. Initialization and flush steps stay on the channel until they are
-taken.
+Initialization steps are offered first. After that the channel carries, in
+this order of priority:
+
+- an urgent walk step (see Walker below);
+- a flush step, whenever the flush engine has one;
+- a walk step that is not urgent.
+
+An initialization step stays on the channel until it is taken. A walk step
+that is not urgent and not taken may be replaced by a flush step in the next
+cycle, and a flush step that is not taken may be replaced by an urgent walk
+step. The tag pipeline decides from the step on the channel in the same cycle
+and keeps nothing of a step it has not taken, so a step can be withdrawn at
+any time before it is taken.
+
+The urgent walk step goes first because a flush can offer steps for far
+longer than a pass. A CLEAN of dirty lines under memory backpressure revisits
+its sets while no write-back entry is free, one line per step. Without the
+rule the walker would miss its deadline, and the epoch hold would then stop
+the epochs of every partition in every slice until the flush ended. With it
+the walker takes at most the slots of its schedule (1,024 in 3,840 cycles),
+and the flush keeps the rest.
 
 Walker
 ------
@@ -87,8 +103,9 @@ Each slice walks its sets in order through the tag pipeline (T0 to T4), one
 flush step per set visit. A step processes at most one matching line, the
 lowest matching way, and the set is visited again until no line in it
 matches, so a set without a match costs one tag slot. Flush steps take the
-maintenance slot ahead of walker steps and ahead of new requests. Installs,
-replays and correctable-error rewrites come first.
+maintenance slot ahead of walk steps that are not urgent and ahead of new
+requests. Installs, replays, correctable-error rewrites and urgent walk steps
+come first.
 
 A line matches when it is valid, not fill-pending, and selected:
 
@@ -165,7 +182,9 @@ because the RAM returns the old word at that address in the next cycle. A
 pushed set can therefore be taken in the next cycle, as from a flop FIFO.
 
 The next step waits in an offer register, which is refilled in the cycle its
-step is taken, so flush steps can issue in consecutive cycles. A step never
+step is taken, so flush steps can issue in consecutive cycles. While an urgent
+walk step holds the channel the offer register keeps its step, and the
+revisit list and the sweep pointer stand still. A step never
 waits for the commit of an earlier step, except that a revisit exists only
 once the commit that asked for it has been seen. Two steps on one set are kept
 apart by the tag pipeline's same-set hold.
@@ -173,8 +192,10 @@ apart by the tag pipeline's same-set hold.
 The sweep pointer only loads a step while the revisit list and the flush steps
 in flight together hold fewer than 7 entries. Every step in flight can push
 its set once, and every marked MSHR pushes its set once, so the list never
-overflows (an assertion checks this). With an idle tag pipeline a flush that
-finds nothing takes about 1,040 cycles from start to done.
+overflows (an assertion checks this). With an idle tag pipeline and a walker
+that has finished its pass, a flush that finds nothing takes about 1,040
+cycles from start to done. Started together with a pass, it shares the slots
+with the walker's schedule and takes about 1,400 cycles.
 
 Write-back tracking implements the last rule above. In the mark cycle the
 tracked set is loaded with every busy write-back entry. While the sweep is
@@ -211,10 +232,11 @@ Test                              What it checks
 ================================  ==============================================================
 ``slice_maint_walk``              pass starts, set order, one late pass with its pulse, urgency, scrub sets and ways for SCRUB_SHIFT 0, 2 and 15, traffic from 0 to 100 percent
 ``slice_maint_flush_way``         CLEAN_INV, CLEAN and INV by way mask with 80 percent dirty lines and slow B responses, so steps run out of write-back entries and revisit
-``slice_maint_flush_speed``       a flush that finds nothing finishes within 1,084 cycles
+``slice_maint_flush_speed``       a flush that finds nothing finishes within 1,456 cycles when started with a walker pass, and within 1,084 cycles after the walker has finished its pass
 ``slice_maint_flush_marked``      CLEAN_INV by partition with MSHRs open at the start, at least one installing after the sweep passed its set
 ``slice_maint_flush_r1``          a selected dirty line evicted by a replayed miss, and write-arounds to selected addresses, while the sweep is on its way, with B responses after 2,500 to 3,500 cycles
 ``slice_maint_flush_random``      eight random selectors and operations under 25 percent miss traffic
+``slice_maint_walk_flush``        CLEAN_INV of 96 sets of dirty lines with B responses after 200 to 400 cycles, so the flush offers steps for several passes; no pass is late, and a flush step withdrawn for an urgent walk step comes back on the same set
 ================================  ==============================================================
 
 The bench does not depend on the variant. Its six tests were run on seeds 1

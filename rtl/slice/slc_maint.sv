@@ -334,12 +334,19 @@ module slc_maint
   end
 
   // STEP SELECTION
+  // An urgent walk step goes ahead of a flush step, and an offered flush step that is not yet
+  // taken is withdrawn for it. The flush step stays in the offer register and comes back
+  // unchanged, because the tag pipeline keeps nothing of an offer it has not taken.
+  logic walk_first;
+
+  assign walk_first = walk_offer && urgent_q;
+
   always_comb begin
     maint_valid_o = 1'b0;
     maint_o       = '{op: OP_INIT, set: init_set_q, default: '0};
     if (state_q == INIT_WALK) begin
       maint_valid_o = 1'b1;
-    end else if (flush_offer) begin
+    end else if (flush_offer && !walk_first) begin
       maint_valid_o = 1'b1;
       maint_o.op    = OP_FLUSH;
       maint_o.set   = offer_set_q;
@@ -354,9 +361,16 @@ module slc_maint
   end
 
   // ASSERTIONS
-  // A walk step may give way to a flush step, so only init and flush steps are held stable.
-  `SLC_ASSERT(valid_stable_a, maint_valid_o && !maint_ready_i && maint_o.op != OP_WALK |=>
-                              maint_valid_o && $stable(maint_o))
+  // A walk step on schedule gives way to a flush step, and a flush step to an urgent walk step.
+  `SLC_ASSERT(init_stable_a, maint_valid_o && !maint_ready_i && maint_o.op == OP_INIT |=>
+                             maint_valid_o && $stable(maint_o))
+  `SLC_ASSERT(flush_stable_a, maint_valid_o && !maint_ready_i && maint_o.op == OP_FLUSH |=>
+                              maint_valid_o &&
+                              ($stable(maint_o) || (maint_o.op == OP_WALK && maint_o.urgent)))
+  `SLC_ASSERT(offer_kept_a, offer_valid_q && !flush_step |=>
+                            offer_valid_q && $stable(offer_set_q))
+  `SLC_ASSERT(urgent_walk_first_a, walk_first && state_q != INIT_WALK |->
+                                   maint_valid_o && maint_o.op == OP_WALK)
   `SLC_ASSERT(no_start_while_busy_a, flush_i.start |-> !flush_busy_q)
   `SLC_ASSERT(revisit_room_a, revisit_push |-> revisit_push_ready)
   `SLC_ASSERT(inflight_limit_a, inflight_q <= StepCountW'(StepLimit))
@@ -366,6 +380,9 @@ module slc_maint
   `SLC_ASSERT(tracked_busy_a, (tracked_q & ~$past(wb_busy_now)) == '0)
   `SLC_COVER(walk_late_c, walk_late_o)
   `SLC_COVER(flush_revisit_c, revisit_push && !flush_commit)
+  `SLC_COVER(flush_withdrawn_c, maint_valid_o && !maint_ready_i && maint_o.op == OP_FLUSH ##1
+                                maint_o.op == OP_WALK)
+  `SLC_COVER(walk_ahead_of_flush_c, flush_offer && walk_step)
   `SLC_COVER(flush_tracked_wait_c, flush_busy_q && !sweep_open && (tracked_q & wb_busy_i) != '0)
 
 endmodule

@@ -561,8 +561,32 @@ module tb_maint;
 
   // FLUSH CHECKS
   bit          marks_seen;
+  bit          offer_waiting;    // a flush step was offered and not taken
+  int          offer_set;
+  bit          offer_owed;       // a withdrawn flush step must come back first
+  int unsigned withdrawals;
+
+  task automatic offer_check();
+    if (offer_waiting && snap_valid && snap_maint.op == OP_WALK) begin
+      if (!snap_maint.urgent) fail("flush step withdrawn for a walk step on schedule");
+      withdrawals++;
+      offer_owed = 1'b1;
+    end else if (offer_waiting && !(snap_valid && snap_maint.op == OP_FLUSH)) begin
+      fail("flush step withdrawn without an urgent walk step");
+    end
+    if (snap_valid && snap_maint.op == OP_FLUSH && (offer_waiting || offer_owed)) begin
+      if (int'(snap_maint.set) != offer_set) begin
+        fail($sformatf("flush step on set %0d after a withdrawn step on set %0d", snap_maint.set,
+                       offer_set));
+      end
+      offer_owed = 1'b0;
+    end
+    offer_waiting = snap_valid && snap_maint.op == OP_FLUSH && !maint_ready;
+    if (offer_waiting) offer_set = int'(snap_maint.set);
+  endtask
 
   task automatic flush_check();
+    offer_check();
     if (!running_valid) return;
     if (snap_mark) begin
       if (!snap_busy) fail("flush busy low in the mark cycle");
@@ -760,8 +784,18 @@ module tb_maint;
                     ways: 16'h8001});
       end
       "flush_speed": begin
-        // Without traffic and matches the sweep must issue a step nearly every cycle.
+        // Without traffic and matches the sweep must issue a step nearly every cycle once the
+        // walker has finished its pass. Started with the pass, it leaves the walker the slots
+        // of its schedule, 1,024 in 3,840 cycles.
         int unsigned begin_at;
+        begin_at = cycles;
+        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0, lines: '0,
+                    ways: '0});
+        if (cycles - begin_at > SETS * Schedule / (Schedule - SETS) + 60) begin
+          fail($sformatf("sweep without matches beside the walker took %0d cycles", cycles - begin_at));
+        end
+        wait (walk_issued == SETS);
+        @(negedge clk);
         begin_at = cycles;
         run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0, lines: '0,
                     ways: '0});
@@ -837,6 +871,33 @@ module tb_maint;
         if (r1_evictions == 0 || r1_arounds == 0) fail($sformatf("%0d selected evictions, %0d selected write-arounds",
                                                                 r1_evictions, r1_arounds));
         $display("%0d selected lines evicted and %0d written around during sweeps", r1_evictions, r1_arounds);
+      end
+      "walk_flush": begin
+        // A CLEAN_INV of dirty lines under memory backpressure offers flush steps for several
+        // passes. The walker must keep its schedule, and a flush step withdrawn for an urgent
+        // walk step must come back on the same set.
+        int unsigned passes_before;
+        int unsigned urgent_before;
+        ack_min = 200;
+        ack_max = 400;
+        populate(100, 100);
+        passes_before = passes_done;
+        urgent_before = urgent_steps;
+        fork
+          run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0, lines: '0,
+                      ways: 16'hFFFF});
+          begin
+            // a stall that catches a flush step on offer while the walker falls behind
+            repeat (6000) @(negedge clk);
+            stall_until = cycles + 300;
+          end
+        join
+        if (lates_seen != 0 || lates_expected != 0) fail($sformatf("%0d late passes during the flush", lates_seen));
+        if (passes_done - passes_before < 4) fail($sformatf("only %0d passes during the flush", passes_done - passes_before));
+        if (urgent_steps == urgent_before) fail("no urgent walk step during the flush");
+        if (withdrawals == 0) fail("no flush step was withdrawn for an urgent walk step");
+        $display("%0d passes and %0d urgent walk steps during the flush, %0d flush steps withdrawn",
+                 passes_done - passes_before, urgent_steps - urgent_before, withdrawals);
       end
       "flush_random": begin
         traffic_pct = 25;
