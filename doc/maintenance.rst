@@ -233,16 +233,14 @@ Test                              What it checks
 ``slice_maint_walk``              pass starts, set order, one late pass with its pulse, urgency, scrub sets and ways for SCRUB_SHIFT 0, 2 and 15, traffic from 0 to 100 percent
 ``slice_maint_flush_way``         CLEAN_INV, CLEAN and INV by way mask with 80 percent dirty lines and slow B responses, so steps run out of write-back entries and revisit
 ``slice_maint_flush_speed``       a flush that finds nothing finishes within 1,456 cycles when started with a walker pass, and within 1,084 cycles after the walker has finished its pass
-``slice_maint_flush_marked``      CLEAN_INV by partition with MSHRs open at the start, at least one installing after the sweep passed its set
+``slice_maint_flush_marked``      CLEAN_INV by partition with MSHRs open at the start, in each of three rounds one of them in sets 1 to 3 held back for 2,000 cycles, so at least three install after the sweep passed their set
 ``slice_maint_flush_r1``          a selected dirty line evicted by a replayed miss, and write-arounds to selected addresses, while the sweep is on its way, with B responses after 2,500 to 3,500 cycles
 ``slice_maint_flush_random``      eight random selectors and operations under 25 percent miss traffic
 ``slice_maint_walk_flush``        CLEAN_INV of 96 sets of dirty lines with B responses after 200 to 400 cycles, so the flush offers steps for several passes; no pass is late, and a flush step withdrawn for an urgent walk step comes back on the same set
 ================================  ==============================================================
 
-The bench does not depend on the variant. Its six tests were run on seeds 1
-to 20 (126 runs with seed 11). All checks passed, but on seed 19
-``slice_maint_flush_marked`` fails its coverage check because no marked MSHR
-installs after the sweep passed its set.
+The bench does not depend on the variant. Its seven tests were run on seeds
+1 to 20 in slc8, and all 140 runs passed.
 
 At done every test checks that no line present or pending at the start still
 matches, that no marked MSHR is uninstalled, and that every write-back entry

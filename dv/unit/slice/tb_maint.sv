@@ -705,6 +705,31 @@ module tb_maint;
     repeat (20) @(negedge clk);
   endtask
 
+  // A miss in an early set of the sweep whose install is held back, so a marked MSHR installs
+  // long after the sweep has passed its set
+  task automatic open_slow_miss(int set, int part, int tag);
+    line_addr_t line;
+    int         mshr;
+    line = make_line(set, tag);
+    mshr = -1;
+    for (int attempt = 0; attempt < 200 && mshr < 0; attempt++) begin
+      wait (!traffic_want);
+      traffic_op = '{kind: K_MISS, maint: '0, mshr: 0, line: line, set: set, part: part,
+                     victim_way: -1};
+      traffic_replay = 1'b1;
+      traffic_want = 1'b1;
+      repeat (Depth + 2) @(negedge clk);
+      for (int entry = 0; entry < MSHRS; entry++) begin
+        if (mshrs[entry].valid && mshrs[entry].line == line) mshr = entry;
+      end
+    end
+    if (mshr < 0) begin
+      fail($sformatf("no MSHR opened for the slow miss in set %0d", set));
+    end else begin
+      mshrs[mshr].install_at = cycles + 2000;
+    end
+  endtask
+
   function automatic flush_cmd_t random_cmd();
     flush_cmd_t cmd;
     cmd       = '0;
@@ -802,20 +827,21 @@ module tb_maint;
         if (cycles - begin_at > SETS + 60) fail($sformatf("sweep without matches took %0d cycles", cycles - begin_at));
       end
       "flush_marked": begin
-        // MSHRs open at the start, some installing long after the sweep passed their set.
+        // MSHRs open at the start, one in each round installing long after the sweep passed its set.
         traffic_pct = 60;
         r1_mode = 1'b1;
         populate(50, 60);
         repeat (1500) @(negedge clk);
         traffic_pct = 10;
         for (int round = 0; round < 3; round++) begin
+          open_slow_miss(1 + round, round, 8_000_000 + round);
           run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: PART_W'(round), base: '0,
                       lines: '0, ways: '0});
           traffic_pct = 60;
           repeat (800) @(negedge clk);
           traffic_pct = 10;
         end
-        if (late_installs == 0) fail("no marked MSHR installed late");
+        if (late_installs < 3) fail($sformatf("only %0d marked MSHRs installed late", late_installs));
         $display("%0d marked MSHRs installed late", late_installs);
       end
       "flush_r1": begin
