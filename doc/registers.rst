@@ -215,8 +215,10 @@ register block.
 A command is refused while BUSY is set, and a command with OP 0 or SEL 3 is
 always refused. A refused command sets REFUSED and changes nothing else.
 
-The range size is held in lines, and a size of 2^40 bytes or more selects
-every line from the base to the top of the address space.
+The range size is held in lines, 35 bits wide. A size of 2^40 bytes or more
+is cut to 2^34 lines, every line of the address space, so the range runs from
+the base to the top of the address space. The slices always receive a range
+flush as a range, the whole space included.
 
 FLUSH_CMD (0x020, WO, reads 0)
 

@@ -276,10 +276,10 @@ module slc_csr
   end
 
   // A size beyond the address space is cut to the whole space, which keeps the range end
-  // inside the width of a line count.
+  // inside the width of a line count. A range over the whole space is sent as a range.
   line_count_t range_lines;
 
-  assign range_lines = flush_size_q[LA_W] ? line_count_t'(1) << LA_W : line_count_t'(flush_size_q);
+  assign range_lines = flush_size_q[LA_W] ? {1'b1, LA_W'(0)} : flush_size_q;
 
   always_comb begin
     flush_d = flush_q;
@@ -534,5 +534,12 @@ module slc_csr
   `SLC_ASSERT(FlushStartOnlyWhenIdle, flush_q.start |-> flush_state_q == FLUSH_START)
   `SLC_ASSERT(SlicesTakeFlush, flush_q.start |-> ##2 slices_busy_q)
   `SLC_ASSERT(ScrubShiftInRange, walk_cfg_q.scrub_shift <= 4'(SCRUB_SHIFT_MAX))
+  `SLC_ASSERT(RangeInSpace, flush_q.start && flush_q.sel == SEL_RANGE |->
+                            flush_q.lines <= {1'b1, LA_W'(0)})
+
+  if (SizeW != $bits(line_count_t)) begin : g_size_width_check
+    $error("FLUSH_SIZE holds %0d bits of line count, the line count has %0d", SizeW,
+           $bits(line_count_t));
+  end
 
 endmodule

@@ -129,6 +129,7 @@
   bit          start_expected;
   longint      start_cycle;
   flush_cmd_t  expected_cmd;
+  flush_cmd_t  last_cmd;
 
   always @(negedge clk) begin
     if (!rst_n) begin
@@ -152,6 +153,7 @@
         flush_starts++;
         check(start_expected, "flush started without an accepted command");
         start_cycle = cycle;
+        last_cmd = flush_cmd;
         check(flush_cmd === expected_cmd, $sformatf("flush command %h, expected %h", flush_cmd,
                                                     expected_cmd));
         start_expected = 1'b0;
@@ -208,12 +210,8 @@
     command.part  = flush_sel_model[19:16];
     command.ways  = flush_sel_model[15:0];
     command.base  = base_bytes[39:6];
-    command.lines = (size_bytes >> 6) > 41'h3_FFFF_FFFF ? 34'h3_FFFF_FFFF : 34'(size_bytes >> 6);
-    // The whole address space goes out as the equivalent selector of every way
-    if (sel == 2'd1 && command.base == '0 && size_bytes >= 41'h100_0000_0000) begin
-      command.sel = SEL_WAY;
-      command.ways = '1;
-    end
+    // A size past the top of the address space is cut to every line of it
+    command.lines = size_bytes >= 41'h100_0000_0000 ? 35'h4_0000_0000 : 35'(size_bytes >> 6);
     return command;
   endfunction
 
@@ -339,6 +337,34 @@
     check(flush_starts == accepted, $sformatf("%0d starts for %0d accepted commands",
                                               flush_starts, accepted));
     check(accepted > 20 && whole_space_commands > 3, "too few accepted commands");
+    check_whole_space();
+  endtask
+
+  // Sizes of 2^34 lines and more at base 0 reach the slices as a range of 2^34 lines, checked
+  // against fixed values rather than the command model
+  task automatic check_whole_space();
+    logic [31:0] size_hi [3];
+    size_hi = '{32'h100, 32'h1FF, 32'h180};
+    selector_write(0, 32'h0, 4'hF);
+    selector_write(1, 32'h0, 4'hF);
+    selector_write(2, 32'h0, 4'hF);
+    foreach (size_hi[index]) begin
+      selector_write(3, (index == 0) ? 32'h0 : $urandom(), 4'hF);
+      selector_write(4, size_hi[index], 4'hF);
+      flush_length = 5;
+      flush_command(2'd3, 2'd1, 4'h1);
+      while (!(busy_fallen && longint'(last_setup) >= busy_fall_cycle + 2)) begin
+        check_flush_status_read();
+      end
+      check(last_cmd.sel == SEL_RANGE && last_cmd.base == '0 && last_cmd.ways == '0 &&
+            last_cmd.lines == 35'h4_0000_0000,
+            $sformatf("size 0x%03h_%08h at base 0 sent as selector %0d with %0h lines",
+                      size_hi_model, size_lo_model, last_cmd.sel, last_cmd.lines));
+      flush_busy_model = 1'b0;
+      flush_done_model = 1'b1;
+      irq_status_model[IrqFlushDone] = 1'b1;
+      expect_read(AddrFlushStatus, flush_status_model());
+    end
   endtask
 
   // WALKER
