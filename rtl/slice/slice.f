@@ -17,6 +17,8 @@ slc_data_opq.sv
 slc_data_err.sv
 slc_data_write.sv
 slc_data_info.sv
+slc_data_pkg.sv
+slc_data_seq.sv
 slc_data.sv
 slc_slice_req.sv
 slc_slice_rsp.sv

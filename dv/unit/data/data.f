@@ -7,5 +7,7 @@ rtl/slice/slc_data_opq.sv
 rtl/slice/slc_data_err.sv
 rtl/slice/slc_data_write.sv
 rtl/slice/slc_data_info.sv
+rtl/slice/slc_data_pkg.sv
+rtl/slice/slc_data_seq.sv
 rtl/slice/slc_data.sv
 dv/unit/data/tb_data.sv

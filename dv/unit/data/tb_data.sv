@@ -633,7 +633,7 @@ module tb_data;
 
   task automatic check_outputs();
     if (dut.bank_read) bank_reads++;
-    if (dut.skip_now && dut.uop_go) passes++;
+    if (dut.u_seq.skip_now && dut.u_seq.uop_go) passes++;
     if (rsp_reserve) begin
       if (!rsp_room[rsp_reserve_port]) fail("reservation without room");
       reserved[rsp_reserve_port]++;
