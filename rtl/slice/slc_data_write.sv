@@ -52,34 +52,13 @@ module slc_data_write
   logic [BEAT_W-1:0]         w_data_q;
   logic [WORDS_PER_BEAT-1:0] w_poison_q;
   logic                      copied_q;
-  logic [BEAT_W-1:0]         merged_data;
-  logic [WORDS_PER_BEAT-1:0] merged_poison;
   logic                      to_write;
   logic                      copy;
-
-  // BYTE MERGE
-  // A word keeps its poison unless all eight of its bytes are written.
-  always_comb begin
-    merged_data   = read_data_i;
-    merged_poison = read_poison_i;
-    if (full_write_i) begin
-      merged_data   = wdb_i.data;
-      merged_poison = wdb_i.poison;
-    end else if (rmw_i) begin
-      for (int unsigned byte_index = 0; byte_index < BEAT_STRB_W; byte_index++) begin
-        if (wdb_i.strb[byte_index]) begin
-          merged_data[byte_index*8+:8] = wdb_i.data[byte_index*8+:8];
-        end
-      end
-      for (int unsigned word = 0; word < WORDS_PER_BEAT; word++) begin
-        if (&wdb_i.strb[word*WordStrbW+:WordStrbW]) begin
-          merged_poison[word] = wdb_i.poison[word];
-        end else if (|wdb_i.strb[word*WordStrbW+:WordStrbW]) begin
-          merged_poison[word] = read_poison_i[word] || wdb_i.poison[word];
-        end
-      end
-    end
-  end
+  logic                      load_s1;     // the beat in S1 is written or copied
+  logic                      keep;
+  logic [BEAT_STRB_W-1:0]    take_wdb;    // byte from the write data buffer
+  logic [BEAT_STRB_W-1:0]    take_read;   // byte from the bank
+  logic [WORDS_PER_BEAT-1:0] merged_poison;
 
   // A rewrite finding the beat clean writes nothing. A scrub also writes a beat with an
   // uncorrectable word, so the word is stored as poison and reads stop logging it.
@@ -90,6 +69,33 @@ module slc_data_write
   // A stalled victim beat keeps its word in the idle write stage flops, because the
   // bank word is only good in its first cycle.
   assign copy = hold_i && victim_i && !copied_q;
+
+  // BYTE SELECTS
+  // The data flops take one of four sources through one-hot selects made once per byte, so
+  // each bit needs only an AND-OR.
+  assign load_s1 = to_write || copy;
+  assign keep    = !load_s1 && !inst_write_i;
+
+  for (genvar byte_index = 0; byte_index < BEAT_STRB_W; byte_index++) begin : g_byte
+    logic from_wdb;
+
+    assign from_wdb              = full_write_i || (rmw_i && wdb_i.strb[byte_index]);
+    assign take_wdb[byte_index]  = load_s1 && from_wdb;
+    assign take_read[byte_index] = load_s1 && !from_wdb;
+  end
+
+  // A word keeps its poison unless all eight of its bytes are written.
+  always_comb begin
+    for (int unsigned word = 0; word < WORDS_PER_BEAT; word++) begin
+      if (&take_wdb[word*WordStrbW+:WordStrbW]) begin
+        merged_poison[word] = wdb_i.poison[word];
+      end else if (|take_wdb[word*WordStrbW+:WordStrbW]) begin
+        merged_poison[word] = read_poison_i[word] || wdb_i.poison[word];
+      end else begin
+        merged_poison[word] = read_poison_i[word];
+      end
+    end
+  end
 
   // WRITE STAGE
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -103,15 +109,19 @@ module slc_data_write
   end
 
   always_ff @(posedge clk_i) begin
-    if (to_write || copy) begin
+    for (int unsigned byte_index = 0; byte_index < BEAT_STRB_W; byte_index++) begin
+      w_data_q[byte_index*8+:8] <= (w_data_q[byte_index*8+:8] & {8{keep}}) |
+                                   (inst_data_i.data[byte_index*8+:8] & {8{inst_write_i}}) |
+                                   (wdb_i.data[byte_index*8+:8] & {8{take_wdb[byte_index]}}) |
+                                   (read_data_i[byte_index*8+:8] & {8{take_read[byte_index]}});
+    end
+    if (load_s1) begin
       w_bank_q   <= bank_i;
       w_row_q    <= row_i;
-      w_data_q   <= merged_data;
       w_poison_q <= merged_poison;
     end else if (inst_write_i) begin
       w_bank_q   <= inst_bank_i;
       w_row_q    <= inst_row_i;
-      w_data_q   <= inst_data_i.data;
       w_poison_q <= inst_data_i.poison;
     end
   end
