@@ -2,10 +2,26 @@ Data array and slice assembly
 =============================
 
 Each slice keeps its 1 MiB of line data in four single-port banks
-(``slc_data_array``) behind one in-order data op queue (``slc_data``). The
-tag pipeline decides every operation at T4 and hands the data work over as the
-registered commit record. ``slc_data`` performs it one 32 B beat at a time,
-so a slice reads at most one beat and writes at most one beat per cycle.
+(``slc_data_array``) behind one in-order data op queue. The tag pipeline
+decides every operation at T4 and hands the data work over as the registered
+commit record. The data unit (``slc_data``) performs it one 32 B beat at a
+time, so a slice reads at most one beat and writes at most one beat per
+cycle.
+
+``slc_data`` contains these parts:
+
+===================  ==========================================================
+Module               Work
+===================  ==========================================================
+``slc_data_seq``     commit decode, op queue (``slc_data_opq``), beat selection, bank hazards, installs, stage flops of A and S1
+``slc_data_info``    S1 fields of the ops in flight
+``slc_data_write``   byte merge and write stage W
+``slc_data_array``   bank access flops, macros, read mux, SECDED encode and decode
+``slc_data_err``     error events and rewrite requests
+===================  ==========================================================
+
+``slc_data`` itself holds the write data buffer and drives the S1 outputs. The
+op, beat and field records are declared in ``slc_data_pkg``.
 
 ``slc_slice`` assembles the slice around it: the read request queues, the
 write ingress and write data buffer, the request arbiter, the tag pipeline,
@@ -95,7 +111,7 @@ credit has already gone back to the port and a new request may overwrite it.
 Data op queue
 -------------
 
-``slc_data`` decodes every commit into an op record and queues those that
+``slc_data_seq`` decodes every commit into an op record and queues those that
 need data work, four deep. Ops are performed in commit order, one beat access
 per cycle. The queue (``slc_data_opq``) is a shift register, so the oldest
 op and the one behind it are always in the same two entries.
@@ -127,10 +143,11 @@ it if it is also a hit read and its own port has room. Two reads can trade
 places without changing what either returns, and they go to different ports,
 so every port still sees its responses in commit order.
 
-Fields that only S1 uses (``rb_slot``, ``wb`` and the line) are not kept in
-the queue and stage flops. At the commit they are written into an
-eight-entry ``slc_ram_1r1w`` on a register file macro (``slc_data_info``),
-and the op record carries the 3-bit entry number instead. The entry is read
+Fields that only S1 uses (``excl``, the scrub flag, ``rb_slot``, ``wb`` and
+the line, 46 bits) are not kept in the queue and stage flops. At the commit
+they are written into an eight-entry ``slc_ram_1r1w`` on a register file
+macro (``slc_data_info``), and the op record carries the 3-bit entry number
+instead. The entry is read
 in A, and again while S1 stalls, like the write data buffer.
 
 - Entries are taken from a free vector, lowest first.
