@@ -50,7 +50,7 @@ longer than a pass. A CLEAN of dirty lines under memory backpressure revisits
 its sets while no write-back entry is free, one line per step. Without the
 rule the walker would miss its deadline, and the epoch hold would then stop
 the epochs of every partition in every slice until the flush ended. With it
-the walker takes at most the slots of its schedule (1,024 in 3,840 cycles),
+the walker takes about the slots of its schedule (1,024 in 3,840 cycles),
 and the flush keeps the rest.
 
 Walker
@@ -254,5 +254,4 @@ revisit for ``again``. A fourth copy that tracked only the flush's own
 write-backs was caught by ``slice_maint_flush_r1`` alone.
 
 The bench stands in for the tag pipeline, so the tag pipeline's own flush and
-walk decisions are not covered here, and no slice or top-level test runs a
-flush yet.
+walk decisions are covered only by the top-level tests.
