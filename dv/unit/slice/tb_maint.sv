@@ -561,8 +561,32 @@ module tb_maint;
 
   // FLUSH CHECKS
   bit          marks_seen;
+  bit          offer_waiting;    // a flush step was offered and not taken
+  int          offer_set;
+  bit          offer_owed;       // a withdrawn flush step must come back first
+  int unsigned withdrawals;
+
+  task automatic offer_check();
+    if (offer_waiting && snap_valid && snap_maint.op == OP_WALK) begin
+      if (!snap_maint.urgent) fail("flush step withdrawn for a walk step on schedule");
+      withdrawals++;
+      offer_owed = 1'b1;
+    end else if (offer_waiting && !(snap_valid && snap_maint.op == OP_FLUSH)) begin
+      fail("flush step withdrawn without an urgent walk step");
+    end
+    if (snap_valid && snap_maint.op == OP_FLUSH && (offer_waiting || offer_owed)) begin
+      if (int'(snap_maint.set) != offer_set) begin
+        fail($sformatf("flush step on set %0d after a withdrawn step on set %0d", snap_maint.set,
+                       offer_set));
+      end
+      offer_owed = 1'b0;
+    end
+    offer_waiting = snap_valid && snap_maint.op == OP_FLUSH && !maint_ready;
+    if (offer_waiting) offer_set = int'(snap_maint.set);
+  endtask
 
   task automatic flush_check();
+    offer_check();
     if (!running_valid) return;
     if (snap_mark) begin
       if (!snap_busy) fail("flush busy low in the mark cycle");
@@ -681,6 +705,31 @@ module tb_maint;
     repeat (20) @(negedge clk);
   endtask
 
+  // A miss in an early set of the sweep whose install is held back, so a marked MSHR installs
+  // long after the sweep has passed its set
+  task automatic open_slow_miss(int set, int part, int tag);
+    line_addr_t line;
+    int         mshr;
+    line = make_line(set, tag);
+    mshr = -1;
+    for (int attempt = 0; attempt < 200 && mshr < 0; attempt++) begin
+      wait (!traffic_want);
+      traffic_op = '{kind: K_MISS, maint: '0, mshr: 0, line: line, set: set, part: part,
+                     victim_way: -1};
+      traffic_replay = 1'b1;
+      traffic_want = 1'b1;
+      repeat (Depth + 2) @(negedge clk);
+      for (int entry = 0; entry < MSHRS; entry++) begin
+        if (mshrs[entry].valid && mshrs[entry].line == line) mshr = entry;
+      end
+    end
+    if (mshr < 0) begin
+      fail($sformatf("no MSHR opened for the slow miss in set %0d", set));
+    end else begin
+      mshrs[mshr].install_at = cycles + 2000;
+    end
+  endtask
+
   function automatic flush_cmd_t random_cmd();
     flush_cmd_t cmd;
     cmd       = '0;
@@ -760,28 +809,39 @@ module tb_maint;
                     ways: 16'h8001});
       end
       "flush_speed": begin
-        // Without traffic and matches the sweep must issue a step nearly every cycle.
+        // Without traffic and matches the sweep must issue a step nearly every cycle once the
+        // walker has finished its pass. Started with the pass, it leaves the walker the slots
+        // of its schedule, 1,024 in 3,840 cycles.
         int unsigned begin_at;
+        begin_at = cycles;
+        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0, lines: '0,
+                    ways: '0});
+        if (cycles - begin_at > SETS * Schedule / (Schedule - SETS) + 60) begin
+          fail($sformatf("sweep without matches beside the walker took %0d cycles", cycles - begin_at));
+        end
+        wait (walk_issued == SETS);
+        @(negedge clk);
         begin_at = cycles;
         run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0, lines: '0,
                     ways: '0});
         if (cycles - begin_at > SETS + 60) fail($sformatf("sweep without matches took %0d cycles", cycles - begin_at));
       end
       "flush_marked": begin
-        // MSHRs open at the start, some installing long after the sweep passed their set.
+        // MSHRs open at the start, one in each round installing long after the sweep passed its set.
         traffic_pct = 60;
         r1_mode = 1'b1;
         populate(50, 60);
         repeat (1500) @(negedge clk);
         traffic_pct = 10;
         for (int round = 0; round < 3; round++) begin
+          open_slow_miss(1 + round, round, 8_000_000 + round);
           run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: PART_W'(round), base: '0,
                       lines: '0, ways: '0});
           traffic_pct = 60;
           repeat (800) @(negedge clk);
           traffic_pct = 10;
         end
-        if (late_installs == 0) fail("no marked MSHR installed late");
+        if (late_installs < 3) fail($sformatf("only %0d marked MSHRs installed late", late_installs));
         $display("%0d marked MSHRs installed late", late_installs);
       end
       "flush_r1": begin
@@ -837,6 +897,33 @@ module tb_maint;
         if (r1_evictions == 0 || r1_arounds == 0) fail($sformatf("%0d selected evictions, %0d selected write-arounds",
                                                                 r1_evictions, r1_arounds));
         $display("%0d selected lines evicted and %0d written around during sweeps", r1_evictions, r1_arounds);
+      end
+      "walk_flush": begin
+        // A CLEAN_INV of dirty lines under memory backpressure offers flush steps for several
+        // passes. The walker must keep its schedule, and a flush step withdrawn for an urgent
+        // walk step must come back on the same set.
+        int unsigned passes_before;
+        int unsigned urgent_before;
+        ack_min = 200;
+        ack_max = 400;
+        populate(100, 100);
+        passes_before = passes_done;
+        urgent_before = urgent_steps;
+        fork
+          run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0, lines: '0,
+                      ways: 16'hFFFF});
+          begin
+            // a stall that catches a flush step on offer while the walker falls behind
+            repeat (6000) @(negedge clk);
+            stall_until = cycles + 300;
+          end
+        join
+        if (lates_seen != 0 || lates_expected != 0) fail($sformatf("%0d late passes during the flush", lates_seen));
+        if (passes_done - passes_before < 4) fail($sformatf("only %0d passes during the flush", passes_done - passes_before));
+        if (urgent_steps == urgent_before) fail("no urgent walk step during the flush");
+        if (withdrawals == 0) fail("no flush step was withdrawn for an urgent walk step");
+        $display("%0d passes and %0d urgent walk steps during the flush, %0d flush steps withdrawn",
+                 passes_done - passes_before, urgent_steps - urgent_before, withdrawals);
       end
       "flush_random": begin
         traffic_pct = 25;
