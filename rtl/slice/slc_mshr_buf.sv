@@ -2,7 +2,8 @@
 module slc_mshr_buf
   import slc_pkg::*;
 #(
-  localparam int unsigned AddrW = MSHR_W + BEAT_IDX_W
+  parameter int unsigned ENTRIES = MSHRS,
+  localparam int unsigned AddrW = ((ENTRIES > 1) ? $clog2(ENTRIES) : 1) + BEAT_IDX_W
 ) (
   input  logic                      clk_i,
   input  logic                      rst_ni,
@@ -37,7 +38,7 @@ module slc_mshr_buf
 
   `include "slc_assert.svh"
 
-  localparam int unsigned Depth = MSHRS * BEATS;
+  localparam int unsigned Depth = ENTRIES * BEATS;
   localparam int unsigned WordBytes = 8;
   localparam int unsigned RspDepth = 2;
 

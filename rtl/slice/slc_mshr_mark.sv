@@ -1,7 +1,9 @@
 // Flush marks of the MSHR entries, compared one entry per cycle after the mark.
 module slc_mshr_mark
   import slc_pkg::*;
-(
+#(
+  parameter int unsigned ENTRIES = MSHRS
+) (
   input  logic              clk_i,
   input  logic              rst_ni,
 
@@ -10,7 +12,7 @@ module slc_mshr_mark
   // verilator lint_off UNUSEDSIGNAL
   input  flush_cmd_t        flush_sel_i,    // the operation does not change what is marked
   // verilator lint_on UNUSEDSIGNAL
-  input  logic [MSHRS-1:0]  candidates_i,   // open allocating entries of the mark cycle
+  input  logic [ENTRIES-1:0]  candidates_i,   // open allocating entries of the mark cycle
 
   // ENTRY PLACE AT ALLOCATION
   input  logic              alloc_i,
@@ -25,8 +27,8 @@ module slc_mshr_mark
   input  logic              install_i,       // install committed
   input  logic [MSHR_W-1:0] install_index_i,
 
-  input  logic [MSHRS-1:0]  retire_i,
-  output logic [MSHRS-1:0]  marked_o
+  input  logic [ENTRIES-1:0]  retire_i,
+  output logic [ENTRIES-1:0]  marked_o
 );
 
   `include "slc_assert.svh"
@@ -103,8 +105,8 @@ module slc_mshr_mark
   // One entry is compared per cycle, read from its own copy of the place so that no wide mux
   // over the entry flops is needed. The next install to commit goes ahead of the scan while it
   // is unmarked and not yet compared.
-  logic [MSHRS-1:0]  pending_q;
-  logic [MSHRS-1:0]  uncompared;
+  logic [ENTRIES-1:0]  pending_q;
+  logic [ENTRIES-1:0]  uncompared;
   logic              scan_active_q;
   logic [MSHR_W-1:0] scan_index_q;
   logic              scan_last;
@@ -116,7 +118,7 @@ module slc_mshr_mark
   mark_place_t       alloc_place;
   mark_place_t       read_place;
 
-  assign scan_last  = scan_index_q == MSHR_W'(MSHRS - 1);
+  assign scan_last  = scan_index_q == MSHR_W'(ENTRIES - 1);
   assign read_next  = next_valid && (flush_mark_i || uncompared[next_index]);
   assign read_scan  = scan_active_q && !read_next;
   assign read_index = read_next ? next_index : scan_index_q;
@@ -129,7 +131,7 @@ module slc_mshr_mark
 
   slc_ram_1r1w #(
     .WIDTH($bits(mark_place_t)),
-    .DEPTH(MSHRS),
+    .DEPTH(ENTRIES),
     .MACRO(1'b1)
   ) u_place (
     .clk_i  (clk_i),
@@ -162,18 +164,18 @@ module slc_mshr_mark
   end
 
   // COMPARE
-  logic [MSHRS-1:0] marked_q;
-  logic [MSHRS-1:0] compared;
-  logic [MSHRS-1:0] selected;
+  logic [ENTRIES-1:0] marked_q;
+  logic [ENTRIES-1:0] compared;
+  logic [ENTRIES-1:0] selected;
   logic             read_selects;
 
   assign read_selects = selects(read_place);
 
   always_comb begin
-    for (int unsigned entry = 0; entry < MSHRS; entry++) begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       compared[entry] = read_q && read_index_q == MSHR_W'(entry);
     end
-    selected   = pending_q & compared & {MSHRS{read_selects}};
+    selected   = pending_q & compared & {ENTRIES{read_selects}};
     uncompared = pending_q & ~compared;
   end
 

@@ -8,6 +8,11 @@ slc_tagpipe_commit.sv
 slc_tagpipe.sv
 slc_maint.sv
 slc_mshr_buf.sv
+slc_mshr_fill_queue.sv
+slc_mshr_cam.sv
+slc_mshr_state.sv
+slc_mshr_serve.sv
+slc_mshr_install.sv
 slc_mshr_mark.sv
 slc_mshr.sv
 slc_wb_queue.sv

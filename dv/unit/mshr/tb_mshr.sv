@@ -481,7 +481,7 @@ module tb_mshr;
     cmd.part  = 4'($urandom);
     cmd.ways  = 16'($urandom) & 16'($urandom);
     cmd.base  = pool[$urandom_range(0, Lines - 1)] - line_addr_t'($urandom_range(0, 3));
-    cmd.lines = ($urandom_range(0, 3) == 0) ? '1 : line_addr_t'($urandom_range(0, 8));
+    cmd.lines = ($urandom_range(0, 3) == 0) ? line_count_t'(1) << LA_W : line_count_t'($urandom_range(0, 8));
     return cmd;
   endfunction
 
