@@ -11,28 +11,49 @@ MSHR entries
 
 An entry holds the line, set, allocated way, partition, the no-allocate flag,
 a target list of up to four reads and the progress of its fill and install.
-Only what is compared or scanned every cycle is kept in flops: the line
-(which also gives the set), the way and partition, the control state, and the
-beat order of each target. Everything else is in 1R1W arrays mapped onto
-macros:
+Only what a CAM, an arbiter or the release reads every cycle is kept in flops:
+the line key and way, the control state, and the beat order of each target.
+Everything else is in 1R1W arrays mapped onto macros:
 
 ==================  ========  ===========================================
 Array               Size      Contents
 ==================  ========  ===========================================
 Targets             96 x 9    Port, read return slot and exclusive flag
 Install place       24 x 52   Line, set, way and partition
-Fill place          24 x 52   The same, for the fill error event
+Error place         24 x 48   Line, set and way, for the fill error event
 Mark place          24 x 42   Line, way and partition, for the flush marks
 Fill queue          32 x 40   Fill requests in allocation order
 Line buffer         48 x 300  One word per entry and beat (below)
 ==================  ========  ===========================================
 
 We keep three copies of the place because the install request, the error
-event and the flush mark compare read it at unrelated times. The install place and the head of the fill
-queue are read again in every cycle, so their words stay valid while the
-request waits. A fill request pushed into the word that is being read in the
-same cycle is taken from a bypass register instead, because that read returns
-the old word.
+event and the flush mark compare read it at unrelated times. The install
+place and the head of the fill queue are read again in every cycle, so their
+words stay valid while the request waits. A fill request pushed into the word
+that is being read in the same cycle is taken from a bypass register instead,
+because that read returns the old word.
+
+``slc_mshr`` decodes the commit record, arbitrates the line buffer port and
+connects these units:
+
+=========================  =====================================================
+Module                     Contents
+=========================  =====================================================
+``slc_mshr_state``         Entry flags, fill and install progress, merges owed,
+                           read target count, release and the free index
+``slc_mshr_cam``           Line keys and ways, the T1 line match and
+                           ``fill_pending``
+``slc_mshr_serve``         Target array, beat order, target responses served,
+                           response arbiter
+``slc_mshr_install``       Install arbiter, selected request, install place
+``slc_mshr_fill_queue``    Fill requests in allocation order
+``slc_mshr_mark``          Flush marks
+``slc_mshr_buf``           Line buffer, merge logic, response output register
+=========================  =====================================================
+
+The merges owed, the read target count and the targets served change for at
+most one entry per event in a cycle, so each is read through a one-hot mux and
+updated by one shared adder rather than an adder per entry.
 
 The line buffer word has these fields:
 
@@ -72,10 +93,10 @@ Life cycle
    (``OUT_INSTALL`` or ``OUT_INSTALL_DROP``) closes the entry, and after
    ``OUT_INSTALL`` the data array reads both beats through ``inst_rd_*``.
 #. **Retire.** The entry is ready to free when every target beat has been
-   read out of the buffer (up to two beats may still wait in the output
-   queue), and when the install has committed and both install reads are
-   taken (or the install was a drop). ``freed_o`` pulses from a register in
-   the next cycle, which is the last cycle the entry is valid.
+   read out of the buffer and has landed in the response output register,
+   and when the install has committed and both install reads are taken (or
+   the install was a drop). ``freed_o`` pulses from a register in the next
+   cycle, which is the last cycle the entry is valid.
 
 A no-allocate entry skips the install and stays matchable until its release.
 The write merge rule of the tag pipeline means a no-allocate entry never takes
@@ -89,9 +110,16 @@ install commit. ``fill_pending`` has the allocated way of every open
 allocating entry whose set equals ``lookup_set_i``. The CAM sees a commit from
 the cycle after ``commit_i`` carries it.
 
-``fill_pending`` compares the set bits of the stored line
-(``SLICE_BITS`` up), so the set is not stored separately in flops.
-``alloc_set_a`` checks that every allocation carries the set of its line.
+The CAM keeps only the line bits above the low ``SLICE_BITS`` (31 bits in
+slc8, 33 in slc2), as the write-back CAM does. Every line held here maps to
+this slice, and the slice hash gives the low bits from the others, so the
+shorter compare hits the same entries. The low ``SET_W`` bits of that key are
+the set. They are compared once with ``lookup_set_i`` and the result serves
+both the line match and ``fill_pending``, so the line match relies on
+``lookup_set_i`` being the set of ``lookup_line_i`` for every request op.
+The tag pipeline drives both from the same op, and maintenance ops, whose
+line is not defined, read only ``fill_pending``. ``alloc_set_a`` checks that
+every allocation carries the set of its line.
 
 ``free_index_o`` is the lowest free entry, leaving out the entry that
 ``commit_i`` allocates in the same cycle. The decision in T4 therefore never
@@ -149,10 +177,20 @@ A target gets only the beats in its beat mask, critical beat first, and
 robin, one beat at a time. The beat order of every target is in flops because
 it picks the buffer address. Port, slot and exclusive flag are read from the
 target array together with the buffer word and join the beat in the buffer's
-access stage. The line buffer read port goes to a fill beat
-first, then a merge, then an install read, then a response. Merges and
-install reads are therefore held off (``merge_ready_o``, ``inst_rd_ready_o``)
-only in a cycle with a fill beat, or, for install reads, a merge.
+access stage. The line buffer read port goes to a fill beat first, then a
+merge, then an install read, then a response. Merges and install reads are
+therefore held off (``merge_ready_o``, ``inst_rd_ready_o``) only in a cycle
+with a fill beat, or, for install reads, a merge.
+
+A response beat goes to one output register, which drives ``rsp_o``. A beat
+is read only in a cycle in which that register is empty or is being taken,
+and its word lands in the register in the next cycle. If the register is
+still held then, the word is dropped and the beat is read again from a retry
+register, ahead of every other response, because its target has already
+moved on. Its entry is not released while the beat is in the access stage or
+waits for the retry. Unloaded, a response beat is on ``rsp_o`` two cycles
+after the arbiter picks it, as before. Under backpressure a drop costs the
+cycles until the port and the output are free again.
 
 Install read data appears exactly two cycles after the ``inst_rd`` handshake,
 with all strobes set. The install request names the entry chosen round robin
@@ -163,22 +201,30 @@ request stays up.
 Retirement bound
 ~~~~~~~~~~~~~~~~
 
-An entry retires within 224 counted cycles after its last fill beat
-(``MSHRS * (BEATS * MSHR_TARGETS + 1) + 8``). The bound covers four targets of
-two beats for every entry in the round robin and one install grant per entry.
-A cycle is not counted while the entry waits on the outside:
+An entry retires within ``ENTRIES * (BEATS * TARGETS + 1) + 8`` counted
+cycles after its last fill beat, 224 with 24 entries of four targets. The
+bound covers two beats for each of four targets of every entry in the round
+robin and one install grant per entry, and the last term the release. A cycle
+is counted only when the MSHR's outputs are accepted and nothing outside it
+holds the entry back. A cycle is not counted while:
 
-- merge data owed to the entry;
-- ``rsp_valid_o`` held by a low ``rsp_ready_i``;
-- the line buffer port taken by a fill beat, a merge or an install read;
-- the selected install request not taken;
-- the entry's install op in the tag pipeline, or its install reads not yet
-  asked for by the data array.
+- merge data is owed to the entry;
+- ``rsp_valid_o`` is held by a low ``rsp_ready_i``;
+- the line buffer port is taken by a fill beat, a merge or an install read;
+- ``install_valid_o`` is held by a low ``install_ready_i``;
+- the entry's install op is in the tag pipeline, or its install reads have
+  not all been asked for by the data array;
+- ``commit_i`` names the entry (a merge, install or park).
 
-``retire_bound_a`` checks this with a counter per entry. With ``rsp_ready_i``
-high, the tag pipeline taking installs at once and the data array reading
-promptly, an entry without competition retires a few cycles after the last of
-its own response beats or install reads.
+The bound in cycles is therefore 224 plus the cycles of those kinds, which
+the environment must keep bounded: the response queues, the tag pipeline and
+the data array each take what the MSHR offers within a bounded time. With
+``rsp_ready_i`` high, the tag pipeline taking installs at once and the data
+array reading promptly, an entry without competition retires a few cycles
+after the last of its own response beats or install reads.
+
+``retire_bound_a`` checks the bound with a counter per entry in every
+testbench, and the ``mshr_retire`` proof checks the same counter.
 
 Flush marks
 ~~~~~~~~~~~
@@ -369,7 +415,37 @@ Verification notes
   unless a send beat was dropped at the memory beat register and a forwarded
   beat was read again.
 - The MSHR asserts that no two open entries hold one line, that merges owed
-  never underflow or overflow, and the retirement bound. The write-back buffer
+  never underflow or overflow, and the retirement bound. The rules that it
+  checks on its inputs (an allocation takes a free entry and a line that no
+  open entry holds, fills, merges and install reads arrive only where they
+  are expected, and so on) are the assumptions of the proofs.
+- The MSHR testbench fails unless a response beat was dropped at the output
+  register and read again.
+
+Proofs
+~~~~~~
+
+Two SymbiYosys jobs prove MSHR properties on ``slc_mshr`` at a small size
+(``bash dv/formal/prove.sh 'mshr_*'``). Every input is free apart from the
+input rules above, which are written as assumptions in the RTL under
+``FORMAL``, next to the assertions that check them in simulation. The read
+word of a RAM is free in every cycle that the read contract leaves undefined.
+
+==================  ======================  ==================================
+Job                 Size                    Property and engine
+==================  ======================  ==================================
+``mshr_unique``     4 entries, 2 targets    No two open entries hold one line.
+                                            k-induction (smtbmc, yices), depth 4
+``mshr_retire``     2 entries, 2 targets    The retirement bound above, with
+                                            its counted cycles. abc pdr
+==================  ======================  ==================================
+
+Uniqueness is stated for open entries, the ones the CAM matches. A closed
+entry that still answers targets or waits for its install reads can share
+its line with a newer entry, for example when the line is dropped or evicted
+soon after the install, or when a no-allocate entry takes a read merge in its
+release cycle. This is harmless because only open entries take merges and the
+newer entry fetches the line again. The write-back buffer
   asserts line uniqueness, queue room, the protocol of ``wr_*`` and
   ``wb_ack_i``, and that beat 1 of a line reaches the memory beat register
   right after its beat 0.

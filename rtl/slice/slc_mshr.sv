@@ -126,12 +126,16 @@ module slc_mshr
   // LINE BUFFER PORT ARBITRATION
   // Fills are always accepted, so they take the read port first; merges and install reads come
   // from the in-order data queue and go ahead of target responses.
-  logic fill_go;
-  logic merge_go;
-  logic inst_go;
-  logic rsp_go;
-  logic rsp_room;
-  logic rsp_allowed;
+  logic              fill_go;
+  logic              merge_go;
+  logic              inst_go;
+  logic              rsp_go;
+  logic              rsp_free;
+  logic              rsp_allowed;
+  logic              retry_valid;
+  logic [EntryW:0]   retry_addr;
+  logic              retry_last;
+  logic              retry_go;
 
   assign merge_ready_o   = !fill_valid_i;
   assign inst_rd_ready_o = !fill_valid_i && !merge_valid_i;
@@ -139,7 +143,10 @@ module slc_mshr
   assign fill_go     = fill_valid_i;
   assign merge_go    = merge_valid_i && merge_ready_o;
   assign inst_go     = inst_rd_valid_i && inst_rd_ready_o;
-  assign rsp_allowed = rsp_room && !fill_valid_i && !merge_valid_i && !inst_rd_valid_i;
+  assign retry_go    = retry_valid && rsp_free && !fill_valid_i && !merge_valid_i &&
+                       !inst_rd_valid_i;
+  assign rsp_allowed = !retry_valid && rsp_free && !fill_valid_i && !merge_valid_i &&
+                       !inst_rd_valid_i;
 
   // ENTRY STATE
   logic [ENTRIES-1:0]             valid;
@@ -168,6 +175,7 @@ module slc_mshr
   axi_resp_e                      access_error_resp;
   logic                           install_fire;
   logic [MSHR_W-1:0]              install_index;
+  logic [ENTRIES-1:0]             rsp_pending;
 
   slc_mshr_state #(
     .ENTRIES(ENTRIES),
@@ -206,7 +214,7 @@ module slc_mshr
     .access_error_resp_o(access_error_resp),
     .sent_i             (install_fire),
     .sent_index_i       (install_index),
-    .answered_i         (answered),
+    .answered_i         (answered & ~rsp_pending),
     .valid_o            (valid),
     .open_o             (open),
     .noalloc_o          (noalloc),
@@ -254,6 +262,29 @@ module slc_mshr
     .lookup_set_i  (lookup_set_i),
     .cam_o         (cam_o)
   );
+
+  // RESPONSE BEATS IN FLIGHT
+  // A beat read for a target can still be dropped at the output and read again, so its entry
+  // is not released while the beat is in the buffer access stage or waits for the retry.
+  logic               rsp_access_q;
+  logic [EntryW-1:0]  rsp_access_entry_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_access_q       <= 1'b0;
+      rsp_access_entry_q <= '0;
+    end else begin
+      rsp_access_q       <= rsp_go || retry_go;
+      rsp_access_entry_q <= access_entry[EntryW-1:0];
+    end
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
+      rsp_pending[entry] = (rsp_access_q && rsp_access_entry_q == EntryW'(entry)) ||
+                           (retry_valid && retry_addr[EntryW:1] == EntryW'(entry));
+    end
+  end
 
   // TARGETS
   logic                 rsp_beat;
@@ -444,35 +475,42 @@ module slc_mshr
     end else if (inst_go) begin
       access_entry = inst_rd_mshr_i;
       access_beat  = inst_rd_beat_i;
+    end else if (retry_valid) begin
+      access_entry = MSHR_W'(retry_addr[EntryW:1]);
+      access_beat  = retry_addr[0];
     end
   end
 
   slc_mshr_buf #(
-    .ENTRIES(ENTRIES)
+    .ENTRIES      (ENTRIES)
   ) u_buf (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .valid_i     (fill_go || merge_go || inst_go || rsp_go),
-    .fill_i      (fill_go),
-    .merge_i     (merge_go),
-    .install_i   (inst_go),
-    .addr_i      ({access_entry[EntryW-1:0], access_beat}),
-    .touched_i   (access_touched),
-    .error_i     (access_error),
-    .error_resp_i(access_error_resp),
-    .last_i      (rsp_last),
-    .data_i      (access_data),
-    .strb_i      (merge_i.strb),
-    .poison_i    (access_poison),
-    .port_i      (rsp_port),
-    .slot_i      (rsp_slot),
-    .excl_i      (rsp_excl),
-    .rsp_room_o  (rsp_room),
-    .rsp_valid_o (rsp_valid_o),
-    .rsp_ready_i (rsp_ready_i),
-    .rsp_o       (rsp_o),
-    .inst_valid_o(inst_rd_data_valid_o),
-    .inst_o      (inst_rd_data_o)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .valid_i      (fill_go || merge_go || inst_go || rsp_go || retry_go),
+    .fill_i       (fill_go),
+    .merge_i      (merge_go),
+    .install_i    (inst_go),
+    .retry_i      (retry_go),
+    .addr_i       ({access_entry[EntryW-1:0], access_beat}),
+    .touched_i    (access_touched),
+    .error_i      (access_error),
+    .error_resp_i (access_error_resp),
+    .last_i       (retry_valid ? retry_last : rsp_last),
+    .data_i       (access_data),
+    .strb_i       (merge_i.strb),
+    .poison_i     (access_poison),
+    .port_i       (rsp_port),
+    .slot_i       (rsp_slot),
+    .excl_i       (rsp_excl),
+    .rsp_free_o   (rsp_free),
+    .retry_valid_o(retry_valid),
+    .retry_addr_o (retry_addr),
+    .retry_last_o (retry_last),
+    .rsp_valid_o  (rsp_valid_o),
+    .rsp_ready_i  (rsp_ready_i),
+    .rsp_o        (rsp_o),
+    .inst_valid_o (inst_rd_data_valid_o),
+    .inst_o       (inst_rd_data_o)
   );
 
   // ASSERTIONS

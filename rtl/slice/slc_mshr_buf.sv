@@ -13,6 +13,7 @@ module slc_mshr_buf
   input  logic                      fill_i,
   input  logic                      merge_i,
   input  logic                      install_i,
+  input  logic                      retry_i,       // response read of the dropped beat
   input  logic [AddrW-1:0]          addr_i,
   input  logic                      touched_i,     // beat holds data of the current allocation
   input  logic                      error_i,
@@ -28,7 +29,10 @@ module slc_mshr_buf
   input  logic                      excl_i,
 
   // OUTPUTS
-  output logic                      rsp_room_o,
+  output logic                      rsp_free_o,    // a response read now can land
+  output logic                      retry_valid_o,
+  output logic [AddrW-1:0]          retry_addr_o,
+  output logic                      retry_last_o,
   output logic                      rsp_valid_o,
   input  logic                      rsp_ready_i,
   output rd_rsp_t                   rsp_o,
@@ -40,7 +44,6 @@ module slc_mshr_buf
 
   localparam int unsigned Depth = ENTRIES * BEATS;
   localparam int unsigned WordBytes = 8;
-  localparam int unsigned RspDepth = 2;
 
   typedef struct packed {
     logic [WORDS_PER_BEAT-1:0] covered;       // word written whole by one write
@@ -55,6 +58,7 @@ module slc_mshr_buf
   logic                      fill_q;
   logic                      merge_q;
   logic                      install_q;
+  logic                      retry_q;
   logic [AddrW-1:0]          addr_q;
   logic                      forward_q;
   logic                      touched_q;
@@ -79,11 +83,13 @@ module slc_mshr_buf
       fill_q    <= 1'b0;
       merge_q   <= 1'b0;
       install_q <= 1'b0;
+      retry_q   <= 1'b0;
     end else begin
       valid_q   <= valid_i;
       fill_q    <= valid_i && fill_i;
       merge_q   <= valid_i && merge_i;
       install_q <= valid_i && install_i;
+      retry_q   <= valid_i && retry_i;
     end
   end
 
@@ -158,6 +164,10 @@ module slc_mshr_buf
   end
 
   // READ RESULTS
+  logic [PORT_W-1:0]         access_port;   // target of the beat, from the retry register
+  logic [RB_SLOT_W-1:0]      access_slot;   // when the beat is read again
+  logic                      access_excl;
+
   // A word keeps the fill poison unless one write covered all of it, because the fill is older
   // than every merged write and a partial write leaves a poisoned word poisoned. An install
   // after an error fill also poisons every word that no write covered.
@@ -173,7 +183,7 @@ module slc_mshr_buf
       rsp_resp = error_resp_q;
     end else if (|held_poison) begin
       rsp_resp = RESP_SLVERR;
-    end else if (excl_i) begin
+    end else if (access_excl) begin
       rsp_resp = RESP_EXOKAY;
     end else begin
       rsp_resp = RESP_OKAY;
@@ -181,8 +191,8 @@ module slc_mshr_buf
   end
 
   assign rsp_word = '{
-    port:   port_i,
-    slot:   slot_i,
+    port:   access_port,
+    slot:   access_slot,
     beat:   addr_q[0],
     last:   last_q,
     resp:   rsp_resp,
@@ -190,29 +200,70 @@ module slc_mshr_buf
     poison: held_poison
   };
 
-  // RESPONSE QUEUE
-  // Room is kept for the beat in flight in the access stage.
-  logic                           rsp_push;
-  logic                           rsp_push_ready;
-  logic [$clog2(RspDepth+1)-1:0]  rsp_count;
+  // RESPONSE OUTPUT
+  // A response is read only when the output register is empty or being taken. The word lands
+  // in the register in the next cycle, or is dropped when the register is still held then.
+  // The dropped beat is read again ahead of every other response, from the retry register,
+  // because its target has already moved on. Its entry is not released while it waits.
+  logic                 rsp_access;
+  logic                 out_free;
+  logic                 land;
+  logic                 drop;
+  logic                 out_valid_q;
+  rd_rsp_t              out_q;
+  logic                 retry_valid_q;
+  logic [AddrW-1:0]     retry_addr_q;
+  logic                 retry_last_q;
+  logic [PORT_W-1:0]    retry_port_q;
+  logic [RB_SLOT_W-1:0] retry_slot_q;
+  logic                 retry_excl_q;
 
-  assign rsp_push   = valid_q && !fill_q && !merge_q && !install_q;
-  assign rsp_room_o = 32'(rsp_count) + 32'(rsp_push) < RspDepth + 32'(rsp_valid_o && rsp_ready_i);
+  assign rsp_access = valid_q && !fill_q && !merge_q && !install_q;
+  assign out_free   = !out_valid_q || rsp_ready_i;
+  assign land       = rsp_access && out_free;
+  assign drop       = rsp_access && !out_free;
 
-  slc_fifo #(
-    .T    (rd_rsp_t),
-    .DEPTH(RspDepth)
-  ) u_rsp_fifo (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
-    .push_valid_i(rsp_push),
-    .push_ready_o(rsp_push_ready),
-    .push_data_i (rsp_word),
-    .pop_valid_o (rsp_valid_o),
-    .pop_ready_i (rsp_ready_i),
-    .pop_data_o  (rsp_o),
-    .count_o     (rsp_count)
-  );
+  assign access_port = retry_q ? retry_port_q : port_i;
+  assign access_slot = retry_q ? retry_slot_q : slot_i;
+  assign access_excl = retry_q ? retry_excl_q : excl_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q   <= 1'b0;
+      retry_valid_q <= 1'b0;
+    end else begin
+      if (land) begin
+        out_valid_q <= 1'b1;
+      end else if (rsp_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+      if (drop) begin
+        retry_valid_q <= 1'b1;
+      end else if (valid_i && retry_i) begin
+        retry_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (land) begin
+      out_q <= rsp_word;
+    end
+    if (drop) begin
+      retry_addr_q <= addr_q;
+      retry_last_q <= last_q;
+      retry_port_q <= access_port;
+      retry_slot_q <= access_slot;
+      retry_excl_q <= access_excl;
+    end
+  end
+
+  assign rsp_free_o    = out_free;
+  assign retry_valid_o = retry_valid_q;
+  assign retry_addr_o  = retry_addr_q;
+  assign retry_last_o  = retry_last_q;
+  assign rsp_valid_o   = out_valid_q;
+  assign rsp_o         = out_q;
 
   // INSTALL READ DATA
   logic  inst_valid_q;
@@ -235,7 +286,10 @@ module slc_mshr_buf
 
   // ASSERTIONS
   `SLC_ASSERT(one_access_kind_a, valid_i |-> $onehot0({fill_i, merge_i, install_i}))
-  `SLC_ASSERT(rsp_no_overflow_a, rsp_push |-> rsp_push_ready)
+  `SLC_ASSERT(drop_alone_a, drop |-> !(valid_i && !fill_i && !merge_i && !install_i))
+  `SLC_ASSERT(retry_first_a, retry_valid_q && valid_i && !fill_i && !merge_i && !install_i |->
+                             retry_i && addr_i == retry_addr_q)
+  `SLC_ASSERT(rsp_stable_a, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `SLC_ASSERT(reader_sees_data_a, valid_q && !write |-> touched_q || forward_q)
 
 endmodule

@@ -41,9 +41,9 @@ module slc_mshr_cam
 
   key_t [ENTRIES-1:0]            key_q;
   logic [ENTRIES-1:0][WAY_W-1:0] way_q;
-  key_t                          lookup_key;
+  logic [KeyW-SET_W-1:0]         lookup_tag;
 
-  assign lookup_key = lookup_line_i[LA_W-1:SLICE_BITS];
+  assign lookup_tag = lookup_line_i[LA_W-1:SLICE_BITS+SET_W];
 
   always_ff @(posedge clk_i) begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
@@ -66,7 +66,7 @@ module slc_mshr_cam
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       set_match[entry]  = open_i[entry] && key_q[entry][SET_W-1:0] == lookup_set_i;
       line_match[entry] = set_match[entry] &&
-                          key_q[entry][KeyW-1:SET_W] == lookup_key[KeyW-1:SET_W];
+                          key_q[entry][KeyW-1:SET_W] == lookup_tag;
       cam_o.index       = cam_o.index | (MSHR_W'(entry) & {MSHR_W{line_match[entry]}});
       for (int unsigned way = 0; way < WAYS; way++) begin
         cam_o.fill_pending[way] = cam_o.fill_pending[way] ||

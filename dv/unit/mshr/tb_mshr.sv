@@ -207,6 +207,12 @@ module tb_mshr;
   int cov_rd_merge, cov_wr_merge, cov_targets_full, cov_noalloc, cov_single_beat;
   int cov_merge_before_fill, cov_merge_after_fill, cov_reverse_fill;
   int cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw;
+  int cov_rsp_drop;
+
+  // A response beat that lands on a held output is dropped and read again
+  always @(posedge clk_i) begin
+    if (rst_ni && u_dut.u_buf.drop) cov_rsp_drop++;
+  end
   int cov_marked;
   int cov_marked_install;
   int cov_release_merge;
@@ -764,12 +770,13 @@ module tb_mshr;
     $display("coverage: error_drop %0d error_dirty %0d closed_realloc %0d poison_rsp %0d withdraw %0d marked %0d",
              cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw,
              cov_marked);
-    $display("coverage: marked_install %0d release_merge %0d", cov_marked_install, cov_release_merge);
+    $display("coverage: marked_install %0d release_merge %0d rsp_drop %0d", cov_marked_install,
+             cov_release_merge, cov_rsp_drop);
     if (cov_rd_merge == 0 || cov_wr_merge == 0 || cov_targets_full == 0 || cov_noalloc == 0 ||
         cov_single_beat == 0 || cov_merge_before_fill == 0 || cov_merge_after_fill == 0 ||
         cov_reverse_fill == 0 || cov_error_drop == 0 || cov_error_dirty == 0 ||
         cov_closed_realloc == 0 || cov_poison_rsp == 0 || cov_marked == 0 || cov_marked_install == 0 ||
-        cov_release_merge == 0) begin
+        cov_release_merge == 0 || cov_rsp_drop == 0) begin
       fail("a required case was not reached");
     end
     if (errors == 0) $display("RESULT: PASS");
