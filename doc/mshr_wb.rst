@@ -209,7 +209,9 @@ is counted only when the MSHR's outputs are accepted and nothing outside it
 holds the entry back. A cycle is not counted while:
 
 - merge data is owed to the entry;
-- ``rsp_valid_o`` is held by a low ``rsp_ready_i``;
+- ``rsp_valid_o`` is held by a low ``rsp_ready_i``, or a beat that the held
+  output dropped is read again (a beat is dropped at most once, because its
+  second read always lands);
 - the line buffer port is taken by a fill beat, a merge or an install read;
 - ``install_valid_o`` is held by a low ``install_ready_i``;
 - the entry's install op is in the tag pipeline, or its install reads have

@@ -540,16 +540,17 @@ module slc_mshr
 
   // RETIREMENT BOUND
   // Cycles are counted from the last fill beat, leaving out those in which the entry waits on
-  // the outside: merge data owed, the response output held, the line buffer port taken by a
-  // fill, merge or install read, the selected install request held, the install op in the tag
-  // pipeline or awaiting its reads by the data array, and a commit that names the entry.
+  // the outside: merge data owed, the response output held or a beat that it dropped read
+  // again, the line buffer port taken by a fill, merge or install read, the selected install
+  // request held, the install op in the tag pipeline or awaiting its reads by the data array,
+  // and a commit that names the entry.
   localparam int unsigned AgeW = $clog2(RetireBound + 2);
 
   for (genvar entry = 0; entry < ENTRIES; entry++) begin : gen_bound
     logic [AgeW-1:0] age_q;
     logic            waiting;
 
-    assign waiting = owed[entry] || rsp_held || port_taken ||
+    assign waiting = owed[entry] || rsp_held || retry_go || port_taken ||
                      (install_valid_o && !install_fire) ||
                      (sent[entry] && !installed[entry]) ||
                      (installed[entry] && !dropped[entry] && !inst_done[entry]) ||
