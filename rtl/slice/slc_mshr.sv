@@ -86,6 +86,7 @@ module slc_mshr
 
   // COMMIT DECODE
   logic             commit_alloc;
+  logic             free_alloc;
   logic             commit_rd_merge;
   logic             commit_wr_merge;
   logic             commit_install;
@@ -116,6 +117,11 @@ module slc_mshr
       endcase
     end
   end
+
+  // The free index reads the allocation in the cycle that the T4 decision uses it. That path
+  // gets its own decode, because commit_alloc drives every entry and is slow to settle.
+  assign free_alloc = commit_i.valid && (commit_i.outcome[4:1] == 4'(OUT_RD_MISS >> 1) ||
+                                        commit_i.outcome == OUT_WR_MISS_PARTIAL);
 
   // Only merges, installs and parks hold the release of the entry they name. Maintenance
   // commits carry a zero entry field, and a walker burst would otherwise hold entry 0 for a pass.
@@ -186,6 +192,7 @@ module slc_mshr
     .rst_ni             (rst_ni),
     .commit_index_i     (commit_i.mshr),
     .alloc_i            (commit_alloc),
+    .free_alloc_i       (free_alloc),
     .alloc_noalloc_i    (commit_i.outcome == OUT_RD_MISS_NOALLOC),
     .write_i            (commit_write),
     .write_beats_i      (commit_beats),

@@ -13,6 +13,7 @@ module slc_mshr_state
   // COMMIT
   input  logic [MSHR_W-1:0]             commit_index_i,
   input  logic                          alloc_i,
+  input  logic                          free_alloc_i,     // the same, decoded apart for timing
   input  logic                          alloc_noalloc_i,
   input  logic                          write_i,          // allocating or merging write
   input  logic [OWED_W-1:0]             write_beats_i,
@@ -324,7 +325,7 @@ module slc_mshr_state
     end
   end
 
-  assign first_taken  = alloc_i && commit_index_i == first_index_q;
+  assign first_taken  = free_alloc_i && commit_index_i == first_index_q;
   assign free_valid_o = first_taken ? second_valid_q : first_valid_q;
   assign free_index_o = first_taken ? second_index_q : first_index_q;
 
@@ -367,6 +368,7 @@ module slc_mshr_state
   `SLC_ASSERT(merge_owed_a, merge_rule)
   `SLC_ASSERT(inst_read_expected_a, inst_read_rule)
   `SLC_ASSERT(open_valid_a, (open_q & ~valid_q) == '0)
+  `SLC_ASSERT(free_alloc_a, free_alloc_i == alloc_i)
   `SLC_ASSERT(free_index_a,
               free_valid_o |-> !(|(valid_q & at_free)) &&
                                !(alloc_i && commit_index_i == free_index_o))
