@@ -126,7 +126,9 @@ every allocation carries the set of its line.
 picks an entry that is about to be taken. The two lowest free entries of the
 next cycle are computed ahead and registered, and the output picks the second
 only when ``commit_i`` allocates the first. The path from ``commit_i`` to T4
-is the outcome decode, a 5-bit compare and a 2:1 mux. ``commit_i`` must still
+is an outcome decode of its own, a 5-bit compare and a 2:1 mux. The decode
+that drives the entry updates is not used there, because its fanout to every
+entry makes it slow. ``commit_i`` must still
 come from a register, or the free index and the commit form a combinational
 loop.
 
