@@ -47,5 +47,9 @@ synth-slice:
 pnr:
 	bash syn/pnr.sh $(VARIANT)
 
+.PHONY: gate
+gate:
+	bash dv/gate/gate.sh $(VARIANT)
+
 clean:
 	rm -rf build
