@@ -45,7 +45,7 @@ synth-slice:
 	bash syn/synth.sh $(VARIANT) slc_slice syn/slice.f
 
 pnr:
-	bash syn/pnr.sh $(VARIANT)
+	bash syn/pnr.sh $(VARIANT) "$(PNR_BLOCKS)" "$(PNR_STEP)"
 
 .PHONY: gate
 gate:

@@ -316,3 +316,146 @@ are these:
   paths were shortened in the second pass at a small cost in cells.
 - The response queue heads, four registers of 270 bits, because the
   crossbar requires a slice to hold its response data while it is not taken.
+
+Layout
+------
+
+The layout flow takes the design through the OpenROAD flow scripts on ASAP7
+at 600 MHz (1667 ps), with the slow corner (``WC``) and the fast corner
+(``BC``) timed together. The slice is laid out as a block of its own, full
+size, because it is the block that repeats and the largest one a 24 GB
+machine can route. The top level, with the ports, crossbar, memory ports,
+partition tables and registers, is laid out around the slices, which it
+places as macros from the slice run's abstract.
+
+Every laid-out block has one configuration and one SDC under ``syn/pnr/``.
+
+=============  ====================================  =================  ================================
+Block          Top module                            Configuration      Macros
+=============  ====================================  =================  ================================
+slc2 slice     ``slc_slice`` with ``NUM_PORTS`` 2,   ``slice_slc2``     RAM macros of one slice
+               ``SLICE_BITS`` 1, ``HAS_STAMP`` 0
+slc8 slice     ``slc_slice`` with ``NUM_PORTS`` 4,   ``slice_slc8``     RAM macros of one slice
+               ``SLICE_BITS`` 3, ``HAS_STAMP`` 1
+slc2 top       ``slc_top_slc2``                      ``top_slc2``       2 slices and the port and memory
+                                                                        port RAMs
+slc8 top       ``slc_top_slc8``                      ``top_slc8``       8 slices and the port and memory
+                                                                        port RAMs
+=============  ====================================  =================  ================================
+
+The RTL never reads the variant define, so the slice takes its variant as
+parameters from the configuration (``VERILOG_TOP_PARAMS``), with the values
+that ``slc_top`` gives it.
+
+Flow
+~~~~
+
+``syn/pnr.sh`` expands the block's file list as the synthesis script does
+and runs the flow up to the step asked for. Synthesis uses the slang front
+end and ``-noabc`` as in ``make synth``, but flat, because the placer and
+the abstract take a flat netlist. The steps after it are the stock ones
+with these settings:
+
+- The core is sized for 50% utilization of cell and macro area, and the
+  flow's macro placer places the RAM macros with a 2 um halo.
+- The slice's power grid has M1 and M2 rails, M5 stripes at a 2.976 um
+  pitch and a ring on M4 and M5, and its power pins are the M5 shapes. A
+  macro grid straps the macros' M4 rails to the M5 stripes.
+- The top level's grid adds M6 stripes and an M5 and M6 ring. The M6
+  stripes strap the slices' M5 pins, and the RAM macros are strapped from
+  M4 to M5 as in the slice.
+- After the grid, ``syn/pnr/pdn_check.tcl`` counts the placed macros and runs
+  ``check_power_grid`` on ``VDD`` and ``VSS``. The floorplan step fails when
+  a macro is unplaced or a supply does not reach every placed instance, and
+  the counts go to ``2_4_pdn_check.rpt``.
+- Clock tree synthesis, global and detailed routing and the final report
+  run with the flow's defaults. After the final report,
+  ``syn/pnr/corners.tcl`` times the routed design once per corner and writes
+  ``6_corners.rpt``, because the flow's own report gives the worst of both.
+- A finished slice run also writes the slice's abstract (``slc_slice.lef``,
+  ``slc_slice_WC.lib`` and ``slc_slice_BC.lib``). The top level reads these
+  and the slice's GDS, and stops when they are missing.
+
+Results go to ``build/pnr/<block>_<variant>/``. The script uses 4 cores
+unless ``NUM_CORES`` says otherwise.
+
+Constraints
+~~~~~~~~~~~
+
+The SDC of each block keeps the synthesis rules: a 1667 ps clock on
+``clk_i``, a maximum delay of 30% of the period and a minimum delay of 20 ps
+on every data port. Two things differ.
+
+- The ports are timed against a virtual clock ``clk_io`` with a source
+  latency of 200 ps, an estimate of the clock tree's insertion delay. The
+  flops that drive and take a block's ports hang on the same depth of clock
+  tree as the flops inside, and against the ideal port clock every input
+  would fail hold by the whole tree. In a trial on ``slc_mem`` with the
+  ports against ``clk``, clock tree synthesis gave up after 7,184 hold
+  buffers with a worst hold slack of -202 ps. The latency must be set again
+  from the slice's measured insertion delay once the slice is routed.
+- The slice's ``rst_ni`` is timed like a data input, because in the top
+  level it comes from the reset synchronizer's flop. The top level keeps the
+  false path from its asynchronous ``rst_ni``.
+
+Make targets
+~~~~~~~~~~~~
+
+===================================================  =====================================================
+Target                                               What it does
+===================================================  =====================================================
+``make pnr VARIANT=slc2``                            slice, abstract, then top level, each to the end of
+                                                     the flow with a report
+``make pnr VARIANT=slc2 PNR_BLOCKS=slice``           the slice alone
+``make pnr VARIANT=slc2 PNR_STEP=floorplan``         stops after a step (``synth``, ``floorplan``,
+                                                     ``place``, ``cts``, ``grt``, ``route`` or ``finish``)
+``make gate VARIANT=slc2``                           gate-level run of the slice netlist in the top-level
+                                                     testbench
+===================================================  =====================================================
+
+``syn/pnr.sh VARIANT BLOCKS STEP TOP FILELIST`` also runs a unit through a
+block's configuration and SDC in place of the block, so that the flow can be
+tried on something small. The variant's parameters are then left out.
+
+The report
+~~~~~~~~~~
+
+At the end of a finished run, ``syn/pnr_report.py`` reads the flow's reports
+and prints the cells and design area, the macro count, the worst setup and
+hold slack and the total negative slack at each corner, the number of DRC
+violations left by the detailed router and whether routing finished. It
+fails on a missing report, a missing section or a line it cannot parse, and
+when routing did not finish.
+
+Gate-level run
+~~~~~~~~~~~~~~
+
+``make gate VARIANT=slc2`` runs ``dv/gate/gate.sh``, which builds the
+top-level testbench (``tb_top``) with the slice netlist in place of the RTL
+slices and runs the smoke test (``+test=smoke``) and one random test
+(``+test=random_mix``) with seed 11, or ``SEED``. The netlist is the routed
+slice (``6_final.v``) when the slice has been laid out, and otherwise the
+netlist that the layout flow synthesized (``1_2_yosys.v``). Another netlist
+can be named as the second argument of the script.
+
+- Verilator builds the bench as ``make test`` does, with
+  ``--x-initial unique`` and ``--x-assign unique``, and every run starts with
+  ``+verilator+rand+reset+2``, so every flop of the netlist starts from a
+  random value and only reset brings it to a known one.
+- The combinational cells are the ASAP7 models in the flow's
+  ``platforms/asap7/verilog/stdcell``. Their files also hold the sequential
+  primitives, which Verilator cannot read, so the script defines their
+  include guards. The flops come from the flow's ``dff.v`` and from
+  ``dv/gate/slc_gate_flops.v`` for ``DFFHQx4`` and ``DFFASRHQNx1``.
+- ``dv/gate/slc_gate_macros.sv`` models the nine RAM macros with the pins of
+  their Liberty views. A fakeram macro gives the word only in the cycle
+  after a read and X in every other cycle, and a fakeregfile macro writes
+  under its mask and gives the old word when a read meets a write to the
+  same address.
+- The netlist has no parameters, so the script adds the slice's three
+  parameters to it, with a check that stops the run when the instance asks
+  for another variant than the netlist was built for.
+- The bench's back doors into the slice RAMs (``tb_maint_tasks.svh``) name
+  RTL instances that the netlist does not have. The script builds from a
+  copy of that file without them, in which a back-door access stops the run.
+  The smoke and random tests do not use them.

@@ -1,4 +1,4 @@
-// Verilator models of the ASAP7 flops that the flow's own flop models leave out.
+// Models of the ASAP7 flops that the flow's own Verilator flop models leave out.
 module DFFHQx4_ASAP7_75t_R (Q, D, CLK);
   output reg Q;
   input D, CLK;

@@ -39,6 +39,7 @@ export MACRO_PLACE_HALO = 2 2
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY    = 0.60
 export PDN_TCL          = $(SLC_PNR_DIR)/pdn_block.tcl
+export POST_PDN_TCL     = $(SLC_PNR_DIR)/pdn_check.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(SLC_PNR_DIR)/corners.tcl

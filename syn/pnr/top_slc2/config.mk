@@ -37,6 +37,7 @@ export ADDER_MAP_FILE  :=
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY    = 0.60
 export PDN_TCL          = $(SLC_PNR_DIR)/pdn_top.tcl
+export POST_PDN_TCL     = $(SLC_PNR_DIR)/pdn_check.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(SLC_PNR_DIR)/corners.tcl
