@@ -459,3 +459,27 @@ can be named as the second argument of the script.
   RTL instances that the netlist does not have. The script builds from a
   copy of that file without them, in which a back-door access stops the run.
   The smoke and random tests do not use them.
+
+Layout results
+~~~~~~~~~~~~~~
+
+No block has been laid out to the end yet, because the slice RTL is being
+restructured for area, and a full slice run takes hours and about 18 GB.
+The figures below come from partial runs of the flow. Cell counts include
+the macros.
+
+==========================================  ============================================================
+Target                                      Result
+==========================================  ============================================================
+``make pnr VARIANT=slc2 PNR_BLOCKS=slice    synthesis: 77,478 cells, of which 216 macros (128
+PNR_STEP=floorplan``                        ``fakeram7_2048x39``, 36 ``fakeram_256x64``, 29
+                                            ``fakeregfile_32x46``, 14 ``fakeregfile_64x64``, 9
+                                            ``fakeregfile_128x64``), 472,818 um2 of which 467,581 um2
+                                            macros; floorplan: die 980 x 980 um for 50% utilization
+``make gate VARIANT=slc2``                  slc2 slice netlist from the layout flow's synthesis, seed
+                                            11: ``smoke`` passes in 1,618 cycles, ``random_mix``
+                                            passes in 6,558 cycles
+==========================================  ============================================================
+
+The standard cells of the slc2 slice take 10,946 um2 against 467,581 um2
+of macros, so the slice's size is set by its 128 data bank macros.
