@@ -483,3 +483,17 @@ PNR_STEP=floorplan``                        ``fakeram7_2048x39``, 36 ``fakeram_2
 
 The standard cells of the slc2 slice take 10,946 um2 against 467,581 um2
 of macros, so the slice's size is set by its 128 data bank macros.
+
+These have not been run:
+
+- The slc2 slice past macro placement, and the slc8 slice at all. The
+  macro placement of the slc2 slice had not finished after 80 minutes on
+  the shared machine, so there is no placed slice, no check of its power
+  grid and no abstract yet.
+- Either top level. Its configuration is written but has not been read by
+  a run. Without its slices the slc2 top level holds about 105,000 cells
+  (the slc2 synthesis result less two slices), and the slc8 one about
+  273,000, against the 60,000 cells that take 18 GB on ASAP7, so neither
+  fits this machine as it is.
+- The 200 ps port latency against a routed slice.
+- The gate-level run on a routed netlist, and on the slc8 slice.
