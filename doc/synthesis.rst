@@ -390,10 +390,13 @@ on every data port. Two things differ.
   latency of 200 ps, an estimate of the clock tree's insertion delay. The
   flops that drive and take a block's ports hang on the same depth of clock
   tree as the flops inside, and against the ideal port clock every input
-  would fail hold by the whole tree. In a trial on ``slc_mem`` with the
-  ports against ``clk``, clock tree synthesis gave up after 7,184 hold
-  buffers with a worst hold slack of -202 ps. The latency must be set again
-  from the slice's measured insertion delay once the slice is routed.
+  would fail hold by the whole tree. In a run of ``slc_mem`` through the
+  slc8 slice's settings (``syn/pnr.sh slc8 slice finish slc_mem`` with a
+  file list of the memory port) with the ports against ``clk``, the repair
+  after clock tree synthesis gave up after 7,184 hold buffers at a worst
+  hold slack of -202 ps. Against ``clk_io`` the same run needed 968 hold
+  buffers and found no setup violation. The latency must be set again from
+  the slice's measured insertion delay once the slice is routed.
 - The slice's ``rst_ni`` is timed like a data input, because in the top
   level it comes from the reset synchronizer's flop. The top level keeps the
   false path from its asynchronous ``rst_ni``.
