@@ -323,8 +323,8 @@ Layout
 The layout flow takes the design through the OpenROAD flow scripts on ASAP7
 at 600 MHz (1667 ps), with the slow corner (``WC``) and the fast corner
 (``BC``) timed together. The slice is laid out as a block of its own, full
-size, because it is the block that repeats and the largest one a 24 GB
-machine can route. The top level, with the ports, crossbar, memory ports,
+size, because it is the block that repeats and the only one that fits a
+24 GB machine. The top level, with the ports, crossbar, memory ports,
 partition tables and registers, is laid out around the slices, which it
 places as macros from the slice run's abstract.
 
@@ -337,10 +337,10 @@ slc2 slice     ``slc_slice`` with ``NUM_PORTS`` 2,   ``slice_slc2``     RAM macr
                ``SLICE_BITS`` 1, ``HAS_STAMP`` 0
 slc8 slice     ``slc_slice`` with ``NUM_PORTS`` 4,   ``slice_slc8``     RAM macros of one slice
                ``SLICE_BITS`` 3, ``HAS_STAMP`` 1
-slc2 top       ``slc_top_slc2``                      ``top_slc2``       2 slices and the port and memory
-                                                                        port RAMs
-slc8 top       ``slc_top_slc8``                      ``top_slc8``       8 slices and the port and memory
-                                                                        port RAMs
+slc2 top       ``slc_top_slc2``                      ``top_slc2``       2 slices and the RAM macros
+                                                                        outside them
+slc8 top       ``slc_top_slc8``                      ``top_slc8``       8 slices and the RAM macros
+                                                                        outside them
 =============  ====================================  =================  ================================
 
 The RTL never reads the variant define, so the slice takes its variant as
@@ -352,9 +352,9 @@ Flow
 
 ``syn/pnr.sh`` expands the block's file list as the synthesis script does
 and runs the flow up to the step asked for. Synthesis uses the slang front
-end and ``-noabc`` as in ``make synth``, but flat, because the placer and
-the abstract take a flat netlist. The steps after it are the stock ones
-with these settings:
+end and ``-noabc`` as in ``make synth``, but flat, so that it does not
+depend on the list of kept units, which changes with the slice RTL. The
+steps after it are the stock ones with these settings:
 
 - The core is sized for 50% utilization of cell and macro area, and the
   flow's macro placer places the RAM macros with a 2 um halo.
