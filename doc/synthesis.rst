@@ -478,7 +478,10 @@ Target                                      Result
 PNR_STEP=floorplan``                        ``fakeram7_2048x39``, 36 ``fakeram_256x64``, 29
                                             ``fakeregfile_32x46``, 14 ``fakeregfile_64x64``, 9
                                             ``fakeregfile_128x64``), 472,818 um2 of which 467,581 um2
-                                            macros; floorplan: die 980 x 980 um for 50% utilization
+                                            macros; floorplan: die 980 x 980 um for 50% utilization;
+                                            216 of 216 macros placed, ``VDD`` and ``VSS`` reach every
+                                            placed instance (``2_4_pdn_check.rpt``), with 1,001
+                                            M4 to M5 vias that did not fit (``PDN-0110``)
 ``make gate VARIANT=slc2``                  slc2 slice netlist from the layout flow's synthesis, seed
                                             11: ``smoke`` passes in 1,618 cycles, ``random_mix``
                                             passes in 6,558 cycles
@@ -489,10 +492,15 @@ of macros, so the slice's size is set by its 128 data bank macros.
 
 These have not been run:
 
-- The slc2 slice past macro placement, and the slc8 slice at all. The
-  macro placement of the slc2 slice had not finished after 80 minutes on
-  the shared machine, so there is no placed slice, no check of its power
-  grid and no abstract yet.
+- The slc2 slice past its power grid, and the slc8 slice at all, so there
+  is no placed or routed slice and no abstract yet. The macro placement of
+  the slc2 slice took 1 hour 42 minutes on the shared machine. Its first
+  power grid stopped at ``PDN-0179``, because rows cut at 2 um around the
+  macros left a 1.1 um sliver of rows between two stacked macros that no
+  stripe reached. With the rows cut at 3 um, the tap cell and power grid
+  steps passed on the same macro placement. They were run as the flow's
+  own steps on that placement, not by a new ``make pnr``, and the
+  synthesis behind it predates the ``clk_io`` constraint.
 - Either top level. Its configuration is written but has not been read by
   a run. Without its slices the slc2 top level holds about 105,000 cells
   (the slc2 synthesis result less two slices), and the slc8 one about

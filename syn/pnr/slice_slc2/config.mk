@@ -32,6 +32,10 @@ export ADDITIONAL_LEFS  = $(foreach macro,$(SLC_MACROS),$(FLOW_HOME)/platforms/a
 export ADDITIONAL_LIBS  = $(foreach macro,$(SLC_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
 export GDS_ALLOW_EMPTY  = fake.*
 export MACRO_PLACE_HALO = 2 2
+# Rows are cut 3 um around each macro, 1 um past its halo, so that no
+# sliver of rows is left between stacked macros where no M5 stripe lands.
+export MACRO_ROWS_HALO_X = 3
+export MACRO_ROWS_HALO_Y = 3
 
 # FLOORPLAN AND POWER
 # The slice is a block of the top level, so its grid stops at M5 with its
