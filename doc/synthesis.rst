@@ -357,7 +357,8 @@ depend on the list of kept units, which changes with the slice RTL. The
 steps after it are the stock ones with these settings:
 
 - The core is sized for 50% utilization of cell and macro area, and the
-  flow's macro placer places the RAM macros with a 2 um halo.
+  flow's macro placer places the RAM macros with a 2 um halo. Rows are cut
+  3 um around each macro.
 - The slice's power grid has M1 and M2 rails, M5 stripes at a 2.976 um
   pitch and a ring on M4 and M5, and its power pins are the M5 shapes. A
   macro grid straps the macros' M4 rails to the M5 stripes.
@@ -508,3 +509,8 @@ These have not been run:
   fits this machine as it is.
 - The 200 ps port latency against a routed slice.
 - The gate-level run on a routed netlist, and on the slc8 slice.
+- A finished run of any block, so ``syn/pnr_report.py`` and
+  ``syn/pnr/corners.tcl`` have only been tried on reports written by hand
+  and on the memory port after clock tree synthesis. The memory port run
+  above was stopped in its first detailed routing pass, at half of the
+  design with 1,435 violations, when the router passed 8 GB.
