@@ -82,6 +82,11 @@ module tb_memory
     return longint'(urange(mem_lat_min, mem_lat_max));
   endfunction
 
+  function automatic longint b_latency();
+    if (mem_b_lat_min < 0) return latency();
+    return longint'(urange(mem_b_lat_min, mem_b_lat_max));
+  endfunction
+
   function automatic int pick_error(int pct, la_t line, bit write);
     if (write && forced_wr_err.exists(line)) begin
       int resp = forced_wr_err[line];
@@ -209,7 +214,7 @@ module tb_memory
       stored = merge_bytes(mem_get(j.line), data, strb, poison);
       mem_store[j.line] = stored;
     end
-    j.ready_cycle = cycle + latency();
+    j.ready_cycle = cycle + b_latency();
     note_id(j.id);
     bresps[j.id].q.push_back(j);
   endfunction
@@ -261,7 +266,10 @@ module tb_memory
           r_current = null;
         end
       end
-      if (r_current == null) r_current = pick_ready(reads, mem_hold_r);
+      if (r_current == null) begin
+        r_current = pick_ready(reads, mem_hold_r);
+        if (r_current != null) mem_fills_started++;
+      end
       if (r_current != null && !(rvalid && !rready) && !chance(mem_valid_gap)) begin
         line_val_t value;
         int offset;

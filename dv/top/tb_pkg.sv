@@ -351,6 +351,8 @@ package tb_pkg;
   int mem_valid_gap = 0;
   int mem_lat_min = 20;
   int mem_lat_max = 40;
+  int mem_b_lat_min = -1;       // write response latency, -1 takes the read latency
+  int mem_b_lat_max = -1;
   int mem_rd_err_pct = 0;
   int mem_wr_err_pct = 0;
   bit mem_reorder = 1;
@@ -383,6 +385,7 @@ package tb_pkg;
   int mem_rd_busy[la_t];
   int mem_wr_busy[la_t];
   int mem_jobs;
+  longint mem_fills_started;
   longint last_progress;
 
   function automatic void txn_done(axi_txn t, bit aborted);
