@@ -141,6 +141,16 @@ package tb_model_pkg;
   int target_peak;
   longint full_list_parks;      // reads parked on an MSHR with four targets
 
+  // Commits of ops that had parked before, in trace order, for the replay order checks
+  class replay_rec;
+    line_op op;
+    longint cycle;
+    outcome_e outcome;
+  endclass
+
+  replay_rec replay_log[$];
+  bit replay_log_on;
+
   // PLRU
   // Heap-ordered tree, node 0 at the root and children 2n+1 (lower ways) and
   // 2n+2 (upper ways). A node bit of 1 sends the victim search to the upper half.
@@ -660,6 +670,13 @@ package tb_model_pkg;
     out = t.outcome;
     op = take_op(t, write, out == OUT_PARK);
     if (op == null) return;
+    if (replay_log_on && op.parked) begin
+      replay_rec r = new;
+      r.op = op;
+      r.cycle = cycle;
+      r.outcome = out;
+      replay_log.push_back(r);
+    end
     slice = int'(t.slice);
     set = set_of_line(op.line);
     if (slice != op.slice) tb_error($sformatf("line %09h committed in slice %0d, hash gives %0d", op.line, slice, op.slice));

@@ -41,6 +41,65 @@
     mem_hold_r = 1;
   endtask
 
+  // Let memory start `count` more held fills, back to back, then hold again
+  task automatic release_fills(int count);
+    longint target;
+    longint start;
+    target = mem_fills_started + count;
+    start = cycle;
+    mem_hold_r = 0;
+    while (mem_fills_started < target && cycle - start < 2000) @(posedge clk);
+    mem_hold_r = 1;
+  endtask
+
+  // Replay order of the parked misses of one set over a run of release rounds.
+  // Every release wakes every op that waits for an MSHR, so in each round the
+  // ops still parked must replay first in the order they parked, and a miss
+  // must never take an MSHR while an older parked miss of the group waits.
+  function automatic void check_replay_rounds(line_op group[$], longint rounds[$]);
+    longint first_park;
+    first_park = -1;
+    foreach (group[i]) if (first_park < 0 || group[i].park_seq < first_park) first_park = group[i].park_seq;
+    foreach (rounds[r]) begin
+      longint finish;
+      bit seen[longint];
+      line_op firsts[$];
+      string text;
+      finish = (r + 1 < rounds.size()) ? rounds[r + 1] : cycle;
+      foreach (replay_log[k]) begin
+        replay_rec rec = replay_log[k];
+        bit member;
+        member = 0;
+        foreach (group[i]) if (group[i] == rec.op) member = 1;
+        if (!member || rec.cycle < rounds[r] || rec.cycle >= finish || seen.exists(rec.op.park_seq)) continue;
+        seen[rec.op.park_seq] = 1;
+        firsts.push_back(rec.op);
+      end
+      text = "";
+      foreach (firsts[i]) text = {text, $sformatf(" %0d", firsts[i].park_seq - first_park)};
+      tb_note($sformatf("release round %0d at %0d: first replays by park order:%s", r, rounds[r], text));
+      for (int i = 1; i < firsts.size(); i++) begin
+        if (firsts[i].park_seq < firsts[i - 1].park_seq) begin
+          tb_error($sformatf("round %0d: parked miss of line %09h replayed ahead of the older woken miss of line %09h",
+                             r, firsts[i - 1].line, firsts[i].line));
+        end
+      end
+    end
+    foreach (replay_log[k]) begin
+      replay_rec rec = replay_log[k];
+      bit member;
+      member = 0;
+      foreach (group[i]) if (group[i] == rec.op) member = 1;
+      if (!member || rec.outcome != OUT_RD_MISS) continue;
+      foreach (group[i]) begin
+        if (group[i].park_seq < rec.op.park_seq && (!group[i].committed || group[i].commit_cycle > rec.cycle)) begin
+          tb_error($sformatf("parked miss of line %09h took an MSHR at %0d while the older parked miss of line %09h waited",
+                             rec.op.line, rec.cycle, group[i].line));
+        end
+      end
+    end
+  endfunction
+
   // Wait until the slice has parked nothing new for a while
   task automatic wait_parks_settle(int slice, int quiet = 300);
     int last;
@@ -306,6 +365,65 @@
       end
     end
     wait_quiet();
+
+    // RELEASE ROUNDS
+    // Eight more misses of one set park behind 24 held fills. Fills are then
+    // let through in rounds: three back to back, two back to back, and two
+    // started one and four cycles apart. The replay order is checked from the
+    // commit records of each round.
+    begin
+      axi_txn blocked[$];
+      axi_txn waiting[$];
+      line_op members[$];
+      longint rounds[$];
+      mem_hold_r = 1;
+      for (int i = 0; i < NMSHR; i++) begin
+        blocked.push_back(line_read(i % NPORTS, 20 + i % 8, make_line(slice, 600 + i, 13), 0));
+        submit(blocked[$]);
+      end
+      wait_mshrs(slice, NMSHR);
+      replay_log.delete();
+      replay_log_on = 1;
+      for (int i = 0; i < 8; i++) begin
+        waiting.push_back(line_read(i % NPORTS, 30 + i, make_line(slice, 62, 40 + i), 0));
+        submit(waiting[$]);
+        wait_cycles(urange(0, 6));
+      end
+      wait_parked(slice, 8);
+      wait_parks_settle(slice);
+      for (int round = 0; round < 4 * NMSHR; round++) begin
+        bit left;
+        left = 0;
+        foreach (waiting[i]) if (!waiting[i].ops[0].committed) left = 1;
+        if (!left) break;
+        rounds.push_back(cycle);
+        case (round % 4)
+          0: release_fills(3);
+          1: release_fills(2);
+          2: begin
+            release_fills(1);
+            wait_cycles(1);
+            release_fills(1);
+          end
+          default: begin
+            release_fills(1);
+            wait_cycles(4);
+            release_fills(1);
+          end
+        endcase
+        wait_cycles(400);
+      end
+      mem_hold_r = 0;
+      wait_all(blocked);
+      wait_all(waiting);
+      replay_log_on = 0;
+      foreach (waiting[i]) begin
+        if (!waiting[i].ops[0].parked) tb_error($sformatf("miss of line %09h did not park", waiting[i].ops[0].line));
+        else members.push_back(waiting[i].ops[0]);
+      end
+      check_replay_rounds(members, rounds);
+      wait_quiet();
+    end
 
     // FULL QUEUE
     // More misses than MSHRs and replay entries together; the rest wait at T0.
