@@ -387,6 +387,22 @@ which writes one log per test and seed to ``build/<variant>/seeds``.
      - tag CE and UE, data CE and UE, fill SLVERR and DECERR and write-back
        SLVERR each reach their counter and interrupt bit; the log keeps the
        first error and counts the rest; W1C clears; STATUS.INEXACT
+   * - ``top_flush_walker``
+     - slc8
+     - CLEAN_INV by partition of 480 dirty lines in one slice with memory B
+       after 1,400 to 1,600 cycles, so the flush outlasts eight epochs of
+       2^12, while partition 1 decays at 2^12 in that slice with misses and
+       hits: no late pass in any slice, WALK_STATUS.LATE and
+       IRQ_STATUS.WALK_LATE clear, partition 1 keeps stepping, every victim
+       checked, memory holds every flushed line
+   * - ``top_ue_dirty_victim``
+     - both
+     - a double-bit error planted in one word of a dirty line that a miss
+       evicts, and in another dirty line that a CLEAN range flush writes
+       back: memory sees WUSER poison on that word only and the image data
+       on the others, each is logged as a data UE with its set, way 0 and
+       line, ERR_COUNT3 and IRQ_STATUS.DATA_UE follow, and both lines read
+       back from memory give SLVERR with RUSER
 
 The reference stream test replays the example of Section 2.2 (Figure 1) of
 "A Comparison of Capacity Management Schemes for Shared CMP Caches". Lines A,
@@ -439,7 +455,12 @@ A test fails when its stimulus did not reach the limit it is about.
      - eight misses to one set park behind 24 held fills, with a write, a
        read and a full-line write parked behind two of them. Memory then
        lets one fill through every 200 cycles, and the eight must commit in
-       the order they parked. Then 24 held fills
+       the order they parked. Eight more misses of a set then park behind
+       24 held fills, which memory lets through in rounds 400 cycles apart
+       (three back to back, two back to back, two started one cycle apart,
+       two started four cycles apart). In every round the parked misses
+       must replay first in the order they parked, and no miss may take an
+       MSHR while an older parked miss waits. Then 24 held fills
        and 40 more misses: exactly 16 ops are parked at once and a read hit
        to the slice does not commit while they are
    * - ``top_stress_resp``
@@ -483,12 +504,15 @@ A test fails when its stimulus did not reach the limit it is about.
        held B waves and partition 1 switching between 2 and 4 ways; a CLEAN
        flush of every way at the end and every CPU line compared with memory
 
-The replay order check covers one set, with no new request competing for
-the MSHRs and one MSHR released at a time. Every release wakes every op that
-waits for an MSHR, so with releases close together an op woken early can
-replay ahead of an older op woken by the next release and take its MSHR. With
-all fills released at once, the slc2 run at seed 11 showed a younger miss of
-the set allocating first, which these rules allow. In ``top_stress_errq`` the ERR_COUNT values are
+The replay order is checked from the commit records. The model logs every
+commit of an op that had parked before, and the test compares the first
+replay of each parked miss in a release round with the order in which they
+parked. Every release wakes every op that waits for an MSHR, and no group op
+is in the pipeline when a round starts, so the oldest woken op must replay
+first (Tag pipeline, Replay queue). The MSHR rule is checked on every
+``OUT_RD_MISS`` of a replayed miss. Memory cannot release two MSHRs of one
+slice in exactly one cycle, because fills of one slice share a memory port,
+so the closest releases are back-to-back fills. In ``top_stress_errq`` the ERR_COUNT values are
 exact only while no slice drops an event, which the data notes rule out for
 bursts of this size, and LOST is exact either way.
 
@@ -556,7 +580,7 @@ Design review cases
      - ``top_hit_latency``
      -
    * - R1
-     - none yet
+     - ``top_flush_r1_victim``, ``top_flush_r1_around``
      - flush completion while a victim write-back is still pending: a
        CLEAN_INV flush by partition starts while a dirty line of that
        partition, just evicted by a miss, waits for its B response, which the
@@ -569,6 +593,54 @@ Design review cases
 L1, L4, L5, L6 and B4 need error injection inside the arrays or the walker,
 which the top level cannot reach through its ports. They are left to the unit
 tests and to the decay work.
+
+Corner cases
+------------
+
+The requirements name five corner cases. Each has a directed top-level test
+that fails when its stimulus did not reach the case, and the model checks
+every commit of the run as in any other test.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 22 48
+
+   * - Corner case
+     - Test
+     - What it checks
+   * - Mask shrink and flush by partition while that partition's fills are
+       in flight
+     - ``top_flush_shrink_inflight``
+     - fills of partition 1 held 300 to 400 cycles in memory when its mask
+       goes from 16'h00FF to 16'h000F and CLEAN_INV by partition starts:
+       marked fills install and are flushed, no line of the partition is
+       left, OCCUPANCY1 is 0, memory holds every acknowledged write, later
+       misses stay in the new mask
+   * - Walker starved by full-bandwidth traffic near stamp aliasing
+     - ``top_walker_starved``, ``top_flush_walker``, ``top_epoch_hold``
+     - hits from every port into one slice for nine epochs of 2^12 with
+       evicting misses of a decaying partition, and a flush that outlasts
+       eight epochs with write responses slowed: no late pass and every
+       victim, dead or PLRU, as the model chooses. With every B response
+       held, a pass does run late and the partition steps at most once
+       before the next pass starts
+   * - Read hitting a line whose dirty victim write-back is pending
+     - ``top_flush_wb_pending_read``, ``top_victim_reread``, ``top_ord_o1``
+     - the read is forwarded from the write-back buffer or parks until the
+       B response, with and without a flush running, and returns the data
+       of the last committed write; memory never sees a read of the line
+       while its write is outstanding
+   * - Uncorrectable error in a dirty victim, where poison must reach memory
+     - ``top_ue_dirty_victim``
+     - the write-back of the line, by a miss and by a CLEAN flush, carries
+       WUSER poison on the bad word and the image data elsewhere; the error
+       is logged and counted, and the line read back from memory is SLVERR
+       with RUSER
+   * - Exclusive pair whose line is evicted between its two halves
+     - ``top_excl_evict``
+     - the reservation survives the eviction and the exclusive write
+       returns EXOKAY; a plain write between the halves makes it fail with
+       OKAY and nothing written
 
 Measured targets
 ----------------
