@@ -391,10 +391,10 @@ which writes one log per test and seed to ``build/<variant>/seeds``.
      - slc8
      - CLEAN_INV by partition of 480 dirty lines in one slice with memory B
        after 1,400 to 1,600 cycles, so the flush outlasts eight epochs of
-       2^12, while partition 1 decays at 2^12 in that slice with misses and
-       hits: no late pass in any slice, WALK_STATUS.LATE and
-       IRQ_STATUS.WALK_LATE clear, partition 1 keeps stepping, every victim
-       checked, memory holds every flushed line
+       2^12, while partition 1 decays at 2^12 with misses and hits in that
+       slice and in another: no late pass in any slice, WALK_STATUS.LATE and
+       IRQ_STATUS.WALK_LATE clear, partition 1 keeps stepping, misses take
+       dead lines, every victim checked, memory holds every flushed line
    * - ``top_ue_dirty_victim``
      - both
      - a double-bit error planted in one word of a dirty line that a miss

@@ -6,11 +6,30 @@
   // WALKER AGAINST A LONG FLUSH
   // A CLEAN_INV of a partition whose lines are all dirty, with write responses
   // slow enough that the flush outlasts eight minimum epochs, while partition 1
-  // decays at 2^12 in the same slice and keeps missing and hitting there.
-  // Urgent walk steps go ahead of flush steps, so no pass may run late.
+  // decays at 2^12 and keeps missing and hitting in the flushed slice and in
+  // one other. Urgent walk steps go ahead of flush steps, so no pass may run late.
+  longint closure_wait_max;
+
+  task automatic decay_reader(la_t lines[$], bit timed);
+    workers++;
+    fork
+      begin
+        while (!closure_stop) begin
+          axi_txn t;
+          t = line_read(urange(0, NPORTS - 1), timed ? 40 : 41, lines[urange(0, lines.size() - 1)], 1);
+          run_txn(t);
+          if (timed && t.t_done - t.t_submit > closure_wait_max) closure_wait_max = t.t_done - t.t_submit;
+          wait_cycles(urange(100, 900));
+        end
+        workers--;
+      end
+    join_none
+  endtask
+
   task automatic test_flush_walker();
     la_t dirty[$];
     la_t decaying[$];
+    la_t remote[$];
     logic [31:0] walk_status;
     logic [31:0] irq_status;
     longint flush_start;
@@ -29,11 +48,13 @@
     slc_part_cfg(1, 16'hFF00, 12, 1);
     slc_commit();
 
-    // Partition 0 dirty in 240 sets, partition 1 clean and full in eight others
+    // Partition 0 dirty in 240 sets, partition 1 clean and full in eight others here and in slice 5
     for (int set = 0; set < 240; set++) set_lines(slice, 300 + set, 2, 9, dirty);
     for (int set = 0; set < 8; set++) set_lines(slice, 20 + set, 12, 60, decaying);
+    for (int set = 0; set < 8; set++) set_lines(5, 20 + set, 12, 60, remote);
     foreach (dirty[i]) submit(line_write(i % NPORTS, i % 4, dirty[i], 0));
     foreach (decaying[i]) if (i % 12 < 8) submit(line_read(i % NPORTS, 8, decaying[i], 1));
+    foreach (remote[i]) if (i % 12 < 8) submit(line_read(i % NPORTS, 9, remote[i], 1));
     wait_quiet();
     wait_armed(1, 12, armed);
     if (!armed) return;
@@ -46,16 +67,9 @@
     mem_b_lat_min = 1400;
     mem_b_lat_max = 1600;
     closure_stop = 0;
-    workers++;
-    fork
-      begin
-        while (!closure_stop) begin
-          run_txn(line_read(urange(0, NPORTS - 1), 40, decaying[urange(0, decaying.size() - 1)], 1));
-          wait_cycles(urange(100, 900));
-        end
-        workers--;
-      end
-    join_none
+    closure_wait_max = 0;
+    decay_reader(decaying, 1);
+    decay_reader(remote, 0);
 
     steps_before = epoch_steps[1];
     victims_before = dead_victims + live_victims;
@@ -71,9 +85,9 @@
 
     slc_walk_status(walk_status);
     slc_irq_status(irq_status);
-    tb_note($sformatf("flush of %0d dirty lines took %0d cycles, partition 1 stepped %0d times, %0d victims (%0d dead), longest pass %0d cycles in slice %0d",
+    tb_note($sformatf("flush of %0d dirty lines took %0d cycles, partition 1 stepped %0d times, %0d victims (%0d dead), longest pass %0d cycles in slice %0d, longest read of slice %0d %0d cycles",
                       dirty.size(), flush_cycles, epoch_steps[1] - steps_before, dead_victims + live_victims - victims_before,
-                      dead_victims - dead_before, pass_longest[slice], slice));
+                      dead_victims - dead_before, pass_longest[slice], slice, slice, closure_wait_max));
     if (flush_cycles <= 8 * 4096) tb_error($sformatf("flush took only %0d cycles, the test needs more than %0d", flush_cycles, 8 * 4096));
     if (walk_status[7:0] != 0) tb_error($sformatf("WALK_STATUS.LATE reads %02h during a long flush", walk_status[7:0]));
     if (irq_status[IRQ_WALK_LATE]) tb_error("IRQ_STATUS.WALK_LATE set during a long flush");
@@ -83,7 +97,7 @@
     if (epoch_steps[1] - steps_before < flush_cycles / 4096 - 1) begin
       tb_error($sformatf("partition 1 stepped %0d times in %0d cycles at epoch 2^12", epoch_steps[1] - steps_before, flush_cycles));
     end
-    if (dead_victims + live_victims == victims_before) tb_error("no miss of partition 1 evicted during the flush");
+    if (dead_victims == dead_before) tb_error("no miss of partition 1 took a dead line during the flush");
     if (model_lines_of(0) != 0) tb_error($sformatf("%0d lines of partition 0 left after CLEAN_INV", model_lines_of(0)));
     foreach (dirty[i]) begin
       string why;
