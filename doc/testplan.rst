@@ -455,10 +455,10 @@ A test fails when its stimulus did not reach the limit it is about.
      - eight misses to one set park behind 24 held fills, with a write, a
        read and a full-line write parked behind two of them. Memory then
        lets one fill through every 200 cycles, and the eight must commit in
-       the order they parked. Eight more misses of a set then park behind
+       the order they parked. Twelve more misses of a set then park behind
        24 held fills, which memory lets through in rounds 400 cycles apart
-       (three back to back, two back to back, two started one cycle apart,
-       two started four cycles apart). In every round the parked misses
+       (three back to back, two started one cycle apart, two started four
+       cycles apart, six back to back). In every round the parked misses
        must replay first in the order they parked, and no miss may take an
        MSHR while an older parked miss waits. Then 24 held fills
        and 40 more misses: exactly 16 ops are parked at once and a read hit

@@ -367,10 +367,10 @@
     wait_quiet();
 
     // RELEASE ROUNDS
-    // Eight more misses of one set park behind 24 held fills. Fills are then
-    // let through in rounds: three back to back, two back to back, and two
-    // started one and four cycles apart. The replay order is checked from the
-    // commit records of each round.
+    // Twelve more misses of one set park behind 24 held fills. Fills are then
+    // let through in rounds: three back to back, two started one cycle apart,
+    // two started four cycles apart, then six back to back. The replay order
+    // is checked from the commit records of each round.
     begin
       axi_txn blocked[$];
       axi_txn waiting[$];
@@ -384,12 +384,12 @@
       wait_mshrs(slice, NMSHR);
       replay_log.delete();
       replay_log_on = 1;
-      for (int i = 0; i < 8; i++) begin
+      for (int i = 0; i < 12; i++) begin
         waiting.push_back(line_read(i % NPORTS, 30 + i, make_line(slice, 62, 40 + i), 0));
         submit(waiting[$]);
         wait_cycles(urange(0, 6));
       end
-      wait_parked(slice, 8);
+      wait_parked(slice, 12);
       wait_parks_settle(slice);
       for (int round = 0; round < 4 * NMSHR; round++) begin
         bit left;
@@ -399,17 +399,17 @@
         rounds.push_back(cycle);
         case (round % 4)
           0: release_fills(3);
-          1: release_fills(2);
-          2: begin
+          1: begin
             release_fills(1);
             wait_cycles(1);
             release_fills(1);
           end
-          default: begin
+          2: begin
             release_fills(1);
             wait_cycles(4);
             release_fills(1);
           end
+          default: release_fills(6);
         endcase
         wait_cycles(400);
       end
