@@ -68,7 +68,7 @@ module slc_port_bresp
   logic [BurstW-1:0]               ack_burst;
   logic                            b_fire;
 
-  // Emitted ops are counted one cycle late to keep the AW split off the table.
+  // Emitted ops are counted one cycle late to keep the split off the table.
   // Their acks come back through the crossbar several cycles later.
   logic                            emit_q;
   logic [BurstW-1:0]               emit_burst_q;

@@ -53,7 +53,19 @@ module slc_port_wr
   localparam int unsigned RamW = WORDS_PER_BEAT + BEAT_STRB_W + BEAT_W;
   localparam int unsigned Halves = BEAT_W / DATA_W;
   localparam int unsigned BusOffW = $clog2(StrbW);
-  localparam int unsigned Sizes = 2 ** AXSIZE_W;
+
+  // burst as it enters the split, decoded in the AW cycle
+  typedef struct packed {
+    logic [PA_W-1:0]      addr;
+    logic [AXLEN_W:0]     remaining;
+    logic [AXSIZE_W-1:0]  size;
+    axi_burst_e           burst;
+    logic [11:0]          wrap;
+    logic [S_ID_W-1:0]    id;
+    logic [PART_W-1:0]    part;
+    hint_e                hint;
+    logic                 excl;
+  } cursor_t;
 
   // line op waiting for its W data
   typedef struct packed {
@@ -82,38 +94,56 @@ module slc_port_wr
     logic [S_ID_W-1:0]    id;
   } sop_t;
 
+  // AW REGISTER SLICE
+  // The AW inputs carry 30% of the period as input delay, too little for the split behind
+  // them. The burst is decoded on the way in and split from the slice output.
+  cursor_t               aw_in;
+  cursor_t               aw;
+  logic                  aw_in_ready;
+  logic                  aw_valid;
+  logic                  aw_pop;
+
+  always_comb begin
+    aw_in.addr      = awaddr_i;
+    aw_in.remaining = {1'b0, awlen_i} + 1'b1;
+    aw_in.size      = awsize_i;
+    aw_in.burst     = axi_burst_e'(awburst_i);
+    aw_in.wrap      = slc_port_wrap_mask(awlen_i, awsize_i);
+    aw_in.id        = awid_i;
+    aw_in.part      = awuser_i[PART_W-1:0];
+    aw_in.hint      = slc_port_hint(awuser_i[5:4]);
+    aw_in.excl      = slc_port_excl_ok(awlock_i, awaddr_i[11:0], awlen_i, awsize_i, awburst_i);
+  end
+
+  assign awready_o = enable_i && aw_in_ready;
+
+  slc_port_reg_slice #(
+    .T (cursor_t)
+  ) u_aw (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (awvalid_i && enable_i),
+    .in_ready_o  (aw_in_ready),
+    .in_data_i   (aw_in),
+    .out_valid_o (aw_valid),
+    .out_ready_i (aw_pop),
+    .out_data_o  (aw)
+  );
+
   // BURST CURSOR
   logic                  cur_valid_q;
-  logic [PA_W-1:0]       cur_addr_q;
-  logic [AXLEN_W:0]      cur_remaining_q;
-  logic [AXSIZE_W-1:0]   cur_size_q;
-  axi_burst_e            cur_burst_q;
-  logic [11:0]           cur_wrap_q;
-  logic [S_ID_W-1:0]     cur_id_q;
-  logic [PART_W-1:0]     cur_part_q;
-  hint_e                 cur_hint_q;
-  logic                  cur_excl_q;
+  cursor_t               cur_q;
   logic [BurstW-1:0]     cur_index_q;
 
-  logic                  aw_fire;
+  logic                  aw_start;
   logic                  emit;
   logic                  burst_ready;
   logic [BurstW-1:0]     burst_index;
-  logic [PA_W-1:0]       split_addr;
-  logic [AXLEN_W:0]      split_remaining;
-  logic [AXSIZE_W-1:0]   split_size;
-  axi_burst_e            split_burst;
-  logic [11:0]           split_wrap;
-  logic [S_ID_W-1:0]     split_id;
-  logic [PART_W-1:0]     split_part;
-  hint_e                 split_hint;
-  logic                  split_excl;
+  cursor_t               split;
   logic [BurstW-1:0]     split_index;
   line_addr_t            op_line;
   logic [6:0]            op_count;
   logic                  op_last;
-  logic                  split_last;
-  logic [AXLEN_W:0]      split_next_remaining;
   logic [PA_W-1:0]       next_addr;
   logic [AXLEN_W:0]      next_remaining;
   logic [BEATS-1:0]      unused_beat_mask;
@@ -129,118 +159,31 @@ module slc_port_wr
   logic                  wop_done;
   logic                  send_start;
 
-  assign awready_o = enable_i && !cur_valid_q && wop_ready && burst_ready;
-  assign aw_fire   = awvalid_i && awready_o;
-  assign emit      = cur_valid_q ? wop_ready : aw_fire;
+  assign aw_pop   = enable_i && !cur_valid_q && wop_ready && burst_ready;
+  assign aw_start = aw_valid && aw_pop;
+  assign emit     = cur_valid_q ? wop_ready : aw_start;
 
-  always_comb begin
-    if (cur_valid_q) begin
-      split_addr      = cur_addr_q;
-      split_remaining = cur_remaining_q;
-      split_size      = cur_size_q;
-      split_burst     = cur_burst_q;
-      split_wrap      = cur_wrap_q;
-      split_id        = cur_id_q;
-      split_part      = cur_part_q;
-      split_hint      = cur_hint_q;
-      split_excl      = cur_excl_q;
-      split_index     = cur_index_q;
-    end else begin
-      split_addr      = awaddr_i;
-      split_remaining = {1'b0, awlen_i} + 1'b1;
-      split_size      = awsize_i;
-      split_burst     = axi_burst_e'(awburst_i);
-      split_wrap      = slc_port_wrap_mask(awlen_i, awsize_i);
-      split_id        = awid_i;
-      split_part      = awuser_i[PART_W-1:0];
-      split_hint      = slc_port_hint(awuser_i[5:4]);
-      split_excl      = slc_port_excl_ok(awlock_i, awaddr_i[11:0], awlen_i, awsize_i, awburst_i);
-      split_index     = burst_index;
-    end
-  end
+  assign split       = cur_valid_q ? cur_q : aw;
+  assign split_index = cur_valid_q ? cur_index_q : burst_index;
 
   // Write ops never wrap inside a line, so each op is assembled in address order.
   slc_port_split #(
     .SPLIT_WRAP (1'b1)
   ) u_split (
-    .addr_i           (split_addr),
-    .remaining_i      (split_remaining),
-    .size_i           (split_size),
-    .burst_i          (split_burst),
-    .wrap_mask_i      (split_wrap),
+    .addr_i           (split.addr),
+    .remaining_i      (split.remaining),
+    .size_i           (split.size),
+    .burst_i          (split.burst),
+    .wrap_mask_i      (split.wrap),
     .line_o           (op_line),
     .beat_mask_o      (unused_beat_mask),
     .crit_beat_o      (unused_crit_beat),
     .count_o          (op_count),
-    .last_o           (split_last),
+    .last_o           (op_last),
     .walk_mask_o      (unused_walk_mask),
     .next_addr_o      (next_addr),
-    .next_remaining_o (split_next_remaining)
+    .next_remaining_o (next_remaining)
   );
-
-  // FIRST OP OF A BURST
-  // The op cut in the AW handshake cycle gets its rest and last flag from the AW fields with a
-  // single add per AxSIZE, and awsize_i only picks the result. The AW inputs arrive late in the
-  // cycle, and the general split would put the size decode, a compare, the count mux and a
-  // subtract behind them.
-  logic [Sizes-1:0][AXLEN_W:0] size_rest;
-  logic [Sizes-1:0]            size_last;
-  logic [Sizes-1:0]            size_small_wrap;
-  logic [5:0]                  aw_index;       // transfer slot of the address in its line
-  logic [AXLEN_W-1:0]          aw_above;       // slot count bits above the index
-  logic [AXLEN_W-1:0]          wrap_rest;
-  logic [AXLEN_W:0]            first_remaining;
-  logic                        first_last;
-
-  for (genvar size = 0; size < Sizes; size++) begin : g_first
-    if (size < 6) begin : g_in_line
-      localparam int unsigned IndexW = 6 - size;  // log2 of the transfers in a line
-
-      logic [AXLEN_W+1:0] line_rest;              // negative when the burst ends in this line
-
-      // AxLEN + 1 + index - 2^IndexW
-      assign line_rest = {2'b0, awlen_i} + {{(AXLEN_W + 2 - IndexW){1'b1}}, awaddr_i[5:size]} +
-                         1'b1;
-
-      assign size_rest[size]       = line_rest[AXLEN_W:0];
-      assign size_last[size]       = line_rest[AXLEN_W+1] || line_rest == '0;
-      assign size_small_wrap[size] = slc_port_wrap_mask(awlen_i, AXSIZE_W'(size)) < 12'd64;
-    end else if (size == 6) begin : g_line
-      // One transfer per line, so a small WRAP op gives the same rest
-      assign size_rest[size]       = {1'b0, awlen_i};
-      assign size_last[size]       = awlen_i == '0;
-      assign size_small_wrap[size] = 1'b0;
-    end else begin : g_wide
-      // Wider than a line, the split gives an empty op and leaves the whole burst
-      assign size_rest[size]       = {1'b0, awlen_i} + 1'b1;
-      assign size_last[size]       = 1'b0;
-      assign size_small_wrap[size] = 1'b0;
-    end
-  end
-
-  // A small WRAP op runs to the container end and leaves the slots below the start
-  assign aw_index  = awaddr_i[5:0] >> awsize_i;
-  assign aw_above  = {AXLEN_W{1'b1}} << (AXSIZE_W'(6) - awsize_i);
-  assign wrap_rest = awlen_i & (aw_above | AXLEN_W'(aw_index));
-
-  always_comb begin
-    if (awburst_i == BURST_FIXED) begin
-      first_remaining = {1'b0, awlen_i};
-      first_last      = awlen_i == '0;
-    end else if (awburst_i == BURST_WRAP && size_small_wrap[awsize_i]) begin
-      first_remaining = {1'b0, wrap_rest};
-      first_last      = wrap_rest == '0;
-    end else if (size_last[awsize_i]) begin
-      first_remaining = '0;
-      first_last      = 1'b1;
-    end else begin
-      first_remaining = size_rest[awsize_i];
-      first_last      = 1'b0;
-    end
-  end
-
-  assign op_last        = cur_valid_q ? split_last : first_last;
-  assign next_remaining = cur_valid_q ? split_next_remaining : first_remaining;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -252,15 +195,9 @@ module slc_port_wr
 
   always_ff @(posedge clk_i) begin
     if (emit) begin
-      cur_addr_q      <= next_addr;
-      cur_remaining_q <= next_remaining;
-      cur_size_q      <= split_size;
-      cur_burst_q     <= split_burst;
-      cur_wrap_q      <= split_wrap;
-      cur_id_q        <= split_id;
-      cur_part_q      <= split_part;
-      cur_hint_q      <= split_hint;
-      cur_excl_q      <= split_excl;
+      cur_q           <= split;
+      cur_q.addr      <= next_addr;
+      cur_q.remaining <= next_remaining;
       cur_index_q     <= split_index;
     end
   end
@@ -268,15 +205,15 @@ module slc_port_wr
   always_comb begin
     wop.line       = op_line;
     wop.slice      = slice_hash(op_line, SLICE_BITS);
-    wop.offset     = split_addr[5:0];
-    wop.size       = split_size;
+    wop.offset     = split.addr[5:0];
+    wop.size       = split.size;
     wop.count      = op_count;
     wop.burst_last = op_last;
     wop.burst      = split_index;
-    wop.part       = split_part;
-    wop.hint       = split_hint;
-    wop.excl       = split_excl;
-    wop.id         = split_id;
+    wop.part       = split.part;
+    wop.hint       = split.hint;
+    wop.excl       = split.excl;
+    wop.id         = split.id;
   end
 
   slc_fifo #(
@@ -532,9 +469,9 @@ module slc_port_wr
     .rst_ni         (rst_ni),
     .burst_ready_o  (burst_ready),
     .burst_index_o  (burst_index),
-    .burst_alloc_i  (aw_fire),
-    .burst_id_i     (awid_i),
-    .burst_excl_i   (split_excl),
+    .burst_alloc_i  (aw_start),
+    .burst_id_i     (aw.id),
+    .burst_excl_i   (aw.excl),
     .op_emit_i      (emit),
     .op_burst_i     (split_index),
     .op_last_i      (op_last),
@@ -555,9 +492,7 @@ module slc_port_wr
   `SLC_ASSERT(wstrb_in_lanes_a, w_fire |-> (wstrb_i & ~lanes) == '0)
   `SLC_ASSERT(sop_no_overflow_a, wop_done |-> sop_ready)
   `SLC_ASSERT(line_count_a, lines_used_q <= LinesCountW'(LINES))
-  `SLC_ASSERT(excl_single_op_a, emit && split_excl |-> op_last)
-  `SLC_ASSERT(first_op_split_a, aw_fire |-> first_last == split_last &&
-                                            first_remaining == split_next_remaining)
+  `SLC_ASSERT(excl_single_op_a, emit && split.excl |-> op_last)
   `SLC_ASSERT(send_beats_consecutive_a,
               send_taken && !send_last_q |=> wr_valid_o && wr_o.last)
 

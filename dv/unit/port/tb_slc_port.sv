@@ -512,9 +512,13 @@ module tb_slc_port;
   longint rsp_cycle;
   bit     first_r_seen;
   longint r_beats_window;
+  longint aw_window;
   longint window_start;
   longint window_end;
   int     latency_worst;
+  longint aw_cycle;
+  bit     first_wr_seen;
+  int     wr_latency_worst;
 
   task automatic check_rd_req(rd_req_t req, logic [SLICE_W-1:0] slice);
     op_c op;
@@ -735,6 +739,8 @@ module tb_slc_port;
         foreach (ops[index]) wr_ops.push_back(ops[index]);
         b_expect[burst.id].push_back(burst);
         aw_hold = 0;
+        if (cycle >= window_start && cycle < window_end) aw_window++;
+        aw_cycle = cycle;
       end
       if (!(awvalid && !awready)) begin
         if (aw_queue.size() > 0 && !aw_hold && ($urandom % 100) < aw_pct) begin
@@ -852,6 +858,10 @@ module tb_slc_port;
           wr_first = wr;
           wr_open  = 1;
           wr_seen  = '0;
+          if (mode == "latency" && !first_wr_seen) begin
+            first_wr_seen = 1;
+            if (int'(cycle - aw_cycle) > wr_latency_worst) wr_latency_worst = int'(cycle - aw_cycle);
+          end
         end else if (wr.hdr != wr_first.hdr) begin
           fail("write header changed inside an op");
         end
@@ -976,9 +986,11 @@ module tb_slc_port;
     cycle  = 0;
     burst_count = 0;
     latency_worst = 0;
+    wr_latency_worst = 0;
     window_start = 0;
     window_end = 0;
     r_beats_window = 0;
+    aw_window = 0;
     rready_pct = 70; bready_pct = 70; req_ready_pct = 70; wr_ready_pct = 70;
     ar_pct = 60; aw_pct = 60; w_pct = 70; max_delay = 40;
     if ($value$plusargs("ready=%d", rready_pct)) begin
@@ -988,6 +1000,8 @@ module tb_slc_port;
       rready_pct = 100; bready_pct = 100; req_ready_pct = 100; wr_ready_pct = 100;
       ar_pct = 100; aw_pct = 100; w_pct = 100; max_delay = 10;
     end
+    // acks in order and at once, so the burst table does not limit the AW rate
+    if (mode == "aw_rate") max_delay = 0;
     arvalid = 0; awvalid = 0; wvalid = 0; rready = 0; bready = 0;
     rd_req_ready = 0; wr_ready = 0; rsp_valid = 0; ack_valid = 0;
     rsp = '0; ack = '0;
@@ -1019,6 +1033,21 @@ module tb_slc_port;
         make_transfers(burst);
         queue_read(burst);
       end
+    end else if (mode == "aw_rate") begin
+      for (int index = 0; index < bursts; index++) begin
+        burst_c burst;
+        burst = new;
+        burst.write   = 1;
+        burst.index   = burst_count++;
+        burst.id      = index % 8;
+        burst.user    = 0;
+        burst.address = WriteBase + longint'(index) * BusBytes;
+        burst.size    = MaxSize;
+        burst.len     = 0;
+        burst.burst   = 1;
+        make_transfers(burst);
+        queue_write(burst);
+      end
     end
 
     // reset, then a disabled stretch with requests already waiting
@@ -1045,6 +1074,25 @@ module tb_slc_port;
         wait (reads_left == 0);
         repeat (5) @(posedge clk);
       end
+
+      // single-line writes with their W beats offered before AW
+      for (int index = 0; index < 8; index++) begin
+        burst_c burst;
+        burst = new;
+        burst.write   = 1;
+        burst.index   = burst_count++;
+        burst.id      = index % 4;
+        burst.user    = 0;
+        burst.address = WriteBase + longint'($urandom % 4096) * 64;
+        burst.size    = MaxSize;
+        burst.len     = 64 / BusBytes - 1;
+        burst.burst   = 1;
+        make_transfers(burst);
+        first_wr_seen = 0;
+        queue_write(burst);
+        wait (writes_left == 0);
+        repeat (5) @(posedge clk);
+      end
     end
 
     // reset in mid-traffic, then a second run that starts in the first cycle out of reset
@@ -1063,7 +1111,7 @@ module tb_slc_port;
       rst_n <= 1'b1;
     end
 
-    if (mode == "bw") begin
+    if (mode == "bw" || mode == "aw_rate") begin
       window_start = 200;
       window_end   = 200 + 2000;
     end
@@ -1086,12 +1134,19 @@ module tb_slc_port;
       $display("latency: worst AR to first R %0d cycles with %0d cycles in the crossbar model",
                latency_worst, max_delay);
       if (latency_worst > 16) fail("read-hit latency over 16 cycles");
+      $display("latency: worst AW to the first beat of its write op %0d cycles", wr_latency_worst);
     end
     if (mode == "bw") begin
       real rate;
       rate = real'(r_beats_window) / real'(window_end - window_start);
       $display("bandwidth: %0.3f R beats per cycle (%0.1f B per cycle)", rate, rate * BusBytes);
       if (rate < 0.9) fail("read bandwidth below 90% of the port");
+    end
+    if (mode == "aw_rate") begin
+      real rate;
+      rate = real'(aw_window) / real'(window_end - window_start);
+      $display("write bursts: %0.3f AW handshakes per cycle", rate);
+      if (rate < 0.99) fail("AW handshakes below one per cycle with single-transfer writes");
     end
     $display("cycles %0d, bursts %0d, errors %0d", cycle, burst_count, errors);
     if (errors == 0) $display("RESULT: PASS");
