@@ -24,6 +24,8 @@ puts R and B back into AXI order. One RTL serves both variants through
      - AW cursor, W assembly into the line buffer, line op send
    * - ``slc_port_bresp``
      - write burst table, write slots, B channel
+   * - ``slc_port_reg_slice``
+     - two-entry register slice on AW
    * - ``slc_port_pkg``
      - WRAP container, hint and exclusive decoding
 
@@ -42,9 +44,12 @@ puts R and B back into AXI order. One RTL serves both variants through
    * - Write line buffer (1R1W RAM, 2 x 292 bits per line)
      - 8 lines
      - first W beat of the op, last beat of the op taken by the crossbar
+   * - AW register slice
+     - 2 bursts
+     - AW handshake, split of the first op
    * - Write burst table
      - 16 bursts
-     - AW handshake, B handshake
+     - split of the first op, B handshake
    * - R output queue
      - 4 beats
      -
@@ -52,9 +57,11 @@ puts R and B back into AXI order. One RTL serves both variants through
 Burst split
 -----------
 
-An AR or AW is accepted only when the cursor of its path is empty, and the
-first line op is cut from the channel in the handshake cycle. Later ops of the
-burst come from the cursor, one per cycle. We cut ops as follows:
+An AR is accepted only when the read cursor is empty, and the first line op is
+cut from the channel in the handshake cycle. An AW goes into a register slice
+first, and its first op is cut from the slice output once the write cursor is
+empty. Later ops of a burst come from the cursor, one per cycle. We cut ops as
+follows:
 
 - INCR: one op per line, in address order. The first transfer may be
   unaligned.
@@ -104,12 +111,16 @@ therefore also leaves with SLVERR, and RUSER zero.
 Writes
 ------
 
+The AW channel has a full register slice at the port. The AW inputs carry 30%
+of the period as input delay, which leaves too little of the cycle for the
+split behind them. The register slice has two entries, so AWREADY comes from
+a flop and back-to-back AW transfers still go through at one per cycle. The
+burst length, wrap container, hint and exclusive check are decoded in front of
+it, and the write split works only from flops. The register slice costs one
+cycle from AW to the first write op. Writes have no latency target.
+
 WREADY stays low until the AW of the burst has been split, so W data may come
-before, with or after its address. The first op of a write burst takes its
-last flag and the transfers left for the cursor from a separate path. It
-computes both with one add per AxSIZE and selects by AWSIZE at the end,
-because the AW inputs arrive late in the cycle and the general split would
-put the size decode, a compare, the count mux and a subtract behind them. W beats are merged into a 32 B staging
+before, with or after its address. W beats are merged into a 32 B staging
 register and written to the line buffer when the op moves on to its other
 beat or ends. Each 64-bit word is marked poisoned when a transfer writes any
 byte of it with its WUSER bit set. An op enters the send queue only with all
@@ -121,7 +132,7 @@ read again, so the RAM output is the send register.
 
 B is returned for the oldest burst in the table once it has emitted all its
 ops and every op has been acked. The table counts an emitted op one cycle
-after the split, to keep the AW decode off the table update. No ack can
+after the split, to keep the split off the table update. No ack can
 arrive that early. This is AW order across all IDs, which is
 stricter than AXI needs. BRESP is the worst ack code of the burst, with the
 order DECERR, SLVERR, OKAY, EXOKAY. An exclusive burst starts at EXOKAY, so one
@@ -152,7 +163,10 @@ Latency and throughput
    * - Response beat to R beat through the buffer
      - 2 or more
    * - AW handshake to WREADY for that burst
-     - 1
+     - 2
+   * - AW handshake to the first beat of its op on ``wr_valid_o``, aligned
+       64 B write with its W beats waiting and the crossbar ready
+     - 5 in slc8 and 7 in slc2, of which 1 is the AW register slice
 
 R runs at one beat per cycle when data is buffered, across op and ID
 boundaries. The split runs at one op per cycle, so 64 B bursts on a 256-bit
@@ -163,6 +177,8 @@ Reset and enable
 ----------------
 
 AWREADY, WREADY and ARREADY are low in reset and while ``enable_i`` is low.
+AWREADY is gated by ``enable_i`` in front of the register slice, so no AW is
+taken into the slice while the slices initialize.
 Every control register is reset. The RAMs and payload registers are not.
 
 Checks
@@ -172,10 +188,12 @@ The port asserts that the master holds every valid and payload until ready,
 that bursts are legal (size up to the bus width, WRAP length 2, 4, 8 or 16
 with an aligned address, FIXED length up to 16, INCR inside 4 KB), that WLAST
 matches the burst length and that no strobe lies outside the transfer's lanes.
-On its own side it asserts stable R, B and crossbar outputs, that responses and
-acks name a busy slot of this port, that no response beat comes twice or
+On its own side it asserts stable R, B and crossbar outputs, that responses
+and acks name a busy slot of this port, that no response beat comes twice or
 outside the op's mask, that ``last`` marks the final beat of the mask, and that
-the slot counters match the busy slots.
+the slot counters match the busy slots. The AW register slice asserts a stable
+output while it is held, and that its second entry fills only behind a held
+output and moves to the output in the next cycle.
 
 Unit testbench
 --------------
@@ -213,13 +231,19 @@ in the testbench. Results at seed 11:
      - pass
      - pass
    * - ``port_latency``
-     - single WRAP reads, crossbar and slice modeled as 10 cycles
-     - 13 cycles AR to R
-     - 13 cycles AR to R
+     - single WRAP reads, crossbar and slice modeled as 10 cycles, then
+       single aligned 64 B writes with W ahead of AW
+     - 13 cycles AR to R, 5 cycles AW to the write op
+     - 13 cycles AR to R, 7 cycles AW to the write op
    * - ``port_bandwidth``
      - aligned 64 B reads, no backpressure
      - 1.00 R beat per cycle
      - 1.00 R beat per cycle
+   * - ``port_aw_rate``
+     - single-transfer writes back to back, acks after one cycle
+     - 1.00 AW per cycle
+     - 1.00 AW per cycle
 
 The bandwidth test has an ideal crossbar, so it shows only that the port
-itself does not limit the read-hit target.
+itself does not limit the read-hit target. The AW rate test shows that the AW
+register slice takes a transfer in every cycle.
