@@ -84,6 +84,33 @@ on the request side, holds a credit:
 Order is kept per (port, slice) on every channel. Nothing is ordered across
 slices.
 
+Head-of-line blocking
+~~~~~~~~~~~~~~~~~~~~~
+
+A port offers only the head of its issue queue, one read request per cycle.
+When the head loses the arbiter of its slice, the requests behind it wait as
+well. The port splits at most one line op per cycle, so a lost cycle is never
+made up. Streams of one-beat ops feel this most. In the slc8 offset sweep
+(64 B reads that start 32 B into a line, so two one-beat ops per read) we
+measured the crossbar alone with ideal slices:
+
+=================================  ===============
+Per port and cycle                 slc8, seed 11
+=================================  ===============
+request taken                      0.890 to 0.893
+head lost its slice arbiter        0.107 to 0.110
+head waiting for a credit          0
+issue queue empty                  0
+=================================  ===============
+
+The four ports then move 114.1 B per cycle, which is the whole shortfall of
+the whole design in the same pattern (114.3 B per cycle against 115). A
+deeper issue queue in the port does not help, because the crossbar still
+takes at most one request of a port per cycle. To make up lost cycles, the
+crossbar would have to take two requests of one port in a cycle, to two
+different slices, for example from a short per-port queue behind the port
+interface.
+
 Reset
 ~~~~~
 
@@ -200,6 +227,9 @@ Verification notes
 - The unit testbenches (``xbar_random`` and ``mem_random``) run in both
   variants with random traffic, random backpressure and a reset in
   mid-traffic.
+- ``xbar_sweep`` (slc8) replays the requests of the offset sweep into the
+  crossbar with ideal slices and reports the table above. It checks no
+  figure against a target.
 - The crossbar test checks delivery exactly once and in order per
   (port, slice), the write lock, slice FIFO occupancy against the credits,
   the credit latency above, the fairness bounds, and that every port takes a
