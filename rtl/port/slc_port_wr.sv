@@ -95,8 +95,8 @@ module slc_port_wr
   } sop_t;
 
   // AW REGISTER SLICE
-  // The AW inputs carry 30% of the period as input delay, too little for the split behind
-  // them. The burst is decoded on the way in and split from the slice output.
+  // The AW inputs arrive with 30% of the period gone, which leaves too little for the split.
+  // The burst is decoded on the way in and split from the register slice output.
   cursor_t               aw_in;
   cursor_t               aw;
   logic                  aw_in_ready;
