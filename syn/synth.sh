@@ -54,9 +54,10 @@ case $top in
     SLC_KEEP_MODULES="slc_slice slc_port slc_xbar slc_mem slc_part slc_csr"
     SLC_SHARED_MODULES="slc_slice" ;;
   slc_slice)
-    SLC_KEEP_MODULES="slc_slice_req slc_maint slc_tagpipe slc_repl slc_tagpipe_decide slc_tagpipe_lookup slc_tagpipe_commit
-      slc_replay slc_excl slc_mshr slc_mshr_buf slc_mshr_mark slc_wb slc_data slc_data_array slc_data_opq slc_data_err
-      slc_data_write slc_data_info slc_slice_rsp slc_slice_ack slc_slice_err" ;;
+    SLC_KEEP_MODULES="slc_slice_req slc_maint slc_tagpipe slc_tagpipe_store slc_tagpipe_lookup slc_repl
+      slc_tagpipe_decide slc_tagpipe_commit slc_tagpipe_setwr slc_tagpipe_fields slc_replay slc_excl slc_mshr slc_mshr_buf
+      slc_mshr_mark slc_wb slc_data slc_data_array slc_data_opq slc_data_err slc_data_write slc_data_info
+      slc_slice_rsp slc_slice_ack slc_slice_err" ;;
 esac
 export SLC_KEEP_MODULES
 export SLC_SHARED_MODULES

@@ -192,8 +192,8 @@
     always @(negedge clk) begin
       if (bd_request && !bd_done && bd_slice == gs) begin
         case (bd_kind)
-          BD_TAG_READ: bd_tag = dut.g_slice[gs].u_slice.u_tagpipe.u_tag_ram.memory_q[bd_index];
-          BD_TAG_WRITE: dut.g_slice[gs].u_slice.u_tagpipe.u_tag_ram.memory_q[bd_index] = bd_tag;
+          BD_TAG_READ: bd_tag = dut.g_slice[gs].u_slice.u_tagpipe.u_store.u_tag_ram.memory_q[bd_index];
+          BD_TAG_WRITE: dut.g_slice[gs].u_slice.u_tagpipe.u_store.u_tag_ram.memory_q[bd_index] = bd_tag;
           BD_DATA_READ: begin
             case (bd_bank * 4 + (bd_index >> 11))
               0: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].g_part[0].u_ram.memory_q[bd_index & 2047];

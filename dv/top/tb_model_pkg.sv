@@ -1,6 +1,7 @@
 package tb_model_pkg;
   import slc_pkg::*;
   import tb_pkg::*;
+  import tb_trace_pkg::*;
 
   // Generous bounds for state the trace does not show: MSHR retirement after
   // install or fill, and write-back entry release after its B response.

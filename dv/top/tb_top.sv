@@ -2,6 +2,7 @@ module tb_top;
   import slc_pkg::*;
   import tb_pkg::*;
   import tb_model_pkg::*;
+  import tb_trace_pkg::*;
 
   // REGISTER OFFSETS
   localparam logic [11:0] REG_ID = 12'h000;
@@ -196,9 +197,13 @@ module tb_top;
     .apb_prdata_o(prdata),
     .apb_pready_o(pready),
     .apb_pslverr_o(pslverr),
-    .irq_o(irq),
-    .trace_o(trace)
+    .irq_o(irq)
   );
+
+  // Each slice's tag pipeline carries a bound commit monitor (tb_commit_mon.sv).
+  for (genvar slice = 0; slice < NSLICES; slice++) begin : gen_trace
+    assign trace[slice] = dut.g_slice[slice].u_slice.u_tagpipe.u_commit_mon.record;
+  end
 
   for (genvar port = 0; port < NPORTS; port++) begin : gen_port
     tb_requester #(

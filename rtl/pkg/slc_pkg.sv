@@ -85,12 +85,12 @@ package slc_pkg;
   localparam int unsigned WR_SLOT_W = 5;
   localparam int unsigned WDB_SLOTS = 16;  // slice write data buffer lines
   localparam int unsigned WDB_W = 4;
+  localparam int unsigned SLOT_W = WDB_W + 1;  // request field table: write data lines, then read slots
   localparam int unsigned WR_CREDITS = 4;  // write line ops per (port, slice); 4 ports x 4 = WDB_SLOTS
   localparam int unsigned RD_CREDITS = 8;  // read line ops per (port, slice)
   localparam int unsigned TBL_VER_W = 8;
   localparam int unsigned OCC_W = 18;  // lines held, whole cache
   localparam int unsigned COUNT_W = 32;
-  localparam int unsigned CYCLE_W = 32;
 
   // ECC
   localparam int unsigned TAG_DATA_W = 29;
@@ -404,21 +404,28 @@ package slc_pkg;
   } flush_cmd_t;
 
   // SLICE INTERNAL: request presented to the tag pipeline (read, or write with its data buffered)
+  // Only what T1-T4 decide with rides the pipeline. The fields that only the commit record
+  // and the data op read travel beside it (req_fields_t) and wait in the tag pipeline's field
+  // table, in the entry named by slot, until the op commits.
   typedef struct packed {
     logic                  write;
     logic                  full_line;  // write with all 64 byte strobes set
     line_addr_t            line;
+    logic [PART_W-1:0]     part;
+    logic                  noalloc;    // hint no-allocate
+    logic                  excl;
+    logic [SLOT_W-1:0]     slot;       // write data buffer line of a write; a read's is set at issue
+  } req_t;
+
+  typedef struct packed {
     logic [BEATS-1:0]      beat_mask;
     logic                  crit_beat;
-    logic [PART_W-1:0]     part;
     hint_e                 hint;
-    logic                  excl;
     logic [PORT_W-1:0]     port;
     logic [S_ID_W-1:0]     id;
     logic [RB_SLOT_W-1:0]  rb_slot;
     logic [WR_SLOT_W-1:0]  wr_slot;
-    logic [WDB_W-1:0]      wdb_slot;
-  } req_t;
+  } req_fields_t;
 
   // Maintenance step issued by slc_maint into the tag pipeline
   typedef struct packed {
@@ -502,32 +509,5 @@ package slc_pkg;
     logic [BEAT_STRB_W-1:0]      strb;
     logic [WORDS_PER_BEAT-1:0]   poison;
   } beat_t;
-
-  // COMMIT TRACE (testbench view of the commit point)
-  typedef struct packed {
-    logic                  valid;
-    logic [CYCLE_W-1:0]    cycle;
-    logic [SLICE_W-1:0]    slice;
-    op_e                   op;
-    outcome_e              outcome;
-    line_addr_t            line;
-    logic [SET_W-1:0]      set;
-    logic [WAY_W-1:0]      way;
-    logic [PART_W-1:0]     part;
-    hint_e                 hint;
-    logic                  excl;
-    logic [PORT_W-1:0]     port;
-    logic [S_ID_W-1:0]     id;
-    logic                  victim_valid;
-    logic                  victim_dirty;
-    line_addr_t            victim_line;
-    logic [PART_W-1:0]     victim_part;
-    logic [TBL_VER_W-1:0]  tbl_version;
-    logic [PARTS-1:0][EPOCH_W-1:0] epochs;  // global epochs read at T3
-    logic [PARTS-1:0]      armed;           // armed flags read at T3
-    logic [STAMP_W-1:0]    stamp;           // stamp left in way (slc8)
-    logic                  again;
-    logic                  scrub;
-  } trace_t;
 
 endpackage

@@ -2,120 +2,105 @@
 module slc_excl
   import slc_pkg::*;
 #(
-  parameter int unsigned ENTRIES = 8,
-  localparam int unsigned IndexW = $clog2(ENTRIES)
+  parameter int unsigned ENTRIES    = 8,
+  parameter int unsigned SLICE_BITS = 3
 ) (
   input  logic                clk_i,
   input  logic                rst_ni,
 
-  // Lookup at T3
-  input  logic [PORT_W-1:0]   lookup_port_i,
-  input  logic [S_ID_W-1:0]   lookup_id_i,
-  input  line_addr_t          lookup_line_i,
-  output logic [ENTRIES-1:0]  lookup_match_o,
+  // Op in T4. The lowest SLICE_BITS bits of a line follow from the others within a slice.
+  input  logic [PORT_W-1:0]   port_i,
+  input  logic [S_ID_W-1:0]   id_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  line_addr_t          line_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                live_o,         // reservation of this port and ID on this line
 
   // Commit
   input  logic                set_valid_i,    // exclusive read committed
-  input  logic                clear_valid_i,  // write committed
-  input  logic [PORT_W-1:0]   port_i,
-  input  logic [S_ID_W-1:0]   id_i,
-  input  line_addr_t          line_i,
-  output logic [ENTRIES-1:0]  changed_o       // entries rewritten or cleared this cycle
+  input  logic                clear_valid_i   // write committed
 );
 
   `include "slc_assert.svh"
 
+  // The lowest SLICE_BITS bits of a line are not stored or compared.
+  localparam int unsigned KeyW = LA_W - SLICE_BITS;
+
   typedef struct packed {
     logic [PORT_W-1:0] port;
     logic [S_ID_W-1:0] id;
-    line_addr_t        line;
+    logic [KeyW-1:0]   key;
   } reservation_t;
 
-  logic         [ENTRIES-1:0]              valid_q, valid_d;
-  reservation_t [ENTRIES-1:0]              table_q;
-  logic         [ENTRIES-1:0][ENTRIES-1:0] older_q;  // [i][j]: i was set before j
-  logic         [ENTRIES-1:0]              owner_match;
-  logic         [ENTRIES-1:0]              line_match;
-  logic         [ENTRIES-1:0]              oldest;
-  logic         [ENTRIES-1:0]              free;
-  logic         [ENTRIES-1:0]              target;
-  logic         [IndexW-1:0]               target_index;
+  // The table is kept in age order by position, entry 0 the youngest. Writes clear entries
+  // in place, so free entries may sit between valid ones.
+  logic         [ENTRIES-1:0] valid_q;
+  reservation_t [ENTRIES-1:0] table_q;
+  logic         [KeyW-1:0]    key;
+  logic         [ENTRIES-1:0] owner_match;
+  logic         [ENTRIES-1:0] line_match;
+
+  assign key = line_i[LA_W-1:SLICE_BITS];
 
   // LOOKUP
-  always_comb begin
-    for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      lookup_match_o[entry] = valid_q[entry] && (table_q[entry].port == lookup_port_i) &&
-                              (table_q[entry].id == lookup_id_i) &&
-                              (table_q[entry].line == lookup_line_i);
-    end
-  end
-
-  // ENTRY FOR AN EXCLUSIVE READ
-  // The entry of the same port and ID is reused; otherwise a free one, else the oldest.
+  // One compare per entry and field serves the check of an exclusive write, the entry an
+  // exclusive read replaces and the entries a write clears.
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       owner_match[entry] = valid_q[entry] && (table_q[entry].port == port_i) &&
                            (table_q[entry].id == id_i);
-      line_match[entry]  = valid_q[entry] && (table_q[entry].line == line_i);
-      oldest[entry]      = valid_q[entry];
-      for (int unsigned other = 0; other < ENTRIES; other++) begin
-        if (other != entry && valid_q[other] && older_q[other][entry]) oldest[entry] = 1'b0;
-      end
+      line_match[entry]  = valid_q[entry] && (table_q[entry].key == key);
     end
-    free = ~valid_q;
   end
 
+  assign live_o = |(owner_match & line_match);
+
+  // ENTRY AN EXCLUSIVE READ REPLACES
+  // The entry of the same port and ID, else the youngest free entry, else the oldest. The new
+  // reservation enters at entry 0 and the younger entries move one place down over it.
+  logic [ENTRIES-1:0] free_first;
+  logic [ENTRIES-1:0] stop;
+  logic [ENTRIES-1:0] shift;
+
+  assign free_first = ~valid_q & (valid_q + 1'b1);
+
   always_comb begin
-    logic [ENTRIES-1:0] pick;
     if (|owner_match) begin
-      pick = owner_match;
-    end else if (|free) begin
-      pick = free;
+      stop = owner_match;
+    end else if (!(&valid_q)) begin
+      stop = free_first;
     end else begin
-      pick = oldest;
+      stop = ENTRIES'(1) << (ENTRIES - 1);
     end
-    target       = pick & ~(pick - 1'b1);
-    target_index = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      if (target[entry]) target_index = IndexW'(entry);
+      shift[entry] = set_valid_i && ((stop >> entry) != '0);
     end
   end
 
   // UPDATE
-  always_comb begin
-    valid_d   = valid_q;
-    changed_o = '0;
-    if (set_valid_i) begin
-      valid_d[target_index]   = 1'b1;
-      changed_o[target_index] = 1'b1;
-    end
-    if (clear_valid_i) begin
-      valid_d   = valid_q & ~line_match;
-      changed_o = line_match;
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
-    end else begin
-      valid_q <= valid_d;
+    end else if (set_valid_i) begin
+      valid_q[0] <= 1'b1;
+      for (int unsigned entry = 1; entry < ENTRIES; entry++) begin
+        if (shift[entry]) valid_q[entry] <= valid_q[entry-1];
+      end
+    end else if (clear_valid_i) begin
+      valid_q <= valid_q & ~line_match;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (set_valid_i) begin
-      table_q[target_index] <= '{port: port_i, id: id_i, line: line_i};
-      for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-        older_q[entry][target_index] <= 1'b1;
-        older_q[target_index][entry] <= 1'b0;
-      end
+    if (shift[0]) table_q[0] <= '{port: port_i, id: id_i, key: key};
+    for (int unsigned entry = 1; entry < ENTRIES; entry++) begin
+      if (shift[entry]) table_q[entry] <= table_q[entry-1];
     end
   end
 
   // ASSERTIONS
   `SLC_ASSERT(set_or_clear_a, !(set_valid_i && clear_valid_i))
   `SLC_ASSERT(owner_unique_a, $onehot0(owner_match))
-  `SLC_ASSERT(target_onehot_a, set_valid_i |-> $onehot(target))
+  `SLC_ASSERT(one_stop_a, set_valid_i |-> $onehot(stop))
 
 endmodule

@@ -46,9 +46,7 @@ module slc_slice
   output logic                          walk_late_o,
   output logic                          pass_start_o,
   output logic                          err_lost_o,
-  output logic                          init_done_o,
-  input  logic    [CYCLE_W-1:0]         cycle_i,
-  output trace_t                        trace_o
+  output logic                          init_done_o
 );
 
   `include "slc_assert.svh"
@@ -59,6 +57,7 @@ module slc_slice
   logic             req_valid;
   logic             req_ready;
   req_t             req;
+  req_fields_t      req_fields;
   logic             wdb_we;
   logic [WDB_W-1:0] wdb_slot;
   logic             wdb_beat;
@@ -85,7 +84,8 @@ module slc_slice
     .release_slot_i  (release_slot),
     .req_valid_o     (req_valid),
     .req_ready_i     (req_ready),
-    .req_o           (req)
+    .req_o           (req),
+    .fields_o        (req_fields)
   );
 
   // Write credits return when the buffer line is free again
@@ -161,6 +161,7 @@ module slc_slice
     .req_valid_i       (req_valid),
     .req_ready_o       (req_ready),
     .req_i             (req),
+    .req_fields_i      (req_fields),
     .install_valid_i   (install_valid),
     .install_ready_o   (install_ready),
     .install_i         (install),
@@ -189,8 +190,6 @@ module slc_slice
     .tables_i          (tables_i),
     .occ_evt_o         (occ_evt_o),
     .err_evt_o         (err_evt[0]),
-    .cycle_i           (cycle_i),
-    .trace_o           (trace_o),
     .data_ready_i      (data_ready),
     .init_done_i       (init_done)
   );

@@ -26,7 +26,8 @@ module slc_slice_req
   // TO THE TAG PIPELINE
   output logic                  req_valid_o,
   input  logic                  req_ready_i,
-  output req_t                  req_o
+  output req_t                  req_o,
+  output req_fields_t           fields_o      // read by the tag pipeline at issue
 );
 
   `include "slc_assert.svh"
@@ -44,6 +45,11 @@ module slc_slice_req
     wr_hdr_t hdr;
     logic    full_line;
   } wr_entry_t;
+
+  typedef struct packed {
+    req_t        req;
+    req_fields_t fields;
+  } request_t;
 
   // A bypassed read and a stalled request are both served from held_q
   typedef enum logic [1:0] {
@@ -210,7 +216,8 @@ module slc_slice_req
   logic                  out_valid_q;
   source_e               out_source_q;
   logic [WDB_W-1:0]      out_slot_q;
-  req_t                  held_q;
+  request_t              held_q;
+  request_t              out;
   logic [PortIdxW-1:0]   gnt_port;
   logic                  gnt_write;
 
@@ -266,47 +273,52 @@ module slc_slice_req
   end
 
   // REQUEST TO THE TAG PIPELINE
-  function automatic req_t read_request(rd_req_t read);
-    req_t request;
-    request           = '0;
-    request.line      = read.line;
-    request.beat_mask = read.beat_mask;
-    request.crit_beat = read.crit_beat;
-    request.part      = read.part;
-    request.hint      = read.hint;
-    request.excl      = read.excl;
-    request.port      = read.port;
-    request.id        = read.id;
-    request.rb_slot   = read.slot;
+  // A read's slot in the tag pipeline's field table is chosen there at issue.
+  function automatic request_t read_request(rd_req_t read);
+    request_t request;
+    request                  = '0;
+    request.req.line         = read.line;
+    request.req.part         = read.part;
+    request.req.noalloc      = read.hint == HINT_NOALLOC;
+    request.req.excl         = read.excl;
+    request.fields.beat_mask = read.beat_mask;
+    request.fields.crit_beat = read.crit_beat;
+    request.fields.hint      = read.hint;
+    request.fields.port      = read.port;
+    request.fields.id        = read.id;
+    request.fields.rb_slot   = read.slot;
     return request;
   endfunction
 
-  function automatic req_t write_request(wr_entry_t entry, logic [WDB_W-1:0] slot);
-    req_t request;
-    request           = '0;
-    request.write     = 1'b1;
-    request.full_line = entry.full_line;
-    request.line      = entry.hdr.line;
-    request.beat_mask = entry.hdr.beat_mask;
-    request.part      = entry.hdr.part;
-    request.hint      = entry.hdr.hint;
-    request.excl      = entry.hdr.excl;
-    request.port      = entry.hdr.port;
-    request.id        = entry.hdr.id;
-    request.wr_slot   = entry.hdr.slot;
-    request.wdb_slot  = slot;
+  function automatic request_t write_request(wr_entry_t entry, logic [WDB_W-1:0] slot);
+    request_t request;
+    request                  = '0;
+    request.req.write        = 1'b1;
+    request.req.full_line    = entry.full_line;
+    request.req.line         = entry.hdr.line;
+    request.req.part         = entry.hdr.part;
+    request.req.noalloc      = entry.hdr.hint == HINT_NOALLOC;
+    request.req.excl         = entry.hdr.excl;
+    request.req.slot         = {1'b0, slot};
+    request.fields.beat_mask = entry.hdr.beat_mask;
+    request.fields.hint      = entry.hdr.hint;
+    request.fields.port      = entry.hdr.port;
+    request.fields.id        = entry.hdr.id;
+    request.fields.wr_slot   = entry.hdr.slot;
     return request;
   endfunction
 
   always_comb begin
     unique case (out_source_q)
-      SRC_READ:  req_o = read_request(rd_ram_rdata);
-      SRC_WRITE: req_o = write_request(hdr_rdata, out_slot_q);
-      default:   req_o = held_q;
+      SRC_READ:  out = read_request(rd_ram_rdata);
+      SRC_WRITE: out = write_request(hdr_rdata, out_slot_q);
+      default:   out = held_q;
     endcase
   end
 
   assign req_valid_o = out_valid_q;
+  assign req_o       = out.req;
+  assign fields_o    = out.fields;
 
   // The RAM word is valid for one cycle only, so a stalled request is copied in that cycle.
   always_ff @(posedge clk_i) begin
@@ -314,7 +326,7 @@ module slc_slice_req
     if (bypass) begin
       held_q <= read_request(rd_req_i);
     end else if (!load && out_source_q != SRC_HELD) begin
-      held_q <= req_o;
+      held_q <= out;
     end
   end
 
@@ -327,6 +339,6 @@ module slc_slice_req
   `SLC_ASSERT(wr_port_steady_a, wr_valid_i && open_q |-> wr_i.beat != 1'b0)
   `SLC_ASSERT(release_of_used_a,
               release_valid_i |-> !free_q[WdbIdxW'(release_slot_i)])
-  `SLC_ASSERT(req_stable_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(req_o))
+  `SLC_ASSERT(req_stable_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(out))
 
 endmodule

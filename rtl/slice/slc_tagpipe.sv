@@ -15,6 +15,7 @@ module slc_tagpipe
   input  logic                req_valid_i,
   output logic                req_ready_o,
   input  req_t                req_i,
+  input  req_fields_t         req_fields_i,   // stored at issue, read back at commit
   input  logic                install_valid_i,
   output logic                install_ready_o,
   input  install_req_t        install_i,
@@ -55,24 +56,17 @@ module slc_tagpipe
   /* verilator lint_on UNUSEDSIGNAL */
   output occ_evt_t            occ_evt_o,
   output err_evt_t            err_evt_o,
-  input  logic [CYCLE_W-1:0]  cycle_i,
-  output trace_t              trace_o,
   input  logic                data_ready_i,
   input  logic                init_done_i
 );
 
   `include "slc_assert.svh"
 
-  localparam int unsigned SetWordW = WAYS * TAG_ENTRY_W;
   localparam int unsigned InflightW = 3;
 
   // STAGE REGISTERS
-  logic            tag_req_q;
-  logic [SET_W-1:0] tag_addr_q;
   logic            tag_read_q;    // the op in T1 reads in this cycle
   logic            tag_reread_q;  // the op held in T2 reads again
-  logic            plru_read_q;
-  logic [SET_W-1:0] plru_raddr_q;
 
   logic            t1_valid_q;
   pipe_op_t        t1_op_q;
@@ -85,31 +79,16 @@ module slc_tagpipe
   logic            t3_valid_q;
   pipe_op_t        t3_op_q;
   hazard_t         t3_hazard_q;
-  tag_word_set_t   t3_words_q;
-  logic [WAYS-1:0][TAG_CHECK_W-1:0] t3_syndrome_q;
-  logic            t3_fix_q;      // the words still need their correction cycle
-  logic [PLRU_W-1:0] t3_plru_q;
-  tag_err_t        t3_err_q;
+  logic            t3_fix;        // the set spends this cycle on its correction
 
   logic            t4_valid_q;
   pipe_op_t        t4_op_q;
   hazard_t         t4_hazard_q;
-  tag_word_set_t   t4_words_q;
+  tag_word_set_t   t4_words;
   lookup_t         t4_lookup_q;
-  tag_err_t        t4_err_q;
-  logic [EXCL_ENTRIES-1:0] t4_excl_q;
-
-  logic            sw_valid_q;
-  tag_word_set_t   sw_words_q;
-  logic [WAYS-1:0] sw_restamp_q;
-  logic            sw_clear_q;
-  logic            sw_entry_write_q;
-  logic [WAY_W-1:0] sw_way_q;
-  tag_entry_t      sw_entry_q;
-
-  logic            plru_we_q;
-  logic [SET_W-1:0] plru_waddr_q;
-  logic [PLRU_W-1:0] plru_wdata_q;
+  tag_err_t        t4_err;
+  logic            t4_first_q;    // first cycle of the op in T4
+  req_fields_t     t4_fields;     // request fields of the op in T4, from its second cycle on
 
   logic            mshr_alloc_valid_q;
   logic [MSHR_W-1:0] mshr_alloc_q;
@@ -136,6 +115,8 @@ module slc_tagpipe
   logic t1_reads;
   logic t2_needs_data;
   logic t4_stall;
+  logic excl_wait;               // exclusive op in its first T4 cycle, its fields not yet read
+  logic excl_live;
 
   // Releases, widened so that any index can select them
   logic [(1 << MSHR_W)-1:0] mshr_freed_ext;
@@ -153,7 +134,7 @@ module slc_tagpipe
   endfunction
 
   assign t4_free = !t4_valid_q || commit_fire;
-  assign t3_move = t3_valid_q && t4_free && !t3_fix_q;
+  assign t3_move = t3_valid_q && t4_free && !t3_fix;
   assign t3_free = !t3_valid_q || t3_move;
 
   assign t2_needs_data = op_reads_tags(t2_op_q.op);
@@ -185,6 +166,7 @@ module slc_tagpipe
   pipe_op_t         issue_op;
   logic             issue_valid;
   logic             issue_replay;
+  logic [SLOT_W-1:0] read_slot;
 
   function automatic logic held(logic [SET_W-1:0] set);
     return (t1_valid_q && t1_op_q.set == set) || (t2_valid_q && t2_op_q.set == set) ||
@@ -255,6 +237,7 @@ module slc_tagpipe
       issue_op.op  = req_i.write ? OP_WRITE : OP_READ;
       issue_op.set = req_set;
       issue_op.req = req_i;
+      if (!req_i.write) issue_op.req.slot = read_slot;
     end
   end
 
@@ -296,20 +279,20 @@ module slc_tagpipe
   logic                t1_reads_next;
   logic [SET_W-1:0]    t1_set_next;
   logic                tag_read_next;
-  logic [SetWordW-1:0] tag_wdata;
-  logic [SetWordW-1:0] tag_rdata;
-  logic                plru_re;
-  logic [SET_W-1:0]    plru_raddr;
-  logic [PLRU_W-1:0]   plru_rdata;
+  logic [SET_W-1:0]    tag_addr;      // address of this cycle's access
+  tag_word_set_t       tag_wdata;
   logic                plru_we;
+  logic [SET_W-1:0]    plru_waddr;
   logic [PLRU_W-1:0]   plru_wdata;
+  logic [PLRU_W-1:0]   t3_plru;
+  tag_set_t            t3_entries;
   logic [REPLAYS-1:0]  replay_match;
   logic [REPLAYS-1:0][REPLAYS-1:0] replay_older;
   hazard_t             t1_hazard;
 
   // PORT SCHEDULE
-  // The address and enable of both arrays come straight from flops, set up a cycle early,
-  // because they load the pins of every tag macro. The port goes to the set write first,
+  // The address and enable of both arrays come straight from flops in the set store, set up
+  // a cycle early, because they load the pins of every tag macro. The port goes to the set write first,
   // then to an op held in T2, which reads its set again in every cycle it stays, and then
   // to the op in T1, which reads whenever the port is free and moves only after a read.
   // An op held in T2 thus costs one idle cycle after it moves, in exchange for no hold
@@ -322,86 +305,36 @@ module slc_tagpipe
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tag_req_q    <= 1'b0;
       tag_read_q   <= 1'b0;
       tag_reread_q <= 1'b0;
-      plru_read_q  <= 1'b0;
-      plru_raddr_q <= '0;
-      tag_addr_q   <= '0;
     end else begin
-      tag_req_q    <= set_write || tag_reread_next || tag_read_next;
       tag_read_q   <= tag_read_next;
       tag_reread_q <= tag_reread_next;
-      plru_read_q  <= tag_reread_next || tag_read_next;
-      plru_raddr_q <= tag_reread_next ? t2_op_q.set : t1_set_next;
-      if (set_write) begin
-        tag_addr_q <= t4_op_q.set;
-      end else if (tag_reread_next) begin
-        tag_addr_q <= t2_op_q.set;
-      end else begin
-        tag_addr_q <= t1_set_next;
-      end
     end
   end
 
-  // The PLRU macros get their own read address flop. It differs from tag_addr_q only while
-  // no read is due, and it keeps the row enable decode off the tag macros' address net.
-  assign plru_re    = plru_read_q;
-  assign plru_raddr = plru_raddr_q;
-
-  // SET WRITE DATA
-  // The set is written the cycle after its commit from the codewords of T4. Restamps and the
-  // clear are applied here, and the one way with new contents is the only one encoded.
-  // A cleared set is the encoding of zero in every way, so the clear only forces the
-  // replacement word to zero and selects it for all ways.
-  tag_word_set_t sw_words;
-  tag_word_t     sw_way_word;
-  tag_word_t     sw_new_word;
-
-  slc_ecc_tag_enc u_enc (
-    .data_i (sw_entry_q),
-    .word_o (sw_way_word)
-  );
-
-  assign sw_new_word = sw_clear_q ? '0 : sw_way_word;
-
-  always_comb begin
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      if (sw_clear_q || (sw_entry_write_q && (sw_way_q == WAY_W'(way)))) begin
-        sw_words[way] = sw_new_word;
-      end else if (sw_restamp_q[way]) begin
-        sw_words[way] = restamp_word(sw_words_q[way]);
-      end else begin
-        sw_words[way] = sw_words_q[way];
-      end
-    end
-  end
-
-  assign tag_wdata = sw_words;
-
-  slc_ram_sp #(
-    .WIDTH (SetWordW),
-    .DEPTH (SETS)
-  ) u_tag_ram (
-    .clk_i   (clk_i),
-    .req_i   (tag_req_q),
-    .we_i    (sw_valid_q),
-    .addr_i  (tag_addr_q),
-    .wdata_i (tag_wdata),
-    .rdata_o (tag_rdata)
-  );
-
-  slc_ram_1r1w #(
-    .WIDTH (PLRU_W),
-    .DEPTH (SETS)
-  ) u_plru_ram (
-    .clk_i   (clk_i),
-    .we_i    (plru_we_q),
-    .waddr_i (plru_waddr_q),
-    .wdata_i (plru_wdata_q),
-    .re_i    (plru_re),
-    .raddr_i (plru_raddr),
-    .rdata_o (plru_rdata)
+  // SET STORE AND SET WRITE
+  slc_tagpipe_store u_store (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .tag_req_i    (set_write || tag_reread_next || tag_read_next),
+    .tag_we_i     (set_write),
+    .tag_addr_i   (set_write ? t4_op_q.set : (tag_reread_next ? t2_op_q.set : t1_set_next)),
+    .plru_re_i    (tag_reread_next || tag_read_next),
+    .plru_raddr_i (tag_reread_next ? t2_op_q.set : t1_set_next),
+    .tag_addr_o   (tag_addr),
+    .tag_wdata_i  (tag_wdata),
+    .plru_we_i    (plru_we),
+    .plru_waddr_i (plru_waddr),
+    .plru_wdata_i (plru_wdata),
+    .t2_move_i    (t2_move),
+    .t2_reads_i   (t2_needs_data),
+    .t3_fix_o     (t3_fix),
+    .t3_entries_o (t3_entries),
+    .t3_plru_o    (t3_plru),
+    .t3_move_i    (t3_move),
+    .t4_words_o   (t4_words),
+    .t4_err_o     (t4_err)
   );
 
   assign lookup_valid_o = t1_valid_q && op_is_request(t1_op_q.op);
@@ -445,94 +378,25 @@ module slc_tagpipe
     end
   end
 
-  // T2 TAG CHECK
-  // Only the syndromes are formed from the RAM outputs. A set with an error is corrected in
-  // place at T3, in one extra cycle, so that no decoder sits on the RAM output path.
-  tag_word_set_t                     t2_words;
-  logic [WAYS-1:0][TAG_CHECK_W-1:0]  t2_syndrome;
-
-  always_comb begin
-    t2_words = tag_rdata;
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      t2_syndrome[way] = slc_ecc_pkg::tag_check(t2_words[way].entry) ^ t2_words[way].check;
-    end
-  end
-
-  // T3 CORRECTION
-  tag_word_set_t   t3_fixed;
-  logic [WAYS-1:0] t3_ce;
-  logic [WAYS-1:0] t3_ue;
-  tag_err_t        t3_err;
-
-  always_comb begin
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      t3_ue[way]    = uncorrectable(t3_syndrome_q[way]);
-      t3_ce[way]    = (t3_syndrome_q[way] != '0) && !t3_ue[way];
-      t3_fixed[way] = corrected_word(t3_words_q[way], t3_syndrome_q[way]);
-
-      // An uncorrectable entry is dropped, because its fields can't be trusted.
-      if (t3_ue[way]) t3_fixed[way] = invalid_word(t3_fixed[way]);
-    end
-  end
-
-  always_comb begin
-    logic [WAYS-1:0] report;
-    t3_err    = '0;
-    t3_err.ce = |t3_ce;
-    t3_err.ue = |t3_ue;
-    report    = (|t3_ue) ? t3_ue : t3_ce;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (report[way]) begin
-        t3_err.way      = WAY_W'(way);
-        t3_err.syndrome = t3_syndrome_q[way];
-      end
-    end
-  end
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       t3_valid_q <= 1'b0;
-      t3_fix_q   <= 1'b0;
-    end else begin
-      if (t3_free) t3_valid_q <= t2_move;
-      if (t2_move) begin
-        t3_fix_q <= t2_needs_data && (t2_syndrome != '0);
-      end else begin
-        t3_fix_q <= 1'b0;
-      end
+    end else if (t3_free) begin
+      t3_valid_q <= t2_move;
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (t2_move) begin
-      t3_op_q       <= t2_op_q;
-      t3_hazard_q   <= track(t2_hazard_q);
-      t3_words_q    <= t2_words;
-      t3_plru_q     <= plru_rdata;
-      t3_err_q      <= '0;
+      t3_op_q     <= t2_op_q;
+      t3_hazard_q <= track(t2_hazard_q);
     end else begin
       t3_hazard_q <= track(t3_hazard_q);
-      if (t3_fix_q) begin
-        t3_words_q <= t3_fixed;
-        t3_err_q   <= t3_err;
-      end
     end
   end
 
-  // The syndromes are needed only in the cycle right after the move, so they load in every cycle.
-  always_ff @(posedge clk_i) begin
-    t3_syndrome_q <= t2_syndrome;
-  end
-
   // T3 LOOKUP
-  tag_set_t                t3_entries;
   lookup_t                 t3_lookup;
-  logic [EXCL_ENTRIES-1:0] t3_excl_match;
-  logic [EXCL_ENTRIES-1:0] excl_changed;
-
-  always_comb begin
-    for (int unsigned way = 0; way < WAYS; way++) t3_entries[way] = t3_words_q[way].entry;
-  end
 
   slc_tagpipe_lookup #(
     .SLICE_BITS (SLICE_BITS),
@@ -546,7 +410,7 @@ module slc_tagpipe
     .hazard_i         (t3_hazard_q),
     .tables_i         (tables_i),
     .entries_i        (t3_entries),
-    .plru_i           (t3_plru_q),
+    .plru_i           (t3_plru),
     .flush_sel_i      (flush_sel_i),
     .replay_older_i   (replay_older),
     .e_cur_i          (e_cur_q),
@@ -565,18 +429,14 @@ module slc_tagpipe
     end
   end
 
-  // Reservations changed by the commit in this cycle no longer count for the op behind it.
   always_ff @(posedge clk_i) begin
+    t4_first_q <= t3_move;
     if (t3_move) begin
       t4_op_q      <= t3_op_q;
       t4_hazard_q  <= track(t3_hazard_q);
-      t4_words_q   <= t3_words_q;
       t4_lookup_q  <= t3_lookup;
-      t4_err_q     <= t3_err_q;
-      t4_excl_q    <= t3_excl_match & ~excl_changed;
     end else begin
       t4_hazard_q <= track(t4_hazard_q);
-      t4_excl_q   <= t4_excl_q & ~excl_changed;
     end
   end
 
@@ -588,7 +448,6 @@ module slc_tagpipe
   logic       wb_conflict;
   logic [WAY_W-1:0] focus_way;    // the one way a decision or record reads
   tag_entry_t focus_entry;
-  tag_entry_t way_entry;          // entry left in the decided way
 
   assign t4_hazard  = track(t4_hazard_q);
   assign t4_request = op_is_request(t4_op_q.op) || (t4_op_q.op == OP_FLUSH);
@@ -609,7 +468,7 @@ module slc_tagpipe
     endcase
   end
 
-  assign focus_entry = t4_words_q[focus_way].entry;
+  assign focus_entry = t4_words[focus_way].entry;
 
   slc_tagpipe_decide #(
     .SLICE_BITS (SLICE_BITS),
@@ -618,7 +477,7 @@ module slc_tagpipe
     .op_i                (t4_op_q),
     .hazard_i            (t4_hazard),
     .lookup_i            (t4_lookup_q),
-    .tag_err_i           (t4_err_q),
+    .tag_err_i           (t4_err),
     .focus_way_i         (focus_way),
     .focus_entry_i       (focus_entry),
     .flush_sel_i         (flush_sel_i),
@@ -626,7 +485,7 @@ module slc_tagpipe
     .mshr_free_index_i   (mshr_free_index_i),
     .wb_free_valid_i     (wb_free_valid_i),
     .wb_free_index_i     (wb_free_index_i),
-    .excl_live_i         (|t4_excl_q),
+    .excl_live_i         (excl_live),
     .mshr_freed_recent_i (mshr_freed_recent_q),
     .any_freed_recent_i  (any_freed_recent_q),
     .decision_o          (decision)
@@ -637,17 +496,8 @@ module slc_tagpipe
   assign mshr_conflict = mshr_alloc_valid_q && mshr_free_valid_i &&
                          (mshr_free_index_i == mshr_alloc_q);
   assign wb_conflict   = wb_alloc_valid_q && wb_free_valid_i && (wb_free_index_i == wb_alloc_q);
-  assign t4_stall      = t4_request && (mshr_conflict || wb_conflict);
+  assign t4_stall      = (t4_request && (mshr_conflict || wb_conflict)) || excl_wait;
   assign commit_fire   = t4_valid_q && data_ready_i && !t4_stall;
-
-  // Entry left in the decided way, for the trace stamp
-  always_comb begin
-    way_entry = focus_entry;
-    if (decision.restamp && t4_lookup_q.restamp[focus_way]) begin
-      way_entry.key[STAMP_W-1:0] = focus_entry.key[STAMP_W-1:0] + 1'b1;
-    end
-    if (decision.entry_write) way_entry = decision.new_entry;
-  end
 
   // EPOCH VIEW
   // The walk step of set 0 starts a pass: the epochs it read at T3 become E_cur.
@@ -671,45 +521,27 @@ module slc_tagpipe
 
   assign pass_start_o = pass_start_q;
 
-  // PLRU write
-  // The write is registered to keep the decided way off the macro pins. It lands together with
-  // the set write, before any op of the set can read again.
-  assign plru_we    = commit_fire && decision.plru_write;
-  assign plru_wdata = decision.plru_touch ? plru_update(t4_lookup_q.plru, decision.way) : '0;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      plru_we_q <= 1'b0;
-    end else begin
-      plru_we_q <= plru_we;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    plru_waddr_q <= t4_op_q.set;
-    plru_wdata_q <= plru_wdata;
-  end
-
-  // Set write
-  // The data registers load in every cycle, because they are read only after a set write.
+  // Set write and PLRU write, performed in the cycle after the commit
   assign set_write = commit_fire && decision.set_write;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sw_valid_q <= 1'b0;
-    end else begin
-      sw_valid_q <= set_write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    sw_words_q       <= t4_words_q;
-    sw_restamp_q     <= decision.restamp ? t4_lookup_q.restamp : '0;
-    sw_clear_q       <= decision.clear_set;
-    sw_entry_write_q <= decision.entry_write;
-    sw_way_q         <= decision.way;
-    sw_entry_q       <= decision.new_entry;
-  end
+  slc_tagpipe_setwr u_setwr (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .plru_write_i  (commit_fire && decision.plru_write),
+    .set_i         (t4_op_q.set),
+    .words_i       (t4_words),
+    .restamp_i     (decision.restamp ? t4_lookup_q.restamp : '0),
+    .clear_i       (decision.clear_set),
+    .entry_write_i (decision.entry_write),
+    .way_i         (decision.way),
+    .entry_i       (decision.new_entry),
+    .plru_touch_i  (decision.plru_touch),
+    .plru_i        (t4_lookup_q.plru),
+    .tag_wdata_o   (tag_wdata),
+    .plru_we_o     (plru_we),
+    .plru_waddr_o  (plru_waddr),
+    .plru_wdata_o  (plru_wdata)
+  );
 
   // REPLAY QUEUE
   slc_replay #(
@@ -742,22 +574,40 @@ module slc_tagpipe
     .count_o         (replay_count)
   );
 
-  // EXCLUSIVE MONITOR
-  slc_excl #(
-    .ENTRIES (EXCL_ENTRIES)
-  ) u_excl (
+  // REQUEST FIELDS
+  // The table is read for the op in T4 in every cycle, so its fields arrive from the second
+  // T4 cycle on and with the commit record. Only the exclusive monitor needs them at T4,
+  // so an exclusive op spends at least two cycles there.
+  slc_tagpipe_fields u_fields (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
-    .lookup_port_i  (t3_op_q.req.port),
-    .lookup_id_i    (t3_op_q.req.id),
-    .lookup_line_i  (t3_op_q.req.line),
-    .lookup_match_o (t3_excl_match),
-    .set_valid_i    (commit_fire && decision.excl_set),
-    .clear_valid_i  (commit_fire && decision.excl_clear),
-    .port_i         (t4_op_q.req.port),
-    .id_i           (t4_op_q.req.id),
-    .line_i         (t4_op_q.req.line),
-    .changed_o      (excl_changed)
+    .read_slot_o    (read_slot),
+    .store_i        (req_ready_o),
+    .store_slot_i   (issue_op.req.slot),
+    .store_fields_i (req_fields_i),
+    .take_read_i    (req_ready_o && !req_i.write),
+    .read_i         (t4_valid_q),
+    .read_slot_i    (t4_op_q.req.slot),
+    .fields_o       (t4_fields),
+    .release_i      (commit_fire && (t4_op_q.op == OP_READ) && !decision.park),
+    .release_slot_i (t4_op_q.req.slot)
+  );
+
+  assign excl_wait = t4_op_q.req.excl && op_is_request(t4_op_q.op) && t4_first_q;
+
+  // EXCLUSIVE MONITOR
+  slc_excl #(
+    .ENTRIES    (EXCL_ENTRIES),
+    .SLICE_BITS (SLICE_BITS)
+  ) u_excl (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .port_i        (t4_fields.port),
+    .id_i          (t4_fields.id),
+    .line_i        (t4_op_q.req.line),
+    .live_o        (excl_live),
+    .set_valid_i   (commit_fire && decision.excl_set),
+    .clear_valid_i (commit_fire && decision.excl_clear)
   );
 
   // COMMIT OUTPUTS
@@ -789,20 +639,18 @@ module slc_tagpipe
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .slice_index_i (slice_index_i),
-    .cycle_i       (cycle_i),
     .fire_i        (commit_fire),
     .op_i          (t4_op_q),
     .decision_i    (decision),
     .lookup_i      (t4_lookup_q),
-    .tag_err_i     (t4_err_q),
+    .tag_err_i     (t4_err),
     .focus_entry_i (focus_entry),
-    .way_entry_i   (way_entry),
+    .fields_i      (t4_fields),
     .commit_o      (commit_o),
     .ack_valid_o   (ack_valid_o),
     .ack_o         (ack_o),
     .occ_evt_o     (occ_evt_o),
-    .err_evt_o     (err_evt_o),
-    .trace_o       (trace_o)
+    .err_evt_o     (err_evt_o)
   );
 
   // ASSERTIONS
@@ -815,8 +663,8 @@ module slc_tagpipe
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      t4_valid_ways[way]  = t4_words_q[way].entry.valid;
-      new_valid_ways[way] = t4_words_q[way].entry.valid;
+      t4_valid_ways[way]  = t4_words[way].entry.valid;
+      new_valid_ways[way] = t4_words[way].entry.valid;
       if (decision.entry_write && (decision.way == WAY_W'(way))) begin
         new_valid_ways[way] = decision.new_entry.valid;
       end
@@ -832,19 +680,16 @@ module slc_tagpipe
   `SLC_ASSERT(commit_needs_data_ready_a, commit_fire |-> data_ready_i)
   `SLC_ASSERT(one_issue_a,
               $onehot0({install_ready_o, issue_replay, rcw_ready_o, maint_ready_o, req_ready_o}))
-  `SLC_ASSERT(no_read_during_set_write_a, sw_valid_q |-> !plru_re)
-  `SLC_ASSERT(plru_write_not_read_a, plru_we_q && plru_re |-> plru_raddr != plru_waddr_q)
   `SLC_ASSERT(one_reader_a, !(tag_read_q && tag_reread_q))
   `SLC_ASSERT(t2_word_before_move_a, t2_move && t2_needs_data |-> t2_word_q)
   `SLC_ASSERT(t1_read_before_move_a,
-              t1_move && t1_reads |-> tag_read_q && (tag_addr_q == t1_op_q.set))
-  `SLC_ASSERT(set_write_address_a, sw_valid_q |-> tag_req_q)
+              t1_move && t1_reads |-> tag_read_q && (tag_addr == t1_op_q.set))
   `SLC_ASSERT(focus_is_decided_way_a,
               commit_fire && !decision.entry_write &&
               (decision.scrub || (decision.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_RD_MERGE,
                                                            OUT_WR_MERGE, OUT_INSTALL, OUT_RCW})) |->
               focus_way == decision.way)
-  `SLC_ASSERT(request_port_in_range_a, req_valid_i |-> 32'(req_i.port) < NUM_PORTS)
+  `SLC_ASSERT(request_port_in_range_a, req_valid_i |-> 32'(req_fields_i.port) < NUM_PORTS)
   `SLC_ASSERT(new_park_has_entry_a,
               commit_fire && decision.park && !t4_op_q.replay |-> replay_count < (REPLAY_W + 1)'(REPLAYS))
   `SLC_ASSERT(no_request_before_init_a, !init_done_i |-> !req_ready_o)

@@ -1,4 +1,4 @@
-// Registered commit record, write ack, events and trace of the tag pipeline.
+// Commit record, write ack and events of the tag pipeline, registered after the commit.
 module slc_tagpipe_commit
   import slc_pkg::*;
   import slc_tagpipe_pkg::*;
@@ -9,7 +9,6 @@ module slc_tagpipe_commit
   input  logic                clk_i,
   input  logic                rst_ni,
   input  logic [SLICE_W-1:0]  slice_index_i,
-  input  logic [CYCLE_W-1:0]  cycle_i,
 
   // Op committing in T4
   input  logic                fire_i,
@@ -19,33 +18,48 @@ module slc_tagpipe_commit
   input  decision_t           decision_i,
   input  lookup_t             lookup_i,
   input  tag_entry_t          focus_entry_i,  // entry of the scrub or flush way as read
-  input  tag_entry_t          way_entry_i,    // entry left in the decided way
   /* verilator lint_on UNUSEDSIGNAL */
+  input  req_fields_t         fields_i,       // request fields, read from the table at commit
   input  tag_err_t            tag_err_i,
 
   output commit_t             commit_o,
   output logic                ack_valid_o,
   output wr_ack_t             ack_o,
   output occ_evt_t            occ_evt_o,
-  output err_evt_t            err_evt_o,
-  output trace_t              trace_o
+  output err_evt_t            err_evt_o
 );
 
-  logic     commit_valid_q;
-  commit_t  commit_q;
-  logic     ack_valid_q;
-  wr_ack_t  ack_q;
-  occ_evt_t occ_evt_q;
-  logic     err_valid_q;
-  err_evt_t err_evt_q;
-  logic     trace_valid_q;
-  trace_t   trace_q;
+  // Registered part of the commit record. The request fields are read from the field table
+  // in the commit cycle and join it on the way out.
+  typedef struct packed {
+    op_e                   op;
+    outcome_e              outcome;
+    line_addr_t            line;
+    logic [SET_W-1:0]      set;
+    logic [WAY_W-1:0]      way;
+    logic [PART_W-1:0]     part;
+    logic                  excl;
+    logic [WDB_W-1:0]      wdb_slot;
+    logic [MSHR_W-1:0]     mshr;
+    logic                  victim;
+    line_addr_t            victim_line;
+    logic [WB_W-1:0]       wb;
+    axi_resp_e             ack_resp;
+    logic                  again;
+    logic                  scrub;
+  } record_t;
+
+  logic      commit_valid_q;
+  record_t   record_q;
+  logic      ack_valid_q;
+  occ_evt_t  occ_evt_q;
+  logic      err_valid_q;
+  err_evt_t  err_evt_q;
 
   // LINE OF A WALK OR FLUSH STEP
   logic [MAX_TAG_W-1:0] step_key;
   line_addr_t           step_line;
   logic                 step_names_line;
-  logic                 names_way;
   line_addr_t           line;
   line_addr_t           victim_line;
   logic [PART_W-1:0]    part;
@@ -55,11 +69,6 @@ module slc_tagpipe_commit
                                    SLICE_BITS);
   assign step_names_line = decision_i.scrub ||
                            (decision_i.outcome inside {OUT_FLUSH_CLEAN, OUT_FLUSH_INV});
-  assign names_way       = decision_i.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_RD_MISS,
-                                                      OUT_WR_MISS_FULL, OUT_WR_MISS_PARTIAL,
-                                                      OUT_RD_MERGE, OUT_WR_MERGE, OUT_INSTALL,
-                                                      OUT_RCW, OUT_FLUSH_CLEAN} ||
-                           decision_i.scrub;
 
   assign line        = step_names_line ? step_line : op_i.req.line;
   assign victim_line = (op_i.op == OP_FLUSH) ? (step_names_line ? step_line : '0) :
@@ -73,12 +82,10 @@ module slc_tagpipe_commit
       ack_valid_q    <= 1'b0;
       occ_evt_q      <= '0;
       err_valid_q    <= 1'b0;
-      trace_valid_q  <= 1'b0;
     end else begin
       commit_valid_q <= fire_i;
       ack_valid_q    <= fire_i && decision_i.ack;
       err_valid_q    <= fire_i && (tag_err_i.ce || tag_err_i.ue);
-      trace_valid_q  <= fire_i;
 
       occ_evt_q.install      <= fire_i && decision_i.ev_install;
       occ_evt_q.install_part <= op_i.req.part;
@@ -93,84 +100,60 @@ module slc_tagpipe_commit
   end
 
   // RECORDS
+  // The records load in every cycle, because every reader takes them only with their valid.
   always_ff @(posedge clk_i) begin
-    if (fire_i) begin
-      commit_q.valid       <= 1'b1;
-      commit_q.op          <= op_i.op;
-      commit_q.outcome     <= decision_i.outcome;
-      commit_q.line        <= line;
-      commit_q.set         <= op_i.set;
-      commit_q.way         <= decision_i.way;
-      commit_q.part        <= part;
-      commit_q.hint        <= op_i.req.hint;
-      commit_q.excl        <= op_i.req.excl;
-      commit_q.beat_mask   <= op_i.req.beat_mask;
-      commit_q.crit_beat   <= op_i.req.crit_beat;
-      commit_q.port        <= op_i.req.port;
-      commit_q.id          <= op_i.req.id;
-      commit_q.rb_slot     <= op_i.req.rb_slot;
-      commit_q.wr_slot     <= op_i.req.wr_slot;
-      commit_q.wdb_slot    <= op_i.req.wdb_slot;
-      commit_q.mshr        <= decision_i.mshr;
-      commit_q.victim      <= decision_i.victim;
-      commit_q.victim_line <= victim_line;
-      commit_q.wb          <= decision_i.wb;
-      commit_q.ack_resp    <= decision_i.ack_resp;
-      commit_q.again       <= decision_i.again;
-      commit_q.scrub       <= decision_i.scrub;
+    record_q.op          <= op_i.op;
+    record_q.outcome     <= decision_i.outcome;
+    record_q.line        <= line;
+    record_q.set         <= op_i.set;
+    record_q.way         <= decision_i.way;
+    record_q.part        <= part;
+    record_q.excl        <= op_i.req.excl;
+    record_q.wdb_slot    <= WDB_W'(op_i.req.slot);
+    record_q.mshr        <= decision_i.mshr;
+    record_q.victim      <= decision_i.victim;
+    record_q.victim_line <= victim_line;
+    record_q.wb          <= decision_i.wb;
+    record_q.ack_resp    <= decision_i.ack_resp;
+    record_q.again       <= decision_i.again;
+    record_q.scrub       <= decision_i.scrub;
 
-      ack_q.port <= op_i.req.port;
-      ack_q.slot <= op_i.req.wr_slot;
-      ack_q.resp <= decision_i.ack_resp;
-
-      err_evt_q.valid    <= 1'b1;
-      err_evt_q.kind     <= tag_err_i.ue ? ERR_TAG_UE : ERR_TAG_CE;
-      err_evt_q.set      <= op_i.set;
-      err_evt_q.way      <= tag_err_i.way;
-      err_evt_q.line     <= '0;
-      err_evt_q.syndrome <= 8'(tag_err_i.syndrome);
-    end
-  end
-
-  // The trace record has no load enable. Only verification reads it, and only with its valid.
-  always_ff @(posedge clk_i) begin
-    trace_q.valid        <= 1'b1;
-    trace_q.cycle        <= cycle_i;
-    trace_q.slice        <= slice_index_i;
-    trace_q.op           <= op_i.op;
-    trace_q.outcome      <= decision_i.outcome;
-    trace_q.line         <= line;
-    trace_q.set          <= op_i.set;
-    trace_q.way          <= decision_i.way;
-    trace_q.part         <= part;
-    trace_q.hint         <= op_i.req.hint;
-    trace_q.excl         <= op_i.req.excl;
-    trace_q.port         <= op_i.req.port;
-    trace_q.id           <= op_i.req.id;
-    trace_q.victim_valid <= decision_i.evict;
-    trace_q.victim_dirty <= decision_i.victim;
-    trace_q.victim_line  <= victim_line;
-    trace_q.victim_part  <= (op_i.op == OP_FLUSH) ? decision_i.part : lookup_i.victim_part;
-    trace_q.tbl_version  <= lookup_i.version;
-    trace_q.epochs       <= lookup_i.epochs;
-    trace_q.armed        <= lookup_i.armed;
-    trace_q.stamp        <= (HAS_STAMP && names_way && way_entry_i.valid) ?
-                            way_entry_i.key[STAMP_W-1:0] : '0;
-    trace_q.again        <= decision_i.again;
-    trace_q.scrub        <= decision_i.scrub;
+    err_evt_q <= '{valid: 1'b1, kind: tag_err_i.ue ? ERR_TAG_UE : ERR_TAG_CE, set: op_i.set,
+                   way: tag_err_i.way, line: '0, syndrome: 8'(tag_err_i.syndrome)};
   end
 
   always_comb begin
-    commit_o        = commit_q;
-    commit_o.valid  = commit_valid_q;
+    commit_o = '{
+      valid:       commit_valid_q,
+      op:          record_q.op,
+      outcome:     record_q.outcome,
+      line:        record_q.line,
+      set:         record_q.set,
+      way:         record_q.way,
+      part:        record_q.part,
+      hint:        fields_i.hint,
+      excl:        record_q.excl,
+      beat_mask:   fields_i.beat_mask,
+      crit_beat:   fields_i.crit_beat,
+      port:        fields_i.port,
+      id:          fields_i.id,
+      rb_slot:     fields_i.rb_slot,
+      wr_slot:     fields_i.wr_slot,
+      wdb_slot:    record_q.wdb_slot,
+      mshr:        record_q.mshr,
+      victim:      record_q.victim,
+      victim_line: record_q.victim_line,
+      wb:          record_q.wb,
+      ack_resp:    record_q.ack_resp,
+      again:       record_q.again,
+      scrub:       record_q.scrub
+    };
     err_evt_o       = err_evt_q;
     err_evt_o.valid = err_valid_q;
-    trace_o         = trace_q;
-    trace_o.valid   = trace_valid_q;
   end
 
   assign ack_valid_o = ack_valid_q;
-  assign ack_o       = ack_q;
+  assign ack_o       = '{port: fields_i.port, slot: fields_i.wr_slot, resp: record_q.ack_resp};
   assign occ_evt_o   = occ_evt_q;
 
 endmodule

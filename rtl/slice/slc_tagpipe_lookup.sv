@@ -268,7 +268,7 @@ module slc_tagpipe_lookup
       end
     end
     lookup_o.mask         = mask;
-    lookup_o.can_alloc    = (op_i.req.hint != HINT_NOALLOC) && (|mask);
+    lookup_o.can_alloc    = !op_i.req.noalloc && (|mask);
     lookup_o.victim_found = victim_found;
     lookup_o.victim_way   = victim_way;
     lookup_o.victim_line  = line_of(slice_index_i, op_i.set, victim_tag, SLICE_BITS);

@@ -9,20 +9,15 @@ package slc_tagpipe_pkg;
   typedef tag_entry_t [WAYS-1:0] tag_set_t;
   typedef tag_word_t [WAYS-1:0] tag_word_set_t;  // RAM word, way 0 in the low bits
 
-  // Request fields of a parked op that sit in the replay array, the line stays in flops
+  // Request of a parked op that sits in the replay array, the line stays in flops. The rest
+  // of its fields wait in the field table under its slot.
   typedef struct packed {
     logic                  write;
     logic                  full_line;
-    logic [BEATS-1:0]      beat_mask;
-    logic                  crit_beat;
     logic [PART_W-1:0]     part;
-    hint_e                 hint;
+    logic                  noalloc;
     logic                  excl;
-    logic [PORT_W-1:0]     port;
-    logic [S_ID_W-1:0]     id;
-    logic [RB_SLOT_W-1:0]  rb_slot;
-    logic [WR_SLOT_W-1:0]  wr_slot;
-    logic [WDB_W-1:0]      wdb_slot;
+    logic [SLOT_W-1:0]     slot;
   } replay_payload_t;
 
   // Op carried from T1 to T4
@@ -142,16 +137,10 @@ package slc_tagpipe_pkg;
     replay_payload_t payload;
     payload.write     = req.write;
     payload.full_line = req.full_line;
-    payload.beat_mask = req.beat_mask;
-    payload.crit_beat = req.crit_beat;
     payload.part      = req.part;
-    payload.hint      = req.hint;
+    payload.noalloc   = req.noalloc;
     payload.excl      = req.excl;
-    payload.port      = req.port;
-    payload.id        = req.id;
-    payload.rb_slot   = req.rb_slot;
-    payload.wr_slot   = req.wr_slot;
-    payload.wdb_slot  = req.wdb_slot;
+    payload.slot      = req.slot;
     return payload;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -161,16 +150,10 @@ package slc_tagpipe_pkg;
     req.write     = payload.write;
     req.full_line = payload.full_line;
     req.line      = line;
-    req.beat_mask = payload.beat_mask;
-    req.crit_beat = payload.crit_beat;
     req.part      = payload.part;
-    req.hint      = payload.hint;
+    req.noalloc   = payload.noalloc;
     req.excl      = payload.excl;
-    req.port      = payload.port;
-    req.id        = payload.id;
-    req.rb_slot   = payload.rb_slot;
-    req.wr_slot   = payload.wr_slot;
-    req.wdb_slot  = payload.wdb_slot;
+    req.slot      = payload.slot;
     return req;
   endfunction
 

@@ -5,6 +5,9 @@ slc_replay.sv
 slc_tagpipe_decide.sv
 slc_tagpipe_lookup.sv
 slc_tagpipe_commit.sv
+slc_tagpipe_store.sv
+slc_tagpipe_setwr.sv
+slc_tagpipe_fields.sv
 slc_tagpipe.sv
 slc_maint.sv
 slc_mshr_buf.sv

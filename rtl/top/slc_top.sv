@@ -102,10 +102,7 @@ module slc_top
   output logic [APB_DATA_W-1:0]                apb_prdata_o,
   output logic                                 apb_pready_o,
   output logic                                 apb_pslverr_o,
-  output logic                                 irq_o,
-
-  // COMMIT TRACE (verification view, one record per slice per cycle)
-  output trace_t [NumSlices-1:0]               trace_o
+  output logic                                 irq_o
 );
 
   `include "slc_assert.svh"
@@ -118,7 +115,6 @@ module slc_top
   logic                 rst_n;
   logic [NumSlices-1:0] slice_init_done;
   logic                 init_done_q;
-  logic [CYCLE_W-1:0]   cycle_q;
 
   slc_rst_sync u_rst_sync (
     .clk_i  (clk_i),
@@ -129,10 +125,8 @@ module slc_top
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       init_done_q <= 1'b0;
-      cycle_q     <= '0;
     end else begin
       init_done_q <= &slice_init_done;
-      cycle_q     <= cycle_q + 1'b1;
     end
   end
 
@@ -390,9 +384,7 @@ module slc_top
       .walk_late_o      (walk_late[slice]),
       .pass_start_o     (pass_start[slice]),
       .err_lost_o       (err_lost[slice]),
-      .init_done_o      (slice_init_done[slice]),
-      .cycle_i          (cycle_q),
-      .trace_o          (trace_o[slice])
+      .init_done_o      (slice_init_done[slice])
     );
   end
 

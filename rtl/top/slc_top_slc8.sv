@@ -187,8 +187,7 @@ module slc_top_slc8
     .apb_prdata_o  (apb_prdata_o),
     .apb_pready_o  (apb_pready_o),
     .apb_pslverr_o (apb_pslverr_o),
-    .irq_o         (irq_o),
-    .trace_o       ()
+    .irq_o         (irq_o)
   );
 
 endmodule

@@ -72,8 +72,6 @@ module tb_slice;
   logic                          pass_start;
   logic                          err_lost;
   logic                          init_done;
-  logic    [CYCLE_W-1:0]         cycle;
-  trace_t                        trace;
 
   slc_slice #(
     .NUM_PORTS   (NumPorts),
@@ -114,9 +112,7 @@ module tb_slice;
     .walk_late_o      (walk_late),
     .pass_start_o     (pass_start),
     .err_lost_o       (err_lost),
-    .init_done_o      (init_done),
-    .cycle_i          (cycle),
-    .trace_o          (trace)
+    .init_done_o      (init_done)
   );
 
   // STATE
@@ -161,7 +157,6 @@ module tb_slice;
     end
   end
 
-  assign cycle = CYCLE_W'(cycles);
 
   // RESPONSE SOURCE ORDER
   // MSHR target beats and write-back forwards alternate when both wait. The

@@ -38,6 +38,7 @@ module tb_slice_req;
   logic                  req_valid;
   logic                  req_ready;
   req_t                  req;
+  req_fields_t           fields;
 
   slc_slice_req #(
     .NUM_PORTS (NumPorts)
@@ -57,7 +58,8 @@ module tb_slice_req;
     .release_slot_i  (release_slot),
     .req_valid_o     (req_valid),
     .req_ready_i     (req_ready),
-    .req_o           (req)
+    .req_o           (req),
+    .fields_o        (fields)
   );
 
   // STATE
@@ -141,12 +143,15 @@ module tb_slice_req;
     end
 
     if (req_valid && !req_ready) stalls++;
-    if (req_valid && req_ready) check_request(req);
+    if (req_valid && req_ready) check_request(req, fields);
   endtask
 
-  task automatic check_request(req_t got);
+  task automatic check_request(req_t got, req_fields_t f);
     int port;
-    port = int'(got.port);
+    int wdb;
+    port = int'(f.port);
+    wdb = int'(got.slot[WDB_W-1:0]);
+    if (got.noalloc != (f.hint == HINT_NOALLOC)) fail("no-allocate flag differs from the hint");
     if (port >= NumPorts) begin
       fail($sformatf("request for port %0d", port));
       return;
@@ -158,21 +163,22 @@ module tb_slice_req;
         return;
       end
       exp = write_queue[port].pop_front();
-      if (got.line != exp.hdr.line || got.beat_mask != exp.hdr.beat_mask || got.part != exp.hdr.part ||
-          got.hint != exp.hdr.hint || got.excl != exp.hdr.excl || got.id != exp.hdr.id ||
-          got.wr_slot != exp.hdr.slot || got.full_line != exp.full_line) begin
+      if (got.line != exp.hdr.line || f.beat_mask != exp.hdr.beat_mask || got.part != exp.hdr.part ||
+          f.hint != exp.hdr.hint || got.excl != exp.hdr.excl || f.id != exp.hdr.id ||
+          f.wr_slot != exp.hdr.slot || got.full_line != exp.full_line) begin
         fail($sformatf("write on port %0d: got line %h mask %b full %b id %0d, expected line %h mask %b full %b id %0d",
-                       port, got.line, got.beat_mask, got.full_line, got.id, exp.hdr.line,
+                       port, got.line, f.beat_mask, got.full_line, f.id, exp.hdr.line,
                        exp.hdr.beat_mask, exp.full_line, exp.hdr.id));
       end
-      if (!slot_busy[got.wdb_slot]) fail($sformatf("write names free buffer line %0d", got.wdb_slot));
+      if (got.slot[SLOT_W-1]) fail("write names a read slot");
+      if (!slot_busy[wdb]) fail($sformatf("write names free buffer line %0d", wdb));
       for (int beat = 0; beat < BEATS; beat++) begin
-        if (exp.hdr.beat_mask[beat] && buffer[got.wdb_slot][beat] != exp.data[beat]) begin
+        if (exp.hdr.beat_mask[beat] && buffer[wdb][beat] != exp.data[beat]) begin
           fail($sformatf("write on port %0d: buffer line %0d beat %0d holds other data", port,
-                         got.wdb_slot, beat));
+                         wdb, beat));
         end
       end
-      release_jobs.push_back('{got.wdb_slot, cycles + $urandom_range(1, 12)});
+      release_jobs.push_back('{WDB_W'(wdb), cycles + $urandom_range(1, 12)});
       writes_done++;
     end else begin
       rd_req_t exp;
@@ -181,11 +187,11 @@ module tb_slice_req;
         return;
       end
       exp = read_queue[port].pop_front();
-      if (got.line != exp.line || got.beat_mask != exp.beat_mask || got.crit_beat != exp.crit_beat ||
-          got.part != exp.part || got.hint != exp.hint || got.excl != exp.excl || got.id != exp.id ||
-          got.rb_slot != exp.slot) begin
+      if (got.line != exp.line || f.beat_mask != exp.beat_mask || f.crit_beat != exp.crit_beat ||
+          got.part != exp.part || f.hint != exp.hint || got.excl != exp.excl || f.id != exp.id ||
+          f.rb_slot != exp.slot) begin
         fail($sformatf("read on port %0d: got line %h id %0d slot %0d, expected line %h id %0d slot %0d",
-                       port, got.line, got.id, got.rb_slot, exp.line, exp.id, exp.slot));
+                       port, got.line, f.id, f.rb_slot, exp.line, exp.id, exp.slot));
       end
       reads_done++;
     end

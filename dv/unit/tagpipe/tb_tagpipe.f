@@ -10,5 +10,9 @@ rtl/slice/slc_replay.sv
 rtl/slice/slc_tagpipe_decide.sv
 rtl/slice/slc_tagpipe_lookup.sv
 rtl/slice/slc_tagpipe_commit.sv
+rtl/slice/slc_tagpipe_store.sv
+rtl/slice/slc_tagpipe_setwr.sv
+rtl/slice/slc_tagpipe_fields.sv
 rtl/slice/slc_tagpipe.sv
+dv/top/tb_commit_mon.sv
 dv/unit/tagpipe/tb_tagpipe.sv

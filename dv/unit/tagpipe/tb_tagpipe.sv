@@ -1,6 +1,7 @@
 // Unit testbench of the tag pipeline against a reference model of the commit decisions.
 module tb_tagpipe;
   import slc_pkg::*;
+  import tb_trace_pkg::*;
 
 `ifdef SLC_VARIANT_SLC2
   localparam int unsigned SliceBits = 1;
@@ -14,12 +15,30 @@ module tb_tagpipe;
   localparam int unsigned SliceIndex = 1;
   localparam int unsigned Watchdog   = 400_000;
 
+  // Requests as the bench makes them: the pipe request and the fields it reads at commit
+  typedef struct packed {
+    logic                  write;
+    logic                  full_line;
+    line_addr_t            line;
+    logic [BEATS-1:0]      beat_mask;
+    logic                  crit_beat;
+    logic [PART_W-1:0]     part;
+    hint_e                 hint;
+    logic                  excl;
+    logic [PORT_W-1:0]     port;
+    logic [S_ID_W-1:0]     id;
+    logic [RB_SLOT_W-1:0]  rb_slot;
+    logic [WR_SLOT_W-1:0]  wr_slot;
+    logic [WDB_W-1:0]      wdb_slot;
+  } full_req_t;
+
   // DUT CONNECTIONS
   logic               clk;
   logic               rst_n;
   logic               req_valid;
   logic               req_ready;
   req_t               req;
+  req_fields_t        req_fields;
   logic               install_valid;
   logic               install_ready;
   install_req_t       install;
@@ -46,8 +65,7 @@ module tb_tagpipe;
   part_tables_t       tables;
   occ_evt_t           occ_evt;
   err_evt_t           err_evt;
-  logic [CYCLE_W-1:0] cycle;
-  trace_t             trace;
+  trace_t             trace;      // from the commit monitor bound into the DUT
   logic               data_ready;
   logic               init_done;
   flush_cmd_t         flush_sel;
@@ -64,6 +82,7 @@ module tb_tagpipe;
     .req_valid_i       (req_valid),
     .req_ready_o       (req_ready),
     .req_i             (req),
+    .req_fields_i      (req_fields),
     .install_valid_i   (install_valid),
     .install_ready_o   (install_ready),
     .install_i         (install),
@@ -92,11 +111,11 @@ module tb_tagpipe;
     .tables_i          (tables),
     .occ_evt_o         (occ_evt),
     .err_evt_o         (err_evt),
-    .cycle_i           (cycle),
-    .trace_o           (trace),
     .data_ready_i      (data_ready),
     .init_done_i       (init_done)
   );
+
+  assign trace = dut.u_commit_mon.record;
 
   initial clk = 1'b0;
   always #5 clk = !clk;
@@ -153,7 +172,7 @@ module tb_tagpipe;
 
   typedef struct {
     int   seq;
-    req_t req;
+    full_req_t req;
     bit   parked;
     int   last_issue;   // cycle of acceptance or of the last park
   } model_op_t;
@@ -214,10 +233,12 @@ module tb_tagpipe;
   bit [WBS-1:0]   lag_wb_busy;
 
   // Stimulus
-  req_t        pending [$];
+  full_req_t        pending [$];
   int          seq_next;
   int          outstanding;
   int          cycle_count;
+  int          trace_cycles;
+  logic [CYCLE_W-1:0] last_trace_cycle;
   int          errors;
   int          commits;
   int          parks;
@@ -252,7 +273,7 @@ module tb_tagpipe;
     return 2'(view_of(set, entry.part) - entry.stamp) == 2'd3;
   endfunction
 
-  function automatic int key_of(req_t request);
+  function automatic int key_of(full_req_t request);
     return int'({request.rb_slot, request.wr_slot});
   endfunction
 
@@ -363,7 +384,7 @@ module tb_tagpipe;
     return 1'b0;
   endfunction
 
-  function automatic bit reservation_live(req_t request);
+  function automatic bit reservation_live(full_req_t request);
     foreach (model_resv[index]) begin
       if (model_resv[index].valid && model_resv[index].port == request.port &&
           model_resv[index].id == request.id && model_resv[index].line == request.line) begin
@@ -513,7 +534,7 @@ module tb_tagpipe;
                         free_at: cycle_count + wb_full_max + rand_range(wb_free_min, wb_free_max)};
   endfunction
 
-  function automatic void reserve(req_t request);
+  function automatic void reserve(full_req_t request);
     int target;
     int oldest;
     target = -1;
@@ -685,6 +706,7 @@ module tb_tagpipe;
       model_ops[key].parked = 1'b1;
       model_ops[key].last_issue = cycle_count;
     end else begin
+      if (op.req.write) wdb_busy[op.req.wdb_slot] = 1'b0;
       model_ops.delete(key);
       outstanding--;
     end
@@ -735,9 +757,9 @@ module tb_tagpipe;
         trace.op != commit.op || trace.slice != SLICE_W'(SliceIndex)) begin
       fail("trace fields differ from commit");
     end
-    if (trace.cycle >= CYCLE_W'(cycle_count) || trace.cycle + 64 < CYCLE_W'(cycle_count)) begin
-      fail("trace cycle stamp out of range");
-    end
+    if (trace_cycles != 0 && trace.cycle <= last_trace_cycle) fail("trace cycle stamp not rising");
+    last_trace_cycle = trace.cycle;
+    trace_cycles++;
     if (err_evt.valid) begin
       err_seen++;
       $display("%0d: tag error %s set %0d way %0d syndrome %h", cycle_count, err_evt.kind.name(),
@@ -1038,16 +1060,34 @@ module tb_tagpipe;
   // A RAM output is trusted only in the cycle after its read.
   function automatic void scramble_outputs();
     if (!scramble) return;
-    if (!tag_read_last) dut.u_tag_ram.rdata_q = random_word();
-    if (!plru_read_last) dut.u_plru_ram.rdata_q = 15'($urandom);
+    if (!tag_read_last) dut.u_store.u_tag_ram.rdata_q = random_word();
+    if (!plru_read_last) dut.u_store.u_plru_ram.rdata_q = 15'($urandom);
+  endfunction
+
+  // A write names a free line of the write data buffer, which it holds until its commit.
+  bit [WDB_SLOTS-1:0] wdb_busy;
+
+  function automatic int free_wdb();
+    for (int slot = 0; slot < WDB_SLOTS; slot++) if (!wdb_busy[slot]) return slot;
+    return -1;
   endfunction
 
   function automatic void drive_request();
+    full_req_t head;
+    req_valid = 1'b0;
     if (pending.size() > 0 && ($urandom % 100) >= gap_percent) begin
+      head = pending[0];
+      if (head.write) begin
+        if (free_wdb() < 0) return;
+        pending[0].wdb_slot = WDB_W'(free_wdb());
+        head = pending[0];
+      end
       req_valid = 1'b1;
-      req = pending[0];
-    end else begin
-      req_valid = 1'b0;
+      req = '{write: head.write, full_line: head.full_line, line: head.line, part: head.part,
+              noalloc: head.hint == HINT_NOALLOC, excl: head.excl,
+              slot: head.write ? {1'b0, head.wdb_slot} : SLOT_W'($urandom)};
+      req_fields = '{beat_mask: head.beat_mask, crit_beat: head.crit_beat, hint: head.hint,
+                     port: head.port, id: head.id, rb_slot: head.rb_slot, wr_slot: head.wr_slot};
     end
   endfunction
 
@@ -1059,7 +1099,6 @@ module tb_tagpipe;
   always @(negedge clk) begin
     if (running) begin
       cycle_count++;
-      cycle = CYCLE_W'(cycle_count);
       decide_mshr_free_valid = drive_mshr_free_valid;
       decide_mshr_free_index = drive_mshr_free_index;
       decide_wb_free_valid = drive_wb_free_valid;
@@ -1082,18 +1121,19 @@ module tb_tagpipe;
       drive_maint();
       data_ready = ($urandom % 100) >= stall_percent;
       #1;
-      tag_read_next = dut.tag_req_q && !dut.sw_valid_q;
-      plru_read_next = dut.plru_re;
+      tag_read_next = dut.u_store.tag_req_q && !dut.u_store.tag_we_q;
+      plru_read_next = dut.u_store.plru_re_q;
       if (maint_valid && maint_ready) begin
         maint_issued.push_back(maint_queue.pop_front());
       end
       if (req_valid && req_ready) begin
         model_op_t op;
         op.seq = seq_next++;
-        op.req = req;
+        op.req = pending[0];
+        if (op.req.write) wdb_busy[op.req.wdb_slot] = 1'b1;
         op.parked = 1'b0;
         op.last_issue = cycle_count;
-        model_ops[key_of(req)] = op;
+        model_ops[key_of(op.req)] = op;
         void'(pending.pop_front());
       end
       if (install_valid && install_ready) begin
@@ -1112,9 +1152,9 @@ module tb_tagpipe;
   endtask
 
   // STIMULUS HELPERS
-  function automatic req_t make_request(line_addr_t line, bit write, bit full, hint_e hint,
+  function automatic full_req_t make_request(line_addr_t line, bit write, bit full, hint_e hint,
                                         int part, bit excl, int port, int id);
-    req_t request;
+    full_req_t request;
     int   key;
     request = '0;
     key = seq_next + pending.size();
@@ -1129,7 +1169,6 @@ module tb_tagpipe;
     request.port = PORT_W'(port);
     request.id = S_ID_W'(id);
     {request.rb_slot, request.wr_slot} = 11'(key);
-    request.wdb_slot = WDB_W'(key);
     return request;
   endfunction
 
@@ -1196,8 +1235,8 @@ module tb_tagpipe;
         tag_entry_t             entry;
         logic [TAG_CHECK_W-1:0] check;
         model_tag_t             want;
-        entry = tag_entry_t'(dut.u_tag_ram.memory_q[set][way*TAG_ENTRY_W+:TAG_DATA_W]);
-        check = dut.u_tag_ram.memory_q[set][way*TAG_ENTRY_W+TAG_DATA_W+:TAG_CHECK_W];
+        entry = tag_entry_t'(dut.u_store.u_tag_ram.memory_q[set][way*TAG_ENTRY_W+:TAG_DATA_W]);
+        check = dut.u_store.u_tag_ram.memory_q[set][way*TAG_ENTRY_W+TAG_DATA_W+:TAG_CHECK_W];
         if (check !== slc_ecc_pkg::tag_check(entry)) begin
           if (bad_words < 10) begin
             fail($sformatf("tag array set %0d way %0d: check bits %b, entry %h encodes to %b",

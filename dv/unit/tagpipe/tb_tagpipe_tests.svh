@@ -216,8 +216,8 @@ task automatic test_excl();
 endtask
 
 function automatic void flip_tag_bit(int set, int way, int bit_index);
-  dut.u_tag_ram.memory_q[set][way * TAG_ENTRY_W + bit_index] =
-    !dut.u_tag_ram.memory_q[set][way * TAG_ENTRY_W + bit_index];
+  dut.u_store.u_tag_ram.memory_q[set][way * TAG_ENTRY_W + bit_index] =
+    !dut.u_store.u_tag_ram.memory_q[set][way * TAG_ENTRY_W + bit_index];
 endfunction
 
 // Correctable and uncorrectable tag errors on resident lines
@@ -504,7 +504,7 @@ endtask
 // Stamp of a way as stored in the tag array
 function automatic int ram_stamp(int set, int way);
   tag_entry_t entry;
-  entry = tag_entry_t'(dut.u_tag_ram.memory_q[set][way*TAG_ENTRY_W+:TAG_DATA_W]);
+  entry = tag_entry_t'(dut.u_store.u_tag_ram.memory_q[set][way*TAG_ENTRY_W+:TAG_DATA_W]);
   return int'(entry.key[1:0]);
 endfunction
 
