@@ -192,8 +192,8 @@
     always @(negedge clk) begin
       if (bd_request && !bd_done && bd_slice == gs) begin
         case (bd_kind)
-          BD_TAG_READ: bd_tag = dut.g_slice[gs].u_slice.u_tagpipe.u_store.u_tag_ram.memory_q[bd_index];
-          BD_TAG_WRITE: dut.g_slice[gs].u_slice.u_tagpipe.u_store.u_tag_ram.memory_q[bd_index] = bd_tag;
+          BD_TAG_READ: case (bd_index >> 8) 0: bd_tag = dut.g_slice[gs].u_slice.u_tagpipe.u_store.g_row[0].u_ram.memory_q[bd_index & 255]; 1: bd_tag = dut.g_slice[gs].u_slice.u_tagpipe.u_store.g_row[1].u_ram.memory_q[bd_index & 255]; 2: bd_tag = dut.g_slice[gs].u_slice.u_tagpipe.u_store.g_row[2].u_ram.memory_q[bd_index & 255]; default: bd_tag = dut.g_slice[gs].u_slice.u_tagpipe.u_store.g_row[3].u_ram.memory_q[bd_index & 255]; endcase
+          BD_TAG_WRITE: case (bd_index >> 8) 0: dut.g_slice[gs].u_slice.u_tagpipe.u_store.g_row[0].u_ram.memory_q[bd_index & 255] = bd_tag; 1: dut.g_slice[gs].u_slice.u_tagpipe.u_store.g_row[1].u_ram.memory_q[bd_index & 255] = bd_tag; 2: dut.g_slice[gs].u_slice.u_tagpipe.u_store.g_row[2].u_ram.memory_q[bd_index & 255] = bd_tag; default: dut.g_slice[gs].u_slice.u_tagpipe.u_store.g_row[3].u_ram.memory_q[bd_index & 255] = bd_tag; endcase
           BD_DATA_READ: begin
             case (bd_bank * 4 + (bd_index >> 11))
               0: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].g_part[0].u_ram.memory_q[bd_index & 2047];

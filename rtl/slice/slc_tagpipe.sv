@@ -79,7 +79,7 @@ module slc_tagpipe
   logic            t3_valid_q;
   pipe_op_t        t3_op_q;
   hazard_t         t3_hazard_q;
-  logic            t3_fix;        // the set spends this cycle on its correction
+  logic            t3_fix;        // the set spends this cycle on a correction
 
   logic            t4_valid_q;
   pipe_op_t        t4_op_q;
@@ -328,7 +328,7 @@ module slc_tagpipe
     .plru_waddr_i (plru_waddr),
     .plru_wdata_i (plru_wdata),
     .t2_move_i    (t2_move),
-    .t2_reads_i   (t2_needs_data),
+    .t3_reads_i   (t3_valid_q && op_reads_tags(t3_op_q.op)),
     .t3_fix_o     (t3_fix),
     .t3_entries_o (t3_entries),
     .t3_plru_o    (t3_plru),

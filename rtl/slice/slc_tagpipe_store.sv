@@ -22,9 +22,9 @@ module slc_tagpipe_store
 
   // T2 to T3
   input  logic               t2_move_i,
-  input  logic               t2_reads_i,     // the moving op read its set
   // T3
-  output logic               t3_fix_o,       // the set spends this cycle on its correction
+  input  logic               t3_reads_i,     // T3 holds an op that read its set
+  output logic               t3_fix_o,       // the set spends this cycle on a correction
   output tag_set_t           t3_entries_o,
   output logic [PLRU_W-1:0]  t3_plru_o,
   // T3 to T4
@@ -35,28 +35,42 @@ module slc_tagpipe_store
 
   `include "slc_assert.svh"
 
-  localparam int unsigned SetWordW = WAYS * TAG_ENTRY_W;
-
   // PORTS
   // The address and enable of both arrays come straight from flops, because they load
   // the pins of every tag macro. The PLRU macros get their own read address flop, which
   // keeps their row enable decode off the tag macros' address net.
-  logic               tag_req_q;
-  logic               tag_we_q;
-  logic [SET_W-1:0]   tag_addr_q;
-  logic               plru_re_q;
-  logic [SET_W-1:0]   plru_raddr_q;
-  logic [SetWordW-1:0] tag_rdata;
-  logic [PLRU_W-1:0]  plru_rdata;
+  //
+  // The tag array is built from four rows of 256 sets, one wrapper each, so that the choice
+  // of the row read is merged into the T3 load below. A single 1024-set wrapper would put its
+  // own 4:1 multiplexer of all 576 bits in front of that load.
+  localparam int unsigned Rows = 4;
+  localparam int unsigned RowSets = SETS / Rows;
+  localparam int unsigned RowW = $clog2(Rows);
+
+  logic [Rows-1:0]     row_req_q;      // row accessed in this cycle
+  logic [Rows-1:0]     row_read_q;     // row whose outputs carry a set in this cycle
+  logic                tag_req_q;
+  logic                tag_we_q;
+  logic [SET_W-1:0]    tag_addr_q;
+  logic                plru_re_q;
+  logic [SET_W-1:0]    plru_raddr_q;
+  tag_word_set_t [Rows-1:0] row_rdata;
+  logic [PLRU_W-1:0]   plru_rdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      row_req_q    <= '0;
+      row_read_q   <= '0;
       tag_req_q    <= 1'b0;
       tag_we_q     <= 1'b0;
       tag_addr_q   <= '0;
       plru_re_q    <= 1'b0;
       plru_raddr_q <= '0;
     end else begin
+      for (int unsigned row = 0; row < Rows; row++) begin
+        row_req_q[row] <= tag_req_i && (tag_addr_i[SET_W-1-:RowW] == RowW'(row));
+      end
+      row_read_q   <= tag_we_q ? '0 : row_req_q;
       tag_req_q    <= tag_req_i;
       tag_we_q     <= tag_we_i;
       tag_addr_q   <= tag_addr_i;
@@ -67,17 +81,19 @@ module slc_tagpipe_store
 
   assign tag_addr_o = tag_addr_q;
 
-  slc_ram_sp #(
-    .WIDTH (SetWordW),
-    .DEPTH (SETS)
-  ) u_tag_ram (
-    .clk_i   (clk_i),
-    .req_i   (tag_req_q),
-    .we_i    (tag_we_q),
-    .addr_i  (tag_addr_q),
-    .wdata_i (tag_wdata_i),
-    .rdata_o (tag_rdata)
-  );
+  for (genvar row = 0; row < Rows; row++) begin : g_row
+    slc_ram_sp #(
+      .WIDTH ($bits(tag_word_set_t)),
+      .DEPTH (RowSets)
+    ) u_ram (
+      .clk_i   (clk_i),
+      .req_i   (row_req_q[row]),
+      .we_i    (tag_we_q),
+      .addr_i  (tag_addr_q[SET_W-RowW-1:0]),
+      .wdata_i (tag_wdata_i),
+      .rdata_o (row_rdata[row])
+    );
+  end
 
   slc_ram_1r1w #(
     .WIDTH (PLRU_W),
@@ -92,82 +108,81 @@ module slc_tagpipe_store
     .rdata_o (plru_rdata)
   );
 
-  // T2 TAG CHECK
-  // Only the syndromes are formed from the RAM outputs. A set with an error is corrected in
-  // place at T3, in one extra cycle, so that no decoder sits on the RAM output path.
-  tag_word_set_t                     t2_words;
-  logic [WAYS-1:0][TAG_CHECK_W-1:0]  t2_syndrome;
+  // T2 TO T3
+  // T2 works straight from the RAM outputs and takes the set into T3 as read. The row that
+  // was read is selected with a one-hot AND-OR, which the T3 load absorbs.
+  tag_word_set_t t2_words;
 
   always_comb begin
-    t2_words = tag_rdata;
-    for (int unsigned way = 0; way < WAYS; way++) begin
-      t2_syndrome[way] = slc_ecc_pkg::tag_check(t2_words[way].entry) ^ t2_words[way].check;
+    t2_words = '0;
+    for (int unsigned row = 0; row < Rows; row++) begin
+      t2_words |= row_rdata[row] & {$bits(tag_word_set_t){row_read_q[row]}};
     end
   end
 
-  // T3 CORRECTION
+  // T3 CHECK AND CORRECTION
+  // The 16 syndromes are formed from the T3 register, so they always belong to the op in T3
+  // and a way's syndrome is zero once that way has been corrected. While any syndrome is not
+  // zero, the op stays in T3 and one shared corrector repairs the lowest bad way per cycle:
+  // a single-bit error is flipped back, any other error leaves the way invalid with check
+  // bits that match. A set with k bad ways thus spends k extra cycles in T3.
   tag_word_set_t                     t3_words_q;
-  logic [WAYS-1:0][TAG_CHECK_W-1:0]  t3_syndrome_q;
-  logic                              t3_fix_q;
   logic [PLRU_W-1:0]                 t3_plru_q;
   tag_err_t                          t3_err_q;
-  tag_word_set_t                     t3_fixed;
-  logic [WAYS-1:0]                   t3_ce;
-  logic [WAYS-1:0]                   t3_ue;
-  tag_err_t                          t3_err;
+  logic [WAYS-1:0][TAG_CHECK_W-1:0]  t3_syndrome;
+  logic [WAYS-1:0]                   t3_bad;
+  logic [WAYS-1:0]                   fix_select;   // lowest bad way, one-hot
+  logic [WAY_W-1:0]                  fix_way;
+  tag_word_t                         fix_word;
+  logic [TAG_CHECK_W-1:0]            fix_syndrome;
+  logic                              fix_ue;
+  tag_word_t                         fixed_word;
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      t3_ue[way]    = uncorrectable(t3_syndrome_q[way]);
-      t3_ce[way]    = (t3_syndrome_q[way] != '0) && !t3_ue[way];
-      t3_fixed[way] = corrected_word(t3_words_q[way], t3_syndrome_q[way]);
-
-      // An uncorrectable entry is dropped, because its fields can't be trusted.
-      if (t3_ue[way]) t3_fixed[way] = invalid_word(t3_fixed[way]);
+      t3_syndrome[way] = slc_ecc_pkg::tag_check(t3_words_q[way].entry) ^ t3_words_q[way].check;
+      t3_bad[way]      = t3_syndrome[way] != '0;
     end
   end
+
+  assign fix_select = t3_bad & ~(t3_bad - 1'b1);
+  assign t3_fix_o   = t3_reads_i && (t3_bad != '0);
 
   always_comb begin
-    logic [WAYS-1:0] report;
-    t3_err    = '0;
-    t3_err.ce = |t3_ce;
-    t3_err.ue = |t3_ue;
-    report    = (|t3_ue) ? t3_ue : t3_ce;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (report[way]) begin
-        t3_err.way      = WAY_W'(way);
-        t3_err.syndrome = t3_syndrome_q[way];
+    fix_way      = '0;
+    fix_word     = '0;
+    fix_syndrome = '0;
+    for (int unsigned way = 0; way < WAYS; way++) begin
+      if (fix_select[way]) begin
+        fix_way      |= WAY_W'(way);
+        fix_word     |= t3_words_q[way];
+        fix_syndrome |= t3_syndrome[way];
       end
     end
+    fix_ue     = uncorrectable(fix_syndrome);
+    fixed_word = corrected_word(fix_word, fix_syndrome);
+    // An uncorrectable entry is dropped, because its fields can't be trusted.
+    if (fix_ue) fixed_word = invalid_word(fixed_word);
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      t3_fix_q <= 1'b0;
-    end else if (t2_move_i) begin
-      t3_fix_q <= t2_reads_i && (t2_syndrome != '0);
-    end else begin
-      t3_fix_q <= 1'b0;
-    end
-  end
-
+  // The error report names the lowest uncorrectable way, else the lowest corrected way.
+  // Ways are repaired from the lowest up, so the first of each kind is the one reported.
   always_ff @(posedge clk_i) begin
     if (t2_move_i) begin
       t3_words_q <= t2_words;
       t3_plru_q  <= plru_rdata;
       t3_err_q   <= '0;
-    end else if (t3_fix_q) begin
-      t3_words_q <= t3_fixed;
-      t3_err_q   <= t3_err;
+    end else if (t3_fix_o) begin
+      t3_words_q[fix_way] <= fixed_word;
+      if (fix_ue) t3_err_q.ue <= 1'b1;
+      else t3_err_q.ce <= 1'b1;
+      if ((fix_ue && !t3_err_q.ue) || (!t3_err_q.ue && !t3_err_q.ce)) begin
+        t3_err_q.way      <= fix_way;
+        t3_err_q.syndrome <= fix_syndrome;
+      end
     end
   end
 
-  // The syndromes are needed only in the cycle right after the move, so they load in every cycle.
-  always_ff @(posedge clk_i) begin
-    t3_syndrome_q <= t2_syndrome;
-  end
-
-  assign t3_fix_o  = t3_fix_q;
   assign t3_plru_o = t3_plru_q;
 
   always_comb begin
@@ -192,6 +207,8 @@ module slc_tagpipe_store
   `SLC_ASSERT(no_read_during_set_write_a, tag_we_q |-> !plru_re_q)
   `SLC_ASSERT(plru_write_not_read_a, plru_we_i && plru_re_q |-> plru_raddr_q != plru_waddr_i)
   `SLC_ASSERT(set_write_address_a, tag_we_q |-> tag_req_q)
-  `SLC_ASSERT(no_move_while_fixing_a, t3_fix_q |-> !t3_move_i)
+  `SLC_ASSERT(no_move_while_fixing_a, t3_fix_o |-> !t3_move_i)
+  `SLC_ASSERT(one_row_read_a, $onehot0(row_read_q))
+  `SLC_ASSERT(no_fix_on_move_a, t3_fix_o |-> !t2_move_i)
 
 endmodule

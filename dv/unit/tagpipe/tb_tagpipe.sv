@@ -212,6 +212,7 @@ module tb_tagpipe;
   // RAM outputs are scrambled in every cycle after which they carry no read
   bit          scramble;
   bit          tag_read_next, tag_read_last;
+  int          tag_row_next, tag_row_last;
   bit          plru_read_next, plru_read_last;
 
   typedef struct {
@@ -248,6 +249,12 @@ module tb_tagpipe;
   int          expect_err_set;
   int          expect_err_way;
   err_kind_e   expect_err_kind;
+  typedef struct {
+    int        set;
+    int        way;
+    err_kind_e kind;
+  } err_expect_t;
+  err_expect_t expect_errs [$];   // when not empty, the events expected in order
   int          err_seen;
 
   // Directed-test observations
@@ -765,6 +772,12 @@ module tb_tagpipe;
       $display("%0d: tag error %s set %0d way %0d syndrome %h", cycle_count, err_evt.kind.name(),
                err_evt.set, err_evt.way, err_evt.syndrome);
       if (!injected_ue && err_evt.kind != ERR_TAG_CE) fail("unexpected tag error event");
+      if (expect_errs.size() != 0) begin
+        expect_err_set = expect_errs[0].set;
+        expect_err_way = expect_errs[0].way;
+        expect_err_kind = expect_errs[0].kind;
+        void'(expect_errs.pop_front());
+      end
       if (int'(err_evt.set) != expect_err_set || int'(err_evt.way) != expect_err_way ||
           err_evt.kind != expect_err_kind) begin
         fail($sformatf("error event set %0d way %0d kind %s", err_evt.set, err_evt.way,
@@ -1057,10 +1070,33 @@ module tb_tagpipe;
     return word;
   endfunction
 
+  // TAG ARRAY BACK DOOR
+  // The array is built from four wrappers of 256 sets each.
+  function automatic logic [575:0] tag_word(int set);
+    case (set >> 8)
+      0: return dut.u_store.g_row[0].u_ram.memory_q[set & 255];
+      1: return dut.u_store.g_row[1].u_ram.memory_q[set & 255];
+      2: return dut.u_store.g_row[2].u_ram.memory_q[set & 255];
+      default: return dut.u_store.g_row[3].u_ram.memory_q[set & 255];
+    endcase
+  endfunction
+
+  function automatic void set_tag_word(int set, logic [575:0] word);
+    case (set >> 8)
+      0: dut.u_store.g_row[0].u_ram.memory_q[set & 255] = word;
+      1: dut.u_store.g_row[1].u_ram.memory_q[set & 255] = word;
+      2: dut.u_store.g_row[2].u_ram.memory_q[set & 255] = word;
+      default: dut.u_store.g_row[3].u_ram.memory_q[set & 255] = word;
+    endcase
+  endfunction
+
   // A RAM output is trusted only in the cycle after its read.
   function automatic void scramble_outputs();
     if (!scramble) return;
-    if (!tag_read_last) dut.u_store.u_tag_ram.rdata_q = random_word();
+    if (!(tag_read_last && tag_row_last == 0)) dut.u_store.g_row[0].u_ram.rdata_q = random_word();
+    if (!(tag_read_last && tag_row_last == 1)) dut.u_store.g_row[1].u_ram.rdata_q = random_word();
+    if (!(tag_read_last && tag_row_last == 2)) dut.u_store.g_row[2].u_ram.rdata_q = random_word();
+    if (!(tag_read_last && tag_row_last == 3)) dut.u_store.g_row[3].u_ram.rdata_q = random_word();
     if (!plru_read_last) dut.u_store.u_plru_ram.rdata_q = 15'($urandom);
   endfunction
 
@@ -1106,6 +1142,7 @@ module tb_tagpipe;
       // The CAMs see a commit one cycle after it is presented, as the MSHRs and write-back
       // entries register it.
       tag_read_last = tag_read_next;
+      tag_row_last = tag_row_next;
       plru_read_last = plru_read_next;
       scramble_outputs();
       drive_cams();
@@ -1122,6 +1159,7 @@ module tb_tagpipe;
       data_ready = ($urandom % 100) >= stall_percent;
       #1;
       tag_read_next = dut.u_store.tag_req_q && !dut.u_store.tag_we_q;
+      tag_row_next = int'(dut.u_store.tag_addr_q >> 8);
       plru_read_next = dut.u_store.plru_re_q;
       if (maint_valid && maint_ready) begin
         maint_issued.push_back(maint_queue.pop_front());
@@ -1235,8 +1273,10 @@ module tb_tagpipe;
         tag_entry_t             entry;
         logic [TAG_CHECK_W-1:0] check;
         model_tag_t             want;
-        entry = tag_entry_t'(dut.u_store.u_tag_ram.memory_q[set][way*TAG_ENTRY_W+:TAG_DATA_W]);
-        check = dut.u_store.u_tag_ram.memory_q[set][way*TAG_ENTRY_W+TAG_DATA_W+:TAG_CHECK_W];
+        logic [575:0]           word;
+        word  = tag_word(set);
+        entry = tag_entry_t'(word[way*TAG_ENTRY_W+:TAG_DATA_W]);
+        check = word[way*TAG_ENTRY_W+TAG_DATA_W+:TAG_CHECK_W];
         if (check !== slc_ecc_pkg::tag_check(entry)) begin
           if (bad_words < 10) begin
             fail($sformatf("tag array set %0d way %0d: check bits %b, entry %h encodes to %b",

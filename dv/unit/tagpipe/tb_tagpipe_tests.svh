@@ -216,8 +216,10 @@ task automatic test_excl();
 endtask
 
 function automatic void flip_tag_bit(int set, int way, int bit_index);
-  dut.u_store.u_tag_ram.memory_q[set][way * TAG_ENTRY_W + bit_index] =
-    !dut.u_store.u_tag_ram.memory_q[set][way * TAG_ENTRY_W + bit_index];
+  logic [575:0] word;
+  word = tag_word(set);
+  word[way * TAG_ENTRY_W + bit_index] = !word[way * TAG_ENTRY_W + bit_index];
+  set_tag_word(set, word);
 endfunction
 
 // Correctable and uncorrectable tag errors on resident lines
@@ -307,6 +309,86 @@ task automatic test_ecc_multi();
     wait_idle();
   end
   if (err_seen != 8) fail($sformatf("%0d tag error events, expected 8", err_seen));
+endtask
+
+// Two and three bad ways in one set, repaired one per cycle by the shared corrector, with a
+// read of another set issued right behind it. That set is clean in even rounds and has a
+// correctable way of its own in odd rounds, so each op must be corrected with its own
+// syndromes. Three-way rounds put an uncorrectable way between two correctable ones.
+task automatic test_ecc_shared();
+  line_addr_t lines [$];
+  line_addr_t other [$];
+  int         ways [3];
+  int         bad;
+  int         ue_way;
+  int         low;
+  int         other_way;
+  stall_percent = 0;
+  error_percent = 0;
+  for (int round = 0; round < 8; round++) begin
+    int set;
+    int other_set;
+    set = 80 + round;
+    other_set = 300 + round;
+    lines.delete();
+    other.delete();
+    lines_in_set(lines, set, 6, 13);
+    lines_in_set(other, other_set, 3, 17);
+    foreach (lines[index]) push(lines[index], round % 2, 1, HINT_NORMAL, 0);
+    foreach (other[index]) push(other[index], 1, 1, HINT_NORMAL, 0);
+    wait_idle();
+    drain_resources();
+    run_cycles(5);
+    for (int index = 0; index < 3; index++) ways[index] = hit_way(lines[index + 1]);
+    bad = (round < 4) ? 2 : 3;
+    ue_way = -1;
+    low = WAYS;
+    for (int index = 0; index < bad; index++) begin
+      flip_tag_bit(set, ways[index], (round * 5 + index * 11) % TAG_ENTRY_W);
+      if (ways[index] < low) low = ways[index];
+    end
+    if (bad == 3) begin
+      // The middle way by number takes a second flip, seven bits above its first.
+      for (int index = 0; index < 3; index++) begin
+        int above;
+        int below;
+        above = 0;
+        below = 0;
+        for (int other_index = 0; other_index < 3; other_index++) begin
+          if (ways[other_index] > ways[index]) above++;
+          if (ways[other_index] < ways[index]) below++;
+        end
+        if (above == 1 && below == 1) begin
+          ue_way = ways[index];
+          flip_tag_bit(set, ue_way, ((round * 5 + index * 11) % TAG_ENTRY_W + 7) % TAG_ENTRY_W);
+        end
+      end
+      model_tags[set][ue_way].valid = 1'b0;
+    end
+    injected_ue = ue_way >= 0;
+    expect_errs.push_back('{set: set, way: (ue_way >= 0) ? ue_way : low,
+                            kind: (ue_way >= 0) ? ERR_TAG_UE : ERR_TAG_CE});
+    if (round % 2 == 1) begin
+      other_way = hit_way(other[1]);
+      flip_tag_bit(other_set, other_way, (round * 3 + 4) % TAG_ENTRY_W);
+      expect_errs.push_back('{set: other_set, way: other_way, kind: ERR_TAG_CE});
+    end
+    gap_percent = 0;
+    push(lines[0], 0, 0, HINT_NORMAL, 0);
+    push(other[0], 0, 0, HINT_NORMAL, 0);
+    wait_idle();
+    drain_resources();
+    if (expect_errs.size() != 0) fail($sformatf("round %0d: %0d error events missing", round,
+                                                expect_errs.size()));
+    expect_errs.delete();
+    injected_ue = 1'b0;
+
+    // The repaired sets hit cleanly and report nothing.
+    push(lines[0], 0, 0, HINT_NORMAL, 0);
+    push(other[0], 0, 0, HINT_NORMAL, 0);
+    wait_idle();
+  end
+  if (err_seen != 12) fail($sformatf("%0d tag error events, expected 12", err_seen));
 endtask
 
 // Read hits spread over many sets
@@ -503,8 +585,10 @@ endtask
 
 // Stamp of a way as stored in the tag array
 function automatic int ram_stamp(int set, int way);
-  tag_entry_t entry;
-  entry = tag_entry_t'(dut.u_store.u_tag_ram.memory_q[set][way*TAG_ENTRY_W+:TAG_DATA_W]);
+  tag_entry_t   entry;
+  logic [575:0] word;
+  word  = tag_word(set);
+  entry = tag_entry_t'(word[way*TAG_ENTRY_W+:TAG_DATA_W]);
   return int'(entry.key[1:0]);
 endfunction
 
@@ -933,6 +1017,7 @@ task automatic run_test();
     "excl":        test_excl();
     "ecc":         test_ecc();
     "ecc_multi":   test_ecc_multi();
+    "ecc_shared":  test_ecc_shared();
     "bandwidth":   test_bandwidth();
     "held_t2":     test_held_t2();
     "ord_o1":      test_ord_o1();
