@@ -243,8 +243,24 @@ package slc_pkg;
     return line_count_t'(base) + lines;
   endfunction
 
+  // value >= bound, compared from bit 0 up with carry_i as the answer for the bits below
+  // bit 0: each bit is a majority of the value bit, the inverted bound bit and the carry.
+  // A compare can thus be split at any bit, its low part answered once and used as the carry
+  // in of many high parts. Bits that are zero in both operands pass the carry on unchanged.
+  function automatic logic not_below(line_count_t value, line_count_t bound, logic carry_i);
+    logic carry;
+    carry = carry_i;
+    for (int unsigned bit_index = 0; bit_index <= LA_W; bit_index++) begin
+      carry = (value[bit_index] && !bound[bit_index]) || (value[bit_index] && carry) ||
+              (!bound[bit_index] && carry);
+    end
+    return carry;
+  endfunction
+
+  // base <= line < limit
   function automatic logic in_range(line_addr_t line, line_addr_t base, line_count_t limit);
-    return (line >= base) && (line_count_t'(line) < limit);
+    return not_below(line_count_t'(line), line_count_t'(base), 1'b1) &&
+           !not_below(line_count_t'(line), limit, 1'b1);
   endfunction
 
   // TAG ENTRY

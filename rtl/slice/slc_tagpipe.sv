@@ -453,22 +453,31 @@ module slc_tagpipe
   assign t4_request = op_is_request(t4_op_q.op) || (t4_op_q.op == OP_FLUSH);
 
   // Focus way
-  // A walk step reads its scrub way, a flush step its lowest matching way and every other op
-  // its hit way. Wherever the decision or the record reads an entry of the set, it is this one.
+  // A walk step reads its scrub way, a flush step its lowest matching way, a request its hit
+  // way or on a miss its victim, and every other op its hit way. Wherever the decision or the
+  // record reads an entry of the set, it is this one.
   always_comb begin
-    logic [WAY_W-1:0] flush_way;
-    flush_way = '0;
-    for (int way = WAYS - 1; way >= 0; way--) begin
-      if (t4_lookup_q.flush_match[way]) flush_way = WAY_W'(way);
-    end
     unique case (t4_op_q.op)
-      OP_WALK:  focus_way = t4_op_q.way;
-      OP_FLUSH: focus_way = flush_way;
-      default:  focus_way = t4_lookup_q.hit_way;
+      OP_WALK:           focus_way = t4_op_q.way;
+      OP_FLUSH:          focus_way = t4_lookup_q.flush_way;
+      OP_READ, OP_WRITE: focus_way = t4_lookup_q.hit ? t4_lookup_q.hit_way : t4_lookup_q.victim_way;
+      default:           focus_way = t4_lookup_q.hit_way;
     endcase
   end
 
   assign focus_entry = t4_words[focus_way].entry;
+
+  // Stale hit
+  // The epoch view of the op's set is the one the lookup saw: between T3 and T4 it changes
+  // only for the set of a walk step, and an op of that set is held at T0. A pass start moves
+  // every other set from E_cur to E_prev, which then holds the same epochs.
+  logic [EPOCH_W-1:0] hit_view;
+  logic               hit_stale;
+
+  assign hit_view  = ({1'b0, t4_op_q.set} < walk_ptr_q) ? e_cur_q[focus_entry.part] :
+                                                          e_prev_q[focus_entry.part];
+  assign hit_stale = t4_lookup_q.decay[focus_entry.part] &&
+                     (focus_entry.key[STAMP_W-1:0] != hit_view);
 
   slc_tagpipe_decide #(
     .SLICE_BITS (SLICE_BITS),
@@ -480,6 +489,8 @@ module slc_tagpipe
     .tag_err_i           (t4_err),
     .focus_way_i         (focus_way),
     .focus_entry_i       (focus_entry),
+    .hit_stale_i         (hit_stale),
+    .hit_view_i          (hit_view),
     .flush_sel_i         (flush_sel_i),
     .mshr_free_valid_i   (mshr_free_valid_i),
     .mshr_free_index_i   (mshr_free_index_i),
@@ -642,7 +653,6 @@ module slc_tagpipe
     .fire_i        (commit_fire),
     .op_i          (t4_op_q),
     .decision_i    (decision),
-    .lookup_i      (t4_lookup_q),
     .tag_err_i     (t4_err),
     .focus_entry_i (focus_entry),
     .fields_i      (t4_fields),
@@ -686,9 +696,11 @@ module slc_tagpipe
               t1_move && t1_reads |-> tag_read_q && (tag_addr == t1_op_q.set))
   `SLC_ASSERT(focus_is_decided_way_a,
               commit_fire && !decision.entry_write &&
-              (decision.scrub || (decision.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_RD_MERGE,
-                                                           OUT_WR_MERGE, OUT_INSTALL, OUT_RCW})) |->
+              (decision.scrub || (decision.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_INSTALL,
+                                                           OUT_RCW}) ||
+               (t4_lookup_q.hit && (decision.outcome inside {OUT_RD_MERGE, OUT_WR_MERGE}))) |->
               focus_way == decision.way)
+  `SLC_ASSERT(focus_is_victim_a, commit_fire && decision.ev_install |-> focus_way == decision.way)
   `SLC_ASSERT(request_port_in_range_a, req_valid_i |-> 32'(req_fields_i.port) < NUM_PORTS)
   `SLC_ASSERT(new_park_has_entry_a,
               commit_fire && decision.park && !t4_op_q.replay |-> replay_count < (REPLAY_W + 1)'(REPLAYS))

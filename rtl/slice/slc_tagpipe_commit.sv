@@ -16,7 +16,6 @@ module slc_tagpipe_commit
   /* verilator lint_off UNUSEDSIGNAL */
   input  pipe_op_t            op_i,
   input  decision_t           decision_i,
-  input  lookup_t             lookup_i,
   input  tag_entry_t          focus_entry_i,  // entry of the scrub or flush way as read
   /* verilator lint_on UNUSEDSIGNAL */
   input  req_fields_t         fields_i,       // request fields, read from the table at commit
@@ -56,7 +55,9 @@ module slc_tagpipe_commit
   logic      err_valid_q;
   err_evt_t  err_evt_q;
 
-  // LINE OF A WALK OR FLUSH STEP
+  // LINE OF THE FOCUS WAY
+  // The scrubbed line of a walk step, the processed line of a flush step, the victim of a
+  // miss
   logic [MAX_TAG_W-1:0] step_key;
   line_addr_t           step_line;
   logic                 step_names_line;
@@ -71,8 +72,7 @@ module slc_tagpipe_commit
                            (decision_i.outcome inside {OUT_FLUSH_CLEAN, OUT_FLUSH_INV});
 
   assign line        = step_names_line ? step_line : op_i.req.line;
-  assign victim_line = (op_i.op == OP_FLUSH) ? (step_names_line ? step_line : '0) :
-                       lookup_i.victim_line;
+  assign victim_line = step_line;
   assign part        = (op_i.op == OP_FLUSH) ? decision_i.part : op_i.req.part;
 
   // VALIDS AND EVENTS

@@ -12,8 +12,10 @@ module slc_tagpipe_decide
   input  hazard_t             hazard_i,        // already current against releases
   input  lookup_t             lookup_i,
   input  tag_err_t            tag_err_i,
-  input  logic [WAY_W-1:0]    focus_way_i,     // hit, lowest flush match or scrub way
+  input  logic [WAY_W-1:0]    focus_way_i,     // hit, victim, lowest flush match or scrub way
   input  tag_entry_t          focus_entry_i,
+  input  logic                hit_stale_i,     // hit way's stamp differs from its owner's view
+  input  logic [STAMP_W-1:0]  hit_view_i,      // that view
   input  flush_cmd_t          flush_sel_i,
   /* verilator lint_on UNUSEDSIGNAL */
   input  logic                mshr_free_valid_i,
@@ -49,15 +51,13 @@ module slc_tagpipe_decide
                                  HAS_STAMP);
   end
 
-  // Hit stamp refresh
+  // Hit stamp refresh. On a hit the focus way is the hit way, on a miss the victim.
   assign hit_entry = focus_entry_i;
-  assign stale     = HAS_STAMP && lookup_i.stale[lookup_i.hit_way];
+  assign stale     = HAS_STAMP && hit_stale_i;
 
   always_comb begin
     touched_entry = hit_entry;
-    if (stale) begin
-      touched_entry.key[STAMP_W-1:0] = lookup_i.way_view[lookup_i.hit_way];
-    end
+    if (stale) touched_entry.key[STAMP_W-1:0] = hit_view_i;
   end
 
   function automatic decision_t park(decision_t base, wait_e kind, logic [WAIT_INDEX_W-1:0] index,
@@ -72,15 +72,20 @@ module slc_tagpipe_decide
     return result;
   endfunction
 
-  // Allocating miss: victim way, MSHR when fetching, write-back entry for a dirty victim
+  // Allocating miss: victim way, MSHR when fetching, write-back entry for a dirty victim. The
+  // focus entry is the victim's.
   function automatic decision_t allocate(decision_t base, outcome_e outcome, logic fetch);
     decision_t result;
-    result = base;
+    logic      victim_valid;
+    logic      victim_dirty;
+    result       = base;
+    victim_valid = focus_entry_i.valid;
+    victim_dirty = focus_entry_i.dirty;
     if (!lookup_i.victim_found) begin
       result = park(base, WAIT_SET, '0, mshr_freed_recent_i);
     end else if (fetch && !mshr_free_valid_i) begin
       result = park(base, WAIT_ANY_MSHR, '0, any_freed_recent_i);
-    end else if (lookup_i.victim_valid && lookup_i.victim_dirty && !wb_free_valid_i) begin
+    end else if (victim_valid && victim_dirty && !wb_free_valid_i) begin
       result = park(base, WAIT_ANY_MSHR, '0, any_freed_recent_i);
     end else begin
       result.outcome     = outcome;
@@ -91,13 +96,13 @@ module slc_tagpipe_decide
       result.plru_touch  = 1'b1;
       result.alloc_mshr  = fetch;
       result.mshr        = mshr_free_index_i;
-      result.evict       = lookup_i.victim_valid;
-      result.victim      = lookup_i.victim_valid && lookup_i.victim_dirty;
-      result.alloc_wb    = lookup_i.victim_valid && lookup_i.victim_dirty;
+      result.evict       = victim_valid;
+      result.victim      = victim_valid && victim_dirty;
+      result.alloc_wb    = victim_valid && victim_dirty;
       result.wb          = wb_free_index_i;
       result.ev_install  = 1'b1;
-      result.ev_remove   = lookup_i.victim_valid;
-      result.remove_part = lookup_i.victim_part;
+      result.ev_remove   = victim_valid;
+      result.remove_part = focus_entry_i.part;
     end
     return result;
   endfunction
@@ -128,7 +133,7 @@ module slc_tagpipe_decide
         result.outcome     = OUT_WR_MERGE;
         result.mshr        = hazard_i.mshr_index;
         result.way         = lookup_i.hit_way;
-        result.entry_write     = lookup_i.hit && !lookup_i.hit_dirty;
+        result.entry_write     = lookup_i.hit && !hit_entry.dirty;
         result.new_entry       = hit_entry;
         result.new_entry.dirty = 1'b1;
       end
@@ -149,7 +154,7 @@ module slc_tagpipe_decide
         result.entry_write = stale;
       end else if (!excl_fail) begin
         result.outcome         = OUT_WR_HIT;
-        result.entry_write     = !lookup_i.hit_dirty || stale;
+        result.entry_write     = !hit_entry.dirty || stale;
         result.new_entry.dirty = 1'b1;
       end
     end else if (is_read) begin
@@ -211,7 +216,7 @@ module slc_tagpipe_decide
     clean      = flush_sel_i.op == FLUSH_CLEAN;
     write_back = entry.dirty && (flush_sel_i.op != FLUSH_INV);
     result.way = focus_way_i;
-    if (lookup_i.flush_match == '0) begin
+    if (!lookup_i.flush_any) begin
       result.outcome = OUT_SKIP;
     end else if (write_back && !wb_free_valid_i) begin
       result.outcome = OUT_SKIP;
@@ -227,7 +232,7 @@ module slc_tagpipe_decide
       result.evict       = !clean;
       result.ev_remove   = !clean;
       result.remove_part = entry.part;
-      result.again       = (lookup_i.flush_match & (lookup_i.flush_match - 1'b1)) != '0;
+      result.again       = lookup_i.flush_more;
     end
     result.part = entry.part;
     return result;
@@ -252,11 +257,11 @@ module slc_tagpipe_decide
           result.entry_write = holds;
           result.new_entry   = '0;
           result.ev_remove   = holds;
-          result.remove_part = lookup_i.hit_part;
+          result.remove_part = hit_entry.part;
         end else begin
           // The tag was written at miss commit; rewrite it only if an error removed it.
           result.outcome     = OUT_INSTALL;
-          result.entry_write = !holds || (op_i.fill_dirty && !lookup_i.hit_dirty);
+          result.entry_write = !holds || (op_i.fill_dirty && !hit_entry.dirty);
           result.new_entry   = fresh_entry;
           if (holds) begin
             result.new_entry       = hit_entry;

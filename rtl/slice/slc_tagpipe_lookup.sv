@@ -72,8 +72,10 @@ module slc_tagpipe_lookup
   logic [PARTS-1:0][EPOCH_W-1:0] view;
   logic [PARTS-1:0][EPOCH_W-1:0] walk_prev;
   logic [PARTS-1:0][EPOCH_W-1:0] walk_cur;
+  logic                          walk;
 
   assign view = ({1'b0, op_i.set} < walk_ptr_i) ? e_cur_i : e_prev_i;
+  assign walk = op_i.op == OP_WALK;
 
   always_comb begin
     if (op_i.set == '0) begin
@@ -88,64 +90,44 @@ module slc_tagpipe_lookup
     end
   end
 
-  // PARTITION FACTS
-  logic [PARTS-1:0] decay;
-  logic [PARTS-1:0] dead_ok;  // decay on and armed
-  logic [PARTS-1:0] moved;    // walk step moves the epoch
+  // STAMP TEST PER WAY
+  // A line is dead when its owner has decay on and armed and its stamp is one step past the
+  // owner's view, (view - stamp) mod 4 = 3. A walk step restamps a line when its owner's
+  // epoch moved in this pass and the stamp is one step past the previous epoch. Both are the
+  // same test of a flag and an epoch of the owner, and a walk step never needs the dead
+  // test, so each partition offers the pair its op needs and each way selects its owner's
+  // pair with a one-hot AND-OR. Stale hits are tested at T4 on the hit way alone.
+  logic [PARTS-1:0]              part_flag;
+  logic [PARTS-1:0][EPOCH_W-1:0] part_epoch;
+  logic [WAYS-1:0]               stamp_test;
 
   always_comb begin
     for (int unsigned part = 0; part < PARTS; part++) begin
-      decay[part]   = tables_i.entry[part].decay;
-      dead_ok[part] = tables_i.entry[part].decay && tables_i.armed[part];
-      moved[part]   = (op_i.op == OP_WALK) && (walk_prev[part] != walk_cur[part]);
+      if (walk) begin
+        part_flag[part]  = walk_prev[part] != walk_cur[part];
+        part_epoch[part] = walk_prev[part];
+      end else begin
+        part_flag[part]  = tables_i.entry[part].decay && tables_i.armed[part];
+        part_epoch[part] = view[part];
+      end
     end
   end
-
-  // DEAD, STALE AND RESTAMP PER WAY
-  // Each way selects the few facts of its owner with a one-hot AND-OR, then tests its stamp.
-  logic [WAYS-1:0]              dead;     // slc_repl adds the valid bit
-  logic [WAYS-1:0]              stale;
-  logic [WAYS-1:0]              restamp;
-  logic [WAYS-1:0][STAMP_W-1:0] way_view;
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
       logic [PARTS-1:0]   owner;
+      logic               owner_flag;
+      logic [EPOCH_W-1:0] owner_epoch;
       logic [STAMP_W-1:0] stamp;
-      logic [STAMP_W-1:0] stamp_before;
-      logic [EPOCH_W-1:0] owner_view;
-      logic [EPOCH_W-1:0] owner_prev;
-      logic               owner_decay;
-      logic               owner_dead_ok;
-      logic               owner_moved;
-
-      stamp         = entries_i[way].key[STAMP_W-1:0];
-      stamp_before  = stamp - 1'b1;
-      owner_view    = '0;
-      owner_prev    = '0;
-      owner_decay   = 1'b0;
-      owner_dead_ok = 1'b0;
-      owner_moved   = 1'b0;
-      owner         = PARTS'(1) << entries_i[way].part;
+      owner       = PARTS'(1) << entries_i[way].part;
+      owner_flag  = 1'b0;
+      owner_epoch = '0;
       for (int unsigned part = 0; part < PARTS; part++) begin
-        owner_view    |= view[part] & {EPOCH_W{owner[part]}};
-        owner_prev    |= walk_prev[part] & {EPOCH_W{owner[part]}};
-        owner_decay   |= decay[part] && owner[part];
-        owner_dead_ok |= dead_ok[part] && owner[part];
-        owner_moved   |= moved[part] && owner[part];
+        owner_flag  |= part_flag[part] && owner[part];
+        owner_epoch |= part_epoch[part] & {EPOCH_W{owner[part]}};
       end
-
-      way_view[way] = owner_view;
-      dead[way]     = owner_dead_ok && (stamp_before == owner_view);
-      stale[way]    = owner_decay && (stamp != owner_view);
-      restamp[way]  = entries_i[way].valid && owner_moved &&
-                      (stamp_before == owner_prev);
-      if (!HAS_STAMP) begin
-        way_view[way] = '0;
-        dead[way]     = 1'b0;
-        stale[way]    = 1'b0;
-        restamp[way]  = 1'b0;
-      end
+      stamp           = entries_i[way].key[STAMP_W-1:0];
+      stamp_test[way] = HAS_STAMP && owner_flag && (STAMP_W'(stamp - 1'b1) == owner_epoch);
     end
   end
 
@@ -155,7 +137,7 @@ module slc_tagpipe_lookup
   line_addr_t       base_q;
   line_count_t      range_end_q;
   logic [TAG_W-1:0] base_tag;
-  logic [TAG_W-1:0] end_tag;
+  logic [TAG_W:0]   end_tag;      // the end is one bit wider than a line
   logic [LOW_W-1:0] base_low;
   logic [LOW_W-1:0] end_low;
   logic [LOW_W-1:0] base_here;
@@ -169,43 +151,32 @@ module slc_tagpipe_lookup
   end
 
   assign {base_tag, base_low} = base_q;
-  assign {end_tag, end_low}   = range_end_q[LA_W-1:0];
-
-  // A way whose tag equals a bound's tag rebuilds to the line built here, so the set and
-  // slice bits are compared once per bound and enter the tag compares as carry in.
-  assign base_here   = LOW_W'(line_of(slice_index_i, op_i.set, MAX_TAG_W'(base_tag), SLICE_BITS));
-  assign end_here    = LOW_W'(line_of(slice_index_i, op_i.set, MAX_TAG_W'(end_tag), SLICE_BITS));
-  assign base_low_in = base_here >= base_low;
-  assign end_low_in  = end_here < end_low;
+  assign {end_tag, end_low}   = range_end_q;
 
   // FLUSH MATCH
-  // Each bound is written as a ripple compare (a majority gate a bit), which maps to fewer
-  // cells than a magnitude compare of the tag extended by the carry in.
+  // The range test is the package rule, base <= line < base + lines, split at the tag. A
+  // way whose tag equals a bound's tag rebuilds to the line built here with that tag, so the
+  // set and slice bits are compared once per bound and enter each way's tag compare as its
+  // carry in. Where the tags differ, the tags alone decide.
   logic            flush_step;
   logic [WAYS-1:0] flush_match;
 
-  assign flush_step = (op_i.op == OP_FLUSH) && (flush_sel_i.op != FLUSH_NONE);
+  assign base_here   = LOW_W'(line_of(slice_index_i, op_i.set, MAX_TAG_W'(base_tag), SLICE_BITS));
+  assign end_here    = LOW_W'(line_of(slice_index_i, op_i.set, MAX_TAG_W'(end_tag[TAG_W-1:0]),
+                                       SLICE_BITS));
+  assign base_low_in = not_below(line_count_t'(base_here), line_count_t'(base_low), 1'b1);
+  assign end_low_in  = not_below(line_count_t'(end_here), line_count_t'(end_low), 1'b1);
+  assign flush_step  = (op_i.op == OP_FLUSH) && (flush_sel_i.op != FLUSH_NONE);
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      logic [TAG_W-1:0] line_tag;
-      logic             above_base;
-      logic             above_end;
-      logic             below_end;
-      logic             selected;
-      line_tag   = TAG_W'(way_tags[way]);
-      above_base = base_low_in;
-      above_end  = !end_low_in;
-      for (int unsigned bit_index = 0; bit_index < TAG_W; bit_index++) begin
-        above_base = (line_tag[bit_index] && !base_tag[bit_index]) ||
-                     (line_tag[bit_index] && above_base) || (!base_tag[bit_index] && above_base);
-        above_end  = (line_tag[bit_index] && !end_tag[bit_index]) ||
-                     (line_tag[bit_index] && above_end) || (!end_tag[bit_index] && above_end);
-      end
-      below_end  = range_end_q[LA_W] || !above_end;
+      line_count_t way_high;   // the way's tag above zero set and slice bits
+      logic        selected;
+      way_high = line_count_t'({TAG_W'(way_tags[way]), LOW_W'(0)});
       unique case (flush_sel_i.sel)
         SEL_PART:  selected = entries_i[way].part == flush_sel_i.part;
-        SEL_RANGE: selected = above_base && below_end;
+        SEL_RANGE: selected = not_below(way_high, line_count_t'({base_tag, LOW_W'(0)}), base_low_in) &&
+                              !not_below(way_high, {end_tag, LOW_W'(0)}, end_low_in);
         SEL_WAY:   selected = flush_sel_i.ways[way];
         default:   selected = 1'b0;
       endcase
@@ -224,7 +195,7 @@ module slc_tagpipe_lookup
 
   slc_repl u_repl (
     .valid_i        (valid_ways),
-    .dead_i         (dead),
+    .dead_i         (stamp_test),
     .fill_pending_i (hazard_i.fill_pending),
     .mask_i         (mask),
     .plru_i         (plru_i),
@@ -248,43 +219,32 @@ module slc_tagpipe_lookup
   end
 
   // LOOKUP RECORD
-  // Hit and victim fields are picked with one-hot AND-OR selects.
   always_comb begin
-    logic [MAX_TAG_W-1:0] victim_tag;
-    lookup_o   = '0;
-    victim_tag = '0;
+    lookup_o     = '0;
     lookup_o.hit = |hit_ways;
     for (int unsigned way = 0; way < WAYS; way++) begin
-      if (hit_first[way]) begin
-        lookup_o.hit_way   |= WAY_W'(way);
-        lookup_o.hit_dirty |= entries_i[way].dirty;
-        lookup_o.hit_part  |= entries_i[way].part;
-      end
-      if (victim_select[way]) begin
-        lookup_o.victim_valid |= entries_i[way].valid;
-        lookup_o.victim_dirty |= entries_i[way].dirty;
-        lookup_o.victim_part  |= entries_i[way].part;
-        victim_tag            |= way_tags[way];
-      end
+      if (hit_first[way]) lookup_o.hit_way |= WAY_W'(way);
     end
     lookup_o.mask         = mask;
     lookup_o.can_alloc    = !op_i.req.noalloc && (|mask);
     lookup_o.victim_found = victim_found;
     lookup_o.victim_way   = victim_way;
-    lookup_o.victim_line  = line_of(slice_index_i, op_i.set, victim_tag, SLICE_BITS);
     lookup_o.line_wait    = |hazard_i.parked;
     for (int entry = REPLAYS - 1; entry >= 0; entry--) begin
       if (youngest_parked[entry]) lookup_o.line_entry = REPLAY_W'(entry);
     end
-    lookup_o.version      = tables_i.version;
     lookup_o.plru         = plru_i;
     lookup_o.epochs       = HAS_STAMP ? tables_i.epoch : '0;
-    lookup_o.armed        = HAS_STAMP ? tables_i.armed : '0;
+    for (int unsigned part = 0; part < PARTS; part++) begin
+      lookup_o.decay[part] = HAS_STAMP && tables_i.entry[part].decay;
+    end
     lookup_o.alloc_stamp  = HAS_STAMP ? view[op_i.req.part] : '0;
-    lookup_o.way_view     = way_view;
-    lookup_o.stale        = stale;
-    lookup_o.restamp      = restamp;
-    lookup_o.flush_match  = flush_match;
+    lookup_o.restamp      = walk ? (stamp_test & valid_ways) : '0;
+    lookup_o.flush_any    = flush_match != '0;
+    lookup_o.flush_more   = (flush_match & (flush_match - 1'b1)) != '0;
+    for (int way = WAYS - 1; way >= 0; way--) begin
+      if (flush_match[way]) lookup_o.flush_way = WAY_W'(way);
+    end
   end
 
   // ASSERTIONS

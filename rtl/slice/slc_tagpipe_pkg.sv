@@ -57,31 +57,25 @@ package slc_tagpipe_pkg;
     logic [TAG_CHECK_W-1:0] syndrome;
   } tag_err_t;
 
-  // Lookup results produced at T3
+  // Lookup results produced at T3. The entries of the hit, victim and flushed ways are not
+  // copied here: T4 reads the one way it needs from its own copy of the set.
   typedef struct packed {
     logic                 hit;
     logic [WAY_W-1:0]     hit_way;
-    logic                 hit_dirty;
-    logic [PART_W-1:0]    hit_part;
     logic [WAYS-1:0]      mask;          // requester's ways in the tables read at T3
     logic                 can_alloc;     // hint and mask allow allocation
     logic                 victim_found;  // a way of the mask that is not fill-pending
     logic [WAY_W-1:0]     victim_way;
-    logic                 victim_valid;
-    logic                 victim_dirty;
-    logic [PART_W-1:0]    victim_part;
-    line_addr_t           victim_line;
     logic                 line_wait;     // an older parked op holds the line
     logic [REPLAY_W-1:0]  line_entry;    // youngest such op
-    logic [TBL_VER_W-1:0] version;
     logic [PLRU_W-1:0]    plru;
     logic [PARTS-1:0][EPOCH_W-1:0] epochs;  // global epochs read at T3
-    logic [PARTS-1:0]     armed;
+    logic [PARTS-1:0]     decay;         // decay enables read at T3
     logic [STAMP_W-1:0]   alloc_stamp;   // requester's view
-    logic [WAYS-1:0][STAMP_W-1:0] way_view;  // view of each way's owner
-    logic [WAYS-1:0]      stale;         // owner has decay on and the stamp differs from its view
     logic [WAYS-1:0]      restamp;       // walk step moves the stamp one epoch on
-    logic [WAYS-1:0]      flush_match;
+    logic                 flush_any;     // some way matches the flush selector
+    logic                 flush_more;    // more than one does
+    logic [WAY_W-1:0]     flush_way;     // lowest matching way
   } lookup_t;
 
   // T4 decision
