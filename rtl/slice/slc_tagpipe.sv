@@ -103,6 +103,17 @@ module slc_tagpipe
   logic [SET_W:0]  walk_ptr_q;              // sets walked in this pass
   logic            pass_start_q;
 
+  // Sets of the ops in T1-T4
+  logic [SET_W-1:0] t1_set;
+  logic [SET_W-1:0] t2_set;
+  logic [SET_W-1:0] t3_set;
+  logic [SET_W-1:0] t4_set;
+
+  assign t1_set = op_set(t1_op_q, SLICE_BITS);
+  assign t2_set = op_set(t2_op_q, SLICE_BITS);
+  assign t3_set = op_set(t3_op_q, SLICE_BITS);
+  assign t4_set = op_set(t4_op_q, SLICE_BITS);
+
   // PIPE FLOW
   logic t1_move;
   logic t1_free;
@@ -169,8 +180,8 @@ module slc_tagpipe
   logic [SLOT_W-1:0] read_slot;
 
   function automatic logic held(logic [SET_W-1:0] set);
-    return (t1_valid_q && t1_op_q.set == set) || (t2_valid_q && t2_op_q.set == set) ||
-           (t3_valid_q && t3_op_q.set == set) || (t4_valid_q && t4_op_q.set == set);
+    return (t1_valid_q && t1_set == set) || (t2_valid_q && t2_set == set) ||
+           (t3_valid_q && t3_set == set) || (t4_valid_q && t4_set == set);
   endfunction
 
   function automatic logic new_request(logic valid, op_e op, logic replay);
@@ -210,7 +221,6 @@ module slc_tagpipe
     issue_op = '0;
     if (install_go) begin
       issue_op.op         = OP_INSTALL;
-      issue_op.set        = install_i.set;
       issue_op.way        = install_i.way;
       issue_op.mshr       = install_i.mshr;
       issue_op.fill_dirty = install_i.dirty;
@@ -221,21 +231,18 @@ module slc_tagpipe
       issue_op.op       = OP_READ;
       issue_op.replay   = 1'b1;
       issue_op.entry    = replay_entry;
-      issue_op.set      = replay_set;
       issue_op.req.line = replay_line;
     end else if (rcw_go) begin
       issue_op.op       = OP_RCW;
-      issue_op.set      = rcw_i.set;
       issue_op.way      = rcw_i.way;
       issue_op.req.line = rcw_i.line;
     end else if (maint_ready_o) begin
       issue_op.op    = maint_i.op;
-      issue_op.set   = maint_i.set;
+      issue_op.req.line = set_line(maint_i.set, SLICE_BITS);
       issue_op.way   = maint_i.scrub_way;
       issue_op.scrub = maint_i.scrub && (maint_i.op == OP_WALK);
     end else begin
       issue_op.op  = req_i.write ? OP_WRITE : OP_READ;
-      issue_op.set = req_set;
       issue_op.req = req_i;
       if (!req_i.write) issue_op.req.slot = read_slot;
     end
@@ -299,7 +306,7 @@ module slc_tagpipe
   // flops on the 591 RAM output bits.
   assign t1_valid_next   = t1_free ? issue_valid : t1_valid_q;
   assign t1_reads_next   = (t1_free && issue_valid) ? op_reads_tags(issue_op.op) : t1_reads;
-  assign t1_set_next     = (t1_free && issue_valid) ? issue_op.set : t1_op_q.set;
+  assign t1_set_next     = (t1_free && issue_valid) ? op_set(issue_op, SLICE_BITS) : t1_set;
   assign tag_reread_next = !set_write && t2_valid_q && !t2_move && t2_needs_data;
   assign tag_read_next   = !set_write && !tag_reread_next && t1_valid_next && t1_reads_next;
 
@@ -319,9 +326,9 @@ module slc_tagpipe
     .rst_ni       (rst_ni),
     .tag_req_i    (set_write || tag_reread_next || tag_read_next),
     .tag_we_i     (set_write),
-    .tag_addr_i   (set_write ? t4_op_q.set : (tag_reread_next ? t2_op_q.set : t1_set_next)),
+    .tag_addr_i   (set_write ? t4_set : (tag_reread_next ? t2_set : t1_set_next)),
     .plru_re_i    (tag_reread_next || tag_read_next),
-    .plru_raddr_i (tag_reread_next ? t2_op_q.set : t1_set_next),
+    .plru_raddr_i (tag_reread_next ? t2_set : t1_set_next),
     .tag_addr_o   (tag_addr),
     .tag_wdata_i  (tag_wdata),
     .plru_we_i    (plru_we),
@@ -339,7 +346,7 @@ module slc_tagpipe
 
   assign lookup_valid_o = t1_valid_q && op_is_request(t1_op_q.op);
   assign lookup_line_o  = t1_op_q.req.line;
-  assign lookup_set_o   = t1_op_q.set;
+  assign lookup_set_o   = t1_set;
 
   always_comb begin
     t1_hazard = '0;
@@ -416,8 +423,6 @@ module slc_tagpipe
     .e_cur_i          (e_cur_q),
     .e_prev_i         (e_prev_q),
     .walk_ptr_i       (walk_ptr_q),
-    .pass_pending_i   (t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_op_q.set == '0)),
-    .pending_epochs_i (t4_lookup_q.epochs),
     .lookup_o         (t3_lookup)
   );
 
@@ -474,7 +479,7 @@ module slc_tagpipe
   logic [EPOCH_W-1:0] hit_view;
   logic               hit_stale;
 
-  assign hit_view  = ({1'b0, t4_op_q.set} < walk_ptr_q) ? e_cur_q[focus_entry.part] :
+  assign hit_view  = ({1'b0, t4_set} < walk_ptr_q) ? e_cur_q[focus_entry.part] :
                                                           e_prev_q[focus_entry.part];
   assign hit_stale = t4_lookup_q.decay[focus_entry.part] &&
                      (focus_entry.key[STAMP_W-1:0] != hit_view);
@@ -511,7 +516,14 @@ module slc_tagpipe
   assign commit_fire   = t4_valid_q && data_ready_i && !t4_stall;
 
   // EPOCH VIEW
-  // The walk step of set 0 starts a pass: the epochs it read at T3 become E_cur.
+  // The walk step of set 0 starts a pass when it moves from T3 to T4: the epochs the lookup
+  // read for it in that cycle become E_cur, and no set has been walked in the new pass yet.
+  // Every set but 0 keeps its view, because the old E_cur becomes E_prev, and ops of set 0
+  // are held at T0 until that step commits. A walk step behind it thus reads the new pair.
+  logic pass_start;
+
+  assign pass_start = HAS_STAMP && t3_move && (t3_op_q.op == OP_WALK) && (t3_set == '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       e_cur_q      <= '0;
@@ -519,13 +531,13 @@ module slc_tagpipe
       walk_ptr_q   <= (SET_W + 1)'(SETS);
       pass_start_q <= 1'b0;
     end else begin
-      pass_start_q <= HAS_STAMP && t3_move && (t3_op_q.op == OP_WALK) && (t3_op_q.set == '0);
-      if (HAS_STAMP && commit_fire && (t4_op_q.op == OP_WALK)) begin
-        walk_ptr_q <= {1'b0, t4_op_q.set} + 1'b1;
-        if (t4_op_q.set == '0) begin
-          e_prev_q <= e_cur_q;
-          e_cur_q  <= t4_lookup_q.epochs;
-        end
+      pass_start_q <= pass_start;
+      if (pass_start) begin
+        e_prev_q   <= e_cur_q;
+        e_cur_q    <= tables_i.epoch;
+        walk_ptr_q <= '0;
+      end else if (HAS_STAMP && commit_fire && (t4_op_q.op == OP_WALK)) begin
+        walk_ptr_q <= {1'b0, t4_set} + 1'b1;
       end
     end
   end
@@ -539,7 +551,7 @@ module slc_tagpipe
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .plru_write_i  (commit_fire && decision.plru_write),
-    .set_i         (t4_op_q.set),
+    .set_i         (t4_set),
     .words_i       (t4_words),
     .restamp_i     (decision.restamp ? t4_lookup_q.restamp : '0),
     .clear_i       (decision.clear_set),
@@ -693,7 +705,7 @@ module slc_tagpipe
   `SLC_ASSERT(one_reader_a, !(tag_read_q && tag_reread_q))
   `SLC_ASSERT(t2_word_before_move_a, t2_move && t2_needs_data |-> t2_word_q)
   `SLC_ASSERT(t1_read_before_move_a,
-              t1_move && t1_reads |-> tag_read_q && (tag_addr == t1_op_q.set))
+              t1_move && t1_reads |-> tag_read_q && (tag_addr == t1_set))
   `SLC_ASSERT(focus_is_decided_way_a,
               commit_fire && !decision.entry_write &&
               (decision.scrub || (decision.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_INSTALL,
@@ -708,7 +720,7 @@ module slc_tagpipe
   `SLC_ASSERT(flush_sel_stable_a, t3_valid_q && (t3_op_q.op == OP_FLUSH) |-> $stable(flush_sel_i))
   `SLC_ASSERT(walk_pointer_range_a, walk_ptr_q <= (SET_W + 1)'(SETS))
   `SLC_ASSERT(pass_start_in_t4_a,
-              pass_start_o |-> t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_op_q.set == '0))
+              pass_start_o |-> t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == '0))
   `SLC_ASSERT(walk_on_schedule_idle_a,
               maint_ready_o && (maint_i.op == OP_WALK) && !maint_i.urgent |-> !new_go)
   `SLC_ASSERT(flush_removes_one_a,

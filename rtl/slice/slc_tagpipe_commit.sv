@@ -55,6 +55,10 @@ module slc_tagpipe_commit
   logic      err_valid_q;
   err_evt_t  err_evt_q;
 
+  logic [SET_W-1:0] set;
+
+  assign set = op_set(op_i, SLICE_BITS);
+
   // LINE OF THE FOCUS WAY
   // The scrubbed line of a walk step, the processed line of a flush step, the victim of a
   // miss
@@ -66,8 +70,7 @@ module slc_tagpipe_commit
   logic [PART_W-1:0]    part;
 
   assign step_key        = focus_entry_i.key;
-  assign step_line       = line_of(slice_index_i, op_i.set, key_tag(step_key, HAS_STAMP),
-                                   SLICE_BITS);
+  assign step_line       = line_of(slice_index_i, set, key_tag(step_key, HAS_STAMP), SLICE_BITS);
   assign step_names_line = decision_i.scrub ||
                            (decision_i.outcome inside {OUT_FLUSH_CLEAN, OUT_FLUSH_INV});
 
@@ -105,7 +108,7 @@ module slc_tagpipe_commit
     record_q.op          <= op_i.op;
     record_q.outcome     <= decision_i.outcome;
     record_q.line        <= line;
-    record_q.set         <= op_i.set;
+    record_q.set         <= set;
     record_q.way         <= decision_i.way;
     record_q.part        <= part;
     record_q.excl        <= op_i.req.excl;
@@ -118,7 +121,7 @@ module slc_tagpipe_commit
     record_q.again       <= decision_i.again;
     record_q.scrub       <= decision_i.scrub;
 
-    err_evt_q <= '{valid: 1'b1, kind: tag_err_i.ue ? ERR_TAG_UE : ERR_TAG_CE, set: op_i.set,
+    err_evt_q <= '{valid: 1'b1, kind: tag_err_i.ue ? ERR_TAG_UE : ERR_TAG_CE, set: set,
                    way: tag_err_i.way, line: '0, syndrome: 8'(tag_err_i.syndrome)};
   end
 

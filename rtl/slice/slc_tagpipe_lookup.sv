@@ -27,8 +27,6 @@ module slc_tagpipe_lookup
   input  logic [PARTS-1:0][EPOCH_W-1:0]   e_cur_i,
   input  logic [PARTS-1:0][EPOCH_W-1:0]   e_prev_i,
   input  logic [SET_W:0]                  walk_ptr_i,
-  input  logic                            pass_pending_i,  // walk step of set 0 in T4
-  input  logic [PARTS-1:0][EPOCH_W-1:0]   pending_epochs_i,
 
   output lookup_t                         lookup_o
 );
@@ -44,7 +42,10 @@ module slc_tagpipe_lookup
   logic [WAYS-1:0]                hit_first;
   logic [MAX_TAG_W-1:0]           tag;
 
+  logic [SET_W-1:0]               set;
+
   // TAG COMPARE
+  assign set = op_set(op_i, SLICE_BITS);
   assign tag = tag_of(op_i.req.line, SLICE_BITS);
 
   always_comb begin
@@ -67,23 +68,20 @@ module slc_tagpipe_lookup
   end
 
   // EPOCH VIEW
-  // A walk step of set 0 still in T4 has not latched its epochs yet, so a walk step behind
-  // it takes the new pass's pair from T4.
+  // A walk step of set 0 compares the epochs it reads now against E_cur, which the pass it
+  // starts turns into E_prev.
   logic [PARTS-1:0][EPOCH_W-1:0] view;
   logic [PARTS-1:0][EPOCH_W-1:0] walk_prev;
   logic [PARTS-1:0][EPOCH_W-1:0] walk_cur;
   logic                          walk;
 
-  assign view = ({1'b0, op_i.set} < walk_ptr_i) ? e_cur_i : e_prev_i;
+  assign view = ({1'b0, set} < walk_ptr_i) ? e_cur_i : e_prev_i;
   assign walk = op_i.op == OP_WALK;
 
   always_comb begin
-    if (op_i.set == '0) begin
+    if (set == '0) begin
       walk_prev = e_cur_i;
       walk_cur  = tables_i.epoch;
-    end else if (pass_pending_i) begin
-      walk_prev = e_cur_i;
-      walk_cur  = pending_epochs_i;
     end else begin
       walk_prev = e_prev_i;
       walk_cur  = e_cur_i;
@@ -96,7 +94,7 @@ module slc_tagpipe_lookup
   // epoch moved in this pass and the stamp is one step past the previous epoch. Both are the
   // same test of a flag and an epoch of the owner, and a walk step never needs the dead
   // test, so each partition offers the pair its op needs and each way selects its owner's
-  // pair with a one-hot AND-OR. Stale hits are tested at T4 on the hit way alone.
+  // pair by the partition number. Stale hits are tested at T4 on the hit way alone.
   logic [PARTS-1:0]              part_flag;
   logic [PARTS-1:0][EPOCH_W-1:0] part_epoch;
   logic [WAYS-1:0]               stamp_test;
@@ -115,17 +113,11 @@ module slc_tagpipe_lookup
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      logic [PARTS-1:0]   owner;
       logic               owner_flag;
       logic [EPOCH_W-1:0] owner_epoch;
       logic [STAMP_W-1:0] stamp;
-      owner       = PARTS'(1) << entries_i[way].part;
-      owner_flag  = 1'b0;
-      owner_epoch = '0;
-      for (int unsigned part = 0; part < PARTS; part++) begin
-        owner_flag  |= part_flag[part] && owner[part];
-        owner_epoch |= part_epoch[part] & {EPOCH_W{owner[part]}};
-      end
+      owner_flag      = part_flag[entries_i[way].part];
+      owner_epoch     = part_epoch[entries_i[way].part];
       stamp           = entries_i[way].key[STAMP_W-1:0];
       stamp_test[way] = HAS_STAMP && owner_flag && (STAMP_W'(stamp - 1'b1) == owner_epoch);
     end
@@ -161,8 +153,8 @@ module slc_tagpipe_lookup
   logic            flush_step;
   logic [WAYS-1:0] flush_match;
 
-  assign base_here   = LOW_W'(line_of(slice_index_i, op_i.set, MAX_TAG_W'(base_tag), SLICE_BITS));
-  assign end_here    = LOW_W'(line_of(slice_index_i, op_i.set, MAX_TAG_W'(end_tag[TAG_W-1:0]),
+  assign base_here   = LOW_W'(line_of(slice_index_i, set, MAX_TAG_W'(base_tag), SLICE_BITS));
+  assign end_here    = LOW_W'(line_of(slice_index_i, set, MAX_TAG_W'(end_tag[TAG_W-1:0]),
                                        SLICE_BITS));
   assign base_low_in = not_below(line_count_t'(base_here), line_count_t'(base_low), 1'b1);
   assign end_low_in  = not_below(line_count_t'(end_here), line_count_t'(end_low), 1'b1);
@@ -234,7 +226,6 @@ module slc_tagpipe_lookup
       if (youngest_parked[entry]) lookup_o.line_entry = REPLAY_W'(entry);
     end
     lookup_o.plru         = plru_i;
-    lookup_o.epochs       = HAS_STAMP ? tables_i.epoch : '0;
     for (int unsigned part = 0; part < PARTS; part++) begin
       lookup_o.decay[part] = HAS_STAMP && tables_i.entry[part].decay;
     end

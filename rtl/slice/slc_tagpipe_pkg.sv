@@ -25,7 +25,6 @@ package slc_tagpipe_pkg;
     op_e                  op;
     logic                 replay;      // issued from the replay queue
     logic [REPLAY_W-1:0]  entry;       // its replay entry
-    logic [SET_W-1:0]     set;
     logic [WAY_W-1:0]     way;         // install, rewrite or scrub way
     logic                 scrub;       // walk step with a scrub due
     logic [MSHR_W-1:0]    mshr;        // installing entry
@@ -69,7 +68,6 @@ package slc_tagpipe_pkg;
     logic                 line_wait;     // an older parked op holds the line
     logic [REPLAY_W-1:0]  line_entry;    // youngest such op
     logic [PLRU_W-1:0]    plru;
-    logic [PARTS-1:0][EPOCH_W-1:0] epochs;  // global epochs read at T3
     logic [PARTS-1:0]     decay;         // decay enables read at T3
     logic [STAMP_W-1:0]   alloc_stamp;   // requester's view
     logic [WAYS-1:0]      restamp;       // walk step moves the stamp one epoch on
@@ -112,6 +110,18 @@ package slc_tagpipe_pkg;
     logic                 scrub;
     logic [PART_W-1:0]    part;          // owner of the line a flush step processed
   } decision_t;
+
+  // The set of an op is the set field of its line. An op that names no line (initialization,
+  // walk and flush steps) carries only its set there.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SET_W-1:0] op_set(pipe_op_t op, int unsigned k);
+    return set_of(op.req.line, k);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic line_addr_t set_line(logic [SET_W-1:0] set, int unsigned k);
+    return line_addr_t'(set) << k;
+  endfunction
 
   function automatic logic op_reads_tags(op_e op);
     return op != OP_INIT;
