@@ -94,7 +94,7 @@ module slc_tagpipe_lookup
   // epoch moved in this pass and the stamp is one step past the previous epoch. Both are the
   // same test of a flag and an epoch of the owner, and a walk step never needs the dead
   // test, so each partition offers the pair its op needs and each way selects its owner's
-  // pair by the partition number. Stale hits are tested at T4 on the hit way alone.
+  // pair with a one-hot AND-OR. Stale hits are tested at T4 on the hit way alone.
   logic [PARTS-1:0]              part_flag;
   logic [PARTS-1:0][EPOCH_W-1:0] part_epoch;
   logic [WAYS-1:0]               stamp_test;
@@ -113,11 +113,17 @@ module slc_tagpipe_lookup
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
+      logic [PARTS-1:0]   owner;
       logic               owner_flag;
       logic [EPOCH_W-1:0] owner_epoch;
       logic [STAMP_W-1:0] stamp;
-      owner_flag      = part_flag[entries_i[way].part];
-      owner_epoch     = part_epoch[entries_i[way].part];
+      owner       = PARTS'(1) << entries_i[way].part;
+      owner_flag  = 1'b0;
+      owner_epoch = '0;
+      for (int unsigned part = 0; part < PARTS; part++) begin
+        owner_flag  |= part_flag[part] && owner[part];
+        owner_epoch |= part_epoch[part] & {EPOCH_W{owner[part]}};
+      end
       stamp           = entries_i[way].key[STAMP_W-1:0];
       stamp_test[way] = HAS_STAMP && owner_flag && (STAMP_W'(stamp - 1'b1) == owner_epoch);
     end

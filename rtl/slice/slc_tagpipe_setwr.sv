@@ -34,8 +34,7 @@ module slc_tagpipe_setwr
   tag_word_set_t   sw_words_q;
   logic [WAYS-1:0] sw_restamp_q;
   logic            sw_clear_q;
-  logic            sw_entry_write_q;
-  logic [WAY_W-1:0] sw_way_q;
+  logic [WAYS-1:0] sw_new_q;       // ways that take the new word
   tag_entry_t      sw_entry_q;
   tag_word_t       sw_way_word;
   tag_word_t       sw_new_word;
@@ -44,8 +43,7 @@ module slc_tagpipe_setwr
     sw_words_q       <= words_i;
     sw_restamp_q     <= restamp_i;
     sw_clear_q       <= clear_i;
-    sw_entry_write_q <= entry_write_i;
-    sw_way_q         <= way_i;
+    sw_new_q         <= clear_i ? '1 : (entry_write_i ? WAYS'(1) << way_i : '0);
     sw_entry_q       <= entry_i;
   end
 
@@ -58,7 +56,7 @@ module slc_tagpipe_setwr
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
-      if (sw_clear_q || (sw_entry_write_q && (sw_way_q == WAY_W'(way)))) begin
+      if (sw_new_q[way]) begin
         tag_wdata_o[way] = sw_new_word;
       end else if (sw_restamp_q[way]) begin
         tag_wdata_o[way] = restamp_word(sw_words_q[way]);

@@ -173,7 +173,9 @@ module slc_tagpipe_store
       t3_plru_q  <= plru_rdata;
       t3_err_q   <= '0;
     end else if (t3_fix_o) begin
-      t3_words_q[fix_way] <= fixed_word;
+      for (int unsigned way = 0; way < WAYS; way++) begin
+        if (fix_select[way]) t3_words_q[way] <= fixed_word;
+      end
       if (fix_ue) t3_err_q.ue <= 1'b1;
       else t3_err_q.ce <= 1'b1;
       if ((fix_ue && !t3_err_q.ue) || (!t3_err_q.ue && !t3_err_q.ce)) begin
