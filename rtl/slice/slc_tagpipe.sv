@@ -73,7 +73,6 @@ module slc_tagpipe
 
   logic            t2_valid_q;
   pipe_op_t        t2_op_q;
-  hazard_t         t2_hazard_q;
   logic            t2_word_q;   // RAM outputs carry the words of the op in T2
 
   logic            t3_valid_q;
@@ -279,7 +278,7 @@ module slc_tagpipe
     end
   end
 
-  // T1 TAG AND PLRU READ, HAZARD LOOKUP
+  // T1 TAG AND PLRU READ
   logic                tag_reread_next;
   logic                set_write;
   logic                t1_valid_next;
@@ -295,7 +294,6 @@ module slc_tagpipe
   tag_set_t            t3_entries;
   logic [REPLAYS-1:0]  replay_match;
   logic [REPLAYS-1:0][REPLAYS-1:0] replay_older;
-  hazard_t             t1_hazard;
 
   // PORT SCHEDULE
   // The address and enable of both arrays come straight from flops in the set store, set up
@@ -344,27 +342,6 @@ module slc_tagpipe
     .t4_err_o     (t4_err)
   );
 
-  assign lookup_valid_o = t1_valid_q && op_is_request(t1_op_q.op);
-  assign lookup_line_o  = t1_op_q.req.line;
-  assign lookup_set_o   = t1_set;
-
-  always_comb begin
-    t1_hazard = '0;
-    if (op_is_request(t1_op_q.op)) begin
-      t1_hazard.mshr_hit          = mshr_cam_i.hit;
-      t1_hazard.mshr_index        = mshr_cam_i.index;
-      t1_hazard.mshr_has_reads    = mshr_cam_i.has_reads;
-      t1_hazard.mshr_targets_full = mshr_cam_i.targets_full;
-      t1_hazard.mshr_noalloc      = mshr_cam_i.noalloc;
-      t1_hazard.fill_pending      = mshr_cam_i.fill_pending;
-      t1_hazard.wb_hit            = wb_cam_i.hit;
-      t1_hazard.wb_index          = wb_cam_i.index;
-      t1_hazard.wb_full_line      = wb_cam_i.full_line;
-      t1_hazard.parked            = replay_match;
-    end
-    if (op_is_maint(t1_op_q.op)) t1_hazard.fill_pending = mshr_cam_i.fill_pending;
-    t1_hazard = track(t1_hazard);
-  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -377,12 +354,35 @@ module slc_tagpipe
   end
 
   always_ff @(posedge clk_i) begin
-    if (t1_move) begin
-      t2_op_q     <= t1_op;
-      t2_hazard_q <= t1_hazard;
-    end else begin
-      t2_hazard_q <= track(t2_hazard_q);
+    if (t1_move) t2_op_q <= t1_op;
+  end
+
+  // T2 HAZARD LOOKUP
+  // The MSHR, write-back and replay-queue CAMs answer for the op in T2 in every cycle, and
+  // the answer of the cycle in which it moves goes to T3. A commit is visible to them from
+  // the cycle after it is presented, and an op of a set being decided is held at T0, so no
+  // op can see stale state. Holding an op in T2 needs no copy of the answers.
+  hazard_t t2_hazard;
+
+  assign lookup_valid_o = t2_valid_q && op_is_request(t2_op_q.op);
+  assign lookup_line_o  = t2_op_q.req.line;
+  assign lookup_set_o   = t2_set;
+
+  always_comb begin
+    t2_hazard = '0;
+    if (op_is_request(t2_op_q.op)) begin
+      t2_hazard.mshr_hit          = mshr_cam_i.hit;
+      t2_hazard.mshr_index        = mshr_cam_i.index;
+      t2_hazard.mshr_has_reads    = mshr_cam_i.has_reads;
+      t2_hazard.mshr_targets_full = mshr_cam_i.targets_full;
+      t2_hazard.mshr_noalloc      = mshr_cam_i.noalloc;
+      t2_hazard.fill_pending      = mshr_cam_i.fill_pending;
+      t2_hazard.wb_hit            = wb_cam_i.hit;
+      t2_hazard.wb_index          = wb_cam_i.index;
+      t2_hazard.wb_full_line      = wb_cam_i.full_line;
+      t2_hazard.parked            = replay_match;
     end
+    if (op_is_maint(t2_op_q.op)) t2_hazard.fill_pending = mshr_cam_i.fill_pending;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -396,7 +396,7 @@ module slc_tagpipe
   always_ff @(posedge clk_i) begin
     if (t2_move) begin
       t3_op_q     <= t2_op_q;
-      t3_hazard_q <= track(t2_hazard_q);
+      t3_hazard_q <= track(t2_hazard);
     end else begin
       t3_hazard_q <= track(t3_hazard_q);
     end
@@ -587,9 +587,9 @@ module slc_tagpipe
     .issue_set_o     (replay_set),
     .issue_ready_i   (issue_replay),
     .payload_o       (replay_payload),
-    .cam_line_i      (t1_op_q.req.line),
-    .cam_replay_i    (t1_op_q.replay),
-    .cam_entry_i     (t1_op_q.entry),
+    .cam_line_i      (t2_op_q.req.line),
+    .cam_replay_i    (t2_op_q.replay),
+    .cam_entry_i     (t2_op_q.entry),
     .cam_match_o     (replay_match),
     .older_o         (replay_older),
     .mshr_freed_i    (mshr_freed_i),
