@@ -162,7 +162,7 @@ bind slc_tagpipe tb_commit_mon #(
   .tables_i      (tables_i),
   .fire_i        (commit_fire),
   .decision_i    (decision),
-  .restamp_i     (t4_lookup_q.restamp),
+  .restamp_i     (t4_lookup.restamp),
   .focus_way_i   (focus_way),
   .focus_entry_i (focus_entry),
   .commit_i      (commit_o)

@@ -84,7 +84,7 @@ module slc_tagpipe
   pipe_op_t        t4_op_q;
   hazard_t         t4_hazard_q;
   tag_word_set_t   t4_words;
-  lookup_t         t4_lookup_q;
+  lookup_t         t4_lookup;     // lookup record of the op in T4, held by the lookup unit
   tag_err_t        t4_err;
   logic            t4_first_q;    // first cycle of the op in T4
   req_fields_t     t4_fields;     // request fields of the op in T4, from its second cycle on
@@ -403,8 +403,7 @@ module slc_tagpipe
   end
 
   // T3 LOOKUP
-  lookup_t                 t3_lookup;
-
+  // The lookup reads the partition tables for the op in T3 and keeps its record for T4.
   slc_tagpipe_lookup #(
     .SLICE_BITS (SLICE_BITS),
     .HAS_STAMP  (HAS_STAMP)
@@ -423,7 +422,8 @@ module slc_tagpipe
     .e_cur_i          (e_cur_q),
     .e_prev_i         (e_prev_q),
     .walk_ptr_i       (walk_ptr_q),
-    .lookup_o         (t3_lookup)
+    .move_i           (t3_move),
+    .t4_o             (t4_lookup)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -439,7 +439,6 @@ module slc_tagpipe
     if (t3_move) begin
       t4_op_q      <= t3_op_q;
       t4_hazard_q  <= track(t3_hazard_q);
-      t4_lookup_q  <= t3_lookup;
     end else begin
       t4_hazard_q <= track(t4_hazard_q);
     end
@@ -464,9 +463,9 @@ module slc_tagpipe
   always_comb begin
     unique case (t4_op_q.op)
       OP_WALK:           focus_way = t4_op_q.way;
-      OP_FLUSH:          focus_way = t4_lookup_q.flush_way;
-      OP_READ, OP_WRITE: focus_way = t4_lookup_q.hit ? t4_lookup_q.hit_way : t4_lookup_q.victim_way;
-      default:           focus_way = t4_lookup_q.hit_way;
+      OP_FLUSH:          focus_way = t4_lookup.flush_way;
+      OP_READ, OP_WRITE: focus_way = t4_lookup.hit ? t4_lookup.hit_way : t4_lookup.victim_way;
+      default:           focus_way = t4_lookup.hit_way;
     endcase
   end
 
@@ -481,7 +480,7 @@ module slc_tagpipe
 
   assign hit_view  = ({1'b0, t4_set} < walk_ptr_q) ? e_cur_q[focus_entry.part] :
                                                           e_prev_q[focus_entry.part];
-  assign hit_stale = t4_lookup_q.decay[focus_entry.part] &&
+  assign hit_stale = t4_lookup.decay[focus_entry.part] &&
                      (focus_entry.key[STAMP_W-1:0] != hit_view);
 
   slc_tagpipe_decide #(
@@ -490,7 +489,7 @@ module slc_tagpipe
   ) u_decide (
     .op_i                (t4_op_q),
     .hazard_i            (t4_hazard),
-    .lookup_i            (t4_lookup_q),
+    .lookup_i            (t4_lookup),
     .tag_err_i           (t4_err),
     .focus_way_i         (focus_way),
     .focus_entry_i       (focus_entry),
@@ -553,13 +552,13 @@ module slc_tagpipe
     .plru_write_i  (commit_fire && decision.plru_write),
     .set_i         (t4_set),
     .words_i       (t4_words),
-    .restamp_i     (decision.restamp ? t4_lookup_q.restamp : '0),
+    .restamp_i     (decision.restamp ? t4_lookup.restamp : '0),
     .clear_i       (decision.clear_set),
     .entry_write_i (decision.entry_write),
     .way_i         (decision.way),
     .entry_i       (decision.new_entry),
     .plru_touch_i  (decision.plru_touch),
-    .plru_i        (t4_lookup_q.plru),
+    .plru_i        (t4_lookup.plru),
     .tag_wdata_o   (tag_wdata),
     .plru_we_o     (plru_we),
     .plru_waddr_o  (plru_waddr),
@@ -698,7 +697,7 @@ module slc_tagpipe
               commit_fire && decision.ev_install |->
               (t4_victim_ways & t4_hazard_q.fill_pending) == '0)
   `SLC_ASSERT(victim_in_mask_a,
-              commit_fire && decision.ev_install |-> (t4_victim_ways & t4_lookup_q.mask) != '0)
+              commit_fire && decision.ev_install |-> (t4_victim_ways & t4_lookup.mask) != '0)
   `SLC_ASSERT(commit_needs_data_ready_a, commit_fire |-> data_ready_i)
   `SLC_ASSERT(one_issue_a,
               $onehot0({install_ready_o, issue_replay, rcw_ready_o, maint_ready_o, req_ready_o}))
@@ -710,7 +709,7 @@ module slc_tagpipe
               commit_fire && !decision.entry_write &&
               (decision.scrub || (decision.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_INSTALL,
                                                            OUT_RCW}) ||
-               (t4_lookup_q.hit && (decision.outcome inside {OUT_RD_MERGE, OUT_WR_MERGE}))) |->
+               (t4_lookup.hit && (decision.outcome inside {OUT_RD_MERGE, OUT_WR_MERGE}))) |->
               focus_way == decision.way)
   `SLC_ASSERT(focus_is_victim_a, commit_fire && decision.ev_install |-> focus_way == decision.way)
   `SLC_ASSERT(request_port_in_range_a, req_valid_i |-> 32'(req_fields_i.port) < NUM_PORTS)

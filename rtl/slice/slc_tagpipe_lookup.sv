@@ -1,4 +1,5 @@
-// T3 lookup of the tag pipeline: tag compare, epoch tests, flush match and victim.
+// T3 lookup of the tag pipeline: tag compare, epoch tests, flush match and victim, and the
+// lookup record it keeps for the op in T4.
 module slc_tagpipe_lookup
   import slc_pkg::*;
   import slc_tagpipe_pkg::*;
@@ -28,7 +29,10 @@ module slc_tagpipe_lookup
   input  logic [PARTS-1:0][EPOCH_W-1:0]   e_prev_i,
   input  logic [SET_W:0]                  walk_ptr_i,
 
-  output lookup_t                         lookup_o
+  // The op moves from T3 to T4, and the record of its lookup is held until the next move.
+  // The tables are thus read once per op, at T3, and its commit uses what was read then.
+  input  logic                            move_i,
+  output lookup_t                         t4_o
 );
 
   `include "slc_assert.svh"
@@ -217,32 +221,41 @@ module slc_tagpipe_lookup
   end
 
   // LOOKUP RECORD
+  lookup_t lookup;
+  lookup_t t4_q;
+
   always_comb begin
-    lookup_o     = '0;
-    lookup_o.hit = |hit_ways;
+    lookup     = '0;
+    lookup.hit = |hit_ways;
     for (int unsigned way = 0; way < WAYS; way++) begin
-      if (hit_first[way]) lookup_o.hit_way |= WAY_W'(way);
+      if (hit_first[way]) lookup.hit_way |= WAY_W'(way);
     end
-    lookup_o.mask         = mask;
-    lookup_o.can_alloc    = !op_i.req.noalloc && (|mask);
-    lookup_o.victim_found = victim_found;
-    lookup_o.victim_way   = victim_way;
-    lookup_o.line_wait    = |hazard_i.parked;
+    lookup.mask         = mask;
+    lookup.can_alloc    = !op_i.req.noalloc && (|mask);
+    lookup.victim_found = victim_found;
+    lookup.victim_way   = victim_way;
+    lookup.line_wait    = |hazard_i.parked;
     for (int entry = REPLAYS - 1; entry >= 0; entry--) begin
-      if (youngest_parked[entry]) lookup_o.line_entry = REPLAY_W'(entry);
+      if (youngest_parked[entry]) lookup.line_entry = REPLAY_W'(entry);
     end
-    lookup_o.plru         = plru_i;
+    lookup.plru         = plru_i;
     for (int unsigned part = 0; part < PARTS; part++) begin
-      lookup_o.decay[part] = HAS_STAMP && tables_i.entry[part].decay;
+      lookup.decay[part] = HAS_STAMP && tables_i.entry[part].decay;
     end
-    lookup_o.alloc_stamp  = HAS_STAMP ? view[op_i.req.part] : '0;
-    lookup_o.restamp      = walk ? (stamp_test & valid_ways) : '0;
-    lookup_o.flush_any    = flush_match != '0;
-    lookup_o.flush_more   = (flush_match & (flush_match - 1'b1)) != '0;
+    lookup.alloc_stamp  = HAS_STAMP ? view[op_i.req.part] : '0;
+    lookup.restamp      = walk ? (stamp_test & valid_ways) : '0;
+    lookup.flush_any    = flush_match != '0;
+    lookup.flush_more   = (flush_match & (flush_match - 1'b1)) != '0;
     for (int way = WAYS - 1; way >= 0; way--) begin
-      if (flush_match[way]) lookup_o.flush_way = WAY_W'(way);
+      if (flush_match[way]) lookup.flush_way = WAY_W'(way);
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (move_i) t4_q <= lookup;
+  end
+
+  assign t4_o = t4_q;
 
   // ASSERTIONS
   `SLC_ASSERT(one_way_per_line_a, valid_i && op_reads_tags(op_i.op) |-> $onehot0(hit_ways))

@@ -61,7 +61,8 @@ package slc_tagpipe_pkg;
   typedef struct packed {
     logic                 hit;
     logic [WAY_W-1:0]     hit_way;
-    logic [WAYS-1:0]      mask;          // requester's ways in the tables read at T3
+    logic [WAYS-1:0]      mask;          // requester's ways in the tables read at T3, kept for
+                                         // the mask assertion only (no logic reads it)
     logic                 can_alloc;     // hint and mask allow allocation
     logic                 victim_found;  // a way of the mask that is not fill-pending
     logic [WAY_W-1:0]     victim_way;
