@@ -4,12 +4,27 @@ Tag pipeline
 The tag pipeline (``slc_tagpipe``) is where every line operation of a slice
 is decided. It reads the tags and PLRU bits of one set, checks the line
 against the MSHRs, the write-back entries and the replay queue, and commits
-exactly one decision per op at stage T4. It contains the T3 lookup
-(``slc_tagpipe_lookup``, with the victim choice ``slc_repl``), the replay
-queue (``slc_replay``), the exclusive monitor (``slc_excl``), the commit
-decision (``slc_tagpipe_decide``), the registered commit outputs
-(``slc_tagpipe_commit``) and the epoch view of the slice. The maintenance unit (``slc_maint``) feeds it
-initialization, walk and flush steps.
+exactly one decision per op at stage T4. ``slc_tagpipe`` itself holds issue,
+the stage records, the hazard tracking and the epoch view of the slice. Its
+kept submodules are:
+
+==========================  ==========================================================
+Module                      Work
+==========================  ==========================================================
+``slc_tagpipe_store``       tag and PLRU arrays and their port flops, the T3 and T4 copies
+                            of the set, the 16 syndromes and the shared tag corrector
+``slc_tagpipe_lookup``      T3 lookup (tag compare, stamp test, flush match, victim choice
+                            through ``slc_repl``) and the lookup record held for T4
+``slc_tagpipe_decide``      commit decision, combinational
+``slc_tagpipe_commit``      registered commit record, write ack and events
+``slc_tagpipe_setwr``       set write register and PLRU write register
+``slc_tagpipe_fields``      request field table and read slots
+``slc_replay``              replay queue
+``slc_excl``                exclusive monitor
+==========================  ==========================================================
+
+The maintenance unit (``slc_maint``) feeds it initialization, walk and flush
+steps.
 
 The rules of order and replay that this pipeline implements are those of the
 Slice ordering, merging and replay notes. This document describes the
@@ -22,10 +37,16 @@ Arrays
 ==============  ================  ================================================
 Array           Organization      Wrapper
 ==============  ================  ================================================
-Tag             1024 x 576 bits   ``slc_ram_sp``, one read or one set write a cycle
+Tag             1024 x 576 bits   four ``slc_ram_sp`` of 256 sets, one read or one set write a cycle
 PLRU            1024 x 15 bits    ``slc_ram_1r1w``, read with the tags, written after commit
-Replay payload  16 x 35 bits      ``slc_ram_1r1w`` on a macro, see Replay queue
+Field table     32 x 24 bits      ``slc_ram_1r1w`` on a macro, see Request fields
+Replay payload  16 x 13 bits      ``slc_ram_1r1w`` on a macro, see Replay queue
 ==============  ================  ================================================
+
+The tag array is built from four wrappers of 256 sets (set[9:8] picks the
+wrapper) so that the choice of the wrapper read is merged into the T3 load.
+One wrapper of 1024 sets would put its own 4:1 multiplexer of all 576 bits in
+front of that load. Each wrapper maps onto 9 of the same 36 macros.
 
 Way *w* of a tag word occupies bits ``[36w+35:36w]`` and holds a
 ``tag_word_t``: seven SECDED check bits above the 29-bit ``tag_entry_t``
@@ -39,26 +60,29 @@ Pipeline
 ========  ====================================================================
 Stage     Work
 ========  ====================================================================
-T0        Pick one op: install, replay, correctable-data rewrite, maintenance, new request
-T1        Tag and PLRU read, MSHR and write-back CAMs (``lookup_*_o``), replay-queue CAM
-T2        SECDED syndromes of the 16 ways from the RAM outputs
-T3        Correction cycle if a syndrome is not zero. Tag compare, epoch view, dead, stale
-          and restamp tests, flush match, victim choice, partition tables, youngest parked
-          op (``slc_tagpipe_lookup``), exclusive lookup
-T4        Focus way, decision, replay queue and exclusive monitor update, PLRU write and
-          set write scheduled
+T0        Pick one op: install, replay, correctable-data rewrite, maintenance, new request;
+          a new request stores its fields in the field table
+T1        Tag and PLRU read
+T2        RAM outputs taken into T3; MSHR and write-back CAMs (``lookup_*_o``), replay-queue CAM
+T3        SECDED syndromes of the 16 ways; one correction cycle per bad way. Tag compare,
+          epoch view, dead and restamp test, flush match, victim choice, partition tables,
+          youngest parked op (``slc_tagpipe_lookup``)
+T4        Focus way, stale test, decision, exclusive check, replay queue and exclusive
+          monitor update, field table read, PLRU write and set write scheduled
 ========  ====================================================================
 
 Each stage holds one op and moves when the next stage is free. T4 commits
 when ``data_ready_i`` is high, and a held T4 holds everything behind it
-without losing state. The commit record (``commit_o``), the write ack, the
-events and the trace are registered, so they appear one cycle after the
-commit cycle. ``data_ready_i`` therefore promises room for a commit that
+without losing state. The commit record (``commit_o``), the write ack and
+the events are registered, so they appear one cycle after the commit cycle.
+The request fields of the record come from the field table, read in the
+commit cycle, and arrive together with it. ``data_ready_i`` therefore promises room for a commit that
 ``slc_data`` will see in the next cycle.
 
-The address and enable of the tag and PLRU arrays come straight from flops,
-because the tag address drives the pins of all 36 tag macros. The port use
-of a cycle is therefore chosen in the cycle before, in this order:
+The address and enable of the tag and PLRU arrays come straight from flops
+in ``slc_tagpipe_store``, because the tag address drives the pins of all 36
+tag macros; each tag wrapper has its own enable flop. The port use of a cycle
+is therefore chosen in the cycle before, in this order:
 
 - the set write of a commit, always in the cycle after that commit;
 - a read for the op held in T2, in every cycle after one in which it stayed;
@@ -81,55 +105,85 @@ free list), when the slice is limited by its data path and not by issue. A
 read hit that is not held takes no extra cycle.
 
 The per-way work is placed as follows. T3 holds the tag compare, and next
-to it the dead, stale and restamp tests and the flush match. For the epoch
-tests we first derive seven bits per partition: its view and the walk's
-previous epoch (2 bits each), decay on, decay on and armed, and whether the
-walk moves its epoch. Each way selects the bits of its owner with a one-hot
-AND-OR and compares them with its 2-bit stamp.
+to it one stamp test and the flush match. A line is dead when its owner has
+decay on and armed and its stamp is one step past the owner's view; a walk
+step restamps a line when its owner's epoch moved in this pass and the stamp
+is one step past the previous epoch. Both are the same test of a flag and an
+epoch of the owner, and a walk step never needs the dead test, so each
+partition offers the pair its op needs (for a walk step: moved and the
+previous epoch; otherwise decay armed and the view), each way selects its
+owner's pair with a one-hot AND-OR, and the result is the dead bit of a
+request and, for valid ways, the restamp bit of a walk step. The stale test
+of a hit concerns one way only and is made at T4 (below).
 
-The range test of a flush compares only the tag of each way. Within one
-set, every way with the tag of ``base`` rebuilds to the same line, so the
-set and slice bits are compared with ``base`` once and the result enters
-each way's tag compare as its carry in. The end bound is handled the same
-way. Both bounds (``base`` and the saturated ``base + lines``) are
-registered from the selector, which is held while the flush runs. A flush
-step reaches T3 at least three cycles after the start, so the registers are
-current by then.
+The range test of a flush is the package rule (``in_range``: base <= line <
+base + lines, in ``slc_pkg``'s section "FLUSH RANGE RULE"), split at the tag.
+The rule compares from bit 0 up with a carry (``not_below``), so a compare may
+be split at any bit and its low part answered once. Within one set, every
+way with the tag of ``base`` rebuilds to the same line, so the set and slice
+bits are compared with ``base`` once and the result enters each way's tag
+compare as its carry in; where the tags differ, the tags decide alone. The
+end bound is handled the same way, one bit wider. Both bounds (``base`` and
+``base + lines``) are registered from the selector, which is held while the
+flush runs. A flush step reaches T3 at least three cycles after the start, so
+the registers are current by then.
 
-The hit and victim fields are selected with one-hot vectors (the lowest hit,
-way 0 on a miss, and the victim from ``slc_repl``), and the victim line is
-rebuilt once from the selected tag.
+The lookup copies no entry of the set into its record. T4 reads the entry of
+one way only, its focus way: a walk step its scrub way, a flush step its
+lowest matching way, a request its hit way or, on a miss, its victim, and
+every other op its hit way. The decision (hit entry, victim entry, flushed
+entry, scrub check) and the commit record (line of a flush or scrub step,
+victim line) take every entry they need from that one read. The focus way
+depends on T4 registers only, so the read never waits for the decision.
 
-T4 reads the entry of one way only, its focus way. A walk step focuses on
-its scrub way, a flush step on its lowest matching way and every other op
-on its hit way. The decision (hit entry, flushed entry, scrub check) and
-the commit record (line of a flush or scrub step, trace stamp) take every
-entry they need from that one read. The focus way depends on T4 registers
-only, so the read never waits for the decision.
+The stale test of a hit reads the owner and stamp of the focus way and the
+owner's view of the op's set from the epoch view. That view is the one the
+lookup saw at T3: between T3 and T4 it changes only for the set of a walk
+step, and an op of that set is held at T0 (a pass start moves every other
+set from E_cur to E_prev, which then holds the same epochs). The decay
+enables come from the tables read at T3, kept in the lookup record.
+
+The lookup holds its record for the op in T4, loaded when the op moves from
+T3 to T4. The partition tables are therefore read once per op, at T3, and
+the commit decides with what was read then.
 
 Set storage
 ~~~~~~~~~~~
 
 We keep the set as SECDED codewords from T2 on, so T3, T4 and the set write
-register hold 16 x 36 bits and no stage re-encodes the set. T2 forms only the
-16 syndromes, and T3 takes the words as read together with their syndromes.
-A set with a nonzero syndrome spends one extra cycle in T3, in which every
-way is replaced by its corrected word. The check bits of a corrected word
-always match its data, also for an uncorrectable way, which is stored with
-its valid bit cleared and the check bits moved by that bit's H column. The
-lookup results of the first T3 cycle are not used. The correction works
-from flops, which keeps it off the path from the tag macros, where the
-timing-driven mapping made the 16 full decoders much larger.
+register hold 16 x 36 bits and no stage re-encodes the set. These three
+copies are what the one-port array needs: T3 and T4 hold different ops, and
+the set write of a commit goes out in the next cycle while T4 already holds
+the op behind it (design review A1).
+
+T3 takes the words as read. The 16 syndromes are formed from the T3
+register, so they always belong to the op in T3, and a way's syndrome is zero
+once that way has been corrected. While any syndrome is not zero the op
+stays in T3, and one shared corrector repairs the lowest bad way in each
+cycle: a single-bit error is flipped back, any other error leaves the way
+invalid with check bits that match (the check bits moved by the valid bit's
+H column). A set with k bad ways thus spends k extra cycles in T3, and the
+lookup results of those cycles are not used. Because the syndromes are those
+of the T3 register, the op behind, waiting in T2, can never lend its
+syndromes to a way of the op in T3 (design review A5). The correction works
+from flops, which keeps it off the path from the tag macros.
+
+The error report of the op names the lowest uncorrectable way, else the
+lowest corrected way. Ways are repaired from the lowest up, so the first way
+of each kind is the one reported, and a later uncorrectable way replaces a
+reported correctable one.
 
 The set write is performed from a register that loads the T4 words in
-every cycle, together with the edits the commit decided:
+every cycle, together with the edits the commit decided. The ways that take
+the new word are decoded before the register, one flop each, so the wide
+multiplexer of the write data has a flop as its select:
 
 - a restamp moves the stamp by one and XORs the check bits with the H
   columns of the stamp bits that changed;
 - the one way with new contents goes through the only tag encoder;
 - an initialization step writes zero, which is a codeword, into every way.
 
-The PLRU read address has its own flop next to ``tag_addr_q``, so that the
+The PLRU read address has its own flop next to the tag address, so that the
 row enables of the PLRU macros do not load the tag address net. The PLRU
 write is registered as well and lands in the cycle after its commit,
 together with the set write. An op on the same set reads no earlier than
@@ -144,14 +198,17 @@ source. A set write is always performed in the cycle right after its
 commit, before any younger op can read, so the compare against T4 also
 covers a scheduled write. Every T4 decision on a set (set write, PLRU write,
 MSHR or write-back allocation, park, MSHR close) is therefore seen by the
-T1 read of the next op on that set. Back-to-back ops on one set issue five
+T1 read and the T2 CAM lookups of the next op on that set. Back-to-back ops on one set issue five
 cycles apart, and ops on different sets issue every cycle, so read hits
 spread over many sets run at one per cycle.
 
-The MSHR and write-back CAMs must reflect a commit from the cycle after it
-is presented on ``commit_o``, and the write-back CAM must never report
-``full_line`` for a write-around entry. Releases that do not pass through the pipe are
-tracked from T1 to T4:
+The MSHR, write-back and replay-queue CAMs answer for the op in T2 in every
+cycle (``lookup_*_o`` carry its line and set), and the answer of the cycle
+in which the op moves goes to T3. An op held in T2 thus needs no copy of the
+answers. The MSHR and write-back CAMs must reflect a commit from the cycle
+after it is presented on ``commit_o``, and the write-back CAM must never
+report ``full_line`` for a write-around entry. Releases that do not pass
+through the pipe are tracked from T2 to T4:
 
 - an MSHR match is dropped when that MSHR retires (``mshr_freed_i``), and
   the op is then decided as if the CAM had missed;
@@ -329,7 +386,9 @@ entry, its wait, the valid, woken and busy bits and the age order are
 flops, because the CAM and the wake and age logic read them every cycle. The
 age order keeps only the 120 bits above the diagonal of the 16 x 16 matrix,
 because of two valid entries exactly one parked first. The rest of the
-request (35 bits) is held in a 16 x 35 ``slc_ram_1r1w`` on a macro.
+pipe request (write, full line, partition, no-allocate, exclusive and slot,
+13 bits) is held in a 16 x 13 ``slc_ram_1r1w`` on a macro; the request's
+other fields stay in the field table under its slot.
 
 The oldest woken entry of the next state is registered. The commit in T4
 and the issue at T0 are the last inputs to settle, so the pick does not wait
@@ -358,16 +417,49 @@ WAIT_SET       any MSHR retires
 WAIT_ANY_MSHR  any MSHR or write-back entry is released
 =============  ========================================
 
-Of the woken entries, the oldest is offered to T0. The replay CAM at T1
+Of the woken entries, the oldest is offered to T0. The replay CAM at T2
 matches valid entries on the same line that are older than the op (every
 entry for a new request), and T3 picks the youngest match for ``WAIT_LINE``.
+
+Request fields
+--------------
+
+Only what T1-T4 decide with rides the pipe: the line, write and full-line
+flags, partition, no-allocate hint, exclusive flag and a 5-bit slot
+(``req_t``). The fields that only the commit record and the data op need
+(``req_fields_t``: beat mask, critical beat, hint, port, ID, read return slot
+and write ack slot, 24 bits) come from ``slc_slice_req`` beside the request
+and are written into the field table (``slc_tagpipe_fields``, 32 x 24 on a
+regfile macro) when a new request issues at T0, under its slot:
+
+- slots 0-15 are the lines of the write data buffer, which a write holds
+  from its arrival until its data op is done;
+- slots 16-31 are read slots. A new read takes the lowest free one at issue
+  and gives it back when it commits without parking, so a parked read keeps
+  its slot while it waits. The park credit of T0 admits a new request only
+  while fewer than 16 ops are parked or new in T1-T4, so a read slot is always
+  free when a read issues.
+
+The table is read in every cycle that T4 holds an op, with the address taken
+from the T4 op register, so the fields of a committing op arrive in the next
+cycle together with the registered commit record and the write ack, and the
+read needs no logic in front of the macro. Only the exclusive monitor needs
+the port and ID at T4: an exclusive op therefore commits no earlier than its
+second T4 cycle, one cycle later than before. No figure moves, because no
+figure is measured with exclusive accesses; the exclusive tests cover it.
 
 Exclusive monitor
 -----------------
 
 ``slc_excl`` holds eight reservations of port, ID and line. It is looked up
-at T3, and an entry changed by the commit in the same cycle is removed from
-the op's match, so the check at T4 is exact.
+at T4 with the port and ID from the field table, so the check is exact
+against the table as it stands at commit. One compare per entry and field
+serves the check of an exclusive write, the entry an exclusive read
+replaces and the entries a write clears. The lowest slice-index bits of a
+line follow from the others within a slice, so they are not stored. The
+entries are kept in age order by position, entry 0 the youngest: a new
+reservation enters at entry 0 and the younger entries move one place down
+over the one it replaces.
 
 - An exclusive read (any read outcome other than a park) sets the entry of
   its port and ID, or a free entry, or replaces the oldest entry when all
@@ -385,8 +477,8 @@ exclusive read EXOKAY.
 Tag errors
 ----------
 
-A correctable entry is corrected in the extra T3 cycle described under Set
-storage, so an op whose set has an error commits one cycle later. The whole
+A bad entry is corrected in an extra T3 cycle of its own, as described under
+Set storage, so an op whose set has k bad ways commits k cycles later. The whole
 set is rewritten by the op's own set write, whatever its outcome. A corrected check bit is rewritten
 as well. An uncorrectable entry is treated as invalid and written back
 invalid in the same way. It sends no removal,
@@ -417,27 +509,38 @@ Port              Direction  Meaning
 ================  =========  ================================================================
 
 The epoch view (``E_cur``, ``E_prev`` and the walker pointer ``P``) is held
-in ``slc_tagpipe`` and updated by walk commits. A walk step of set 0 that is
-still in T4 has not latched its epochs yet, so the walk step behind it in
-T3 takes the new pass's pair from T4. Other ops need no such forwarding,
-because a pass start changes the view of set 0 only, and set 0 is held at
-T0 while that step is in the pipe.
+in ``slc_tagpipe``. A pass starts when the walk step of set 0 moves from T3
+to T4: the epochs the lookup read for it in that cycle become ``E_cur``, the
+old ``E_cur`` becomes ``E_prev`` and ``P`` is cleared. Walk commits then move
+``P`` on. Every set but 0 keeps its view across the start, because its view
+moves from ``E_cur`` to ``E_prev``, which then holds the same epochs, and ops
+of set 0 are held at T0 until that step commits. A walk step behind the one
+of set 0 thus reads the new pair without forwarding.
 
 Commit trace
 ------------
 
-``trace_o`` has one record per commit, parks, installs and initialization
-steps included.
+The RTL has no trace port and no cycle counter. The benches build the
+commit record with a monitor (``tb_commit_mon`` in ``dv/top/tb_commit_mon.sv``,
+with the record type ``trace_t`` in its package ``tb_trace_pkg``), which is
+bound into every ``slc_tagpipe`` instance. It takes most fields from
+``commit_o``, samples at the commit whether a valid line was evicted, its
+owner and the stamp left in the way, samples the partition tables when the op
+moves from T3 to T4 (the cycle in which the lookup reads them), and stamps
+each record with its own cycle count. The record appears in the cycle after
+the commit, with ``commit_o``, and has one entry per commit, parks, installs
+and initialization steps included.
 
 ============  ==========================================================
 Field         Value
 ============  ==========================================================
-cycle         ``cycle_i`` in the commit cycle
-slice         ``SLICE_INDEX``
+cycle         monitor's cycle count in the commit cycle
+slice         ``slice_index_i``
 op, outcome   as on ``commit_o``
 line, set     line of the op and its set, the processed line of a flush step or the
-              scrubbed line of a walk step (zero for initialization steps and for
-              maintenance steps that name no line)
+              scrubbed line of a walk step (for initialization steps and for
+              maintenance steps that name no line, only the set field of the line
+              is set)
 way           hit, allocated, merged, installed, flushed or scrubbed way (zero where none)
 part          requester's partition, the installing MSHR's partition, or the owner of
               the line a flush step processed
@@ -460,7 +563,9 @@ Testbench
 
 The unit testbench (``dv/unit/tagpipe``) issues the initialization, walk
 and flush steps itself, so it does not depend on ``slc_maint``, and models
-the MSHRs, write-back entries and free lists. Its reference model applies
+the MSHRs, write-back entries and free lists. It reads the commit monitor's
+record, drives each request with its fields, and gives every write a line of
+the write data buffer that is not held by another write in flight. Its reference model applies
 the outcome table, the victim order, the PLRU encoding, the stamp and
 restamp rules and the flush table above to every commit. It rebuilds the
 epoch view from the walk commits and the tables it drove, and checks
@@ -470,7 +575,8 @@ one cycle late, as the real units do. Every test ends by comparing the
 whole tag array with the model and by checking that every stored word is a
 clean codeword, with check bits from the package encoder function
 (``tag_check``). In every cycle after which a RAM carries no
-read, the testbench overwrites that RAM's output with random data.
+read, the testbench overwrites that RAM's output with random data (for the
+tag array, every wrapper but the one read).
 
 ==================  ============================================================
 Test                Covers
@@ -485,6 +591,9 @@ l8                  partition masks changing every cycle during a miss stream
 excl                exclusive pairs against plain writes, table replacement
 ecc                 injected correctable and uncorrectable tag entries
 ecc_multi           two corrected ways in one set, then a corrected way with an uncorrectable one
+ecc_shared          two, then three bad ways of one set (an uncorrectable one between two
+                    correctable ones), with a read of another set right behind it that is
+                    clean or has a correctable way of its own; each op reports its own error
 bandwidth           read hits over 64 sets, rate must reach 0.25 per cycle
 held_t2             hits and misses over 72 sets with half of the commits refused, ops held in T2
 ord_o1              ORD-O1 stimulus: read behind a no-allocate write of its line
@@ -509,3 +618,17 @@ flush_nowb          no free write-back entry: steps skip with ``again`` until on
 The ``ord_*`` tests replay, at the unit level, the counterexamples of the
 Murphi models given in the Slice ordering, merging and replay notes. The
 bandwidth test measures about one read hit per cycle.
+
+Mask compliance proof
+---------------------
+
+``bash dv/formal/prove.sh mask`` runs ``dv/formal/mask.sby``, a full proof
+(ABC PDR) on the unit that owns the victim choice: the T3 lookup with
+``slc_repl``, which reads the tables once and holds its record for T4, and
+the commit decision that allocates from it, at the slc2 size with stamps on.
+The harness (``dv/formal/mask_harness.sv``) leaves every input free except
+the rules of the T4 stage (an op moves in only when T4 is empty or commits,
+and only an op in T4 commits) and samples the requester's mask itself when
+the op moves into T4. It proves that every allocation lies in that mask, and
+in the mask kept in the lookup record, which is the form of the RTL
+assertion ``victim_in_mask_a`` that the simulations check at every commit.
