@@ -9,20 +9,15 @@ package slc_tagpipe_pkg;
   typedef tag_entry_t [WAYS-1:0] tag_set_t;
   typedef tag_word_t [WAYS-1:0] tag_word_set_t;  // RAM word, way 0 in the low bits
 
-  // Request fields of a parked op that sit in the replay array, the line stays in flops
+  // Request of a parked op that sits in the replay array, the line stays in flops. The rest
+  // of its fields wait in the field table under its slot.
   typedef struct packed {
     logic                  write;
     logic                  full_line;
-    logic [BEATS-1:0]      beat_mask;
-    logic                  crit_beat;
     logic [PART_W-1:0]     part;
-    hint_e                 hint;
+    logic                  noalloc;
     logic                  excl;
-    logic [PORT_W-1:0]     port;
-    logic [S_ID_W-1:0]     id;
-    logic [RB_SLOT_W-1:0]  rb_slot;
-    logic [WR_SLOT_W-1:0]  wr_slot;
-    logic [WDB_W-1:0]      wdb_slot;
+    logic [SLOT_W-1:0]     slot;
   } replay_payload_t;
 
   // Op carried from T1 to T4
@@ -30,7 +25,6 @@ package slc_tagpipe_pkg;
     op_e                  op;
     logic                 replay;      // issued from the replay queue
     logic [REPLAY_W-1:0]  entry;       // its replay entry
-    logic [SET_W-1:0]     set;
     logic [WAY_W-1:0]     way;         // install, rewrite or scrub way
     logic                 scrub;       // walk step with a scrub due
     logic [MSHR_W-1:0]    mshr;        // installing entry
@@ -62,31 +56,25 @@ package slc_tagpipe_pkg;
     logic [TAG_CHECK_W-1:0] syndrome;
   } tag_err_t;
 
-  // Lookup results produced at T3
+  // Lookup results produced at T3. The entries of the hit, victim and flushed ways are not
+  // copied here: T4 reads the one way it needs from its own copy of the set.
   typedef struct packed {
     logic                 hit;
     logic [WAY_W-1:0]     hit_way;
-    logic                 hit_dirty;
-    logic [PART_W-1:0]    hit_part;
-    logic [WAYS-1:0]      mask;          // requester's ways in the tables read at T3
+    logic [WAYS-1:0]      mask;          // requester's ways in the tables read at T3, kept for
+                                         // the mask assertion only (no logic reads it)
     logic                 can_alloc;     // hint and mask allow allocation
     logic                 victim_found;  // a way of the mask that is not fill-pending
     logic [WAY_W-1:0]     victim_way;
-    logic                 victim_valid;
-    logic                 victim_dirty;
-    logic [PART_W-1:0]    victim_part;
-    line_addr_t           victim_line;
     logic                 line_wait;     // an older parked op holds the line
     logic [REPLAY_W-1:0]  line_entry;    // youngest such op
-    logic [TBL_VER_W-1:0] version;
     logic [PLRU_W-1:0]    plru;
-    logic [PARTS-1:0][EPOCH_W-1:0] epochs;  // global epochs read at T3
-    logic [PARTS-1:0]     armed;
+    logic [PARTS-1:0]     decay;         // decay enables read at T3
     logic [STAMP_W-1:0]   alloc_stamp;   // requester's view
-    logic [WAYS-1:0][STAMP_W-1:0] way_view;  // view of each way's owner
-    logic [WAYS-1:0]      stale;         // owner has decay on and the stamp differs from its view
     logic [WAYS-1:0]      restamp;       // walk step moves the stamp one epoch on
-    logic [WAYS-1:0]      flush_match;
+    logic                 flush_any;     // some way matches the flush selector
+    logic                 flush_more;    // more than one does
+    logic [WAY_W-1:0]     flush_way;     // lowest matching way
   } lookup_t;
 
   // T4 decision
@@ -124,6 +112,18 @@ package slc_tagpipe_pkg;
     logic [PART_W-1:0]    part;          // owner of the line a flush step processed
   } decision_t;
 
+  // The set of an op is the set field of its line. An op that names no line (initialization,
+  // walk and flush steps) carries only its set there.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic [SET_W-1:0] op_set(pipe_op_t op, int unsigned k);
+    return set_of(op.req.line, k);
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  function automatic line_addr_t set_line(logic [SET_W-1:0] set, int unsigned k);
+    return line_addr_t'(set) << k;
+  endfunction
+
   function automatic logic op_reads_tags(op_e op);
     return op != OP_INIT;
   endfunction
@@ -142,16 +142,10 @@ package slc_tagpipe_pkg;
     replay_payload_t payload;
     payload.write     = req.write;
     payload.full_line = req.full_line;
-    payload.beat_mask = req.beat_mask;
-    payload.crit_beat = req.crit_beat;
     payload.part      = req.part;
-    payload.hint      = req.hint;
+    payload.noalloc   = req.noalloc;
     payload.excl      = req.excl;
-    payload.port      = req.port;
-    payload.id        = req.id;
-    payload.rb_slot   = req.rb_slot;
-    payload.wr_slot   = req.wr_slot;
-    payload.wdb_slot  = req.wdb_slot;
+    payload.slot      = req.slot;
     return payload;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
@@ -161,16 +155,10 @@ package slc_tagpipe_pkg;
     req.write     = payload.write;
     req.full_line = payload.full_line;
     req.line      = line;
-    req.beat_mask = payload.beat_mask;
-    req.crit_beat = payload.crit_beat;
     req.part      = payload.part;
-    req.hint      = payload.hint;
+    req.noalloc   = payload.noalloc;
     req.excl      = payload.excl;
-    req.port      = payload.port;
-    req.id        = payload.id;
-    req.rb_slot   = payload.rb_slot;
-    req.wr_slot   = payload.wr_slot;
-    req.wdb_slot  = payload.wdb_slot;
+    req.slot      = payload.slot;
     return req;
   endfunction
 
