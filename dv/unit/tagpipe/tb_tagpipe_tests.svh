@@ -843,6 +843,18 @@ task automatic test_walk_scrub();
   drain_resources();
 endtask
 
+// Initialization leaves every PLRU word cleared. No victim choice depends on the
+// words before their first touch, so the array is read through the back door.
+task automatic test_init();
+  int dirty_words;
+  run_cycles(20);
+  dirty_words = 0;
+  for (int set = 0; set < SETS; set++) begin
+    if (dut.u_store.u_plru_ram.memory_q[set] != '0) dirty_words++;
+  end
+  if (dirty_words != 0) fail($sformatf("%0d PLRU words not cleared by initialization", dirty_words));
+endtask
+
 // New requests keep the slot from walk steps on schedule, urgent steps go first.
 task automatic test_walk_priority();
   line_addr_t lines [$];
@@ -1032,6 +1044,7 @@ task automatic run_test();
     "decay_random": test_decay_random();
     "walk_scrub":   test_walk_scrub();
     "walk_priority": test_walk_priority();
+    "init":         test_init();
     "flush_clean":  test_flush_clean();
     "flush_inv":    test_flush_inv();
     "flush_clean_inv": test_flush_clean_inv();
