@@ -49,7 +49,7 @@ module slc_excl
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       owner_match[entry] = valid_q[entry] && (table_q[entry].port == port_i) &&
                            (table_q[entry].id == id_i);
-      line_match[entry]  = valid_q[entry] && (table_q[entry].key == key);
+      line_match[entry]  = table_q[entry].key == key;  // a free entry stays free when cleared
     end
   end
 
