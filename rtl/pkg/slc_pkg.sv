@@ -485,7 +485,7 @@ package slc_pkg;
     logic                  scrub;      // walk step queued a scrub of way
   } commit_t;
 
-  // MSHR CAM answer for the line and set looked up at T1
+  // MSHR CAM answer for the line and set looked up by the tag pipeline (the op in T2)
   typedef struct packed {
     logic                  hit;          // open entry on the line
     logic [MSHR_W-1:0]     index;

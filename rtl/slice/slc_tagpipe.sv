@@ -1,4 +1,5 @@
-// Slice tag pipeline: issue, tag and PLRU read, tag SECDED, lookup and hazards, commit.
+// Slice tag pipeline: issue, stage records, hazard tracking, epoch view and commit control,
+// around the set store, lookup, decision, commit record, set write and field table units.
 module slc_tagpipe
   import slc_pkg::*;
   import slc_tagpipe_pkg::*;
@@ -31,7 +32,7 @@ module slc_tagpipe
   /* verilator lint_on UNUSEDSIGNAL */
   output logic                pass_start_o,
 
-  // Hazard lookup at T1
+  // Hazard lookup for the op in T2
   output line_addr_t          lookup_line_o,
   output logic [SET_W-1:0]    lookup_set_o,
   output logic                lookup_valid_o,

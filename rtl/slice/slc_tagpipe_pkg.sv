@@ -33,7 +33,7 @@ package slc_tagpipe_pkg;
     req_t                 req;         // line and part are used by every op
   } pipe_op_t;
 
-  // Hazard answers captured at T1, kept current against releases until T4
+  // Hazard answers captured at T2, kept current against releases until T4
   typedef struct packed {
     logic                 mshr_hit;
     logic [MSHR_W-1:0]    mshr_index;
