@@ -244,75 +244,150 @@ design.
 Slice area budget
 -----------------
 
-``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 88,581 cells, of
-which 216 are macros, so the slice holds 88,365 cells of logic against the
-target of 60,000. The target is missed after two restructuring passes (Known
-issues). The table gives the cells of each kept unit without its kept
-children and without macros, before any restructuring, after the first pass
-and after the second, next to the budget. The budgets add up to 54,100
-cells, which leaves about 10% of the target as margin. Rows that name
-several modules add up their kept modules (``slc_tagpipe`` with
-``slc_tagpipe_lookup`` and ``slc_tagpipe_commit``, ``slc_mshr`` with
-``slc_mshr_mark``, ``slc_data`` with ``slc_data_opq``, ``slc_data_info``,
-``slc_data_write`` and ``slc_data_err``).
+``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 79,103 cells, of
+which 217 are macros, so the slice holds 78,886 cells of logic against the
+requirement of under 60,000. Before this pass it held 88,365 (88,581 cells
+with 216 macros). The table gives the cells of each kept unit without its
+kept children and without macros: before this pass (the second pass), now,
+and the budget of the architecture plan, whose lines add up to 60,000 with
+no margin. Rows that name several modules add up their kept modules (the tag
+pipeline is ``slc_tagpipe`` with ``slc_tagpipe_store``,
+``slc_tagpipe_lookup``, ``slc_repl``, ``slc_tagpipe_decide``,
+``slc_tagpipe_commit``, ``slc_tagpipe_setwr`` and ``slc_tagpipe_fields``;
+``slc_mshr`` with ``slc_mshr_mark``; ``slc_data`` with ``slc_data_opq``,
+``slc_data_info``, ``slc_data_write`` and ``slc_data_err``). The slice meets
+1667 ps in the same run, with a worst setup slack of +81 ps and no failing
+endpoint.
 
-The first pass moved payloads into 1R1W arrays on macros (request and
-header queues, response and ack queues, error queues, MSHR target fields and
-install records, fill request queue, write-back line addresses and queues,
-replay payload), registered every RAM address and enable, and removed the
-tag pipeline's T2 hold flops. The second pass made these changes:
+======================  ================  ======  ======  ==========================================================
+Unit                    Before this pass  Now     Budget  What it must hold
+======================  ================  ======  ======  ==========================================================
+tag pipeline                      30,338  21,572  17,000  three copies of the set, 16 syndromes, per-way tag, range
+                                                          and stamp tests, stage records, field table control
+slc_replay                         8,228   8,243   4,000  CAM on 16 line addresses, age order, wake, payload array
+slc_excl                           2,411   1,585   1,500  eight reservations, all compared at T4
+slc_mshr, mark                    14,398  14,558   9,000  CAM on 24 line addresses, per-entry state, free index
+slc_mshr_buf                       4,712   4,712   3,000  merge of one beat with its strobes, forward register
+slc_wb                             4,742   4,737   4,000  16 line addresses with a CAM for forwarding, entry state
+slc_data and parts                 6,238   6,227   6,000  op queue, strobe merge and stage registers of one beat
+slc_data_array                     6,762   6,682   6,000  data decoder and encoder, bank macro flops, read select
+slc_slice_rsp                      6,085   6,085   5,500  per-port response heads over one 1R1W array
+slc_slice_ack                        475     475     500  per-port ack heads, ack payload in a 1R1W array
+slc_slice_err                        853     853     500  error event queues
+slc_maint                          1,431   1,440   1,500  reset initialization, walker and flush engine
+slc_slice_req                      1,686   1,711   1,500  per-port read queues and write headers in 1R1W arrays
+slc_slice                              6       6          glue
+Total                             88,365  78,886  60,000
+======================  ================  ======  ======  ==========================================================
 
-- The tag pipeline keeps the set as codewords from T2 on, with one tag
-  encoder for the rewritten way, corrects a set with a tag error in an extra
-  T3 cycle, and reads one focus way at T4 for the decision and the commit
-  record.
-- The T3 lookup derives its epoch facts once per partition and compares only
-  the tag of each way against the range bounds of a flush.
-- The MSHR compares its flush marks one entry per cycle from an array, and
-  releases entries from a register.
-- The data array splits every bank into four 2048-row parts with a one-hot
-  read select, and the data unit keeps its op queue as a shift register and
-  the fields that only S1 reads in a small array.
-- The flush revisit list moved into an array, and the write-back CAM
-  compares only the line bits above the slice hash.
+Only the tag pipeline, ``slc_excl``, ``slc_slice_req`` and the slice glue
+were restructured in this pass. The small moves of the other units follow
+from their new neighbours (the commit record now leaves the tag pipeline with
+request fields straight from a macro, and the slice has no trace port).
 
-======================  ========  ==========  ===========  ======  ==========================================================
-Unit                    Before    First pass  Second pass  Budget  What it must hold
-======================  ========  ==========  ===========  ======  ==========================================================
-slc_slice_req             15,924       1,703        1,686   3,000  per-port read queues and write headers in 1R1W arrays
-slc_tagpipe               36,260      33,830       29,564  11,000  16 syndrome trees, set codewords in T3, T4 and the set
-                                                                   write, tag compares, range compares, stage records
-slc_replay                 9,921       7,658        8,228   3,000  CAM on 16 line addresses, age order, wake, payload array
-slc_excl                   2,442       2,398        2,411   1,500  reservation table of the exclusive monitor
-slc_repl, decide           2,675       2,675          774     500  victim choice and commit decision (combinational)
-slc_mshr                  36,571      19,122       14,398   9,000  CAM on 24 line addresses, per-entry state, free index
-slc_mshr_buf               7,045       4,712        4,712   2,000  merge of one beat with its strobes, forward register
-slc_wb                    12,504       4,957        4,742   5,000  16 line addresses with a CAM for forwarding, entry state
-slc_data                   7,488       8,265        6,238   6,000  op queue, strobe merge and stage registers of one beat
-slc_data_array            11,711      11,297        6,762   6,000  data decoder and encoder, bank macro flops, read select
-slc_slice_rsp             11,361       5,795        6,085   3,000  per-port response heads over one 1R1W array
-slc_slice_ack              5,404         475          475   1,000  per-port ack heads, ack payload in a 1R1W array
-slc_slice_err              5,514         853          853   1,000  error event queues
-slc_maint                  3,180       3,180        1,431   2,000  reset initialization, walker and flush engine
-slc_slice                      6           6            6     100  glue
-Total                    168,006     106,926       88,365  54,100
-======================  ========  ==========  ===========  ======  ==========================================================
+Tag pipeline, measured first
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Of the 88,581 cells, 12,157 are flops and 8,311 are buffers that the flow's
-speed-oriented ABC script inserts before placement. The largest items left
-are these:
+``slc_tagpipe`` was split into kept submodules before any cut, and the slice
+was synthesized once in that state, so that every cut below was chosen by
+measured cells. The split itself cost about 600 cells at the new boundaries
+(30,338 before, 30,932 after). Cells and flops of each kept module, with
+the largest items of its ``synth_stat`` report:
 
-- The tag pipeline's three copies of the set (T3, T4 and the set write
-  register, 16 x 36 bits each) with their load muxes, the 4:1 read mux over
-  the tag RAM's four tile rows (about 1,700 cells) and the 16 syndrome
-  trees. Going further would need the set write to read its set again
-  instead of carrying it through T4, which costs a tag port cycle for every
-  set write.
-- The T3 lookup's per-way work: seven epoch bits selected per way, 32 range
-  compares and 16 hit compares.
-- The MSHR's line CAM (24 x 34 flops and compares) and per-entry state, and
-  the MSHR buffer's 1,400 flops of beat registers.
-- The replay queue's line CAM, wake compares and issue choice, whose input
-  paths were shortened in the second pass at a small cost in cells.
-- The response queue heads, four registers of 270 bits, because the
-  crossbar requires a slice to hold its response data while it is not taken.
+======================  ======  =====  ================================================================
+Module                  Cells   Flops  Largest items
+======================  ======  =====  ================================================================
+slc_tagpipe              5,079    875  stage records of T1-T4 (99 bits each), hazard records of T2-T4,
+                                       the T4 lookup record (235 bits), issue choice and set holds
+slc_tagpipe_store       13,259  1,333  T3 and T4 copies of the set with their loads, the wrapper's 4:1
+                                       read mux over the tag rows (576 bits), 16 syndrome trees on the
+                                       RAM outputs, 16 full correctors, 1,412 buffers
+slc_tagpipe_lookup       7,876     69  seven epoch facts selected per way, 32 range compares, hit and
+                                       victim field selects, 16 tag compares
+slc_tagpipe_setwr        2,924    654  set write register and its per-bit edit multiplexer behind a way
+                                       decode
+slc_tagpipe_commit       1,020    372  commit record with load enables, trace record (200 flops)
+slc_tagpipe_decide         499      0  commit decision
+slc_repl                   275      0  victim choice
+======================  ======  =====  ================================================================
+
+Now the same modules hold 3,584 (462 flops), 8,438 (1,226), 6,043 (156),
+2,372 (664), 355 (122), 368 and 275 cells, and the new field table 137 (16
+flops and one regfile macro). The cuts, each measured in a slice run:
+
+- The commit trace and the cycle counter left the RTL; the benches bind a
+  monitor to the commit point (``dv/top/tb_commit_mon.sv``). The request
+  fields that only the commit record and the data op read (24 bits) wait in
+  a 32 x 24 field table on a regfile macro, indexed by the write data buffer
+  line or a read slot, and are read at T4 from the T4 slot register. The
+  exclusive check moved to T4, where its compares are shared with the update,
+  so ``slc_excl`` lost its T3 CAM. Together: tag pipeline 30,932 to 29,970,
+  ``slc_excl`` 2,439 to 1,584.
+- The set store takes the four tag rows into T3 through a one-hot AND-OR
+  instead of the wrapper's multiplexer, forms the syndromes from the T3
+  register, and repairs one bad way per cycle with one shared corrector:
+  ``slc_tagpipe_store`` 13,205 to 9,265.
+- The lookup copies no entry: T4 reads the hit or victim entry through its
+  focus way. Dead and restamp are one per-way test of an owner's flag and
+  epoch, the stale test of a hit moved to T4, and the range compare is the
+  package rule split at the tag: ``slc_tagpipe_lookup`` 7,969 to 5,855,
+  decision and commit record 953 to 745.
+- The pass start moved to the T3-to-T4 move of the walk step of set 0, which
+  removes the forwarding of pending epochs; an op's set is its line's set
+  field; the hazard CAMs answer for the op in T2, so T2 keeps no copy of the
+  answers: ``slc_tagpipe`` 4,476 to 3,584.
+- The set write decodes the ways of its new word before its register, and the
+  corrector writes its way by the one-hot pick: ``slc_tagpipe_setwr`` 2,922 to
+  2,372, ``slc_tagpipe_store`` 9,265 to 8,438.
+
+No cut moved a cycle count of a figure. Two cycle counts moved off the
+figures: a set with k bad tag ways spends k extra cycles in T3 instead of
+one, and an exclusive op commits no earlier than its second T4 cycle. The
+``slc8`` figures are unchanged: read-hit latency 15 cycles, read-hit
+bandwidth 128 and 127.1 B/cycle, isolation exact.
+
+What the pass cannot remove
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Tag pipeline, 21,572 against 17,000:
+
+- The three copies of the set (T3, T4 and the set write register, 1,728
+  flops) with their loads (row choice, correction and hold at T3, hold at T4,
+  new way at the set write) and their buffers, about 7,500 cells. Writing
+  the set from the T4 register instead of its own copy would save about 1,700
+  cells and cost the T4 slot behind every set write, about 1.6 tag slots per
+  cycle with misses at memory rate and a restamping walker, which misses the
+  walker deadline (design review A1). Looking up from the RAM outputs
+  instead of a T3 copy would save about 2,000 cells and put SECDED, compare
+  and victim choice behind the macro's 218 ps output in one cycle, which
+  misses 1667 ps, or costs a stage and a cycle of read-hit latency (15 to 16,
+  no margin left).
+- The 16 syndromes, about 1,600 cells. Forming them for eight ways per cycle
+  would halve them and add a T3 cycle to every op: read-hit latency 15 to 16
+  and half the tag rate.
+- The per-way range compares, about 1,500 cells. One comparator shared by
+  the two bounds over two T3 cycles would save about 750 and double the T3
+  time of every range flush step (design review A3).
+- The per-way stamp test with the epoch view, about 1,800 cells. It is what
+  the dead-first victim order and the walker's restamp need; three mappings
+  of the per-way select were measured (one-hot AND-OR, index mux, decoded
+  stamp) and the one-hot AND-OR kept.
+- Release tracking of the hazard records (about 320 cells), the set holds
+  of T0 (about 340), the T4 focus read (about 430) and the stage records.
+- The flow's speed-oriented mapping: buffers are about 11% of the tag
+  pipeline's cells, and most 2:1 multiplexers map to two cells. The
+  area-oriented mapping is being measured separately.
+
+``slc_excl``, 1,585 against 1,500: eight reservations of 39 bits, all
+compared in every cycle, because the check of an exclusive write, the entry
+an exclusive read replaces and the entries a write clears read them at T4.
+Fewer entries would break the requirement of at least eight, and an owner
+map on a macro would cost more silicon than the flops (design review A6).
+
+``slc_slice_req``, 1,711 against 1,500: the held request register (71 bits)
+serves the read bypass and the stall copy of the RAM word. Dropping the
+bypass would add a cycle to read-hit latency (15 to 16).
+
+The replay payload shrank from 35 to 13 bits per entry, so its 16 x 13
+array is now below the size at which a macro pays for itself (A6); moving
+it back to flops is for the owner of ``slc_replay`` to decide.
