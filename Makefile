@@ -7,7 +7,7 @@ VARIANTS := slc8 slc2
 RANDOM_TESTS := @(smoke_random|top_random_mix|top_random_clean|top_one_set|top_reset|top_commit_stream)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test seeds elab model prove mutants synth synth-slice pnr clean
+.PHONY: all lint test seeds coverage elab model prove mutants synth synth-slice pnr clean
 
 all: lint test elab
 
@@ -25,6 +25,10 @@ test:
 # Random tests over further seeds, outside CI
 seeds:
 	bash dv/run_tests.sh $(VARIANT) "$(SEEDS)" '$(if $(TESTS),$(TESTS),$(RANDOM_TESTS))'
+
+# Line, branch and cover property coverage of both variants, outside CI
+coverage:
+	SEED=$(SEED) bash dv/coverage.sh "$(VARIANTS)" "$(TESTS)"
 
 elab:
 	@for v in $(VARIANTS); do bash syn/elab.sh $$v || exit 1; done

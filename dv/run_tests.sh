@@ -5,8 +5,11 @@ variant=${1:?variant}
 read -r -a seeds <<<"${2:-11}"
 filter=${3:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
-build=$root/build/$variant
-common=$root/build/common
+# A coverage run (dv/coverage.sh) passes its own build folder and Verilator flags
+build_root=${SLC_BUILD:-$root/build}
+build=$build_root/$variant
+common=$build_root/common
+coverage_flags=${SLC_COVERAGE:-}
 jobs=${TEST_JOBS:-$(nproc)}
 mkdir -p "$build" "$common"
 [ ${#seeds[@]} -gt 0 ] || { echo "no seed given"; echo "0 passed, 1 failed"; exit 1; }
@@ -63,7 +66,7 @@ for bench in "${benches[@]}"; do
   start=$SECONDS
   if verilator --binary --timing --assert --x-assign unique --x-initial unique \
        -Wno-fatal -Wno-lint -Wno-style -j "$jobs" --build-jobs "$jobs" \
-       -CFLAGS -O1 $defines -I"$root/rtl/include" -Mdir "$obj" -o sim \
+       -CFLAGS -O1 $defines $coverage_flags -I"$root/rtl/include" -Mdir "$obj" -o sim \
        "$root/rtl/lint/verilator.vlt" -f "$root/${dir_of[$bench]}/${file_of[$bench]}" --top-module "${top_of[$bench]}" \
        >"$obj.build.log" 2>&1; then
     built[$bench]=ok
@@ -98,7 +101,7 @@ for seed in "${seeds[@]}"; do
       cd "$root"
       start=$SECONDS
       timeout 900 "${obj_of[$bench]}/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 \
-        +seed="$seed" ${args[$i]} >"$log" 2>&1
+        +seed="$seed" ${args[$i]} ${coverage_flags:+"+verilator+coverage+file+$log.dat"} >"$log" 2>&1
       echo "$? $((SECONDS - start))" >"$log.rc"
     ) &
   done
