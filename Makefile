@@ -11,6 +11,19 @@ export TMPDIR ?= /tmp
 
 all: lint test elab
 
+# FORMAT
+# Every SystemVerilog file must match verible-verilog-format's output. An
+# include file of module items, whose first line of code is indented, is
+# formatted inside a wrapper module to keep its indent. The model package is
+# skipped because Verible rejects a select on a function result in it.
+FORMAT_SKIP  := dv/top/tb_model_pkg.sv
+FORMAT_FILES  = $(filter-out $(FORMAT_SKIP),$(sort $(shell find rtl dv -name '*.sv' -o -name '*.svh')))
+FORMAT_FLAGS := --flagfile=rtl/lint/verible_format.flags --failsafe_success=false
+format = if grep -m1 -v '^ *\(//.*\)\?$$' $(1) | grep -q '^  '; then \
+	    { echo 'module format_wrapper;'; cat $(1); echo 'endmodule'; } | \
+	      verible-verilog-format $(FORMAT_FLAGS) - | sed '1d;$$d'; \
+	  else verible-verilog-format $(FORMAT_FLAGS) $(1); fi
+
 lint:
 	@for v in $(VARIANTS); do \
 	  echo "lint $$v: verilator"; \
@@ -18,6 +31,15 @@ lint:
 	  echo "lint $$v: slang"; \
 	  slang -q -f rtl/$$v.f --top slc_top_$$v || exit 1; \
 	done
+	@echo "lint: verible-verilog-format"; mkdir -p build; \
+	unformatted=0; \
+	for file in $(FORMAT_FILES); do \
+	  $(call format,$$file) >build/format.sv && cmp -s build/format.sv $$file && continue; \
+	  echo "not formatted: $$file"; diff $$file build/format.sv | head -10; \
+	  unformatted=1; \
+	done; \
+	for file in $(FORMAT_SKIP); do echo "format not checked, Verible cannot parse it: $$file"; done; \
+	[ $$unformatted -eq 0 ]
 
 test:
 	bash dv/run_tests.sh $(VARIANT) $(SEED) "$(TESTS)"
