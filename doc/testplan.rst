@@ -622,3 +622,165 @@ Not yet covered
 
 - Functional coverage from the coverage database; the cover points above are
   checked by the tests themselves.
+
+Coverage
+--------
+
+``make coverage`` builds every testbench with Verilator's line and cover
+property coverage (``--coverage-line --coverage-user``) and runs the same
+lists as ``make test`` at seed 11, first for slc8 and then for slc2. The data
+of every test is merged with ``verilator_coverage`` and a table of the files
+of ``rtl/`` is printed, with the lines and branches hit, their totals and
+percentages, and a total row. Builds, logs, the merged data and the annotated
+sources are placed in ``build/coverage``. ``VARIANTS=slc8`` or ``TESTS=...``
+narrows a run, and ``COVERAGE_REPORT_ONLY=1`` merges and prints the data of an
+earlier run without running anything. The target is 90% of the lines and 90%
+of the branches of ``rtl/``, with every exclusion given a reason below.
+
+Coverage runs outside CI. On the shared machine the coverage build of the
+top-level testbench alone took 33 minutes, which is more than the half hour
+CI aims at for all of its phases.
+
+Verilator's figures mean the following:
+
+- A line is a line of procedural code (always blocks, functions and tasks).
+  Continuous assignments have no line points, so a file that holds only
+  assignments (the ECC encoders, the packages of constants) is not in the
+  table.
+- A branch is one arm of an ``if`` or of a ``?:`` in procedural code. Case
+  items are counted as lines.
+- The instances of a module are merged. A line or branch is hit when any
+  instance hit it.
+- A test that stops on an error writes no coverage data.
+
+Results
+~~~~~~~
+
+We ran ``TEST_JOBS=3 make coverage`` once. The slc8 half ran all 117 slc8
+tests. 113 passed, ``perf_read_bw_offset`` failed as the known-issues list
+expects, and ``csr_flush``, ``mshr_random`` and ``mshr_fill_errors`` failed,
+the two MSHR tests without writing data. The slc2 half was stopped during its
+top-level build and did not run, so the figures below are those of slc8 alone
+and the code that only slc2 reaches is still open.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Files
+     - Lines
+     - Branches
+   * - all of ``rtl/``, slc8
+     - 3131 of 3196 (98.0%)
+     - 934 of 950 (98.3%)
+
+Cover properties: 3 of the 4 ``SLC_COVER`` points were hit. The cover point
+``event_lost_c`` of the slice error queue was not.
+
+Files below 95% in lines or branches:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - File
+     - Lines
+     - Branches
+   * - ``rtl/port/slc_port.sv``
+     - 6 of 10 (60.0%)
+     - none
+   * - ``rtl/csr/slc_csr.sv``
+     - 174 of 205 (84.9%)
+     - 53 of 54 (98.1%)
+   * - ``rtl/part/slc_part.sv``
+     - 20 of 23 (87.0%)
+     - 6 of 6
+   * - ``rtl/slice/slc_mshr_mark.sv``
+     - 52 of 56 (92.9%)
+     - 16 of 16
+   * - ``rtl/port/slc_port_bresp.sv``
+     - 69 of 73 (94.5%)
+     - 30 of 30
+   * - ``rtl/slice/slc_replay.sv``
+     - 110 of 116 (94.8%)
+     - 36 of 36
+   * - ``rtl/pkg/slc_pkg.sv``
+     - 41 of 43 (95.3%)
+     - 2 of 4 (50.0%)
+   * - ``rtl/slice/slc_tagpipe_lookup.sv``
+     - 121 of 125 (96.8%)
+     - 14 of 18 (77.8%)
+   * - ``rtl/csr/slc_csr_errors.sv``
+     - 60 of 60
+     - 13 of 14 (92.9%)
+   * - ``rtl/slice/slc_slice_err.sv``
+     - 29 of 29
+     - 15 of 16 (93.8%)
+
+Exclusions
+~~~~~~~~~~
+
+The following points are never hit by design or by the way Verilator
+counts. Line numbers are those of the sources the run above used, and a new
+run gives the current ones in its annotated sources.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - File
+     - Lines
+     - Reason
+   * - ``rtl/csr/slc_csr.sv``
+     - 89 to 110, 111 (``if`` arm), 112 and 113, 115 to 120
+     - Case items of ``decode`` that return. Verilator 5.052 never counts a
+       block that ends in ``return``, although the function runs (its first
+       lines count 1.5 million calls). A small function with three returning
+       case items, called with every selector, shows 0 on each of them.
+   * - ``rtl/slice/slc_mshr_mark.sv``
+     - 59 to 62
+     - Returning case items of ``selects``, as above.
+   * - ``rtl/port/slc_port_bresp.sv``
+     - 44 to 47
+     - Returning case items of ``rank``, as above.
+   * - ``rtl/slice/slc_replay.sv``
+     - 89 to 94
+     - Returning case items of ``wait_met``, as above.
+   * - ``rtl/port/slc_port.sv``
+     - 167 to 169, 171
+     - ``legal_burst`` is called only by the assertions ``ar_legal_a`` and
+       ``aw_legal_a``, and its case items return.
+   * - ``rtl/slice/slc_mshr.sv``
+     - 746 (``if`` arm), 747 and 748, 808 (``if`` arm)
+     - ``open_line_shared`` and ``cam_line_open`` are assertion-only. The
+       arms that return 1 are the failures of ``open_lines_unique_a`` and
+       ``alloc_unique_line_a``.
+   * - ``rtl/slice/slc_wb.sv``
+     - 545 (``if`` arm)
+     - ``line_shared`` is assertion-only. The arm is the failure of
+       ``lines_unique_a``.
+   * - ``rtl/pkg/slc_pkg.sv``
+     - 22 and 23
+     - ``port_data_width`` sets a parameter of ``slc_top`` and is evaluated
+       at elaboration only.
+   * - ``rtl/pkg/slc_pkg.sv``
+     - 211 (``else`` arm)
+     - ``slice_hash`` would take it only with no slice bits. Both variants
+       have slice bits (3 and 1).
+   * - ``rtl/csr/slc_csr.sv``
+     - 274
+     - Default item of the flush state machine. Its three states are all
+       listed and the fourth encoding is never loaded.
+   * - ``rtl/csr/slc_csr_errors.sv``
+     - 135 (``?:`` arm)
+     - Saturation of the 32-bit lost-event count, which needs 2\ :sup:`32`
+       lost events.
+
+Code that only slc2 reaches, and which stays open until its half runs:
+
+- ``rtl/part/slc_part.sv`` 38 to 40 (no decay)
+- ``rtl/port/slc_port_rob.sv`` 347 to 349 and ``rtl/port/slc_port_wr.sv``
+  357 to 359 (two bus transfers per 32 B beat)
+- ``rtl/slice/slc_tagpipe_lookup.sv`` 143 to 147 and the ``?:`` arms of 281
+  to 283 (no decay stamps)
+- ``rtl/pkg/slc_pkg.sv`` 234 (``else`` arm, one slice bit)
