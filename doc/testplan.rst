@@ -660,8 +660,12 @@ We ran ``TEST_JOBS=3 make coverage`` once. The slc8 half ran all 117 slc8
 tests. 113 passed, ``perf_read_bw_offset`` failed as the known-issues list
 expects, and ``csr_flush``, ``mshr_random`` and ``mshr_fill_errors`` failed,
 the two MSHR tests without writing data. The slc2 half was stopped during its
-top-level build and did not run, so the figures below are those of slc8 alone
-and the code that only slc2 reaches is still open.
+top-level build. In its place we ran the slc2 unit tests of the tag
+pipeline, the port and the CSR block, which hold the code that only slc2
+reaches (``make coverage VARIANTS=slc2 TESTS='@(tagpipe_*|port_*|csr_*)'``,
+42 of 43 passed and ``csr_flush`` failed). The figures below merge both
+runs. The slc2 top-level tests and the other slc2 unit tests have not been
+run with coverage.
 
 .. list-table::
    :header-rows: 1
@@ -670,9 +674,12 @@ and the code that only slc2 reaches is still open.
    * - Files
      - Lines
      - Branches
-   * - all of ``rtl/``, slc8
-     - 3131 of 3196 (98.0%)
-     - 934 of 950 (98.3%)
+   * - all of ``rtl/``
+     - 3143 of 3196 (98.3%)
+     - 941 of 950 (99.1%)
+   * - all of ``rtl/``, without the exclusions below
+     - 3143 of 3143 (100%)
+     - 941 of 944 (99.7%)
 
 Cover properties: 3 of the 4 ``SLC_COVER`` points were hit. The cover point
 ``event_lost_c`` of the slice error queue was not.
@@ -692,9 +699,6 @@ Files below 95% in lines or branches:
    * - ``rtl/csr/slc_csr.sv``
      - 174 of 205 (84.9%)
      - 53 of 54 (98.1%)
-   * - ``rtl/part/slc_part.sv``
-     - 20 of 23 (87.0%)
-     - 6 of 6
    * - ``rtl/slice/slc_mshr_mark.sv``
      - 52 of 56 (92.9%)
      - 16 of 16
@@ -706,16 +710,19 @@ Files below 95% in lines or branches:
      - 36 of 36
    * - ``rtl/pkg/slc_pkg.sv``
      - 41 of 43 (95.3%)
-     - 2 of 4 (50.0%)
-   * - ``rtl/slice/slc_tagpipe_lookup.sv``
-     - 121 of 125 (96.8%)
-     - 14 of 18 (77.8%)
+     - 3 of 4 (75.0%)
    * - ``rtl/csr/slc_csr_errors.sv``
      - 60 of 60
      - 13 of 14 (92.9%)
    * - ``rtl/slice/slc_slice_err.sv``
      - 29 of 29
      - 15 of 16 (93.8%)
+
+Every line that was not hit is an exclusion below. Three branches that were
+not hit are not excluded: the saturation of the slice's loss count
+(``slc_slice_err``), an ``OP_RCW`` that finds its line gone and commits
+``OUT_SKIP`` (``slc_tagpipe_decide``), and a stalled step of the
+initialization walk (``slc_maint``). No test reaches them yet.
 
 Exclusions
 ~~~~~~~~~~
@@ -775,12 +782,3 @@ run gives the current ones in its annotated sources.
      - 135 (``?:`` arm)
      - Saturation of the 32-bit lost-event count, which needs 2\ :sup:`32`
        lost events.
-
-Code that only slc2 reaches, and which stays open until its half runs:
-
-- ``rtl/part/slc_part.sv`` 38 to 40 (no decay)
-- ``rtl/port/slc_port_rob.sv`` 347 to 349 and ``rtl/port/slc_port_wr.sv``
-  357 to 359 (two bus transfers per 32 B beat)
-- ``rtl/slice/slc_tagpipe_lookup.sv`` 143 to 147 and the ``?:`` arms of 281
-  to 283 (no decay stamps)
-- ``rtl/pkg/slc_pkg.sv`` 234 (``else`` arm, one slice bit)
