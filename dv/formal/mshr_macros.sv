@@ -13,7 +13,7 @@ module fakeregfile_128x64 (
   output logic [63:0] rdata_out
 );
 
-  logic [63:0] memory_q [128];
+  logic [63:0] memory_q[128];
 
   always_ff @(posedge wclk) begin
     if (wen_in) memory_q[waddr_in] <= wdata_in;
@@ -39,7 +39,7 @@ module fakeregfile_64x64 (
   output logic [63:0] rdata_out
 );
 
-  logic [63:0] memory_q [64];
+  logic [63:0] memory_q[64];
 
   always_ff @(posedge wclk) begin
     if (wen_in) memory_q[waddr_in] <= wdata_in;
@@ -65,7 +65,7 @@ module fakeregfile_32x46 (
   output logic [45:0] rdata_out
 );
 
-  logic [45:0] memory_q [32];
+  logic [45:0] memory_q[32];
 
   always_ff @(posedge wclk) begin
     if (wen_in) memory_q[waddr_in] <= wdata_in;

@@ -17,7 +17,7 @@ module slc_gate_fakeram #(
   output reg  [WIDTH-1:0]  rd_out
 );
 
-  reg [WIDTH-1:0] memory_q [DEPTH];
+  reg [WIDTH-1:0] memory_q[DEPTH];
 
   always @(posedge clk) begin
     if (ce_in && we_in) memory_q[addr_in] <= wd_in;
@@ -45,7 +45,7 @@ module slc_gate_fakeregfile #(
   output reg  [WIDTH-1:0]  rdata_out
 );
 
-  reg [WIDTH-1:0] memory_q [DEPTH];
+  reg [WIDTH-1:0] memory_q[DEPTH];
 
   always @(posedge wclk) begin
     if (wen_in) memory_q[waddr_in] <= (memory_q[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
@@ -67,7 +67,13 @@ module fakeram7_2048x39 (
   input  wire [38:0] wd_in,
   output wire [38:0] rd_out
 );
-  slc_gate_fakeram #(.DEPTH(2048), .ADDR_W(11), .WIDTH(39)) u_model (.*);
+  slc_gate_fakeram #(
+    .DEPTH(2048),
+    .ADDR_W(11),
+    .WIDTH(39)
+  ) u_model (
+    .*
+  );
 endmodule
 
 module fakeram7_256x256 (
@@ -78,7 +84,13 @@ module fakeram7_256x256 (
   input  wire [255:0] wd_in,
   output wire [255:0] rd_out
 );
-  slc_gate_fakeram #(.DEPTH(256), .ADDR_W(8), .WIDTH(256)) u_model (.*);
+  slc_gate_fakeram #(
+    .DEPTH(256),
+    .ADDR_W(8),
+    .WIDTH(256)
+  ) u_model (
+    .*
+  );
 endmodule
 
 module fakeram_256x128 (
@@ -89,7 +101,13 @@ module fakeram_256x128 (
   input  wire [127:0] wd_in,
   output wire [127:0] rd_out
 );
-  slc_gate_fakeram #(.DEPTH(256), .ADDR_W(8), .WIDTH(128)) u_model (.*);
+  slc_gate_fakeram #(
+    .DEPTH(256),
+    .ADDR_W(8),
+    .WIDTH(128)
+  ) u_model (
+    .*
+  );
 endmodule
 
 module fakeram_256x64 (
@@ -100,7 +118,13 @@ module fakeram_256x64 (
   input  wire [63:0] wd_in,
   output wire [63:0] rd_out
 );
-  slc_gate_fakeram #(.DEPTH(256), .ADDR_W(8), .WIDTH(64)) u_model (.*);
+  slc_gate_fakeram #(
+    .DEPTH(256),
+    .ADDR_W(8),
+    .WIDTH(64)
+  ) u_model (
+    .*
+  );
 endmodule
 
 module fakeram7_256x32 (
@@ -111,7 +135,13 @@ module fakeram7_256x32 (
   input  wire [31:0] wd_in,
   output wire [31:0] rd_out
 );
-  slc_gate_fakeram #(.DEPTH(256), .ADDR_W(8), .WIDTH(32)) u_model (.*);
+  slc_gate_fakeram #(
+    .DEPTH(256),
+    .ADDR_W(8),
+    .WIDTH(32)
+  ) u_model (
+    .*
+  );
 endmodule
 
 module fakeram7_128x64 (
@@ -122,7 +152,13 @@ module fakeram7_128x64 (
   input  wire [63:0] wd_in,
   output wire [63:0] rd_out
 );
-  slc_gate_fakeram #(.DEPTH(128), .ADDR_W(7), .WIDTH(64)) u_model (.*);
+  slc_gate_fakeram #(
+    .DEPTH(128),
+    .ADDR_W(7),
+    .WIDTH(64)
+  ) u_model (
+    .*
+  );
 endmodule
 
 module fakeregfile_128x64 (
@@ -136,7 +172,13 @@ module fakeregfile_128x64 (
   input  wire [6:0] raddr_in,
   output wire [63:0] rdata_out
 );
-  slc_gate_fakeregfile #(.DEPTH(128), .ADDR_W(7), .WIDTH(64)) u_model (.*);
+  slc_gate_fakeregfile #(
+    .DEPTH(128),
+    .ADDR_W(7),
+    .WIDTH(64)
+  ) u_model (
+    .*
+  );
 endmodule
 
 module fakeregfile_64x64 (
@@ -150,7 +192,13 @@ module fakeregfile_64x64 (
   input  wire [5:0] raddr_in,
   output wire [63:0] rdata_out
 );
-  slc_gate_fakeregfile #(.DEPTH(64), .ADDR_W(6), .WIDTH(64)) u_model (.*);
+  slc_gate_fakeregfile #(
+    .DEPTH(64),
+    .ADDR_W(6),
+    .WIDTH(64)
+  ) u_model (
+    .*
+  );
 endmodule
 
 module fakeregfile_32x46 (
@@ -164,5 +212,11 @@ module fakeregfile_32x46 (
   input  wire [4:0] raddr_in,
   output wire [45:0] rdata_out
 );
-  slc_gate_fakeregfile #(.DEPTH(32), .ADDR_W(5), .WIDTH(46)) u_model (.*);
+  slc_gate_fakeregfile #(
+    .DEPTH(32),
+    .ADDR_W(5),
+    .WIDTH(46)
+  ) u_model (
+    .*
+  );
 endmodule

@@ -153,7 +153,7 @@ endmodule
 
 // Every tag pipeline of the design under test carries a monitor.
 bind slc_tagpipe tb_commit_mon #(
-  .HAS_STAMP (HAS_STAMP)
+  .HAS_STAMP(HAS_STAMP)
 ) u_commit_mon (
   .clk_i         (clk_i),
   .rst_ni        (rst_ni),

@@ -74,19 +74,20 @@
 
   // FLUSH
   // The model takes the command only when the hardware must accept it.
-  task automatic slc_flush_raw(int op, int sel, int part, logic [39:0] base, logic [40:0] size, logic [15:0] ways,
-                               bit expect_refusal);
+  task automatic slc_flush_raw(int op, int sel, int part, logic [39:0] base, logic [40:0] size,
+                               logic [15:0] ways, bit expect_refusal);
     apb_write(REG_FLUSH_SEL, {12'b0, 4'(part), ways});
     apb_write(REG_FLUSH_BASE_LO, {base[31:6], 6'b0});
     apb_write(REG_FLUSH_BASE_HI, {24'b0, base[39:32]});
     apb_write(REG_FLUSH_SIZE_LO, {size[31:6], 6'b0});
     apb_write(REG_FLUSH_SIZE_HI, {23'b0, size[40:32]});
     apb_write(REG_FLUSH_CMD, {26'b0, 2'(sel), 2'b00, 2'(op)});
-    if (!expect_refusal) flush_begin(flush_op_e'(op), flush_sel_e'(sel), part, base & ~40'h3F, size & ~41'h3F, ways);
+    if (!expect_refusal)
+      flush_begin(flush_op_e'(op), flush_sel_e'(sel), part, base & ~40'h3F, size & ~41'h3F, ways);
   endtask
 
-  task automatic slc_flush(flush_by_e by, flush_kind_e op, int id = 0, logic [39:0] base = '0, logic [40:0] size = '0,
-                           logic [15:0] ways = '0);
+  task automatic slc_flush(flush_by_e by, flush_kind_e op, int id = 0, logic [39:0] base = '0,
+                           logic [40:0] size = '0, logic [15:0] ways = '0);
     int sel;
     sel = (by == PARTID) ? 0 : ((by == RANGE) ? 1 : 2);
     slc_flush_raw(int'(op), sel, id, base, size, ways, flush_running);
@@ -279,8 +280,8 @@
   task automatic plant_tag_error(int slice, int set, int way, int flips);
     logic [575:0] word;
     tag_word_read(slice, set, word);
-    word[36 * way + 3] ^= 1'b1;
-    if (flips > 1) word[36 * way + 9] ^= 1'b1;
+    word[36*way+3] ^= 1'b1;
+    if (flips > 1) word[36*way+9] ^= 1'b1;
     tag_word_write(slice, set, word);
     if (flips > 1) plant_tag_ue(slice, set, way);
   endtask
@@ -301,8 +302,8 @@
       return;
     end
     data_row_read(slice, set, way, word / 4, row);
-    row[72 * (word % 4) + 5] ^= 1'b1;
-    if (flips > 1) row[72 * (word % 4) + 40] ^= 1'b1;
+    row[72*(word%4)+5] ^= 1'b1;
+    if (flips > 1) row[72*(word%4)+40] ^= 1'b1;
     data_row_write(slice, set, way, word / 4, row);
     if (flips > 1) plant_data_ue(line, word);
   endtask
@@ -316,7 +317,8 @@
   function automatic int model_lines_of(int part);
     int count;
     count = 0;
-    foreach (sets[key]) for (int w = 0; w < NWAYS; w++) if (sets[key].valid[w] && sets[key].part[w] == part) count++;
+    foreach (sets[key])
+    for (int w = 0; w < NWAYS; w++) if (sets[key].valid[w] && sets[key].part[w] == part) count++;
     return count;
   endfunction
 
@@ -351,7 +353,7 @@
         int n;
         n = 0;
         while (!keepalive_stop) begin
-          run_txn(line_read(port, 60, lines[n % lines.size()], part));
+          run_txn(line_read(port, 60, lines[n%lines.size()], part));
           n++;
           wait_cycles(16);
         end

@@ -113,21 +113,27 @@ module tb_memory
     if (ids.size() == 0) return null;
     if (mem_newest_first) begin
       int best = ids[0];
-      foreach (ids[i]) if (fifos[ids[i]].q[0].ready_cycle > fifos[best].q[0].ready_cycle) best = ids[i];
+      foreach (ids[i])
+      if (fifos[ids[i]].q[0].ready_cycle > fifos[best].q[0].ready_cycle) best = ids[i];
       return fifos[best].q.pop_front();
     end
     if (!mem_reorder) begin
       int best = ids[0];
-      foreach (ids[i]) if (fifos[ids[i]].q[0].ready_cycle < fifos[best].q[0].ready_cycle) best = ids[i];
+      foreach (ids[i])
+      if (fifos[ids[i]].q[0].ready_cycle < fifos[best].q[0].ready_cycle) best = ids[i];
       return fifos[best].q.pop_front();
     end
-    return fifos[ids[urange(0, ids.size() - 1)]].q.pop_front();
+    return fifos[ids[urange(0, ids.size()-1)]].q.pop_front();
   endfunction
 
   function automatic void check_line_rules(la_t line, bit write);
-    if (mem_port_of(line) != MPORT) tb_error($sformatf("line %09h of slice %0d on memory port %0d", line, slice_of(line), MPORT));
+    if (mem_port_of(line) != MPORT)
+      tb_error($sformatf("line %09h of slice %0d on memory port %0d", line, slice_of(line), MPORT));
     if (mem_wr_busy.exists(line) && mem_wr_busy[line] > 0) begin
-      tb_error($sformatf("memory %s of line %09h while a write to it is outstanding", write ? "write" : "read", line));
+      tb_error(
+        $sformatf(
+        "memory %s of line %09h while a write to it is outstanding", write ? "write" : "read", line
+        ));
     end
     if (write && mem_rd_busy.exists(line) && mem_rd_busy[line] > 0) begin
       tb_error($sformatf("memory write of line %09h while a read of it is outstanding", line));
@@ -144,8 +150,13 @@ module tb_memory
     j.ready_cycle = cycle + latency();
     j.beat = 0;
     if (arburst != 2'd2 || int'(arsize) != BUS_SIZE || int'(arlen) != MEM_BEATS - 1 || araddr % BUS_BYTES != 0) begin
-      tb_error($sformatf("memory read burst %0d size %0d len %0d addr %010h is not one wrapped line",
-                         arburst, arsize, arlen, araddr));
+      tb_error($sformatf(
+               "memory read burst %0d size %0d len %0d addr %010h is not one wrapped line",
+               arburst,
+               arsize,
+               arlen,
+               araddr
+               ));
     end
     check_line_rules(line, 0);
     mem_rd_busy[line] = (mem_rd_busy.exists(line) ? mem_rd_busy[line] : 0) + 1;
@@ -187,24 +198,36 @@ module tb_memory
       data[beat * DATA_W +: DATA_W] = beat_data;
       strb[beat * BUS_BYTES +: BUS_BYTES] = beat_strb;
       for (int lane = 0; lane < LANES; lane++) begin
-        if (beat_poison[lane] && beat_strb[8*lane +: 8] != 0) poison[beat * LANES + lane] = 1;
+        if (beat_poison[lane] && beat_strb[8*lane+:8] != 0) poison[beat*LANES+lane] = 1;
       end
     end
     if (j.wb != null) begin
       wb_rec w = j.wb;
-      if (strb != w.strb) tb_error($sformatf("write-back of line %09h strobes %016h, expected %016h", j.line, strb, w.strb));
+      if (strb != w.strb)
+        tb_error($sformatf(
+                 "write-back of line %09h strobes %016h, expected %016h", j.line, strb, w.strb));
       if (!w.value.undef) begin
         for (int b = 0; b < 64; b++) begin
-          if (w.strb[b] && !w.value.poison[b / 8] && data[8*b +: 8] !== w.value.data[8*b +: 8]) begin
-            tb_error($sformatf("write-back of line %09h byte %0d is %02h, expected %02h", j.line, b, data[8*b +: 8],
-                               w.value.data[8*b +: 8]));
+          if (w.strb[b] && !w.value.poison[b/8] && data[8*b+:8] !== w.value.data[8*b+:8]) begin
+            tb_error($sformatf(
+                     "write-back of line %09h byte %0d is %02h, expected %02h",
+                     j.line,
+                     b,
+                     data[8*b+:8],
+                     w.value.data[8*b+:8]
+                     ));
             break;
           end
         end
         for (int word = 0; word < 8; word++) begin
-          if (w.strb[8*word +: 8] != 0 && poison[word] != w.value.poison[word]) begin
-            tb_error($sformatf("write-back of line %09h word %0d poison %0d, expected %0d", j.line, word, poison[word],
-                               w.value.poison[word]));
+          if (w.strb[8*word+:8] != 0 && poison[word] != w.value.poison[word]) begin
+            tb_error($sformatf(
+                     "write-back of line %09h word %0d poison %0d, expected %0d",
+                     j.line,
+                     word,
+                     poison[word],
+                     w.value.poison[word]
+                     ));
           end
         end
       end
@@ -278,7 +301,7 @@ module tb_memory
         rvalid <= 1;
         rid <= 8'(r_current.id);
         rdata <= value.data[8*offset +: DATA_W];
-        for (int lane = 0; lane < LANES; lane++) ruser[lane] <= value.poison[offset / 8 + lane];
+        for (int lane = 0; lane < LANES; lane++) ruser[lane] <= value.poison[offset/8+lane];
         rresp <= 2'(r_current.resp);
         rlast <= (r_current.beat == MEM_BEATS - 1);
       end
@@ -291,14 +314,20 @@ module tb_memory
         j.line = awaddr[39:6];
         j.addr = awaddr;
         if (awburst != 2'd1 || int'(awsize) != BUS_SIZE || int'(awlen) != MEM_BEATS - 1 || awaddr % 64 != 0) begin
-          tb_error($sformatf("memory write burst %0d size %0d len %0d addr %010h is not one whole line",
-                             awburst, awsize, awlen, awaddr));
+          tb_error($sformatf(
+                   "memory write burst %0d size %0d len %0d addr %010h is not one whole line",
+                   awburst,
+                   awsize,
+                   awlen,
+                   awaddr
+                   ));
         end
         check_line_rules(j.line, 1);
         mem_wr_busy[j.line] = (mem_wr_busy.exists(j.line) ? mem_wr_busy[j.line] : 0) + 1;
         mem_jobs++;
         if (!wb_open.exists(j.line) || wb_open[j.line].sent) begin
-          tb_error($sformatf("memory write of line %09h that the model has no write-back for", j.line));
+          tb_error($sformatf(
+                   "memory write of line %09h that the model has no write-back for", j.line));
         end else begin
           j.wb = wb_open[j.line];
           j.wb.sent = 1;
@@ -310,7 +339,8 @@ module tb_memory
         w_strb.push_back(wstrb);
         w_poison.push_back(wuser);
         mem_w_beats[MPORT]++;
-        if (wlast != (w_data.size() % MEM_BEATS == 0)) tb_error($sformatf("memory port %0d WLAST misplaced", MPORT));
+        if (wlast != (w_data.size() % MEM_BEATS == 0))
+          tb_error($sformatf("memory port %0d WLAST misplaced", MPORT));
       end
       while (aw_jobs.size() > 0 && w_data.size() >= MEM_BEATS) finish_write(aw_jobs.pop_front());
       awready <= !chance(mem_ready_gap);

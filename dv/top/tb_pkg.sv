@@ -61,7 +61,7 @@ package tb_pkg;
     int slice;
     slice = int'(line) & ((1 << KBITS) - 1);
     for (int j = 0; j < 34 - KBITS; j++) begin
-      if (line[KBITS + j]) slice ^= 1 << (j % KBITS);
+      if (line[KBITS+j]) slice ^= 1 << (j % KBITS);
     end
     return slice;
   endfunction
@@ -103,7 +103,7 @@ package tb_pkg;
     line_val_t value;
     value.poison = '0;
     value.undef = 1'b0;
-    for (int w = 0; w < 8; w++) value.data[64*w +: 64] = mix64({line, w[2:0], 27'(seed)});
+    for (int w = 0; w < 8; w++) value.data[64*w+:64] = mix64({line, w[2:0], 27'(seed)});
     return value;
   endfunction
 
@@ -123,13 +123,13 @@ package tb_pkg;
   endfunction
 
   // A word loses its poison only when this one op writes all eight bytes.
-  function automatic line_val_t merge_bytes(line_val_t value, logic [511:0] data,
-                                            logic [63:0] strb, logic [7:0] poison);
+  function automatic line_val_t merge_bytes(line_val_t value, logic [511:0] data, logic [63:0] strb,
+                                            logic [7:0] poison);
     for (int w = 0; w < 8; w++) begin
       logic [7:0] bytes;
-      bytes = strb[8*w +: 8];
+      bytes = strb[8*w+:8];
       if (bytes == 0) continue;
-      for (int b = 0; b < 8; b++) if (bytes[b]) value.data[64*w + 8*b +: 8] = data[64*w + 8*b +: 8];
+      for (int b = 0; b < 8; b++) if (bytes[b]) value.data[64*w+8*b+:8] = data[64*w+8*b+:8];
       if (poison[w]) value.poison[w] = 1'b1;
       else if (bytes == 8'hFF) value.poison[w] = 1'b0;
     end
@@ -239,8 +239,8 @@ package tb_pkg;
   endclass
 
   // Address and byte lanes of one beat, as AXI4 defines them
-  function automatic void beat_span(axi_txn t, int beat, output logic [39:0] addr,
-                                    output int lo, output int hi);
+  function automatic void beat_span(axi_txn t, int beat, output logic [39:0] addr, output int lo,
+                                    output int hi);
     longint nbytes;
     longint total;
     logic [39:0] aligned;
@@ -291,7 +291,8 @@ package tb_pkg;
       // A WRAP write, and a WRAP read whose container is larger than a line,
       // starts new ops where it wraps back to the container base. The line of
       // the first beat then gets a second op for the bytes after the wrap.
-      if (t.burst == 2 && beat > 0 && addr < last_addr && (t.write || container > 64)) by_line.delete();
+      if (t.burst == 2 && beat > 0 && addr < last_addr && (t.write || container > 64))
+        by_line.delete();
       last_addr = addr;
 
       if (t.burst != 0 && by_line.exists(line)) begin
@@ -322,7 +323,7 @@ package tb_pkg;
           if (t.wstrb[beat][lane]) begin
             op.strb[offset] = 1'b1;
             op.data[8*offset +: 8] = t.wdata[beat][8*lane +: 8];
-            if (t.wuser[beat][lane / 8]) op.poison[offset / 8] = 1'b1;
+            if (t.wuser[beat][lane/8]) op.poison[offset/8] = 1'b1;
           end
         end else begin
           op.need[offset] = 1'b1;
@@ -336,7 +337,7 @@ package tb_pkg;
   function automatic logic [63:0] whole_words(logic [63:0] strb);
     logic [63:0] mask;
     mask = '0;
-    for (int w = 0; w < 8; w++) if (&strb[8*w +: 8]) mask[8*w +: 8] = 8'hFF;
+    for (int w = 0; w < 8; w++) if (&strb[8*w+:8]) mask[8*w+:8] = 8'hFF;
     return mask;
   endfunction
 
@@ -351,21 +352,21 @@ package tb_pkg;
   int mem_valid_gap = 0;
   int mem_lat_min = 20;
   int mem_lat_max = 40;
-  int mem_b_lat_min = -1;       // write response latency, -1 takes the read latency
+  int mem_b_lat_min = -1;  // write response latency, -1 takes the read latency
   int mem_b_lat_max = -1;
   int mem_rd_err_pct = 0;
   int mem_wr_err_pct = 0;
   bit mem_reorder = 1;
-  bit mem_hold_r;               // fills wait until released
-  bit mem_hold_b;               // write responses wait until released
-  bit mem_newest_first;         // release held responses youngest first
-  int forced_rd_err[la_t];      // one-shot fill error per line
-  int forced_wr_err[la_t];      // one-shot write-back error per line
+  bit mem_hold_r;  // fills wait until released
+  bit mem_hold_b;  // write responses wait until released
+  bit mem_newest_first;  // release held responses youngest first
+  int forced_rd_err[la_t];  // one-shot fill error per line
+  int forced_wr_err[la_t];  // one-shot write-back error per line
 
   // Long stalls: each cycle a run of up to *_hold_max cycles starts with *_hold_pct percent
-  int ready_hold_pct = 0;       // RREADY and BREADY, each port on its own
+  int ready_hold_pct = 0;  // RREADY and BREADY, each port on its own
   int ready_hold_max = 1;
-  int w_hold_pct = 0;           // WVALID
+  int w_hold_pct = 0;  // WVALID
   int w_hold_max = 1;
 
   // A stall run that is going on, or one that starts now
@@ -416,11 +417,12 @@ package tb_pkg;
 
   function automatic void submit(axi_txn t);
     clip_4k(t);
-    if (t.write) while (t.wdata.size() > t.beats()) begin
-      void'(t.wdata.pop_back());
-      void'(t.wstrb.pop_back());
-      void'(t.wuser.pop_back());
-    end
+    if (t.write)
+      while (t.wdata.size() > t.beats()) begin
+        void'(t.wdata.pop_back());
+        void'(t.wstrb.pop_back());
+        void'(t.wuser.pop_back());
+      end
     build_ops(t);
     open_txns++;
     t.t_submit = cycle;
@@ -445,8 +447,8 @@ package tb_pkg;
 
   // Write with random data; strobes cover the active lanes unless sparse is set
   function automatic axi_txn make_write(int port, int id, logic [39:0] addr, int len, int size,
-                                        int burst, int part, int hint, bit lock = 0,
-                                        bit sparse = 0, int poison_pct = 0);
+                                        int burst, int part, int hint, bit lock = 0, bit sparse = 0,
+                                        int poison_pct = 0);
     axi_txn t = new;
     t.write = 1;
     t.port = port;
@@ -465,11 +467,12 @@ package tb_pkg;
       strb_t strb;
       lanes_t poison;
       beat_span(t, beat, beat_addr, lo, hi);
-      for (int i = 0; i < DATA_W / 32; i++) data[32*i +: 32] = $urandom;
+      for (int i = 0; i < DATA_W / 32; i++) data[32*i+:32] = $urandom;
       strb = '0;
       for (int lane = lo; lane <= hi; lane++) strb[lane] = sparse ? chance(70) : 1'b1;
       poison = '0;
-      for (int lane = 0; lane < LANES; lane++) if (poison_pct > 0 && chance(poison_pct)) poison[lane] = 1'b1;
+      for (int lane = 0; lane < LANES; lane++)
+      if (poison_pct > 0 && chance(poison_pct)) poison[lane] = 1'b1;
       t.wdata.push_back(data);
       t.wstrb.push_back(strb);
       t.wuser.push_back(poison);
@@ -492,7 +495,7 @@ package tb_pkg;
   longint mem_r_beats[NMEM];
   longint mem_w_beats[NMEM];
   int mem_rd_inflight[NMEM];
-  int mem_rd_inflight_max;        // per memory port
+  int mem_rd_inflight_max;  // per memory port
   int mem_rd_inflight_total_max;  // over every memory port
   longint mem_reads;
   int mem_line_reads[la_t];

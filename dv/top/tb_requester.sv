@@ -85,11 +85,13 @@ module tb_requester
   endfunction
 
   function automatic void check_accept(string channel);
-    if (!init_complete()) tb_error($sformatf("port %0d accepted %s before initialization finished", PORT, channel));
+    if (!init_complete())
+      tb_error($sformatf("port %0d accepted %s before initialization finished", PORT, channel));
   endfunction
 
   // READ DATA CHECK
-  function automatic void check_r(axi_txn t, int beat, bus_t data, int resp, lanes_t poison, bit last);
+  function automatic void check_r(axi_txn t, int beat, bus_t data, int resp, lanes_t poison,
+                                  bit last);
     logic [39:0] addr;
     int lo;
     int hi;
@@ -105,10 +107,14 @@ module tb_requester
     op = null;
     if (t.burst == 0) op = t.ops[beat];
     else foreach (t.ops[i]) if (t.ops[i].line == line && t.ops[i].need[first_byte]) op = t.ops[i];
-    if (last != (beat == t.len)) tb_error($sformatf("port %0d id %0d RLAST %0d on beat %0d of %0d", PORT, t.id, last, beat, t.beats()));
+    if (last != (beat == t.len))
+      tb_error($sformatf(
+               "port %0d id %0d RLAST %0d on beat %0d of %0d", PORT, t.id, last, beat, t.beats()));
     if (op == null) return;
     if (!op.committed) begin
-      tb_error($sformatf("port %0d id %0d read data for line %09h before its line op committed", PORT, t.id, line));
+      tb_error(
+        $sformatf(
+        "port %0d id %0d read data for line %09h before its line op committed", PORT, t.id, line));
       return;
     end
     touched_poison = 0;
@@ -126,27 +132,61 @@ module tb_requester
       end
     end
     if (op.mshr != null && op.mshr.err != 0) begin
-      if (resp != op.mshr.err) tb_error($sformatf("port %0d id %0d line %09h RRESP %0d, the failed fill gives %0d",
-                                                  PORT, t.id, line, resp, op.mshr.err));
+      if (resp != op.mshr.err)
+        tb_error($sformatf(
+                 "port %0d id %0d line %09h RRESP %0d, the failed fill gives %0d",
+                 PORT,
+                 t.id,
+                 line,
+                 resp,
+                 op.mshr.err
+                 ));
       return;
     end
     if (op.snap.undef || !t.check_data) return;
     expected = touched_poison ? 2 : (op.excl ? 1 : 0);
     if (resp != expected && !(other_poison && resp == 2)) begin
-      tb_error($sformatf("port %0d id %0d line %09h beat %0d RRESP %0d, expected %0d", PORT, t.id, line, beat, resp, expected));
+      tb_error($sformatf(
+               "port %0d id %0d line %09h beat %0d RRESP %0d, expected %0d",
+               PORT,
+               t.id,
+               line,
+               beat,
+               resp,
+               expected
+               ));
     end
     for (int lane = lo; lane <= hi; lane++) begin
       int offset;
       offset = int'((addr & ~40'(BUS_BYTES - 1)) % 64) + lane;
-      if (op.snap.poison[offset / 8]) begin
-        if (!poison[lane / 8]) tb_error($sformatf("port %0d line %09h word %0d poisoned but RUSER lane %0d clear",
-                                                  PORT, line, offset / 8, lane / 8));
-      end else if (data[8*lane +: 8] !== op.snap.data[8*offset +: 8]) begin
-        tb_error($sformatf("port %0d id %0d line %09h byte %0d read %02h, latest committed write gives %02h",
-                           PORT, t.id, line, offset, data[8*lane +: 8], op.snap.data[8*offset +: 8]));
+      if (op.snap.poison[offset/8]) begin
+        if (!poison[lane/8])
+          tb_error($sformatf(
+                   "port %0d line %09h word %0d poisoned but RUSER lane %0d clear",
+                   PORT,
+                   line,
+                   offset / 8,
+                   lane / 8
+                   ));
+      end else if (data[8*lane+:8] !== op.snap.data[8*offset+:8]) begin
+        tb_error($sformatf(
+                 "port %0d id %0d line %09h byte %0d read %02h, latest committed write gives %02h",
+                 PORT,
+                 t.id,
+                 line,
+                 offset,
+                 data[8*lane+:8],
+                 op.snap.data[8*offset+:8]
+                 ));
         return;
-      end else if (poison[lane / 8]) begin
-        tb_error($sformatf("port %0d line %09h word %0d clean but RUSER lane %0d set", PORT, line, offset / 8, lane / 8));
+      end else if (poison[lane/8]) begin
+        tb_error($sformatf(
+                 "port %0d line %09h word %0d clean but RUSER lane %0d set",
+                 PORT,
+                 line,
+                 offset / 8,
+                 lane / 8
+                 ));
         return;
       end
     end
@@ -156,12 +196,16 @@ module tb_requester
     int expected;
     foreach (t.ops[i]) begin
       if (!t.ops[i].committed) begin
-        tb_error($sformatf("port %0d id %0d B before line %09h committed", PORT, t.id, t.ops[i].line));
+        tb_error($sformatf("port %0d id %0d B before line %09h committed", PORT, t.id, t.ops[i].line
+                 ));
       end
     end
     expected = 0;
     if (t.excl && t.ops.size() == 1 && t.ops[0].excl_ok) expected = 1;
-    if (resp != expected) tb_error($sformatf("port %0d id %0d addr %010h BRESP %0d, expected %0d", PORT, t.id, t.addr, resp, expected));
+    if (resp != expected)
+      tb_error(
+        $sformatf(
+        "port %0d id %0d addr %010h BRESP %0d, expected %0d", PORT, t.id, t.addr, resp, expected));
   endfunction
 
   // CHANNELS
@@ -231,7 +275,11 @@ module tb_requester
         end
         wvalid <= 0;
       end
-      if (w_queue.size() > 0 && !(wvalid && !wready) && !chance(req_valid_gap) && !hold_run(w_hold, w_hold_pct, w_hold_max)) begin
+      if (w_queue.size() > 0 && !(wvalid && !wready) && !chance(
+          req_valid_gap
+        ) && !hold_run(
+          w_hold, w_hold_pct, w_hold_max
+        )) begin
         wvalid <= 1;
         wdata <= w_queue[0].wdata[w_beat];
         wstrb <= w_queue[0].wstrb[w_beat];

@@ -7,7 +7,8 @@
 
   // A directed test fails when its stimulus did not reach the outcome it is about
   task automatic cover_need(outcome_e outcome, string what);
-    if (outcome_count[outcome] == cover_base[outcome]) tb_error($sformatf("cover point not reached: %s (%s)", what, outcome.name()));
+    if (outcome_count[outcome] == cover_base[outcome])
+      tb_error($sformatf("cover point not reached: %s (%s)", what, outcome.name()));
   endtask
 
   // SETUP HELPERS
@@ -16,7 +17,8 @@
     apb_read(REG_ID, value);
     if (value != 32'h534C4301) tb_error($sformatf("ID reads %08h", value));
     apb_read(REG_CONFIG, value);
-    if (value != ((NSLICES == 8) ? 32'h10102482 : 32'h10101221)) tb_error($sformatf("CONFIG reads %08h", value));
+    if (value != ((NSLICES == 8) ? 32'h10102482 : 32'h10101221))
+      tb_error($sformatf("CONFIG reads %08h", value));
   endtask
 
   task automatic set_backpressure(int percent);
@@ -55,11 +57,13 @@
   endtask
 
   // Lines that share one set of one slice
-  function automatic void set_lines(int slice, int set, int count, int first_tag, ref la_t lines[$]);
+  function automatic void set_lines(int slice, int set, int count, int first_tag,
+                                    ref la_t lines[$]);
     for (int i = 0; i < count; i++) lines.push_back(make_line(slice, set, longint'(first_tag + i)));
   endfunction
 
-  function automatic axi_txn partial_write(int port, int id, la_t line, int offset, int bytes, int part, int hint = 0);
+  function automatic axi_txn partial_write(int port, int id, la_t line, int offset, int bytes,
+                                           int part, int hint = 0);
     int size;
     size = (bytes >= 8) ? 3 : ((bytes >= 4) ? 2 : 0);
     return make_write(port, id, {line, 6'(offset)}, bytes / (1 << size) - 1, size, 1, part, hint);
@@ -114,20 +118,22 @@
                   : make_read(port, id, {line, 6'(offset)}, urange(0, 3), size, 0, part, hint);
       end
       default: begin
-        t = write ? make_write(port, id, {line, 6'd0}, MEM_BEATS - 1, BUS_SIZE, 1, part, hint, 0, 0, poison_pct)
-                  : make_read(port, id, {line, 6'd0}, MEM_BEATS - 1, BUS_SIZE, 1, part, hint);
+        t = write ? make_write(port, id, {line, 6'd0}, MEM_BEATS - 1, BUS_SIZE, 1, part, hint, 0, 0,
+                               poison_pct) :
+          make_read(port, id, {line, 6'd0}, MEM_BEATS - 1, BUS_SIZE, 1, part, hint);
       end
     endcase
     return t;
   endfunction
 
-  task automatic cpu_traffic(int port, int count, la_t pool[$], int part, int max_open = 8, int poison_pct = 0);
+  task automatic cpu_traffic(int port, int count, la_t pool[$], int part, int max_open = 8,
+                             int poison_pct = 0);
     axi_txn open_list[$];
     for (int n = 0; n < count; n++) begin
       axi_txn t;
       la_t line;
       while (open_count(open_list) >= max_open) @(posedge clk);
-      line = pool[urange(0, pool.size() - 1)];
+      line = pool[urange(0, pool.size()-1)];
       if (chance(8)) begin
         // Exclusive pair on one 8-byte word of the first four lines, which every
         // CPU port contends for; IDs are kept apart from ordinary traffic
@@ -154,7 +160,8 @@
   endtask
 
   // GPU: long INCR read and write streams
-  task automatic gpu_traffic(int port, int count, la_t base, int chunks, int part, int max_open = 6);
+  task automatic gpu_traffic(int port, int count, la_t base, int chunks, int part,
+                             int max_open = 6);
     axi_txn open_list[$];
     int beats;
     beats = 512 / BUS_BYTES;
@@ -163,7 +170,8 @@
       la_t line;
       while (open_count(open_list) >= max_open) @(posedge clk);
       line = base + la_t'(urange(0, chunks - 1) * 8);
-      if (chance(60)) t = make_read(port, urange(0, 3), {line, 6'd0}, beats - 1, BUS_SIZE, 1, part, 0);
+      if (chance(60))
+        t = make_read(port, urange(0, 3), {line, 6'd0}, beats - 1, BUS_SIZE, 1, part, 0);
       else t = make_write(port, urange(0, 3), {line, 6'd0}, beats - 1, BUS_SIZE, 1, part, 0);
       submit(t);
       open_list.push_back(t);
@@ -182,8 +190,12 @@
       line = pool[urange(0, pool.size() - 1)];
       kind = urange(0, 99);
       if (kind < 50) t = line_write(port, urange(16, 19), line, part, 1);
-      else if (kind < 75) t = make_write(port, urange(16, 19), {line, 6'd0}, MEM_BEATS - 1, BUS_SIZE, 1, part, 1, 0, 1);
-      else if (kind < 90) t = make_write(port, urange(16, 19), {line, 6'(urange(0, 7) * 8)}, 0, 3, 1, part, 2);
+      else if (kind < 75)
+        t = make_write(
+          port, urange(16, 19), {line, 6'd0}, MEM_BEATS - 1, BUS_SIZE, 1, part, 1, 0, 1
+        );
+      else if (kind < 90)
+        t = make_write(port, urange(16, 19), {line, 6'(urange(0, 7) * 8)}, 0, 3, 1, part, 2);
       else t = line_read(port, urange(16, 19), line, part, 2);
       submit(t);
       open_list.push_back(t);
@@ -224,14 +236,22 @@
     got = "";
     foreach (t.ops[i]) got = {got, $sformatf(" %09h", t.ops[i].line)};
     if (t.ops.size() != lines.size()) begin
-      tb_error($sformatf("port %0d addr %010h split into lines%s, expected %0d ops", t.port, t.addr, got, lines.size()));
+      tb_error($sformatf(
+               "port %0d addr %010h split into lines%s, expected %0d ops",
+               t.port,
+               t.addr,
+               got,
+               lines.size()
+               ));
       return 0;
     end
     foreach (lines[i]) begin
-      if (t.ops[i].line != lines[i]) tb_error($sformatf("port %0d addr %010h split into lines%s", t.port, t.addr, got));
+      if (t.ops[i].line != lines[i])
+        tb_error($sformatf("port %0d addr %010h split into lines%s", t.port, t.addr, got));
       for (int j = 0; j < i; j++) begin
         if (t.ops[j].line == lines[i] && (t.ops[j].strb & t.ops[i].strb) != 0) begin
-          tb_error($sformatf("port %0d addr %010h ops %0d and %0d share strobes", t.port, t.addr, j, i));
+          tb_error($sformatf(
+                   "port %0d addr %010h ops %0d and %0d share strobes", t.port, t.addr, j, i));
         end
       end
     end
@@ -245,15 +265,24 @@
     early = t.ops[first];
     late = t.ops[second];
     if (early.full || late.full || (early.strb | late.strb) != '1) begin
-      tb_error($sformatf("line %09h strobes %016h and %016h are not two halves of a full line",
-                         early.line, early.strb, late.strb));
+      tb_error($sformatf(
+               "line %09h strobes %016h and %016h are not two halves of a full line",
+               early.line,
+               early.strb,
+               late.strb
+               ));
     end
     if (early.outcome != OUT_WR_MISS_PARTIAL || early.mshr == null || !early.mshr.fetched) begin
-      tb_error($sformatf("line %09h first op outcome %0d, expected a partial write miss with a fetch",
-                         early.line, early.outcome));
+      tb_error($sformatf(
+               "line %09h first op outcome %0d, expected a partial write miss with a fetch",
+               early.line,
+               early.outcome
+               ));
     end
     if (late.outcome != OUT_WR_MERGE && late.outcome != OUT_WR_HIT) begin
-      tb_error($sformatf("line %09h second op outcome %0d, expected a merge or a hit", late.line, late.outcome));
+      tb_error($sformatf(
+               "line %09h second op outcome %0d, expected a merge or a hit", late.line, late.outcome
+               ));
     end
   endfunction
 
@@ -265,14 +294,25 @@
     early = t.ops[first];
     late = t.ops[second];
     if (early.need != {{32{1'b1}}, 32'h0} || early.crit != 1 || late.need != {32'h0, {32{1'b1}}} || late.crit != 0) begin
-      tb_error($sformatf("line %09h read ops need %016h (beat %0d) and %016h (beat %0d), expected upper then lower half",
-                         early.line, early.need, early.crit, late.need, late.crit));
+      tb_error($sformatf(
+               "line %09h read ops need %016h (beat %0d) and %016h (beat %0d), expected upper then lower half",
+               early.line,
+               early.need,
+               early.crit,
+               late.need,
+               late.crit
+               ));
     end
     if (early.outcome != OUT_RD_MISS) begin
-      tb_error($sformatf("line %09h first read op outcome %0d, expected a read miss", early.line, early.outcome));
+      tb_error(
+        $sformatf(
+        "line %09h first read op outcome %0d, expected a read miss", early.line, early.outcome));
     end
     if (late.outcome != OUT_RD_MERGE && late.outcome != OUT_RD_HIT) begin
-      tb_error($sformatf("line %09h second read op outcome %0d, expected a merge or a hit", late.line, late.outcome));
+      tb_error(
+        $sformatf(
+        "line %09h second read op outcome %0d, expected a merge or a hit", late.line, late.outcome
+        ));
     end
   endfunction
 
@@ -306,7 +346,10 @@
       run_txn(t);
       if (check_split(t, '{line + 34'd11, line + 34'd10, line + 34'd11})) check_cut_line(t, 0, 2);
       if (t.ops.size() == 3 && t.ops[1].outcome != OUT_WR_MISS_FULL) begin
-        tb_error($sformatf("line %09h outcome %0d, expected a full-line write miss", t.ops[1].line, t.ops[1].outcome));
+        tb_error(
+          $sformatf(
+          "line %09h outcome %0d, expected a full-line write miss", t.ops[1].line, t.ops[1].outcome
+          ));
       end
 
       run_txn(line_read(port, 7, line + 34'd2, 0));
@@ -346,23 +389,25 @@
     return step;
   endfunction
 
-  function automatic void step_read(ref smoke_step steps[$], input int port, logic [39:0] addr, int len, int size,
-                                    int burst = 1, int part = 0, int hint = 0);
+  function automatic void step_read(ref smoke_step steps[$], input int port, logic [39:0] addr,
+                                    int len, int size, int burst = 1, int part = 0, int hint = 0);
     smoke_step step = new_step(steps);
     step.group.push_back(make_read(port, port, addr, len, size, burst, part, hint));
   endfunction
 
-  function automatic void step_line(ref smoke_step steps[$], input int port, logic [39:0] addr, int part = 0, int hint = 0);
+  function automatic void step_line(ref smoke_step steps[$], input int port, logic [39:0] addr,
+                                    int part = 0, int hint = 0);
     step_read(steps, port, addr, MEM_BEATS - 1, BUS_SIZE, 1, part, hint);
   endfunction
 
-  function automatic void step_write(ref smoke_step steps[$], input int port, logic [39:0] addr, int len, int size, bit full,
-                                     int part = 0, int hint = 0);
+  function automatic void step_write(ref smoke_step steps[$], input int port, logic [39:0] addr,
+                                     int len, int size, bit full, int part = 0, int hint = 0);
     smoke_step step = new_step(steps);
     step.group.push_back(make_write(port, port, addr, len, size, 1, part, hint, 0, !full));
   endfunction
 
-  function automatic void step_expect(ref smoke_step steps[$], input logic [39:0] addr, int reads, string what);
+  function automatic void step_expect(ref smoke_step steps[$], input logic [39:0] addr, int reads,
+                                      string what);
     smoke_step step = new_step(steps);
     step.addr = addr;
     step.reads = reads;
@@ -371,7 +416,15 @@
 
   function automatic void expect_mem_reads(logic [39:0] addr, int expected, string what);
     if (mem_reads_of(addr[39:6]) != expected) begin
-      tb_error($sformatf("%s: line %010h read from memory %0d times, expected %0d", what, addr, mem_reads_of(addr[39:6]), expected));
+      tb_error($sformatf(
+               "%s: line %010h read from memory %0d times, expected %0d",
+               what,
+               addr,
+               mem_reads_of(
+                 addr[39:6]
+               ),
+               expected
+               ));
     end
   endfunction
 
@@ -439,13 +492,15 @@
     // One line read by every port together
     addr = SMOKE_PRIVATE + 40'h8_0000;
     step = new_step(steps);
-    for (int port = 0; port < NPORTS; port++) step.group.push_back(make_read(port, 3, addr, MEM_BEATS - 1, BUS_SIZE, 1, 0, 0));
+    for (int port = 0; port < NPORTS; port++)
+    step.group.push_back(make_read(port, 3, addr, MEM_BEATS - 1, BUS_SIZE, 1, 0, 0));
     step_expect(steps, addr, 1, "reads of one line from every port");
 
     // One line written by every port together, each to its own word
     addr = SMOKE_PRIVATE + 40'h8_0040;
     step = new_step(steps);
-    for (int port = 0; port < NPORTS; port++) step.group.push_back(make_write(port, 3, addr + 40'(8 * port), 0, 3, 1, 0, 0));
+    for (int port = 0; port < NPORTS; port++)
+    step.group.push_back(make_write(port, 3, addr + 40'(8 * port), 0, 3, 1, 0, 0));
     for (int port = 0; port < NPORTS; port++) step_line(steps, port, addr);
 
     // Poisoned writes: hit, write-around and write-back
@@ -470,7 +525,8 @@
     addr = SMOKE_PRIVATE + 40'h9_0000;
     step = new_step(steps);
     step.need_hit = 1;
-    for (int n = 0; n < 40; n++) step.group.push_back(make_write(n % NPORTS, 5, addr + 40'(8 * (n % 8)), 0, 3, 1, 0, 0));
+    for (int n = 0; n < 40; n++)
+    step.group.push_back(make_write(n % NPORTS, 5, addr + 40'(8 * (n % 8)), 0, 3, 1, 0, 0));
     step_line(steps, 0, addr);
   endfunction
 
@@ -485,7 +541,8 @@
       if (steps[i].reads >= 0) expect_mem_reads(steps[i].addr, steps[i].reads, steps[i].what);
       write_hits = 0;
       foreach (steps[i].group[j]) if (steps[i].group[j].ops[0].outcome == OUT_WR_HIT) write_hits++;
-      if (steps[i].need_hit && write_hits == 0) tb_error("no write of the stream hit its line, so the install waited for the whole stream");
+      if (steps[i].need_hit && write_hits == 0)
+        tb_error("no write of the stream hit its line, so the install waited for the whole stream");
     end
     wait_quiet();
     check_counters();
@@ -495,7 +552,8 @@
   // Lines of one set of slice 0 are dealt out to the ports, and every port
   // writes lines of one set of slice 1, so victims, write-backs and merges
   // occur. A port holds back a write that overlaps one of its own open bursts.
-  function automatic axi_txn smoke_burst(int port, la_t alias_lines[$], la_t shared_lines[$], int poison_pct);
+  function automatic axi_txn smoke_burst(int port, la_t alias_lines[$], la_t shared_lines[$],
+                                         int poison_pct);
     bit write;
     logic [39:0] addr;
     int size;
@@ -508,8 +566,8 @@
       addr = SMOKE_SHARED + 40'(urange(0, 'h1fff));
     end else begin
       pick = urange(0, 5);
-      if (pick < 2) addr = {alias_lines[urange(0, alias_lines.size() - 1)], 6'(urange(0, 63))};
-      else if (pick < 4) addr = {shared_lines[urange(0, shared_lines.size() - 1)], 6'(urange(0, 63))};
+      if (pick < 2) addr = {alias_lines[urange(0, alias_lines.size()-1)], 6'(urange(0, 63))};
+      else if (pick < 4) addr = {shared_lines[urange(0, shared_lines.size()-1)], 6'(urange(0, 63))};
       else addr = SMOKE_PRIVATE + 40'(port) * 40'h10_0000 + 40'(urange(0, 'h3fff));
     end
     size = urange(0, BUS_SIZE);
@@ -531,9 +589,11 @@
       burst = 0;
       len = urange(0, 3);
     end
-    if (!write) return make_read(port, urange(0, 3), addr, len, size, burst, urange(0, 15), urange(0, 3));
-    t = make_write(port, urange(0, 3), addr, len, size, burst, urange(0, 15), urange(0, 3), 0, urange(0, 2) != 0);
-    foreach (t.wuser[beat]) if (chance(poison_pct)) t.wuser[beat][urange(0, LANES - 1)] = 1'b1;
+    if (!write)
+      return make_read(port, urange(0, 3), addr, len, size, burst, urange(0, 15), urange(0, 3));
+    t = make_write(port, urange(0, 3), addr, len, size, burst, urange(0, 15), urange(0, 3), 0,
+                   urange(0, 2) != 0);
+    foreach (t.wuser[beat]) if (chance(poison_pct)) t.wuser[beat][urange(0, LANES-1)] = 1'b1;
     return t;
   endfunction
 
@@ -544,8 +604,8 @@
 
   axi_txn smoke_written[$];
 
-  task automatic smoke_random_port(int port, int count, int max_live, int poison_pct, la_t alias_lines[$],
-                                   la_t shared_lines[$]);
+  task automatic smoke_random_port(int port, int count, int max_live, int poison_pct,
+                                   la_t alias_lines[$], la_t shared_lines[$]);
     axi_txn live[$];
     for (int n = 0; n < count; n++) begin
       axi_txn t;
@@ -580,7 +640,7 @@
     poison_pct = knob("poison", 5);
     wait_init();
     set_lines(0, 37, 20 * NPORTS, 600, pool);
-    foreach (pool[i]) alias_lines[i % NPORTS].push_back(pool[i]);
+    foreach (pool[i]) alias_lines[i%NPORTS].push_back(pool[i]);
     set_lines(1 % NSLICES, 38, 24, 700, shared_lines);
     req_ready_gap = 100 - knob("ready", 80);
 
@@ -615,7 +675,8 @@
         end
       end
     end
-    tb_note($sformatf("random mix done, %0d writes, %0d lines read back", smoke_written.size(), seen.size()));
+    tb_note($sformatf(
+            "random mix done, %0d writes, %0d lines read back", smoke_written.size(), seen.size()));
     wait_all(checks);
     wait_quiet();
     check_counters();
@@ -631,11 +692,12 @@
       // Lines at the top of the 40-bit address space use every tag bit
       set_lines(slice, 40, 4, (1 << (24 - KBITS)) - 4, cpu_pool);
     end
-    for (int i = 0; i < 48; i++) io_pool.push_back(cpu_pool[urange(0, cpu_pool.size() - 1)]);
+    for (int i = 0; i < 48; i++) io_pool.push_back(cpu_pool[urange(0, cpu_pool.size()-1)]);
     if (errors) begin
       mem_rd_err_pct = 2;
       mem_wr_err_pct = 1;
-      for (int i = 0; i < 12; i++) poison_memory(cpu_pool[urange(0, cpu_pool.size() - 1)], urange(0, 7));
+      for (int i = 0; i < 12; i++)
+      poison_memory(cpu_pool[urange(0, cpu_pool.size()-1)], urange(0, 7));
     end
     slc_part_set(0, 16'h00FF);
     slc_part_set(2, 16'h0F00);
@@ -740,7 +802,8 @@
     reset_during_traffic(3000);
     release_reset_with_access(make_line(0, 2, 5), first);
     wait_txn(first);
-    if (first.t_addr < 0 || first.aborted) tb_error("access in the first cycle after reset was not served");
+    if (first.t_addr < 0 || first.aborted)
+      tb_error("access in the first cycle after reset was not served");
     // Reset again during initialization
     wait_cycles(300);
     reset_during_traffic(0);
@@ -796,7 +859,9 @@
       run_txn(line_read(0, 1, lines[index], part));
       wait_quiet();
     end
-    tb_note($sformatf("reference stream %s, model outcomes %s (LRU in the paper: MMHMHMHMHM)", stream, outcomes));
+    tb_note(
+      $sformatf(
+      "reference stream %s, model outcomes %s (LRU in the paper: MMHMHMHMHM)", stream, outcomes));
     for (int i = 0; i < 5; i++) begin
       set_state s;
       s = get_set(slice, set);
@@ -808,8 +873,8 @@
   // ISOLATION
   // Partition 1 owns ways 0-3 and reads a resident working set, alone and then
   // while partitions 2 and 3 thrash the same sets.
-  task automatic victim_rounds(int rounds, la_t lines[$], output longint hit_delta, output longint reg_delta,
-                               output longint miss_delta);
+  task automatic victim_rounds(int rounds, la_t lines[$], output longint hit_delta,
+                               output longint reg_delta, output longint miss_delta);
     longint model_before;
     longint miss_before;
     longint reg_before;
@@ -878,17 +943,35 @@
     thrash = evicted_part[2] + evicted_part[3] - thrash_before;
     expected = longint'(4 * victim.size());
     slc_occupancy(1, occupancy);
-    tb_note($sformatf("isolation: partition 1 hits %0d alone, %0d with aggressors (registers %0d, %0d), %0d evictions, aggressors evicted %0d of their own lines",
-                      alone, shared, alone_reg, shared_reg, evicted, thrash));
-    figure("isolation_hit_change", $sformatf("%0d", (alone > shared) ? alone - shared : shared - alone), "hits", "== 0");
+    tb_note($sformatf(
+            "isolation: partition 1 hits %0d alone, %0d with aggressors (registers %0d, %0d), %0d evictions, aggressors evicted %0d of their own lines",
+            alone,
+            shared,
+            alone_reg,
+            shared_reg,
+            evicted,
+            thrash
+            ));
+    figure("isolation_hit_change", $sformatf(
+           "%0d", (alone > shared) ? alone - shared : shared - alone), "hits", "== 0");
     figure("isolation_evictions", $sformatf("%0d", evicted), "lines", "== 0");
     if (alone != shared || alone_reg != shared_reg || alone != expected) begin
-      tb_error($sformatf("partition 1 hit count changed under aggressor traffic, expected %0d in both runs", expected));
+      tb_error(
+        $sformatf(
+        "partition 1 hit count changed under aggressor traffic, expected %0d in both runs", expected
+        ));
     end
-    if (alone_misses != 0 || shared_misses != 0) tb_error($sformatf("partition 1 missed %0d times alone and %0d with aggressors", alone_misses, shared_misses));
+    if (alone_misses != 0 || shared_misses != 0)
+      tb_error(
+        $sformatf(
+        "partition 1 missed %0d times alone and %0d with aggressors", alone_misses, shared_misses));
     if (evicted != 0) tb_error("partition 1 lines were evicted by other partitions");
-    if (occupancy != longint'(victim.size())) tb_error($sformatf("OCCUPANCY1 reads %0d, expected %0d", occupancy, victim.size()));
-    if (thrash < 100) tb_error($sformatf("aggressors evicted only %0d of their own lines, too few to thrash the sets", thrash));
+    if (occupancy != longint'(victim.size()))
+      tb_error($sformatf("OCCUPANCY1 reads %0d, expected %0d", occupancy, victim.size()));
+    if (thrash < 100)
+      tb_error($sformatf(
+               "aggressors evicted only %0d of their own lines, too few to thrash the sets", thrash
+               ));
     check_counters();
   endtask
 
@@ -983,7 +1066,9 @@
               logic [39:0] addr;
               int id;
               axi_txn t;
-              if (open_count(open_list) >= (sweep ? 256 : 24) || (sweep && ar_queue[p].size() >= 4)) begin
+              if (open_count(
+                  open_list
+                ) >= (sweep ? 256 : 24) || (sweep && ar_queue[p].size() >= 4)) begin
                 @(posedge clk);
                 continue;
               end
@@ -1022,8 +1107,10 @@
       longint misses_after;
       misses_after = 0;
       for (int part = 0; part < 16; part++) misses_after += misses[part];
-      if (misses_after != misses_before) tb_error($sformatf("%0d read misses in the resident stream", misses_after - misses_before));
-      if (mem_reads != reads_before) tb_error($sformatf("%0d memory reads in the resident stream", mem_reads - reads_before));
+      if (misses_after != misses_before)
+        tb_error($sformatf("%0d read misses in the resident stream", misses_after - misses_before));
+      if (mem_reads != reads_before)
+        tb_error($sformatf("%0d memory reads in the resident stream", mem_reads - reads_before));
     end
   endtask
 
@@ -1033,7 +1120,9 @@
     target = (NPORTS == 4) ? 115.0 : 29.0;
     name = $sformatf("read_hit_bw_%0db%s_%s", bytes, (offset != 0) ? $sformatf("_at%0d", offset) : "", sweep ? "sweep" : "pairs");
     figure(name, $sformatf("%.1f", bandwidth), "B/cycle", $sformatf(">= %0.0f", target));
-    if (bandwidth < target) tb_error($sformatf("read-hit bandwidth %.1f B/cycle misses the target of %.0f", bandwidth, target));
+    if (bandwidth < target)
+      tb_error($sformatf(
+               "read-hit bandwidth %.1f B/cycle misses the target of %.0f", bandwidth, target));
   endtask
 
   task automatic test_hit_bandwidth();
@@ -1081,17 +1170,25 @@
         wait_quiet();
         t = sized_read(port, 1, {line, 6'd0}, bytes, 0);
         run_txn(t);
-        foreach (t.ops[j]) if (t.ops[j].outcome != OUT_RD_HIT) tb_error($sformatf("latency read of resident line %09h did not hit", line));
+        foreach (t.ops[j])
+        if (t.ops[j].outcome != OUT_RD_HIT)
+          tb_error($sformatf("latency read of resident line %09h did not hit", line));
         if (t.t_first - t.t_addr > worst) worst = t.t_first - t.t_addr;
         total += t.t_first - t.t_addr;
         samples++;
         wait_cycles(20);
       end
     end
-    tb_note($sformatf("unloaded read-hit latency of %0d B reads, AR handshake to first R beat: %0d cycles worst, %.1f mean over %0d reads",
-                      bytes, worst, real'(total) / samples, samples));
+    tb_note($sformatf(
+            "unloaded read-hit latency of %0d B reads, AR handshake to first R beat: %0d cycles worst, %.1f mean over %0d reads",
+            bytes,
+            worst,
+            real'(total) / samples,
+            samples
+            ));
     figure($sformatf("read_hit_latency_%0db", bytes), $sformatf("%0d", worst), "cycles", "<= 16");
-    if (worst > 16) tb_error($sformatf("read-hit latency %0d cycles misses the target of 16", worst));
+    if (worst > 16)
+      tb_error($sformatf("read-hit latency %0d cycles misses the target of 16", worst));
   endtask
 
   // MEMORY BANDWIDTH
@@ -1130,11 +1227,14 @@
             n = 0;
             while (!stream_stop) begin
               axi_txn t;
-              if ((max_open > 0 && open_count(open_list) >= max_open) || (max_queued > 0 && ar_queue[p].size() >= max_queued)) begin
+              if ((max_open > 0 && open_count(
+                  open_list
+                ) >= max_open) || (max_queued > 0 && ar_queue[p].size() >= max_queued)) begin
                 @(posedge clk);
                 continue;
               end
-              t = sized_read(p, n % 16, {la_t'(34'h100000 + p * 8192 + n * ((bytes + 63) / 64)), 6'd0}, bytes, 0);
+              t = sized_read(p, n % 16, {la_t'(34'h100000 + p * 8192 + n * ((bytes + 63) / 64)),
+                                         6'd0}, bytes, 0);
               submit(t);
               open_list.push_back(t);
               n++;
@@ -1161,15 +1261,28 @@
     wait_workers();
     wait_quiet();
     peak = real'(NMEM * BUS_BYTES);
-    tb_note($sformatf("memory read bandwidth with %0d B reads %.1f B/cycle of %.0f, up to %0d fills in flight per port and %0d in all, latency %0d-%0d",
-                      bytes, bandwidth, peak, mem_rd_inflight_max, mem_rd_inflight_total_max, mem_lat_min, mem_lat_max));
-    figure($sformatf("memory_read_bw_%0db", bytes), $sformatf("%.1f", bandwidth), "B/cycle", "none");
+    tb_note($sformatf(
+            "memory read bandwidth with %0d B reads %.1f B/cycle of %.0f, up to %0d fills in flight per port and %0d in all, latency %0d-%0d",
+            bytes,
+            bandwidth,
+            peak,
+            mem_rd_inflight_max,
+            mem_rd_inflight_total_max,
+            mem_lat_min,
+            mem_lat_max
+            ));
+    figure($sformatf("memory_read_bw_%0db", bytes), $sformatf("%.1f", bandwidth), "B/cycle",
+           "none");
     if (bandwidth <= 0) tb_error("no memory read data in the window");
     if (bandwidth > peak) tb_error($sformatf("%.1f B/cycle exceeds the memory ports", bandwidth));
-    if (mem_rd_inflight_total_max > NSLICES * NMSHR) tb_error($sformatf("%0d reads in flight exceeds the MSHRs", mem_rd_inflight_total_max));
+    if (mem_rd_inflight_total_max > NSLICES * NMSHR)
+      tb_error($sformatf("%0d reads in flight exceeds the MSHRs", mem_rd_inflight_total_max));
     if (fetch_misses() - misses_before != mem_reads - reads_before) begin
-      tb_error($sformatf("%0d fetching misses in the trace against %0d memory reads", fetch_misses() - misses_before,
-                         mem_reads - reads_before));
+      tb_error($sformatf(
+               "%0d fetching misses in the trace against %0d memory reads",
+               fetch_misses() - misses_before,
+               mem_reads - reads_before
+               ));
     end
   endtask
 
@@ -1222,10 +1335,12 @@
     run_txn(make_read(0, 9, {lines[0], 6'd16}, 0, 3, 1, 1, 0, 1));
     run_txn(line_read(1, 2, lines[1], 1));
     wait_quiet();
-    if (find_way(get_set(2 % NSLICES, 17), lines[0]) >= 0) tb_error("reserved line was not evicted");
+    if (find_way(get_set(2 % NSLICES, 17), lines[0]) >= 0)
+      tb_error("reserved line was not evicted");
     excl = make_write(0, 9, {lines[0], 6'd16}, 0, 3, 1, 1, 0, 1);
     run_txn(excl);
-    if (excl.bresp != 1) tb_error("exclusive write after eviction of the reserved line did not succeed");
+    if (excl.bresp != 1)
+      tb_error("exclusive write after eviction of the reserved line did not succeed");
     run_txn(make_read(0, 9, {lines[0], 6'd0}, 0, 3, 1, 1, 0, 1));
     run_txn(line_write(1, 3, lines[2], 1));
     run_txn(line_write(1, 3, lines[0], 0));
@@ -1267,7 +1382,7 @@
       wait_cycles((i % 4 == 0) ? 0 : i);
       submit(reread);
       if (i % 3 == 0) submit(rewrite);
-      else submit(line_write(NPORTS - 1, 4, lines[i - 16], 0));
+      else submit(line_write(NPORTS - 1, 4, lines[i-16], 0));
       wait_cycles(120);
       mem_hold_b = 0;
       wait_quiet();
@@ -1474,7 +1589,8 @@
     join
     wait_quiet();
     apb_read(REG_VERSION, value);
-    if (int'(value[7:0]) != version) tb_error($sformatf("VERSION reads %0d, %0d commits made", value[7:0], version));
+    if (int'(value[7:0]) != version)
+      tb_error($sformatf("VERSION reads %0d, %0d commits made", value[7:0], version));
     check_counters();
   endtask
 
@@ -1677,4 +1793,3 @@
   `TB_TEST(ord_o2)
   `TB_TEST(ord_o3)
   `TB_TEST(ord_l2)
-

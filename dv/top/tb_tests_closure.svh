@@ -16,9 +16,11 @@
       begin
         while (!closure_stop) begin
           axi_txn t;
-          t = line_read(urange(0, NPORTS - 1), timed ? 40 : 41, lines[urange(0, lines.size() - 1)], 1);
+          t =
+            line_read(urange(0, NPORTS - 1), timed ? 40 : 41, lines[urange(0, lines.size()-1)], 1);
           run_txn(t);
-          if (timed && t.t_done - t.t_submit > closure_wait_max) closure_wait_max = t.t_done - t.t_submit;
+          if (timed && t.t_done - t.t_submit > closure_wait_max)
+            closure_wait_max = t.t_done - t.t_submit;
           wait_cycles(urange(100, 900));
         end
         workers--;
@@ -85,23 +87,47 @@
 
     slc_walk_status(walk_status);
     slc_irq_status(irq_status);
-    tb_note($sformatf("flush of %0d dirty lines took %0d cycles, partition 1 stepped %0d times, %0d victims (%0d dead), longest pass %0d cycles in slice %0d, longest read of slice %0d %0d cycles",
-                      dirty.size(), flush_cycles, epoch_steps[1] - steps_before, dead_victims + live_victims - victims_before,
-                      dead_victims - dead_before, pass_longest[slice], slice, slice, closure_wait_max));
-    if (flush_cycles <= 8 * 4096) tb_error($sformatf("flush took only %0d cycles, the test needs more than %0d", flush_cycles, 8 * 4096));
-    if (walk_status[7:0] != 0) tb_error($sformatf("WALK_STATUS.LATE reads %02h during a long flush", walk_status[7:0]));
+    tb_note($sformatf(
+            "flush of %0d dirty lines took %0d cycles, partition 1 stepped %0d times, %0d victims (%0d dead), longest pass %0d cycles in slice %0d, longest read of slice %0d %0d cycles",
+            dirty.size(),
+            flush_cycles,
+            epoch_steps[1] - steps_before,
+            dead_victims + live_victims - victims_before,
+            dead_victims - dead_before,
+            pass_longest[slice],
+            slice,
+            slice,
+            closure_wait_max
+            ));
+    if (flush_cycles <= 8 * 4096)
+      tb_error($sformatf(
+               "flush took only %0d cycles, the test needs more than %0d", flush_cycles, 8 * 4096));
+    if (walk_status[7:0] != 0)
+      tb_error($sformatf("WALK_STATUS.LATE reads %02h during a long flush", walk_status[7:0]));
     if (irq_status[IRQ_WALK_LATE]) tb_error("IRQ_STATUS.WALK_LATE set during a long flush");
     for (int s = 0; s < NSLICES; s++) begin
-      if (pass_late[s] != late_before[s]) tb_error($sformatf("%0d walker passes of slice %0d ran late during the flush", pass_late[s] - late_before[s], s));
+      if (pass_late[s] != late_before[s])
+        tb_error($sformatf(
+                 "%0d walker passes of slice %0d ran late during the flush",
+                 pass_late[s] - late_before[s],
+                 s
+                 ));
     end
     if (epoch_steps[1] - steps_before < flush_cycles / 4096 - 1) begin
-      tb_error($sformatf("partition 1 stepped %0d times in %0d cycles at epoch 2^12", epoch_steps[1] - steps_before, flush_cycles));
+      tb_error($sformatf(
+               "partition 1 stepped %0d times in %0d cycles at epoch 2^12",
+               epoch_steps[1] - steps_before,
+               flush_cycles
+               ));
     end
-    if (dead_victims == dead_before) tb_error("no miss of partition 1 took a dead line during the flush");
-    if (model_lines_of(0) != 0) tb_error($sformatf("%0d lines of partition 0 left after CLEAN_INV", model_lines_of(0)));
+    if (dead_victims == dead_before)
+      tb_error("no miss of partition 1 took a dead line during the flush");
+    if (model_lines_of(0) != 0)
+      tb_error($sformatf("%0d lines of partition 0 left after CLEAN_INV", model_lines_of(0)));
     foreach (dirty[i]) begin
       string why;
-      if (!memory_holds_image(dirty[i], why)) tb_error($sformatf("memory does not hold line %09h after the flush: %s", dirty[i], why));
+      if (!memory_holds_image(dirty[i], why))
+        tb_error($sformatf("memory does not hold line %09h after the flush: %s", dirty[i], why));
     end
     cover_need(OUT_FLUSH_INV, "flush dropped lines");
     check_counters();
@@ -115,8 +141,16 @@
     line_val_t stored;
     string why;
     stored = mem_get(line);
-    if (stored.poison != 8'(1 << word)) tb_error($sformatf("%s: memory poison %02h for line %09h, expected word %0d only", what, stored.poison, line, word));
-    if (!memory_holds_image(line, why)) tb_error($sformatf("%s: memory does not hold line %09h: %s", what, line, why));
+    if (stored.poison != 8'(1 << word))
+      tb_error($sformatf(
+               "%s: memory poison %02h for line %09h, expected word %0d only",
+               what,
+               stored.poison,
+               line,
+               word
+               ));
+    if (!memory_holds_image(line, why))
+      tb_error($sformatf("%s: memory does not hold line %09h: %s", what, line, why));
   endtask
 
   task automatic expect_data_ue(la_t line, int set, longint count, string what);
@@ -126,7 +160,8 @@
     slc_err_log(log);
     expect_log(log, 4, slice_of(line), set, 0, line, 1, what);
     slc_err_count(COUNT_DATA_UE, value);
-    if (value != count) tb_error($sformatf("%s: ERR_COUNT3 reads %0d, expected %0d", what, value, count));
+    if (value != count)
+      tb_error($sformatf("%s: ERR_COUNT3 reads %0d, expected %0d", what, value, count));
     slc_irq_status(irq_status);
     if (!irq_status[IRQ_DATA_UE]) tb_error($sformatf("%s: IRQ_STATUS.DATA_UE clear", what));
   endtask
@@ -141,8 +176,15 @@
     for (int beat = 0; beat < t.beats(); beat++) begin
       if (t.rresp[beat] == 2 && t.ruser[beat] != 0) slverr = 1;
     end
-    if (t.ops[0].outcome != OUT_RD_MISS) tb_error($sformatf("%s: read of line %09h did not miss", what, line));
-    if (!slverr) tb_error($sformatf("%s: read of line %09h with word %0d poisoned in memory got no SLVERR with RUSER", what, line, word));
+    if (t.ops[0].outcome != OUT_RD_MISS)
+      tb_error($sformatf("%s: read of line %09h did not miss", what, line));
+    if (!slverr)
+      tb_error($sformatf(
+               "%s: read of line %09h with word %0d poisoned in memory got no SLVERR with RUSER",
+               what,
+               line,
+               word
+               ));
   endtask
 
   task automatic test_ue_dirty_victim();
@@ -196,7 +238,10 @@
     expect_poison_read(cleaned[0], flush_word, "after the flush");
     wait_quiet();
     slc_err_count(COUNT_DATA_UE, value);
-    if (value != 2) tb_error($sformatf("ERR_COUNT3 reads %0d at the end, expected 2 (poison from memory is no new error)", value));
+    if (value != 2)
+      tb_error(
+        $sformatf(
+        "ERR_COUNT3 reads %0d at the end, expected 2 (poison from memory is no new error)", value));
     slc_err_clear();
     slc_irq_clear(32'hFF);
     check_counters();

@@ -13,7 +13,10 @@
     wait_steps(part, 3, longint'(6) << log2, reached);
     wait_cycles(64);
     armed = reached && armed_now[part];
-    if (!armed) tb_error($sformatf("partition %0d not armed within six epochs (%0d steps seen)", part, epoch_steps[part]));
+    if (!armed)
+      tb_error($sformatf(
+               "partition %0d not armed within six epochs (%0d steps seen)", part, epoch_steps[part]
+               ));
   endtask
 
   // Predicted outcome of a read, taken from the model before the read is issued
@@ -61,12 +64,14 @@
       stamp_b = int'(s.stamp[model_way(lines[1])]);
       start = cycle;
       while (epoch_view(slice, set, 2) == stamp_b && cycle - start < 3 * 4096) wait_cycles(32);
-      if (epoch_view(slice, set, 2) == stamp_b) tb_error("the view of partition 2 did not move within three epochs");
+      if (epoch_view(slice, set, 2) == stamp_b)
+        tb_error("the view of partition 2 did not move within three epochs");
     end
     run_txn(line_read(0, 1, lines[3], 2));
     wait_quiet();
     for (int w = 0; w < 4; w++) begin
-      if (model_way(lines[w]) < 0 || model_way(lines[w]) > 3) tb_error($sformatf("line %s not resident in ways 0 to 3 at the start", names.substr(w, w)));
+      if (model_way(lines[w]) < 0 || model_way(lines[w]) > 3)
+        tb_error($sformatf("line %s not resident in ways 0 to 3 at the start", names.substr(w, w)));
     end
 
     outcomes = "";
@@ -86,8 +91,15 @@
         end
         foreach (lines[other]) begin
           if (other != index && model_way(lines[other]) >= 0 && model_line_dead(lines[other])) begin
-            tb_error($sformatf("line %s decayed together with %s, the stream needs one dead line", names.substr(other, other),
-                               names.substr(index, index)));
+            tb_error($sformatf(
+                     "line %s decayed together with %s, the stream needs one dead line",
+                     names.substr(
+                       other, other
+                     ),
+                     names.substr(
+                       index, index
+                     )
+                     ));
           end
         end
       end else begin
@@ -108,12 +120,20 @@
     if (!present) return;
     dead_before = dead_victims;
     paper_stream(600, 30, 1, with_decay);
-    tb_note($sformatf("Figure 5 stream EABCDEABC with decay: model %s, paper MHMHMHHMH, %0d dead victims",
-                      with_decay, dead_victims - dead_before));
-    if (with_decay != "MHMHMHHMH") tb_error("the decay outcomes differ from the worked example, so the epoch waits were not met");
-    if (dead_victims - dead_before != 4) tb_error($sformatf("%0d victims taken as dead, the stream needs 4", dead_victims - dead_before));
+    tb_note($sformatf(
+            "Figure 5 stream EABCDEABC with decay: model %s, paper MHMHMHHMH, %0d dead victims",
+            with_decay,
+            dead_victims - dead_before
+            ));
+    if (with_decay != "MHMHMHHMH")
+      tb_error(
+        "the decay outcomes differ from the worked example, so the epoch waits were not met");
+    if (dead_victims - dead_before != 4)
+      tb_error($sformatf("%0d victims taken as dead, the stream needs 4", dead_victims - dead_before
+               ));
     paper_stream(601, 30, 0, without);
-    tb_note($sformatf("Figure 5 stream with decay off: model %s (tree PLRU), paper LRU MMMMMMMMM", without));
+    tb_note($sformatf(
+            "Figure 5 stream with decay off: model %s (tree PLRU), paper LRU MMMMMMMMM", without));
     check_counters();
   endtask
 
@@ -172,7 +192,9 @@
     wait_dead(third[0], 12, 2, dead);
     if (!dead) tb_error("partition 3 lines never decayed");
     if (model_line_dead(first[3])) tb_error("a line read within the last epoch counts as dead");
-    foreach (second[i]) if (model_line_dead(second[i])) tb_error("a line of a partition without decay counts as dead");
+    foreach (second[i])
+      if (model_line_dead(second[i]))
+        tb_error("a line of a partition without decay counts as dead");
 
     // Two misses of partition 2 take the lowest dead ways
     dead_before = dead_victims;
@@ -180,26 +202,39 @@
       run_txn(line_read(0, 3, newcomers[i], 2));
       wait_quiet();
     end
-    if (dead_victims - dead_before != 2) tb_error($sformatf("%0d of 2 misses took a dead line", dead_victims - dead_before));
-    if (model_way(first[0]) >= 0 || model_way(first[1]) >= 0) tb_error("the lowest dead ways were not the victims");
+    if (dead_victims - dead_before != 2)
+      tb_error($sformatf("%0d of 2 misses took a dead line", dead_victims - dead_before));
+    if (model_way(first[0]) >= 0 || model_way(first[1]) >= 0)
+      tb_error("the lowest dead ways were not the victims");
     if (model_way(first[3]) < 0) tb_error("the recently read line was evicted");
 
     // Decay off for partition 3 makes its lines live again
     slc_part_cfg(3, 16'h00FF, 12, 0);
     slc_commit();
     wait_cycles(32);
-    foreach (third[i]) if (model_line_dead(third[i])) tb_error("partition 3 line still dead after decay was turned off");
+    foreach (third[i])
+      if (model_line_dead(third[i]))
+        tb_error("partition 3 line still dead after decay was turned off");
     dead_before = dead_victims;
     for (int i = 2; i < 6; i++) begin
       run_txn(line_read(0, 3, newcomers[i], 2));
       wait_quiet();
     end
-    if (dead_victims - dead_before != 1) tb_error($sformatf("%0d dead victims after decay was turned off for partition 3, expected 1", dead_victims - dead_before));
+    if (dead_victims - dead_before != 1)
+      tb_error($sformatf(
+               "%0d dead victims after decay was turned off for partition 3, expected 1",
+               dead_victims - dead_before
+               ));
     if (dead_victims_part[3] != 0) tb_error("a line of partition 3 was taken as dead");
     if (dead_victims_part[2] != 0) tb_error("a line of partition 2 was taken as dead");
     touch_stop = 1;
     wait_workers();
-    tb_note($sformatf("victim order: %0d dead and %0d live victims, %0d restamps", dead_victims, live_victims, restamps));
+    tb_note($sformatf(
+            "victim order: %0d dead and %0d live victims, %0d restamps",
+            dead_victims,
+            live_victims,
+            restamps
+            ));
     wait_quiet();
     check_counters();
   endtask
@@ -252,7 +287,8 @@
             begin
               axi_txn t;
               // Single-beat reads, so every tag slot of the slice can carry a hit
-              t = make_read(p, n % 8, {hot[(n * 7 + p * 31) % hot.size()], 6'(32 * (n % 2))}, 0, BUS_SIZE, 1, 0, 0);
+              t = make_read(p, n % 8, {hot[(n*7+p*31)%hot.size()], 6'(32 * (n % 2))}, 0, BUS_SIZE,
+                            1, 0, 0);
               submit(t);
               open_list.push_back(t);
             end
@@ -270,7 +306,7 @@
       begin
         while (!starve_stop) begin
           la_t line;
-          line = decaying[urange(0, decaying.size() - 1)];
+          line = decaying[urange(0, decaying.size()-1)];
           run_txn(line_read(0, 40, line, 1));
           wait_cycles(urange(100, 900));
         end
@@ -291,13 +327,25 @@
     wait_quiet();
 
     slc_walk_status(walk_status);
-    tb_note($sformatf("walker starved: read-hit bandwidth into one slice %.1f B/cycle while the walker steals, longest pass %0d cycles, %0d passes, %0d dead victims, %0d restamps",
-                      bandwidth, pass_longest[slice], passes[slice], dead_victims - dead_before, restamps));
+    tb_note($sformatf(
+            "walker starved: read-hit bandwidth into one slice %.1f B/cycle while the walker steals, longest pass %0d cycles, %0d passes, %0d dead victims, %0d restamps",
+            bandwidth,
+            pass_longest[slice],
+            passes[slice],
+            dead_victims - dead_before,
+            restamps
+            ));
     figure("walker_starved_read_hit_bw", $sformatf("%.1f", bandwidth), "B/cycle", "none");
-    if (walk_status[7:0] != 0) tb_error($sformatf("WALK_STATUS.LATE reads %02h under a hit stream", walk_status[7:0]));
-    if (pass_late[slice] != 0) tb_error($sformatf("%0d walker passes of slice %0d took longer than 4,096 cycles", pass_late[slice], slice));
-    if (passes[slice] < 9) tb_error($sformatf("slice %0d started only %0d walker passes", slice, passes[slice]));
-    if (dead_victims == dead_before) tb_error("no miss found a dead line, so the dead rule was not exercised");
+    if (walk_status[7:0] != 0)
+      tb_error($sformatf("WALK_STATUS.LATE reads %02h under a hit stream", walk_status[7:0]));
+    if (pass_late[slice] != 0)
+      tb_error(
+        $sformatf(
+        "%0d walker passes of slice %0d took longer than 4,096 cycles", pass_late[slice], slice));
+    if (passes[slice] < 9)
+      tb_error($sformatf("slice %0d started only %0d walker passes", slice, passes[slice]));
+    if (dead_victims == dead_before)
+      tb_error("no miss found a dead line, so the dead rule was not exercised");
     check_counters();
   endtask
 
@@ -341,11 +389,19 @@
     wait_cycles(3 * 4096 + 1000);
     slc_walk_status(walk_status);
     slc_irq_status(irq_status);
-    tb_note($sformatf("epoch hold: partition 1 stepped %0d times in %0d cycles with slice %0d held, %0d passes there",
-                      epoch_steps[1] - steps_before, cycle - hold_start, slice, passes[slice]));
-    if (!walk_status[slice]) tb_error($sformatf("WALK_STATUS.LATE bit %0d clear while the flush starves the walker", slice));
+    tb_note($sformatf(
+            "epoch hold: partition 1 stepped %0d times in %0d cycles with slice %0d held, %0d passes there",
+            epoch_steps[1] - steps_before,
+            cycle - hold_start,
+            slice,
+            passes[slice]
+            ));
+    if (!walk_status[slice])
+      tb_error($sformatf("WALK_STATUS.LATE bit %0d clear while the flush starves the walker", slice
+               ));
     if (!irq_status[IRQ_WALK_LATE]) tb_error("IRQ_STATUS.WALK_LATE clear after a late pass");
-    if (epoch_steps[1] - steps_before > 1) tb_error("partition 1 stepped more than once while slice 4's pass was late");
+    if (epoch_steps[1] - steps_before > 1)
+      tb_error("partition 1 stepped more than once while slice 4's pass was late");
 
     // Released, the flush completes and the epochs move again
     mem_hold_b = 0;
@@ -356,7 +412,8 @@
     wait_workers();
     apb_write(REG_WALK_STATUS, 32'hFF);
     slc_walk_status(walk_status);
-    if (walk_status[7:0] != 0) tb_error($sformatf("WALK_STATUS reads %02h after write 1 to clear", walk_status[7:0]));
+    if (walk_status[7:0] != 0)
+      tb_error($sformatf("WALK_STATUS reads %02h after write 1 to clear", walk_status[7:0]));
     wait_quiet();
     check_counters();
   endtask
@@ -381,7 +438,8 @@
     slc_part_cfg(1, 16'h000F, 12, 1);
     slc_part_cfg(0, 16'hFFF0);
     slc_commit();
-    for (int slice = 0; slice < NSLICES; slice++) for (int set = 0; set < 16; set++) set_lines(slice, set * 64, 4, 3, idle);
+    for (int slice = 0; slice < NSLICES; slice++)
+      for (int set = 0; set < 16; set++) set_lines(slice, set * 64, 4, 3, idle);
     foreach (idle[i]) submit(line_read(i % NPORTS, 2, idle[i], 1));
     wait_quiet();
     wait_armed(1, 12, armed);
@@ -400,7 +458,18 @@
               while (open_count(open_list) >= 40) @(posedge clk);
               begin
                 axi_txn t;
-                t = make_read(p, n % 16, {la_t'(34'h200000 + (p * 8192 + n) * 2), 6'd0}, 128 / BUS_BYTES - 1, BUS_SIZE, 1, 0, 0);
+                t = make_read(
+                  p,
+                  n % 16,
+                  {
+                    la_t'(34'h200000 + (p * 8192 + n) * 2), 6'd0
+                  },
+                  128 / BUS_BYTES - 1,
+                  BUS_SIZE,
+                  1,
+                  0,
+                  0
+                );
                 submit(t);
                 open_list.push_back(t);
               end
@@ -427,14 +496,24 @@
     begin
       string text;
       text = "";
-      for (int slice = 0; slice < NSLICES; slice++) text = {text, $sformatf(" %0d", walk_steps[slice] - start_walk[slice])};
-      tb_note($sformatf("walker slots: memory read bandwidth %.1f of %0d B/cycle under misses, walk steps per slice in %0d cycles:%s, longest pass %0d cycles, %0d restamps",
-                        bandwidth, NMEM * BUS_BYTES, window, text, pass_longest[0], restamps - restamps_before));
+      for (int slice = 0; slice < NSLICES; slice++)
+      text = {text, $sformatf(" %0d", walk_steps[slice] - start_walk[slice])};
+      tb_note($sformatf(
+              "walker slots: memory read bandwidth %.1f of %0d B/cycle under misses, walk steps per slice in %0d cycles:%s, longest pass %0d cycles, %0d restamps",
+              bandwidth,
+              NMEM * BUS_BYTES,
+              window,
+              text,
+              pass_longest[0],
+              restamps - restamps_before
+              ));
     end
     figure("walker_slots_memory_read_bw", $sformatf("%.1f", bandwidth), "B/cycle", "none");
-    if (walk_status[7:0] != 0) tb_error($sformatf("WALK_STATUS.LATE reads %02h under a miss stream", walk_status[7:0]));
+    if (walk_status[7:0] != 0)
+      tb_error($sformatf("WALK_STATUS.LATE reads %02h under a miss stream", walk_status[7:0]));
     for (int slice = 0; slice < NSLICES; slice++) begin
-      if (pass_late[slice] != 0) tb_error($sformatf("slice %0d ran %0d late walker passes", slice, pass_late[slice]));
+      if (pass_late[slice] != 0)
+        tb_error($sformatf("slice %0d ran %0d late walker passes", slice, pass_late[slice]));
     end
     if (restamps == restamps_before) tb_error("the walker restamped no line of the idle partition");
     check_counters();
@@ -481,7 +560,8 @@
     plant_data_error(lines[ue_way], 6, 2);
     tag_word_read(slice, set + 8, clean_tag);
     plant_tag_error(slice, set + 8, 0, 1);
-    while ((passes[slice] < pass_now + 3 || walk_p[slice] <= set + 8) && cycle < 300000) wait_cycles(64);
+    while ((passes[slice] < pass_now + 3 || walk_p[slice] <= set + 8) && cycle < 300000)
+      wait_cycles(64);
     wait_cycles(200);
 
     data_row_read(slice, set, ce_way, 0, row);
@@ -489,11 +569,17 @@
     tag_word_read(slice, set + 8, tag_word);
     if (tag_word != clean_tag) tb_error("single-bit tag error not rewritten by the walker");
     slc_err_count(COUNT_DATA_CE, count);
-    if (count - base_count[COUNT_DATA_CE] != 1) tb_error($sformatf("%0d data CE counted for one planted error", count - base_count[COUNT_DATA_CE]));
+    if (count - base_count[COUNT_DATA_CE] != 1)
+      tb_error($sformatf(
+               "%0d data CE counted for one planted error", count - base_count[COUNT_DATA_CE]));
     slc_err_count(COUNT_DATA_UE, count);
-    if (count - base_count[COUNT_DATA_UE] != 1) tb_error($sformatf("%0d data UE counted for one planted error", count - base_count[COUNT_DATA_UE]));
+    if (count - base_count[COUNT_DATA_UE] != 1)
+      tb_error($sformatf(
+               "%0d data UE counted for one planted error", count - base_count[COUNT_DATA_UE]));
     slc_err_count(COUNT_TAG_CE, count);
-    if (count - base_count[COUNT_TAG_CE] != 1) tb_error($sformatf("%0d tag CE counted for one planted error", count - base_count[COUNT_TAG_CE]));
+    if (count - base_count[COUNT_TAG_CE] != 1)
+      tb_error($sformatf(
+               "%0d tag CE counted for one planted error", count - base_count[COUNT_TAG_CE]));
     if (scrubs_queued[slice] == 0) tb_error("no scrub seen in the walk records");
 
     // Reads after the scrub: no new CE, the poisoned word answers SLVERR
@@ -501,7 +587,8 @@
     run_txn(line_read(0, 2, lines[ue_way], 0));
     wait_quiet();
     slc_err_count(COUNT_DATA_CE, count);
-    if (count - base_count[COUNT_DATA_CE] != 1) tb_error("a scrubbed line reported its corrected error again");
+    if (count - base_count[COUNT_DATA_CE] != 1)
+      tb_error("a scrubbed line reported its corrected error again");
 
     // L1: a write right behind the read that corrects a word is kept
     slc_walk_cfg(0, 0);
@@ -509,7 +596,7 @@
       la_t line;
       axi_txn read;
       axi_txn write;
-      line = lines[(gap + 4) % 16];
+      line = lines[(gap+4)%16];
       plant_data_error(line, 0, 1);
       read = line_read(0, 3, line, 0);
       write = partial_write(1 % NPORTS, 3, line, 0, 8, 0);
@@ -522,7 +609,12 @@
       run_txn(line_read(0, 4, line, 0));
     end
     wait_quiet();
-    tb_note($sformatf("scrub: %0d scrubs queued in slice %0d, %0d rewrites traced", scrubs_queued[slice], slice, rcw_records));
+    tb_note($sformatf(
+            "scrub: %0d scrubs queued in slice %0d, %0d rewrites traced",
+            scrubs_queued[slice],
+            slice,
+            rcw_records
+            ));
     cover_need(OUT_RCW, "correctable read hit rewritten");
     check_counters();
   endtask
@@ -576,12 +668,18 @@
       if (burst == 0) wait_cycles(4 * 4096);
     end
     wait_quiet();
-    tb_note($sformatf("decay isolation: partition 1 hits %0d alone over 4 rounds, %0d over 12 rounds with decaying aggressors, %0d evictions, %0d dead victims",
-                      alone, shared, evicted_part[1] - evicted_before, dead_victims));
+    tb_note($sformatf(
+            "decay isolation: partition 1 hits %0d alone over 4 rounds, %0d over 12 rounds with decaying aggressors, %0d evictions, %0d dead victims",
+            alone,
+            shared,
+            evicted_part[1] - evicted_before,
+            dead_victims
+            ));
     if (alone != longint'(4 * victim.size()) || shared != longint'(12 * victim.size()) || shared_reg != shared) begin
       tb_error("partition 1 missed under decaying aggressors");
     end
-    if (evicted_part[1] != evicted_before) tb_error("partition 1 lines were evicted by decaying partitions");
+    if (evicted_part[1] != evicted_before)
+      tb_error("partition 1 lines were evicted by decaying partitions");
     if (dead_victims == 0) tb_error("no aggressor line was taken as dead");
     check_counters();
   endtask

@@ -13,8 +13,16 @@
     logic [31:0] value;
     slc_flush_status(value);
     if (value[0] != busy || value[1] != done || value[2] != refused) begin
-      tb_error($sformatf("FLUSH_STATUS reads busy %0d done %0d refused %0d %s, expected %0d %0d %0d", value[0], value[1],
-                         value[2], when, busy, done, refused));
+      tb_error($sformatf(
+               "FLUSH_STATUS reads busy %0d done %0d refused %0d %s, expected %0d %0d %0d",
+               value[0],
+               value[1],
+               value[2],
+               when,
+               busy,
+               done,
+               refused
+               ));
     end
   endtask
 
@@ -26,7 +34,13 @@
     longint count;
     slc_occupancy(part, count);
     if (count != expected || occ[part] != expected) begin
-      tb_error($sformatf("partition %0d occupancy reads %0d, model %0d, expected %0d", part, count, occ[part], expected));
+      tb_error($sformatf(
+               "partition %0d occupancy reads %0d, model %0d, expected %0d",
+               part,
+               count,
+               occ[part],
+               expected
+               ));
     end
   endtask
 
@@ -54,7 +68,8 @@
     set_latency(300, 400);
     foreach (fresh[i]) begin
       axi_txn t;
-      t = (i % 2 == 0) ? line_read(i % NPORTS, 2 + i % 4, fresh[i], 1) : partial_write(i % NPORTS, 2 + i % 4, fresh[i], 16, 8, 1);
+      t = (i % 2 == 0) ? line_read(i % NPORTS, 2 + i % 4, fresh[i], 1) :
+        partial_write(i % NPORTS, 2 + i % 4, fresh[i], 16, 8, 1);
       submit(t);
       misses.push_back(t);
     end
@@ -66,15 +81,18 @@
     slc_wait_idle();
     set_latency(20, 40);
     check_flush_status(0, 1, 0, "after the flush");
-    if (model_lines_of(1) != 0) tb_error($sformatf("partition 1 still holds %0d lines in the model", model_lines_of(1)));
+    if (model_lines_of(1) != 0)
+      tb_error($sformatf("partition 1 still holds %0d lines in the model", model_lines_of(1)));
     check_occupancy(1, 0);
     foreach (resident[i]) begin
       string why;
-      if (!memory_holds_image(resident[i], why)) tb_error($sformatf("memory lost a write to line %09h: %s", resident[i], why));
+      if (!memory_holds_image(resident[i], why))
+        tb_error($sformatf("memory lost a write to line %09h: %s", resident[i], why));
     end
     foreach (fresh[i]) begin
       string why;
-      if (!memory_holds_image(fresh[i], why)) tb_error($sformatf("memory lost a write to line %09h: %s", fresh[i], why));
+      if (!memory_holds_image(fresh[i], why))
+        tb_error($sformatf("memory lost a write to line %09h: %s", fresh[i], why));
     end
 
     // Later misses of partition 1 stay in_range the smaller mask
@@ -112,14 +130,19 @@
       slc_flush(PARTID, CLEAN_INV, 1);
       wait_cycles(400);
       slc_flush_status(value);
-      if (!value[0]) tb_error($sformatf("flush reported done while the %s of line %09h waits for its B response",
-                                        around ? "write-around" : "write-back", lines[0]));
+      if (!value[0])
+        tb_error($sformatf(
+                 "flush reported done while the %s of line %09h waits for its B response",
+                 around ? "write-around" : "write-back",
+                 lines[0]
+                 ));
       mem_hold_b = 0;
       slc_wait_idle();
       wait_quiet();
       begin
         string why;
-        if (!memory_holds_image(lines[0], why)) tb_error($sformatf("memory does not hold line %09h after the flush: %s", lines[0], why));
+        if (!memory_holds_image(lines[0], why))
+          tb_error($sformatf("memory does not hold line %09h after the flush: %s", lines[0], why));
       end
       clear_flush_status();
     end
@@ -221,7 +244,14 @@
       way = find_way(s, lines[i]);
       in_range = i >= start && i < start + count;
       if (!in_range && ((way >= 0) != held_before[i] || (way >= 0 && s.dirty[way] != dirty_before[i]))) begin
-        tb_error($sformatf("%s flush of lines %0d to %0d changed line %0d (%09h)", op.name(), start, start + count - 1, i, lines[i]));
+        tb_error($sformatf(
+                 "%s flush of lines %0d to %0d changed line %0d (%09h)",
+                 op.name(),
+                 start,
+                 start + count - 1,
+                 i,
+                 lines[i]
+                 ));
       end
     end
     clear_flush_status();
@@ -245,8 +275,10 @@
       slc_flush(RANGE, CLEAN_INV, 0, {top[8], 6'd0}, 41'h100_0000_0000);
       slc_wait_idle();
       foreach (top[i]) begin
-        if (i < 8 && model_way(top[i]) < 0) tb_error($sformatf("line %09h below the range was flushed", top[i]));
-        if (i >= 8 && model_way(top[i]) >= 0) tb_error($sformatf("line %09h at the top of the range was kept", top[i]));
+        if (i < 8 && model_way(top[i]) < 0)
+          tb_error($sformatf("line %09h below the range was flushed", top[i]));
+        if (i >= 8 && model_way(top[i]) >= 0)
+          tb_error($sformatf("line %09h at the top of the range was kept", top[i]));
       end
       clear_flush_status();
     end
@@ -277,7 +309,8 @@
       slc_part_set(1, 16'h00FF);
       slc_part_set(2, 16'h0000);
       slc_commit();
-      for (int slice = 0; slice < NSLICES; slice++) for (int set = 0; set < 3; set++) set_lines(slice, 300 + 4 * round + set, 8, 2, lines);
+      for (int slice = 0; slice < NSLICES; slice++)
+      for (int set = 0; set < 3; set++) set_lines(slice, 300 + 4 * round + set, 8, 2, lines);
       foreach (lines[i]) begin
         if (i % 3 == 0) submit(line_read(i % NPORTS, 1, lines[i], 1));
         else submit(line_write(i % NPORTS, 1, lines[i], 1));
@@ -294,13 +327,17 @@
       foreach (lines[i]) begin
         int way;
         way = model_way(lines[i]);
-        if (kept[i] < 4 && way != kept[i]) tb_error($sformatf("line %09h in way %0d, outside the flushed ways, moved", lines[i], kept[i]));
-        if (kept[i] >= 4 && op != CLEAN && way >= 0) tb_error($sformatf("line %09h still in way %0d after the way flush", lines[i], way));
+        if (kept[i] < 4 && way != kept[i])
+          tb_error($sformatf(
+                   "line %09h in way %0d, outside the flushed ways, moved", lines[i], kept[i]));
+        if (kept[i] >= 4 && op != CLEAN && way >= 0)
+          tb_error($sformatf("line %09h still in way %0d after the way flush", lines[i], way));
       end
       clear_flush_status();
 
       // Partition 2 now fills the handed-over ways
-      foreach (lines[i]) if (i < 16) submit(line_read(i % NPORTS, 2, lines[i] + la_t'(34'h1000000), 2));
+      foreach (lines[i])
+      if (i < 16) submit(line_read(i % NPORTS, 2, lines[i] + la_t'(34'h1000000), 2));
       wait_quiet();
       slc_flush(WAY, INV, 0, '0, '0, 16'hFFFF);
       slc_wait_idle();
@@ -339,7 +376,9 @@
     slc_wait_idle();
     check_flush_status(0, 1, 0, "after the first flush");
     if (flush_removed != removed_before) tb_error("the refused INV removed lines");
-    foreach (lines[i]) if (model_way(lines[i]) < 0) tb_error($sformatf("line %09h lost by the refused command", lines[i]));
+    foreach (lines[i])
+      if (model_way(lines[i]) < 0)
+        tb_error($sformatf("line %09h lost by the refused command", lines[i]));
     slc_irq_status(value);
     if (!value[IRQ_FLUSH_DONE]) tb_error("IRQ_STATUS.FLUSH_DONE clear after a flush");
     clear_flush_status();
@@ -360,19 +399,34 @@
   endtask
 
   // ERROR LOG
-  task automatic expect_log(err_log_t log, int kind, int slice, int set, int way, la_t line, bit check_line, string what);
+  task automatic expect_log(err_log_t log, int kind, int slice, int set, int way, la_t line,
+                            bit check_line, string what);
     bit fatal;
     fatal = (kind == 2 || kind == 5);
     if (!log.valid || log.kind != kind || log.fatal != fatal || log.slice != slice) begin
-      tb_error($sformatf("%s: log valid %0d kind %0d fatal %0d slice %0d, expected kind %0d fatal %0d slice %0d", what, log.valid,
-                         log.kind, log.fatal, log.slice, kind, fatal, slice));
+      tb_error($sformatf(
+               "%s: log valid %0d kind %0d fatal %0d slice %0d, expected kind %0d fatal %0d slice %0d",
+               what,
+               log.valid,
+               log.kind,
+               log.fatal,
+               log.slice,
+               kind,
+               fatal,
+               slice
+               ));
     end
     if (kind <= 4 && (log.set != set || log.way != way)) begin
-      tb_error($sformatf("%s: log set %0d way %0d, expected set %0d way %0d", what, log.set, log.way, set, way));
+      tb_error($sformatf(
+               "%s: log set %0d way %0d, expected set %0d way %0d", what, log.set, log.way, set, way
+               ));
     end
-    if (check_line && log.line != line) tb_error($sformatf("%s: log line %09h, expected %09h", what, log.line, line));
-    if (kind <= 4 && log.syndrome == 0) tb_error($sformatf("%s: syndrome 0 for an ECC error", what));
-    if (kind > 4 && log.syndrome != 0) tb_error($sformatf("%s: syndrome %02h for a memory response error", what, log.syndrome));
+    if (check_line && log.line != line)
+      tb_error($sformatf("%s: log line %09h, expected %09h", what, log.line, line));
+    if (kind <= 4 && log.syndrome == 0)
+      tb_error($sformatf("%s: syndrome 0 for an ECC error", what));
+    if (kind > 4 && log.syndrome != 0)
+      tb_error($sformatf("%s: syndrome %02h for a memory response error", what, log.syndrome));
   endtask
 
   task automatic test_err_log();
@@ -399,7 +453,8 @@
     slc_err_log(log);
     if (log.valid || log.lost != 0) tb_error("error log not empty after reset");
     apb_read(REG_IRQ_ENABLE, value);
-    if (value != 32'h22) tb_error($sformatf("IRQ_ENABLE reads %02h after reset, expected 22", value));
+    if (value != 32'h22)
+      tb_error($sformatf("IRQ_ENABLE reads %02h after reset, expected 22", value));
 
     // Tag CE first, so it is the logged error
     plant_tag_error(slice, set, 0, 1);
@@ -442,15 +497,18 @@
 
     for (int kind = 0; kind < 6; kind++) begin
       slc_err_count(kind, count);
-      if (count != expected[kind]) tb_error($sformatf("ERR_COUNT%0d reads %0d, expected %0d", kind, count, expected[kind]));
+      if (count != expected[kind])
+        tb_error($sformatf("ERR_COUNT%0d reads %0d, expected %0d", kind, count, expected[kind]));
     end
     slc_irq_status(value);
-    if (value[5:0] != 6'h3F) tb_error($sformatf("IRQ_STATUS reads %02h, expected every error cause set", value[7:0]));
+    if (value[5:0] != 6'h3F)
+      tb_error($sformatf("IRQ_STATUS reads %02h, expected every error cause set", value[7:0]));
     apb_read(REG_STATUS, value);
     if (!value[2]) tb_error("STATUS.INEXACT clear after a tag UE");
     slc_err_log(log);
     expect_log(log, 1, slice, set, 0, '0, 0, "first error kept");
-    if (!log.overflow || log.lost != 6) tb_error($sformatf("log overflow %0d lost %0d, expected 1 and 6", log.overflow, log.lost));
+    if (!log.overflow || log.lost != 6)
+      tb_error($sformatf("log overflow %0d lost %0d, expected 1 and 6", log.overflow, log.lost));
 
     // Interrupt follows the enables, causes clear by writing 1
     if (!irq) tb_error("irq_o low with TAG_UE and WB_ERR pending");
@@ -464,12 +522,14 @@
     wait_cycles(2);
     if (irq) tb_error("irq_o high after every cause was cleared");
     slc_irq_status(value);
-    if (value[5:0] != 0) tb_error($sformatf("IRQ_STATUS reads %02h after write 1 to clear", value[7:0]));
+    if (value[5:0] != 0)
+      tb_error($sformatf("IRQ_STATUS reads %02h after write 1 to clear", value[7:0]));
 
     // A cleared log takes the next error with its address
     slc_err_clear();
     slc_err_log(log);
-    if (log.valid || log.overflow || log.lost != 0) tb_error("error log not cleared by writing VALID");
+    if (log.valid || log.overflow || log.lost != 0)
+      tb_error("error log not cleared by writing VALID");
     plant_data_error(lines[4], 6, 1);
     run_txn(line_read(0, 2, lines[4], 0));
     wait_quiet();

@@ -11,21 +11,28 @@
     longint start;
     start = cycle;
     while (mshr_sure(slice) < count && cycle - start < limit) @(posedge clk);
-    if (mshr_sure(slice) < count) tb_error($sformatf("slice %0d holds %0d open fetches, the test needs %0d", slice, mshr_sure(slice), count));
+    if (mshr_sure(slice) < count)
+      tb_error(
+        $sformatf(
+        "slice %0d holds %0d open fetches, the test needs %0d", slice, mshr_sure(slice), count));
   endtask
 
   task automatic wait_parked(int slice, int count, int limit = 4000);
     longint start;
     start = cycle;
     while (parked_now[slice] < count && cycle - start < limit) @(posedge clk);
-    if (parked_now[slice] < count) tb_error($sformatf("slice %0d has %0d parked ops, the test needs %0d", slice, parked_now[slice], count));
+    if (parked_now[slice] < count)
+      tb_error($sformatf(
+               "slice %0d has %0d parked ops, the test needs %0d", slice, parked_now[slice], count
+               ));
   endtask
 
   task automatic wait_op_parked(axi_txn t, int limit = 4000);
     longint start;
     start = cycle;
     while (!(t.ops[0].parked || t.ops[0].committed) && cycle - start < limit) @(posedge clk);
-    if (!t.ops[0].parked) tb_error($sformatf("port %0d id %0d line %09h did not park", t.port, t.id, t.ops[0].line));
+    if (!t.ops[0].parked)
+      tb_error($sformatf("port %0d id %0d line %09h did not park", t.port, t.id, t.ops[0].line));
   endtask
 
   task automatic wait_op_committed(axi_txn t);
@@ -59,29 +66,36 @@
   function automatic void check_replay_rounds(line_op group[$], longint rounds[$]);
     longint first_park;
     first_park = -1;
-    foreach (group[i]) if (first_park < 0 || group[i].park_seq < first_park) first_park = group[i].park_seq;
+    foreach (group[i])
+    if (first_park < 0 || group[i].park_seq < first_park) first_park = group[i].park_seq;
     foreach (rounds[r]) begin
       longint finish;
       bit seen[longint];
       line_op firsts[$];
       string text;
-      finish = (r + 1 < rounds.size()) ? rounds[r + 1] : cycle;
+      finish = (r + 1 < rounds.size()) ? rounds[r+1] : cycle;
       foreach (replay_log[k]) begin
         replay_rec rec = replay_log[k];
         bit member;
         member = 0;
         foreach (group[i]) if (group[i] == rec.op) member = 1;
-        if (!member || rec.cycle < rounds[r] || rec.cycle >= finish || seen.exists(rec.op.park_seq)) continue;
+        if (!member || rec.cycle < rounds[r] || rec.cycle >= finish || seen.exists(rec.op.park_seq))
+          continue;
         seen[rec.op.park_seq] = 1;
         firsts.push_back(rec.op);
       end
       text = "";
       foreach (firsts[i]) text = {text, $sformatf(" %0d", firsts[i].park_seq - first_park)};
-      tb_note($sformatf("release round %0d at %0d: first replays by park order:%s", r, rounds[r], text));
+      tb_note($sformatf(
+              "release round %0d at %0d: first replays by park order:%s", r, rounds[r], text));
       for (int i = 1; i < firsts.size(); i++) begin
-        if (firsts[i].park_seq < firsts[i - 1].park_seq) begin
-          tb_error($sformatf("round %0d: parked miss of line %09h replayed ahead of the older woken miss of line %09h",
-                             r, firsts[i - 1].line, firsts[i].line));
+        if (firsts[i].park_seq < firsts[i-1].park_seq) begin
+          tb_error($sformatf(
+                   "round %0d: parked miss of line %09h replayed ahead of the older woken miss of line %09h",
+                   r,
+                   firsts[i-1].line,
+                   firsts[i].line
+                   ));
         end
       end
     end
@@ -93,8 +107,12 @@
       if (!member || rec.outcome != OUT_RD_MISS) continue;
       foreach (group[i]) begin
         if (group[i].park_seq < rec.op.park_seq && (!group[i].committed || group[i].commit_cycle > rec.cycle)) begin
-          tb_error($sformatf("parked miss of line %09h took an MSHR at %0d while the older parked miss of line %09h waited",
-                             rec.op.line, rec.cycle, group[i].line));
+          tb_error($sformatf(
+                   "parked miss of line %09h took an MSHR at %0d while the older parked miss of line %09h waited",
+                   rec.op.line,
+                   rec.cycle,
+                   group[i].line
+                   ));
         end
       end
     end
@@ -151,14 +169,15 @@
   function automatic la_t absent_line(la_t pool[$]);
     for (int tries = 0; tries < 8; tries++) begin
       la_t line;
-      line = pool[urange(0, pool.size() - 1)];
+      line = pool[urange(0, pool.size()-1)];
       if (model_way(line) < 0 && !mshr_open.exists(line) && !wb_open.exists(line)) return line;
     end
-    return pool[urange(0, pool.size() - 1)];
+    return pool[urange(0, pool.size()-1)];
   endfunction
 
   // Full-line write of a line the set does not hold, then a read of the dirty line it evicts
-  task automatic evict_and_reread(int port, int reader, la_t pool[$], int part, logic [15:0] mask, ref axi_txn open_list[$]);
+  task automatic evict_and_reread(int port, int reader, la_t pool[$], int part, logic [15:0] mask,
+                                  ref axi_txn open_list[$]);
     axi_txn t;
     la_t target;
     la_t victim;
@@ -167,8 +186,8 @@
     submit(t);
     open_list.push_back(t);
     if (next_dirty_victim(target, mask, victim)) begin
-      t = (chance(50)) ? line_read(reader, urange(0, 3), victim, part)
-                       : make_read(reader, urange(0, 3), {victim, 6'(8 * urange(0, 7))}, 0, 3, 1, part, 0);
+      t = (chance(50)) ? line_read(reader, urange(0, 3), victim, part) :
+        make_read(reader, urange(0, 3), {victim, 6'(8 * urange(0, 7))}, 0, 3, 1, part, 0);
       submit(t);
       open_list.push_back(t);
     end
@@ -249,20 +268,27 @@
       axi_txn hits[$];
       foreach (resident[i]) begin
         axi_txn t;
-        t = (round == 0) ? line_read(i % NPORTS, 1, resident[i], 0)
-                         : make_read((i + 1) % NPORTS, 2, {resident[i], 6'(8 * (i % 8))}, 0, 3, 1, 0, 0);
+        t = (round == 0) ? line_read(i % NPORTS, 1, resident[i], 0) :
+          make_read((i + 1) % NPORTS, 2, {resident[i], 6'(8 * (i % 8))}, 0, 3, 1, 0, 0);
         submit(t);
         hits.push_back(t);
       end
       foreach (hits[i]) begin
         wait_txn(hits[i]);
         if (hits[i].t_done - hits[i].t_addr > worst) worst = hits[i].t_done - hits[i].t_addr;
-        if (hits[i].ops[0].outcome != int'(OUT_RD_HIT)) tb_error($sformatf("resident line %09h did not hit", hits[i].ops[0].line));
+        if (hits[i].ops[0].outcome != int'(OUT_RD_HIT))
+          tb_error($sformatf("resident line %09h did not hit", hits[i].ops[0].line));
       end
       if (parked_now[slice] == 0) tb_error("no op stayed parked while the hits were measured");
     end
-    tb_note($sformatf("hits behind %0d parked ops and %0d open fetches took at most %0d cycles",
-                      parked_now[slice], mshr_sure(slice), worst));
+    tb_note($sformatf(
+            "hits behind %0d parked ops and %0d open fetches took at most %0d cycles",
+            parked_now[slice],
+            mshr_sure(
+              slice
+            ),
+            worst
+            ));
     if (worst > 200) tb_error($sformatf("hits waited %0d cycles behind parked misses", worst));
 
     // Past every MSHR and the replay queue, then release memory
@@ -282,10 +308,17 @@
     wait_all(checks);
     wait_quiet();
     check_counters();
-    tb_note($sformatf("peaks: %0d MSHRs, %0d targets, %0d parked, %0d parks on a full target list",
-                      mshr_peak[slice], target_peak, parked_peak[slice], full_list_parks));
-    if (mshr_peak[slice] < NMSHR) tb_error($sformatf("only %0d MSHRs of slice %0d were busy at once", mshr_peak[slice], slice));
-    if (target_peak < 4) tb_error($sformatf("no MSHR reached four targets, at most %0d", target_peak));
+    tb_note($sformatf(
+            "peaks: %0d MSHRs, %0d targets, %0d parked, %0d parks on a full target list",
+            mshr_peak[slice],
+            target_peak,
+            parked_peak[slice],
+            full_list_parks
+            ));
+    if (mshr_peak[slice] < NMSHR)
+      tb_error($sformatf("only %0d MSHRs of slice %0d were busy at once", mshr_peak[slice], slice));
+    if (target_peak < 4)
+      tb_error($sformatf("no MSHR reached four targets, at most %0d", target_peak));
     if (full_list_parks == 0) tb_error("no read parked on a full target list");
     cover_need(OUT_RD_MERGE, "read joined an open fetch");
     cover_need(OUT_WR_MERGE, "write merged into an open fetch");
@@ -354,14 +387,20 @@
 
     // Misses of one set leave the queue in the order they parked
     foreach (group[i]) begin
-      if (!group[i].ops[0].parked) tb_error($sformatf("miss of line %09h did not park", group[i].ops[0].line));
+      if (!group[i].ops[0].parked)
+        tb_error($sformatf("miss of line %09h did not park", group[i].ops[0].line));
       else order.push_back(group[i].ops[0]);
     end
     order.sort(op) with (op.park_seq);
     for (int i = 1; i < order.size(); i++) begin
-      if (order[i].commit_cycle <= order[i - 1].commit_cycle) begin
-        tb_error($sformatf("line %09h parked after line %09h but committed at %0d, not after %0d", order[i].line,
-                           order[i - 1].line, order[i].commit_cycle, order[i - 1].commit_cycle));
+      if (order[i].commit_cycle <= order[i-1].commit_cycle) begin
+        tb_error($sformatf(
+                 "line %09h parked after line %09h but committed at %0d, not after %0d",
+                 order[i].line,
+                 order[i-1].line,
+                 order[i].commit_cycle,
+                 order[i-1].commit_cycle
+                 ));
       end
     end
     wait_quiet();
@@ -418,7 +457,8 @@
       wait_all(waiting);
       replay_log_on = 0;
       foreach (waiting[i]) begin
-        if (!waiting[i].ops[0].parked) tb_error($sformatf("miss of line %09h did not park", waiting[i].ops[0].line));
+        if (!waiting[i].ops[0].parked)
+          tb_error($sformatf("miss of line %09h did not park", waiting[i].ops[0].line));
         else members.push_back(waiting[i].ops[0]);
       end
       check_replay_rounds(members, rounds);
@@ -439,17 +479,27 @@
       submit(flood[$]);
     end
     wait_parks_settle(slice);
-    tb_note($sformatf("replay queue of slice %0d holds %0d ops, peak %0d", slice, parked_now[slice], parked_peak[slice]));
+    tb_note($sformatf(
+            "replay queue of slice %0d holds %0d ops, peak %0d",
+            slice,
+            parked_now[slice],
+            parked_peak[slice]
+            ));
     if (parked_peak[slice] != REPLAY_ENTRIES) begin
-      tb_error($sformatf("at most %0d ops parked at once in slice %0d, the replay queue has %0d entries", parked_peak[slice],
-                         slice, REPLAY_ENTRIES));
+      tb_error($sformatf(
+               "at most %0d ops parked at once in slice %0d, the replay queue has %0d entries",
+               parked_peak[slice],
+               slice,
+               REPLAY_ENTRIES
+               ));
     end
 
     // A hit must wait at T0 while every replay entry is taken
     probe = line_read(NPORTS - 1, 60, resident[0], 0);
     submit(probe);
     wait_cycles(300);
-    if (parked_now[slice] == REPLAY_ENTRIES && probe.ops[0].committed) tb_error("a new request committed while the replay queue was full");
+    if (parked_now[slice] == REPLAY_ENTRIES && probe.ops[0].committed)
+      tb_error("a new request committed while the replay queue was full");
     mem_hold_r = 0;
     wait_all(blockers);
     wait_all(flood);
@@ -514,7 +564,8 @@
     wait_all(open_list);
     foreach (all[i]) begin
       if (all[i].write) continue;
-      foreach (all[i].ops[j]) if (all[i].ops[j].outcome >= 0) resp_outcomes[port][all[i].ops[j].outcome]++;
+      foreach (all[i].ops[j])
+      if (all[i].ops[j].outcome >= 0) resp_outcomes[port][all[i].ops[j].outcome]++;
     end
   endtask
 
@@ -564,12 +615,20 @@
     check_counters();
 
     for (int port = 0; port < NPORTS; port++) begin
-      tb_note($sformatf("port %0d reads: %0d hits, %0d misses, %0d merges, %0d forwards", port,
-                        resp_outcomes[port][OUT_RD_HIT], resp_outcomes[port][OUT_RD_MISS],
-                        resp_outcomes[port][OUT_RD_MERGE], resp_outcomes[port][OUT_RD_FORWARD]));
+      tb_note($sformatf(
+              "port %0d reads: %0d hits, %0d misses, %0d merges, %0d forwards",
+              port,
+              resp_outcomes[port][OUT_RD_HIT],
+              resp_outcomes[port][OUT_RD_MISS],
+              resp_outcomes[port][OUT_RD_MERGE],
+              resp_outcomes[port][OUT_RD_FORWARD]
+              ));
       if (resp_outcomes[port][OUT_RD_HIT] == 0 || resp_outcomes[port][OUT_RD_MISS] == 0 ||
           resp_outcomes[port][OUT_RD_MERGE] == 0 || resp_outcomes[port][OUT_RD_FORWARD] == 0) begin
-        tb_error($sformatf("port %0d was not answered from every source (hit, fill, target list and forward)", port));
+        tb_error(
+          $sformatf(
+          "port %0d was not answered from every source (hit, fill, target list and forward)", port
+          ));
       end
     end
   endtask
@@ -586,15 +645,16 @@
       if (kind < 55) begin
         evict_and_reread(port, (port + 1) % NPORTS, pool, 1, 16'h0003, open_list);
       end else if (kind < 75) begin
-        t = line_write(port, urange(0, 3), pool[urange(0, pool.size() - 1)], 1);
+        t = line_write(port, urange(0, 3), pool[urange(0, pool.size()-1)], 1);
         submit(t);
         open_list.push_back(t);
       end else if (kind < 90) begin
-        t = partial_write(port, urange(0, 3), pool[urange(0, pool.size() - 1)], 8 * urange(0, 7), 8, 1);
+        t =
+          partial_write(port, urange(0, 3), pool[urange(0, pool.size()-1)], 8 * urange(0, 7), 8, 1);
         submit(t);
         open_list.push_back(t);
       end else begin
-        t = line_read(port, urange(4, 7), pool[urange(0, pool.size() - 1)], 1);
+        t = line_read(port, urange(4, 7), pool[urange(0, pool.size()-1)], 1);
         submit(t);
         open_list.push_back(t);
       end
@@ -639,10 +699,14 @@
     wait_quiet();
     foreach (pool[i]) begin
       string why;
-      if (!memory_holds_image(pool[i], why)) tb_error($sformatf("memory does not hold line %09h after the flush: %s", pool[i], why));
+      if (!memory_holds_image(pool[i], why))
+        tb_error($sformatf("memory does not hold line %09h after the flush: %s", pool[i], why));
     end
-    tb_note($sformatf("at most %0d write-back entries of slice %0d busy at once", wb_peak[slice], slice));
-    if (wb_peak[slice] < NWB) tb_error($sformatf("only %0d of the %0d write-back entries were busy at once", wb_peak[slice], NWB));
+    tb_note($sformatf(
+            "at most %0d write-back entries of slice %0d busy at once", wb_peak[slice], slice));
+    if (wb_peak[slice] < NWB)
+      tb_error($sformatf(
+               "only %0d of the %0d write-back entries were busy at once", wb_peak[slice], NWB));
     check_counters();
     cover_need(OUT_RD_FORWARD, "read forwarded from a pending write-back");
     cover_need(OUT_PARK, "op parked on a pending write-back or a full buffer");
@@ -659,7 +723,9 @@
       while (open_count(open_list) >= 6) @(posedge clk);
       line = pool[urange(0, pool.size() - 1)];
       id = urange(0, 3);
-      case (urange(0, 4))
+      case (urange(
+        0, 4
+      ))
         0: t = line_write(port, id, line, 1);
         1: t = make_write(port, id, {line, 6'(BUS_BYTES * urange(1, MEM_BEATS - 1))}, MEM_BEATS - 1, BUS_SIZE, 2, 1, 0);
         2: t = partial_write(port, id, line, 8 * urange(0, 7), 8, 1);
@@ -679,8 +745,8 @@
       // A read of the same line from the next port, right behind
       if (chance(50)) begin
         wait_cycles(urange(0, 2));
-        t = chance(50) ? line_read((port + 1) % NPORTS, 4 + id, line, 1)
-                       : make_read((port + 1) % NPORTS, 4 + id, {line, 6'(8 * urange(0, 7))}, 0, 3, 1, 1, 0);
+        t = chance(50) ? line_read((port + 1) % NPORTS, 4 + id, line, 1) :
+          make_read((port + 1) % NPORTS, 4 + id, {line, 6'(8 * urange(0, 7))}, 0, 3, 1, 1, 0);
         submit(t);
         open_list.push_back(t);
       end
@@ -742,7 +808,8 @@
   } err_rec_t;
 
   // Plants in a fresh group of sets and returns the errors that the next traffic will report
-  task automatic plant_burst(int round, int slice, ref err_rec_t expected[$], ref axi_txn early[$], ref axi_txn late[$]);
+  task automatic plant_burst(int round, int slice, ref err_rec_t expected[$], ref axi_txn early[$],
+                             ref axi_txn late[$]);
     int base;
     la_t line;
     la_t lines[$];
@@ -756,7 +823,13 @@
     wait_quiet();
     foreach (lines[i]) begin
       plant_data_error(lines[i], (2 * i + 1) % 8, (i == 3) ? 2 : 1);
-      rec = '{kind: (i == 3) ? 4 : 3, slice: slice, set: base, way: model_way(lines[i]), line: lines[i]};
+      rec = '{
+        kind: (i == 3) ? 4 : 3,
+        slice: slice,
+        set: base,
+        way: model_way(lines[i]),
+        line: lines[i]
+      };
       expected.push_back(rec);
       late.push_back(line_read(i % NPORTS, 2, lines[i], 0));
     end
@@ -790,7 +863,8 @@
   endtask
 
   // Fills and write-backs fail about when the hit reads find their ECC errors
-  task automatic error_burst(int round, int slices[$], ref err_rec_t expected[$], ref longint counts[6]);
+  task automatic error_burst(int round, int slices[$], ref err_rec_t expected[$],
+                             ref longint counts[6]);
     axi_txn early[$];
     axi_txn late[$];
     expected.delete();
@@ -826,7 +900,9 @@
     for (int kind = 0; kind < 6; kind++) begin
       longint value;
       slc_err_count(kind, value);
-      if (value != counts[kind]) tb_error($sformatf("%s: ERR_COUNT%0d reads %0d, expected %0d", when, kind, value, counts[kind]));
+      if (value != counts[kind])
+        tb_error($sformatf(
+                 "%s: ERR_COUNT%0d reads %0d, expected %0d", when, kind, value, counts[kind]));
     end
   endtask
 
@@ -859,8 +935,17 @@
     leader = '{kind: 3, slice: 0, set: 590, way: model_way(lines[0]), line: lines[0]};
     slc_err_log(log);
     if (!log_matches(log, leader) || log.overflow || log.lost != 0) begin
-      tb_error($sformatf("first error: log valid %0d kind %0d slice %0d set %0d way %0d line %09h overflow %0d lost %0d",
-                         log.valid, log.kind, log.slice, log.set, log.way, log.line, log.overflow, log.lost));
+      tb_error($sformatf(
+               "first error: log valid %0d kind %0d slice %0d set %0d way %0d line %09h overflow %0d lost %0d",
+               log.valid,
+               log.kind,
+               log.slice,
+               log.set,
+               log.way,
+               log.line,
+               log.overflow,
+               log.lost
+               ));
     end
 
     // A burst from several slices and sources finds the log full
@@ -868,7 +953,12 @@
     slc_err_log(log);
     if (!log_matches(log, leader)) tb_error("the burst replaced the first error in the log");
     if (!log.overflow || log.lost != expected.size()) begin
-      tb_error($sformatf("after %0d further errors the log shows overflow %0d lost %0d", expected.size(), log.overflow, log.lost));
+      tb_error($sformatf(
+               "after %0d further errors the log shows overflow %0d lost %0d",
+               expected.size(),
+               log.overflow,
+               log.lost
+               ));
     end
     check_err_counts(counts, "full log");
     slc_irq_status(value);
@@ -883,11 +973,22 @@
     found = 0;
     foreach (expected[i]) if (log_matches(log, expected[i])) found = 1;
     if (!found) begin
-      tb_error($sformatf("log holds kind %0d slice %0d set %0d way %0d line %09h, none of the burst's errors",
-                         log.kind, log.slice, log.set, log.way, log.line));
+      tb_error($sformatf(
+               "log holds kind %0d slice %0d set %0d way %0d line %09h, none of the burst's errors",
+               log.kind,
+               log.slice,
+               log.set,
+               log.way,
+               log.line
+               ));
     end
     if (!log.overflow || log.lost != expected.size() - 1) begin
-      tb_error($sformatf("after a burst of %0d errors the log shows overflow %0d lost %0d", expected.size(), log.overflow, log.lost));
+      tb_error($sformatf(
+               "after a burst of %0d errors the log shows overflow %0d lost %0d",
+               expected.size(),
+               log.overflow,
+               log.lost
+               ));
     end
     check_err_counts(counts, "second burst");
     slc_irq_clear(32'hFF);
@@ -906,7 +1007,8 @@
     axi_txn t;
     t = make_write(pair % NPORTS, 8 + pair / NPORTS, {line, 6'd0}, 0, 3, 1, 0, 0, 1);
     run_txn(t);
-    if (t.bresp != (succeed ? 1 : 0)) tb_error($sformatf("%s: exclusive write of pair %0d answered %0d", what, pair, t.bresp));
+    if (t.bresp != (succeed ? 1 : 0))
+      tb_error($sformatf("%s: exclusive write of pair %0d answered %0d", what, pair, t.bresp));
   endtask
 
   task automatic excl_random_port(int port, int count, la_t lines[$]);
@@ -945,14 +1047,16 @@
 
     // Twelve reservations into eight entries: the four oldest are gone
     for (int pair = 0; pair < 12; pair++) excl_read(pair, lines[pair]);
-    for (int pair = 0; pair < 12; pair++) excl_write(pair, lines[pair], pair >= 12 - NRESV, "twelve reservations");
+    for (int pair = 0; pair < 12; pair++)
+      excl_write(pair, lines[pair], pair >= 12 - NRESV, "twelve reservations");
 
     // A repeated read makes its entry the youngest
     for (int pair = 0; pair < NRESV; pair++) excl_read(pair, lines[pair]);
     excl_read(0, lines[0]);
     excl_read(NRESV, lines[NRESV]);
     excl_write(1, lines[1], 0, "oldest entry after a refresh");
-    for (int pair = 0; pair <= NRESV; pair++) if (pair != 1) excl_write(pair, lines[pair], 1, "refreshed table");
+    for (int pair = 0; pair <= NRESV; pair++)
+      if (pair != 1) excl_write(pair, lines[pair], 1, "refreshed table");
 
     // One entry per port and ID, the second line replaces the first
     excl_read(0, lines[9]);
@@ -1010,8 +1114,8 @@
       set_lines(slice, 40, 24, 3, cpu_pool);
       set_lines(slice, 41, 8, 3, cpu_pool);
     end
-    for (int i = 0; i < 48; i++) io_pool.push_back(cpu_pool[urange(0, cpu_pool.size() - 1)]);
-    for (int i = 0; i < 8; i++) poison_memory(cpu_pool[urange(0, cpu_pool.size() - 1)], urange(0, 7));
+    for (int i = 0; i < 48; i++) io_pool.push_back(cpu_pool[urange(0, cpu_pool.size()-1)]);
+    for (int i = 0; i < 8; i++) poison_memory(cpu_pool[urange(0, cpu_pool.size()-1)], urange(0, 7));
     slc_part_set(1, 16'h000F);
     slc_part_set(2, 16'h00F0);
     slc_part_set(3, 16'hFF00);
@@ -1046,10 +1150,16 @@
     wait_quiet();
     foreach (cpu_pool[i]) begin
       string why;
-      if (!memory_holds_image(cpu_pool[i], why)) tb_error($sformatf("memory does not hold line %09h after the flush: %s", cpu_pool[i], why));
+      if (!memory_holds_image(cpu_pool[i], why))
+        tb_error($sformatf("memory does not hold line %09h after the flush: %s", cpu_pool[i], why));
     end
     check_counters();
-    tb_note($sformatf("peaks in slice 0: %0d MSHRs, %0d write-back entries, %0d parked", mshr_peak[0], wb_peak[0], parked_peak[0]));
+    tb_note($sformatf(
+            "peaks in slice 0: %0d MSHRs, %0d write-back entries, %0d parked",
+            mshr_peak[0],
+            wb_peak[0],
+            parked_peak[0]
+            ));
     cover_need(OUT_RD_MERGE, "read joined an open fetch");
     cover_need(OUT_WR_MERGE, "write merged");
     cover_need(OUT_RD_FORWARD, "forward from a write-back");

@@ -325,8 +325,12 @@ module tb_top;
       $finish;
     end
     if (rst_n && (open_txns > 0 || mem_jobs > 0) && cycle - last_progress > hang_limit) begin
-      tb_error($sformatf("no progress for %0d cycles with %0d transactions and %0d memory jobs open",
-                         hang_limit, open_txns, mem_jobs));
+      tb_error($sformatf(
+               "no progress for %0d cycles with %0d transactions and %0d memory jobs open",
+               hang_limit,
+               open_txns,
+               mem_jobs
+               ));
       $display("RESULT: FAIL %s", test_name);
       $finish;
     end
@@ -413,9 +417,15 @@ module tb_top;
       slc_occupancy(part, occupancy);
       slc_hits(part, hit_count);
       slc_misses(part, miss_count);
-      if (occupancy != occ[part]) tb_error($sformatf("OCCUPANCY%0d reads %0d, model holds %0d valid lines", part, occupancy, occ[part]));
-      if (hit_count != (hits[part] & 64'hFFFFFFFF)) tb_error($sformatf("RD_HITS%0d reads %0d, model counts %0d", part, hit_count, hits[part]));
-      if (miss_count != (misses[part] & 64'hFFFFFFFF)) tb_error($sformatf("RD_MISSES%0d reads %0d, model counts %0d", part, miss_count, misses[part]));
+      if (occupancy != occ[part])
+        tb_error($sformatf(
+                 "OCCUPANCY%0d reads %0d, model holds %0d valid lines", part, occupancy, occ[part]
+                 ));
+      if (hit_count != (hits[part] & 64'hFFFFFFFF))
+        tb_error($sformatf("RD_HITS%0d reads %0d, model counts %0d", part, hit_count, hits[part]));
+      if (miss_count != (misses[part] & 64'hFFFFFFFF))
+        tb_error($sformatf(
+                 "RD_MISSES%0d reads %0d, model counts %0d", part, miss_count, misses[part]));
     end
   endtask
 
@@ -463,13 +473,14 @@ module tb_top;
       end
       wait_cycles(16);
     end while (!status[1]);
-    if (!init_complete()) tb_error("STATUS.INIT_DONE set before every slice traced its initialization");
+    if (!init_complete())
+      tb_error("STATUS.INIT_DONE set before every slice traced its initialization");
   endtask
 
   bit test_go;
   bit test_finished;
 
-`define TB_TEST(NAME) \
+  `define TB_TEST(NAME) \
   initial begin \
     wait (test_go); \
     if (test_name == `"NAME`") begin \
@@ -485,7 +496,7 @@ module tb_top;
   `include "tb_tests_stress.svh"
   `include "tb_tests_closure.svh"
 
-`undef TB_TEST
+  `undef TB_TEST
 
   function automatic bit has_test(string name);
     string word;
@@ -521,7 +532,10 @@ module tb_top;
     wait_idle();
     check_drained();
     print_outcomes();
-    if (errors == 0) $display("RESULT: PASS %s seed %0d, %0d cycles, %0d trace records", name, seed, cycle, trace_records);
+    if (errors == 0)
+      $display(
+        "RESULT: PASS %s seed %0d, %0d cycles, %0d trace records", name, seed, cycle, trace_records
+      );
     else $display("RESULT: FAIL %s seed %0d, %0d errors", name, seed, errors);
     $finish;
   end

@@ -19,9 +19,9 @@ module slc_fifo #(
 
   localparam int unsigned PtrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
 
-  T                  storage_q [DEPTH];
-  logic [PtrW-1:0]   head_q, head_d;
-  logic [PtrW-1:0]   tail_q, tail_d;
+  T storage_q[DEPTH];
+  logic [PtrW-1:0] head_q, head_d;
+  logic [PtrW-1:0] tail_q, tail_d;
   logic [CountW-1:0] count_q, count_d;
   logic              push;
   logic              pop;
@@ -62,7 +62,9 @@ module slc_fifo #(
   end
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(count_in_range_a, count_q <= CountW'(DEPTH))
   `SLC_ASSERT(push_stable_a, push_valid_i && !push_ready_o |=> push_valid_i && $stable(push_data_i))
+  // verilog_format: on
 
 endmodule

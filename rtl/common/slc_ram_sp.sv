@@ -77,7 +77,7 @@ module slc_ram_sp #(
 
   function automatic longint unsigned tiling_cost(int unsigned index);
     return tiles(longint'(DEPTH), longint'(macro_depth(index))) *
-           tiles(longint'(WIDTH), longint'(macro_width(index))) * macro_footprint(index);
+      tiles(longint'(WIDTH), longint'(macro_width(index))) * macro_footprint(index);
   endfunction
 
   function automatic int unsigned best_macro();

@@ -53,8 +53,10 @@ module slc_rr_arb #(
   end
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(onehot_grant_a, $onehot0(gnt_o))
   `SLC_ASSERT(grant_is_request_a, (gnt_o & ~req_i) == '0)
   `SLC_ASSERT(advance_needs_grant_a, advance_i |-> gnt_valid_o)
+  // verilog_format: on
 
 endmodule

@@ -124,9 +124,8 @@ module slc_csr
   endfunction
 
   // Bytes of a register after a write with the given strobes
-  function automatic logic [APB_DATA_W-1:0] merge(logic [APB_DATA_W-1:0] old,
-                                                  logic [APB_DATA_W-1:0] wdata,
-                                                  logic [StrbW-1:0] strb);
+  function automatic logic [APB_DATA_W-1:0] merge(
+    logic [APB_DATA_W-1:0] old, logic [APB_DATA_W-1:0] wdata, logic [StrbW-1:0] strb);
     logic [APB_DATA_W-1:0] word;
     for (int unsigned lane = 0; lane < StrbW; lane++) begin
       word[lane*8+:8] = strb[lane] ? wdata[lane*8+:8] : old[lane*8+:8];
@@ -247,7 +246,7 @@ module slc_csr
   } flush_state_e;
 
   flush_state_e flush_state_d, flush_state_q;
-  flush_cmd_t   flush_d, flush_q;
+  flush_cmd_t flush_d, flush_q;
   logic         slices_busy_q;
   logic         command;
   logic         refuse;
@@ -319,14 +318,16 @@ module slc_csr
     end else begin
       if (flush_done) begin
         flush_done_q <= 1'b1;
-      end else if (written(reg_sel, SEL_FLUSH_STATUS, write_access) &&
-                   clear_bits[FLUSH_STATUS_DONE]) begin
+      end else if (written(
+          reg_sel, SEL_FLUSH_STATUS, write_access
+        ) && clear_bits[FLUSH_STATUS_DONE]) begin
         flush_done_q <= 1'b0;
       end
       if (refuse) begin
         refused_q <= 1'b1;
-      end else if (written(reg_sel, SEL_FLUSH_STATUS, write_access) &&
-                   clear_bits[FLUSH_STATUS_REFUSED]) begin
+      end else if (written(
+          reg_sel, SEL_FLUSH_STATUS, write_access
+        ) && clear_bits[FLUSH_STATUS_REFUSED]) begin
         refused_q <= 1'b0;
       end
     end
@@ -384,7 +385,7 @@ module slc_csr
   assign log_clear = written(reg_sel, SEL_ERR_INFO, write_access) && clear_bits[ERR_INFO_VALID];
 
   slc_csr_errors #(
-    .NUM_SLICES (NumSlices)
+    .NUM_SLICES(NumSlices)
   ) u_errors (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -525,6 +526,7 @@ module slc_csr
   /* verilator lint_on UNUSEDSIGNAL */
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(ApbEnableNeedsSelect, penable_i |-> psel_i)
   `SLC_ASSERT(ApbSetupThenAccess, setup |=> access)
   `SLC_ASSERT(ApbStableInAccess,
@@ -536,10 +538,12 @@ module slc_csr
   `SLC_ASSERT(ScrubShiftInRange, walk_cfg_q.scrub_shift <= 4'(SCRUB_SHIFT_MAX))
   `SLC_ASSERT(RangeInSpace, flush_q.start && flush_q.sel == SEL_RANGE |->
                             flush_q.lines <= {1'b1, LA_W'(0)})
+  // verilog_format: on
 
   if (SizeW != $bits(line_count_t)) begin : g_size_width_check
-    $error("FLUSH_SIZE holds %0d bits of line count, the line count has %0d", SizeW,
-           $bits(line_count_t));
+    $error(
+      "FLUSH_SIZE holds %0d bits of line count, the line count has %0d", SizeW, $bits(line_count_t)
+    );
   end
 
 endmodule

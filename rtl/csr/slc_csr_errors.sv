@@ -153,11 +153,15 @@ module slc_csr_errors
 
   // ASSERTIONS
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_check
+    // verilog_format: off
     `SLC_ASSERT(ErrorKindKnown,
                 events_q[slice].valid |-> events_q[slice].kind inside
                 {ERR_TAG_CE, ERR_TAG_UE, ERR_DATA_CE, ERR_DATA_UE, ERR_WB_RESP, ERR_FILL})
+    // verilog_format: on
   end
+  // verilog_format: off
   `SLC_ASSERT(LogHoldsUntilClear, log_valid_q && !clear_i |=> $stable(log_q))
   `SLC_ASSERT(LostNeverDecreases, !clear_i |=> lost_q >= $past(lost_q))
+  // verilog_format: on
 
 endmodule

@@ -148,7 +148,9 @@ module slc_mem
 `endif
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(no_slice_transfer_before_active_a,
               !active_q |-> fill_req_ready_o == '0 && wb_ready_o == '0)
+  // verilog_format: on
 
 endmodule

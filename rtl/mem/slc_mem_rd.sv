@@ -37,13 +37,13 @@ module slc_mem_rd
   `include "slc_assert.svh"
 
   localparam int unsigned SliceSelW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
-  localparam int unsigned MemBeats  = LINE_BYTES * 8 / DATA_W;  // memory beats per line
-  localparam int unsigned CountW    = $clog2(MemBeats);
-  localparam int unsigned Halves    = BEAT_W / DATA_W;           // memory beats per slice beat
-  localparam int unsigned EntryW    = SliceSelW + MSHR_W;        // {slice, MSHR}
-  localparam int unsigned Entries   = 1 << EntryW;
-  localparam int unsigned IdW       = 1 + EntryW;                // {critical beat, slice, MSHR}
-  localparam int unsigned SizeCode  = $clog2(DATA_W / 8);
+  localparam int unsigned MemBeats = LINE_BYTES * 8 / DATA_W;  // memory beats per line
+  localparam int unsigned CountW = $clog2(MemBeats);
+  localparam int unsigned Halves = BEAT_W / DATA_W;  // memory beats per slice beat
+  localparam int unsigned EntryW = SliceSelW + MSHR_W;  // {slice, MSHR}
+  localparam int unsigned Entries = 1 << EntryW;
+  localparam int unsigned IdW = 1 + EntryW;  // {critical beat, slice, MSHR}
+  localparam int unsigned SizeCode = $clog2(DATA_W / 8);
 
   // SLICE REQUEST QUEUES
   logic      [NUM_SLICES-1:0] head_valid;
@@ -78,7 +78,7 @@ module slc_mem_rd
 
   // AR ARBITRATION
   slc_rr_arb #(
-    .N (NUM_SLICES)
+    .N(NUM_SLICES)
   ) u_arb (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -294,6 +294,7 @@ module slc_mem_rd
   end
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(ar_hold_a,
               arvalid_o && !arready_i |=> arvalid_o && $stable(arid_o) && $stable(araddr_o))
   `SLC_ASSERT(r_always_taken_a, active_i |-> rready_o)
@@ -301,15 +302,20 @@ module slc_mem_rd
   `SLC_ASSERT(r_mshr_range_a, r_valid_q |-> int'(r_mshr) < MSHRS)
   `SLC_ASSERT(r_last_position_a,
               r_valid_q |-> r_last_q == (r_count == CountW'(MemBeats - 1)))
+  // verilog_format: on
 
   if (IdW < M_ID_W) begin : g_id_check
+    // verilog_format: off
     `SLC_ASSERT(r_id_width_a, rvalid_i && active_i |-> rid_i[M_ID_W-1:IdW] == '0)
+    // verilog_format: on
   end
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_check
+    // verilog_format: off
     `SLC_ASSERT(fill_req_hold_a,
                 fill_req_valid_i[slice] && !fill_req_ready_o[slice]
                 |=> fill_req_valid_i[slice] && $stable(fill_req_i[slice]))
+    // verilog_format: on
   end
 
 endmodule

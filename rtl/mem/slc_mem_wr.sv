@@ -40,11 +40,11 @@ module slc_mem_wr
   `include "slc_assert.svh"
 
   localparam int unsigned SliceSelW = (NUM_SLICES > 1) ? $clog2(NUM_SLICES) : 1;
-  localparam int unsigned MemBeats  = LINE_BYTES * 8 / DATA_W;
-  localparam int unsigned Halves    = BEAT_W / DATA_W;
-  localparam int unsigned IdW       = SliceSelW + WB_W;  // {slice, write-back entry}
-  localparam int unsigned SizeCode  = $clog2(DATA_W / 8);
-  localparam int unsigned BeatDepth = 2 * BEATS;         // two lines per slice
+  localparam int unsigned MemBeats = LINE_BYTES * 8 / DATA_W;
+  localparam int unsigned Halves = BEAT_W / DATA_W;
+  localparam int unsigned IdW = SliceSelW + WB_W;  // {slice, write-back entry}
+  localparam int unsigned SizeCode = $clog2(DATA_W / 8);
+  localparam int unsigned BeatDepth = 2 * BEATS;  // two lines per slice
   localparam int unsigned OrderDepth = 4;
 
   typedef struct packed {
@@ -122,7 +122,9 @@ module slc_mem_wr
     );
 
     // Lines waiting for AW still have every beat queued
+    // verilog_format: off
     `SLC_ASSERT(line_beats_queued_a, 32'(line_count) * BEATS <= 32'(data_count))
+    // verilog_format: on
   end
 
   // AW ARBITRATION
@@ -134,7 +136,7 @@ module slc_mem_wr
   logic [$clog2(OrderDepth+1)-1:0] order_count_unused;
 
   slc_rr_arb #(
-    .N (NUM_SLICES)
+    .N(NUM_SLICES)
   ) u_arb (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -298,6 +300,7 @@ module slc_mem_wr
   end
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(aw_hold_a,
               awvalid_o && !awready_i |=> awvalid_o && $stable(awid_o) && $stable(awaddr_o))
   `SLC_ASSERT(w_hold_a,
@@ -305,9 +308,12 @@ module slc_mem_wr
                                         $stable(wlast_o) && $stable(wuser_o))
   `SLC_ASSERT(b_always_taken_a, active_i |-> bready_o)
   `SLC_ASSERT(b_slice_range_a, b_valid_q |-> int'(b_slice) < NUM_SLICES)
+  // verilog_format: on
 
   if (IdW < M_ID_W) begin : g_id_check
+    // verilog_format: off
     `SLC_ASSERT(b_id_width_a, bvalid_i && active_i |-> bid_i[M_ID_W-1:IdW] == '0)
+    // verilog_format: on
   end
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_check
@@ -321,12 +327,14 @@ module slc_mem_wr
       end
     end
 
+    // verilog_format: off
     `SLC_ASSERT(wb_hold_a,
                 wb_valid_i[slice] && !wb_ready_o[slice]
                 |=> wb_valid_i[slice] && $stable(wb_i[slice]))
     `SLC_ASSERT(wb_beat_order_a,
                 wb_valid_i[slice] |-> wb_i[slice].beat == second_q &&
                                       wb_i[slice].last == second_q)
+    // verilog_format: on
   end
 
 endmodule

@@ -79,7 +79,7 @@ module slc_part
 
   if (HAS_DECAY) begin : g_epochs
     slc_part_epochs #(
-      .NUM_SLICES (NUM_SLICES)
+      .NUM_SLICES(NUM_SLICES)
     ) u_epochs (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
@@ -107,7 +107,7 @@ module slc_part
 
   // COUNTERS
   slc_part_counters #(
-    .NUM_SLICES (NUM_SLICES)
+    .NUM_SLICES(NUM_SLICES)
   ) u_counters (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -120,10 +120,12 @@ module slc_part
 
   // ASSERTIONS
   for (genvar part = 0; part < PARTS; part++) begin : g_check
+    // verilog_format: off
     `SLC_ASSERT(ShadowEpochInRange,
                 shadow_q[part].epoch_log2 >= EPOCH_LOG2_W'(EPOCH_LOG2_MIN) &&
                 shadow_q[part].epoch_log2 <= EPOCH_LOG2_W'(EPOCH_LOG2_MAX))
     `SLC_ASSERT(NoDecayWithoutStamps, HAS_DECAY || !active_q[part].decay)
+    // verilog_format: on
   end
 
 endmodule

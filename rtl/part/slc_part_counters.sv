@@ -35,7 +35,7 @@ module slc_part_counters
   logic [PARTS-1:0][SumW-1:0] removes_d, removes_q;
   logic [PARTS-1:0][SumW-1:0] hits_d, hits_q;
   logic [PARTS-1:0][SumW-1:0] misses_d, misses_q;
-  logic                       inexact_d, inexact_q;
+  logic inexact_d, inexact_q;
 
   always_comb begin
     installs_d = '0;
@@ -107,9 +107,11 @@ module slc_part_counters
   // ASSERTIONS
   // A lost tag entry sends no removal, so occupancy can only run high and never wraps below 0.
   for (genvar part = 0; part < PARTS; part++) begin : g_check
+    // verilog_format: off
     `SLC_ASSERT(OccupancyNoUnderflow,
                 (OCC_W + 1)'(occupancy_q[part]) + (OCC_W + 1)'(installs_q[part]) >=
                 (OCC_W + 1)'(removes_q[part]))
+    // verilog_format: on
   end
 
 endmodule

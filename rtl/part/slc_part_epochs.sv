@@ -19,11 +19,12 @@ module slc_part_epochs
 
   localparam int unsigned ArmSteps = 3;
 
-  logic [PARTS-1:0][CountW-1:0]     count_d, count_q;
-  logic [PARTS-1:0][EPOCH_W-1:0]    epoch_d, epoch_q;
-  logic [PARTS-1:0]                 armed_d, armed_q;
-  logic [PARTS-1:0][1:0]            steps_d, steps_q;      // steps since the last restart
-  logic [PARTS-1:0][NUM_SLICES-1:0] started_d, started_q;  // slices that started a pass since the last step
+  logic [PARTS-1:0][CountW-1:0] count_d, count_q;
+  logic [PARTS-1:0][EPOCH_W-1:0] epoch_d, epoch_q;
+  logic [PARTS-1:0] armed_d, armed_q;
+  logic [PARTS-1:0][1:0] steps_d, steps_q;  // steps since the last restart
+  logic [PARTS-1:0][NUM_SLICES-1:0]
+    started_d, started_q;  // slices that started a pass since the last step
   logic [PARTS-1:0]                 stepped_q;             // step in the previous cycle
   logic [PARTS-1:0]                 due;
   logic [PARTS-1:0]                 step;
@@ -101,6 +102,7 @@ module slc_part_epochs
 
   // ASSERTIONS
   for (genvar part = 0; part < PARTS; part++) begin : g_check
+    // verilog_format: off
     `SLC_ASSERT(EpochStepsByOne,
                 $stable(epoch_q[part]) || (epoch_q[part] == $past(epoch_q[part]) + 1'b1))
     `SLC_ASSERT(CountWithinEpoch,
@@ -109,6 +111,7 @@ module slc_part_epochs
     `SLC_ASSERT(ArmedNeedsDecay, armed_q[part] |-> active_i[part].decay)
     `SLC_ASSERT(ArmedAfterThreeSteps, armed_q[part] |-> steps_q[part] == 2'(ArmSteps))
     `SLC_ASSERT(NoStepsBackToBack, stepped_q[part] |-> !step[part])
+    // verilog_format: on
   end
 
 endmodule

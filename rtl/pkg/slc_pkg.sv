@@ -199,7 +199,7 @@ package slc_pkg;
 
   // ADDRESS FIELDS
   typedef logic [LA_W-1:0] line_addr_t;
-  typedef logic [LA_W:0]   line_count_t;  // up to every line of the address space
+  typedef logic [LA_W:0] line_count_t;  // up to every line of the address space
 
   // Slice index: LA[k-1:0] XOR the upper line-address bits folded in k-bit groups.
   function automatic logic [SLICE_W-1:0] slice_hash(line_addr_t line, int unsigned k);
@@ -209,7 +209,7 @@ package slc_pkg;
       if (bit_index < k) begin
         slice[bit_index] ^= line[bit_index];
       end else if (k != 0) begin
-        slice[(bit_index - k) % k] ^= line[bit_index];
+        slice[(bit_index-k)%k] ^= line[bit_index];
       end
     end
     return slice;
@@ -260,7 +260,7 @@ package slc_pkg;
   // base <= line < limit
   function automatic logic in_range(line_addr_t line, line_addr_t base, line_count_t limit);
     return not_below(line_count_t'(line), line_count_t'(base), 1'b1) &&
-           !not_below(line_count_t'(line), limit, 1'b1);
+      !not_below(line_count_t'(line), limit, 1'b1);
   endfunction
 
   // TAG ENTRY

@@ -172,6 +172,7 @@ module slc_port
     endcase
   endfunction
 
+  // verilog_format: off
   `SLC_ASSERT(ar_legal_a, arvalid_i |-> legal_burst(araddr_i[11:0], arlen_i, arsize_i, arburst_i))
   `SLC_ASSERT(aw_legal_a, awvalid_i |-> legal_burst(awaddr_i[11:0], awlen_i, awsize_i, awburst_i))
   `SLC_ASSERT(ar_stable_a,
@@ -191,5 +192,6 @@ module slc_port
               rd_req_valid_o && !rd_req_ready_i |=> rd_req_valid_o && $stable({rd_req_o, rd_req_slice_o}))
   `SLC_ASSERT(wr_stable_a,
               wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable({wr_o, wr_slice_o}))
+  // verilog_format: on
 
 endmodule

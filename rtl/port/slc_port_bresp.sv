@@ -53,16 +53,16 @@ module slc_port_bresp
   endfunction
 
   // BURST TABLE
-  logic [BURSTS-1:0]               valid_q, valid_d;
-  logic [BURSTS-1:0]               done_q, done_d;
-  logic [BURSTS-1:0][OpsW-1:0]     open_q, open_d;   // line ops emitted and not acked
-  axi_resp_e [BURSTS-1:0]          resp_q, resp_d;
-  logic [BURSTS-1:0][S_ID_W-1:0]   id_q;
-  logic [BurstW-1:0]               head_q, head_d;
-  logic [BurstW-1:0]               tail_q, tail_d;
+  logic [BURSTS-1:0] valid_q, valid_d;
+  logic [BURSTS-1:0] done_q, done_d;
+  logic [BURSTS-1:0][OpsW-1:0] open_q, open_d;  // line ops emitted and not acked
+  axi_resp_e [BURSTS-1:0] resp_q, resp_d;
+  logic [BURSTS-1:0][S_ID_W-1:0] id_q;
+  logic [BurstW-1:0] head_q, head_d;
+  logic [BurstW-1:0] tail_q, tail_d;
 
   // WRITE SLOTS
-  logic [WR_SLOTS-1:0]             slot_busy_q, slot_busy_d;
+  logic [WR_SLOTS-1:0] slot_busy_q, slot_busy_d;
   logic [WR_SLOTS-1:0][BurstW-1:0] slot_burst_q;
   logic [$clog2(WR_SLOTS + 1)-1:0] slots_used_q;
   logic [BurstW-1:0]               ack_burst;
@@ -178,6 +178,7 @@ module slc_port_bresp
   end
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(burst_alloc_free_a, burst_alloc_i |-> burst_ready_o)
   `SLC_ASSERT(op_to_open_burst_a,
               op_emit_i |-> (valid_q[op_burst_i] && !done_q[op_burst_i]) ||
@@ -189,5 +190,6 @@ module slc_port_bresp
   `SLC_ASSERT(ack_open_burst_a, wr_ack_valid_i |-> valid_q[ack_burst] && (open_q[ack_burst] != '0))
   `SLC_ASSERT(slot_counter_a, slots_used_q == $countones(slot_busy_q))
   `SLC_ASSERT(b_stable_a, bvalid_o && !bready_i |=> bvalid_o && $stable(bid_o) && $stable(bresp_o))
+  // verilog_format: on
 
 endmodule

@@ -15,9 +15,8 @@ package slc_port_pkg;
   endfunction
 
   // An exclusive access is kept only when it fits one line and follows the AXI rules
-  function automatic logic slc_port_excl_ok(logic lock, logic [11:0] addr,
-                                            logic [AXLEN_W-1:0] len, logic [AXSIZE_W-1:0] size,
-                                            logic [1:0] burst);
+  function automatic logic slc_port_excl_ok(logic lock, logic [11:0] addr, logic [AXLEN_W-1:0] len,
+                                            logic [AXSIZE_W-1:0] size, logic [1:0] burst);
     logic [11:0] total;
     logic        power_of_two;
     logic        aligned;

@@ -49,16 +49,16 @@ module slc_port_rd
   } issue_t;
 
   // BURST CURSOR
-  logic                  cur_valid_q, cur_valid_d;
-  logic [PA_W-1:0]       cur_addr_q, cur_addr_d;
-  logic [AXLEN_W:0]      cur_remaining_q, cur_remaining_d;
-  logic [AXSIZE_W-1:0]   cur_size_q, cur_size_d;
-  axi_burst_e            cur_burst_q, cur_burst_d;
-  logic [11:0]           cur_wrap_q, cur_wrap_d;
-  logic [S_ID_W-1:0]     cur_id_q, cur_id_d;
-  logic [PART_W-1:0]     cur_part_q, cur_part_d;
-  hint_e                 cur_hint_q, cur_hint_d;
-  logic                  cur_excl_q, cur_excl_d;
+  logic cur_valid_q, cur_valid_d;
+  logic [PA_W-1:0] cur_addr_q, cur_addr_d;
+  logic [AXLEN_W:0] cur_remaining_q, cur_remaining_d;
+  logic [AXSIZE_W-1:0] cur_size_q, cur_size_d;
+  axi_burst_e cur_burst_q, cur_burst_d;
+  logic [11:0] cur_wrap_q, cur_wrap_d;
+  logic [S_ID_W-1:0] cur_id_q, cur_id_d;
+  logic [PART_W-1:0] cur_part_q, cur_part_d;
+  hint_e cur_hint_q, cur_hint_d;
+  logic cur_excl_q, cur_excl_d;
 
   logic                  ar_fire;
   logic                  emit;
@@ -122,7 +122,7 @@ module slc_port_rd
   end
 
   slc_port_split #(
-    .SPLIT_WRAP (1'b0)
+    .SPLIT_WRAP(1'b0)
   ) u_split (
     .addr_i           (split_addr),
     .remaining_i      (split_remaining),
@@ -246,8 +246,10 @@ module slc_port_rd
   );
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(issue_no_overflow_a, emit |-> issue_ready && slot_valid)
   `SLC_ASSERT(excl_single_op_a, emit && split_excl |-> op_last)
   `SLC_ASSERT(crit_in_mask_a, emit |-> op_beat_mask[op_crit_beat])
+  // verilog_format: on
 
 endmodule

@@ -49,6 +49,7 @@ module slc_port_reg_slice #(
   assign out_data_o  = out_data_q;
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(in_stable_a, in_valid_i && !in_ready_o |=> in_valid_i && $stable(in_data_i))
   `SLC_ASSERT(out_stable_a, out_valid_o && !out_ready_i |=> out_valid_o && $stable(out_data_o))
   `SLC_ASSERT(skid_behind_out_a, skid_valid_q |-> out_valid_q)
@@ -56,5 +57,6 @@ module slc_port_reg_slice #(
   `SLC_ASSERT(skid_drain_a, skid_valid_q && out_ready_i |=> out_valid_q && !skid_valid_q)
   `SLC_COVER(back_to_back_c, out_valid_o && out_ready_i && in_fire)
   `SLC_COVER(skid_used_c, skid_valid_q && out_ready_i)
+  // verilog_format: on
 
 endmodule

@@ -55,13 +55,13 @@ module slc_port_rob
   } r_beat_t;
 
   // SLOT STATE
-  logic [Slots-1:0]                  busy_q, busy_d;
-  logic [Slots-1:0]                  head_q, head_d;
-  logic [Slots-1:0]                  next_valid_q, next_valid_d;
-  logic [Slots-1:0][RB_SLOT_W-1:0]   next_q, next_d;
-  logic [Slots-1:0][BEATS-1:0]       avail_q, avail_d;
-  logic [Ids-1:0]                    tail_valid_q, tail_valid_d;
-  logic [Ids-1:0][RB_SLOT_W-1:0]     tail_q, tail_d;
+  logic [Slots-1:0] busy_q, busy_d;
+  logic [Slots-1:0] head_q, head_d;
+  logic [Slots-1:0] next_valid_q, next_valid_d;
+  logic [Slots-1:0][RB_SLOT_W-1:0] next_q, next_d;
+  logic [Slots-1:0][BEATS-1:0] avail_q, avail_d;
+  logic [Ids-1:0] tail_valid_q, tail_valid_d;
+  logic [Ids-1:0][RB_SLOT_W-1:0] tail_q, tail_d;
 
   // OP TABLE (written at allocation, read by the drain)
   logic [Slots-1:0][S_ID_W-1:0]      op_id_q;
@@ -74,14 +74,14 @@ module slc_port_rob
 
   // DRAIN
   logic [RB_SLOT_W:0]    used_q;
-  logic                  cur_valid_q, cur_valid_d;
-  logic [RB_SLOT_W-1:0]  cur_slot_q, cur_slot_d;
-  logic [5:0]            cur_offset_q, cur_offset_d;
-  logic [6:0]            cur_remaining_q, cur_remaining_d;
-  logic [AXSIZE_W-1:0]   cur_size_q, cur_size_d;
-  logic [5:0]            cur_walk_q, cur_walk_d;
-  logic [S_ID_W-1:0]     cur_id_q, cur_id_d;
-  logic                  cur_last_q, cur_last_d;
+  logic cur_valid_q, cur_valid_d;
+  logic [RB_SLOT_W-1:0] cur_slot_q, cur_slot_d;
+  logic [5:0] cur_offset_q, cur_offset_d;
+  logic [6:0] cur_remaining_q, cur_remaining_d;
+  logic [AXSIZE_W-1:0] cur_size_q, cur_size_d;
+  logic [5:0] cur_walk_q, cur_walk_d;
+  logic [S_ID_W-1:0] cur_id_q, cur_id_d;
+  logic cur_last_q, cur_last_d;
   logic                  pending_q;
   logic [S_ID_W-1:0]     pending_id_q;
   logic                  pending_last_q;
@@ -146,7 +146,7 @@ module slc_port_rob
   end
 
   slc_rr_arb #(
-    .N (Slots)
+    .N(Slots)
   ) u_start_arb (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -220,10 +220,9 @@ module slc_port_rob
   end
 
   // ORDER LISTS AND SLOT STATE
-  logic                 link_tail;
+  logic link_tail;
 
-  assign link_tail = tail_valid_q[alloc_id_i] &&
-                     !(complete && (tail_q[alloc_id_i] == sel_slot));
+  assign link_tail = tail_valid_q[alloc_id_i] && !(complete && (tail_q[alloc_id_i] == sel_slot));
 
   always_comb begin
     busy_d       = busy_q;
@@ -388,6 +387,7 @@ module slc_port_rob
   assign ruser_o  = out_head.user;
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(rsp_port_a, rd_rsp_valid_i |-> rd_rsp_i.port == PORT_W'(PORT_INDEX))
   `SLC_ASSERT(rsp_beat_in_mask_a, rd_rsp_valid_i |-> op_mask_q[rd_rsp_i.slot][rd_rsp_i.beat])
   `SLC_ASSERT(rsp_last_a,
@@ -402,5 +402,6 @@ module slc_port_rob
   `SLC_ASSERT(slot_limit_a, used_q <= (RB_SLOT_W + 1)'(Slots))
   `SLC_ASSERT(drain_head_a, cur_valid_q |-> busy_q[cur_slot_q] && head_q[cur_slot_q])
   `SLC_ASSERT(one_head_per_id_a, alloc_i && !link_tail |-> !tail_valid_q[alloc_id_i] || complete)
+  // verilog_format: on
 
 endmodule

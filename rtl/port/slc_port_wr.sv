@@ -118,7 +118,7 @@ module slc_port_wr
   assign awready_o = enable_i && aw_in_ready;
 
   slc_port_reg_slice #(
-    .T (cursor_t)
+    .T(cursor_t)
   ) u_aw (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -168,7 +168,7 @@ module slc_port_wr
 
   // Write ops never wrap inside a line, so each op is assembled in address order.
   slc_port_split #(
-    .SPLIT_WRAP (1'b1)
+    .SPLIT_WRAP(1'b1)
   ) u_split (
     .addr_i           (split.addr),
     .remaining_i      (split.remaining),
@@ -488,6 +488,7 @@ module slc_port_wr
   );
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(wlast_matches_a, w_fire |-> wlast_i == (wop_done && wop_head.burst_last))
   `SLC_ASSERT(wstrb_in_lanes_a, w_fire |-> (wstrb_i & ~lanes) == '0)
   `SLC_ASSERT(sop_no_overflow_a, wop_done |-> sop_ready)
@@ -495,5 +496,6 @@ module slc_port_wr
   `SLC_ASSERT(excl_single_op_a, emit && split.excl |-> op_last)
   `SLC_ASSERT(send_beats_consecutive_a,
               send_taken && !send_last_q |=> wr_valid_o && wr_o.last)
+  // verilog_format: on
 
 endmodule

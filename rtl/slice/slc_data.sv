@@ -331,8 +331,10 @@ module slc_data
   assign idle_o = !seq_busy && !a_valid && !s1_valid && !write_valid;
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(read_never_frozen_a, rsp_valid_o |-> !freeze)
   `SLC_ASSERT(wr_stable_a, wr_valid_o && !wr_ready_i |=> wr_valid_o && $stable(wr_o))
   `SLC_ASSERT(merge_stable_a, merge_valid_o && !merge_ready_i |=> merge_valid_o && $stable(merge_o))
+  // verilog_format: on
 
 endmodule

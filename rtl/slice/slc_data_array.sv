@@ -30,7 +30,7 @@ module slc_data_array
   `include "slc_assert.svh"
 
   localparam int unsigned Banks = 1 << BankW;
-  localparam int unsigned PartRowW = 11;         // 2048 rows, one macro deep
+  localparam int unsigned PartRowW = 11;  // 2048 rows, one macro deep
   localparam int unsigned PartW = RowW - PartRowW;
   localparam int unsigned Parts = 1 << PartW;
   localparam int unsigned BankWordW = WORDS_PER_BEAT * DATA_WORD_W;
@@ -147,12 +147,16 @@ module slc_data_array
   end
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(read_one_hot_a, $onehot0(read_q))
   `SLC_ASSERT(one_access_a, read_i && !hold_i && write_i |-> read_bank_i != write_bank_i)
   `SLC_ASSERT(held_bank_not_written_a, hold_i && write_i |-> !(|read_next[write_bank_i]))
+  // verilog_format: on
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_check
+    // verilog_format: off
     `SLC_ASSERT(one_part_per_bank_a, $onehot0(req_q[bank]))
+    // verilog_format: on
   end
 
 endmodule

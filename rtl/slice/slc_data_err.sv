@@ -93,6 +93,8 @@ module slc_data_err
   );
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(fresh_before_fire_a, fire_i && !fresh_i |-> !hit_read_i)
+  // verilog_format: on
 
 endmodule

@@ -68,8 +68,10 @@ module slc_data_info #(
   );
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(entry_left_a, alloc_i |-> !(&busy_q))
   `SLC_ASSERT(free_busy_s1_a, free_s1_i |-> busy_q[free_s1_tag_i])
   `SLC_ASSERT(free_busy_s0_a, free_s0_i |-> busy_q[free_s0_tag_i] || alloc_i)
+  // verilog_format: on
 
 endmodule

@@ -33,8 +33,7 @@ module slc_data_opq #(
     assign shift = pop_i && ((index != 0) || !pop_second_i);
 
     if (index < DEPTH - 1) begin : g_next
-      assign shifted = (push_i && (count_q == CountW'(index + 1))) ? push_data_i :
-                                                                     entry_q[index+1];
+      assign shifted = (push_i && (count_q == CountW'(index + 1))) ? push_data_i : entry_q[index+1];
     end else begin : g_last
       assign shifted = stay;
     end
@@ -58,8 +57,10 @@ module slc_data_opq #(
   assign second_o = entry_q[1];
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(overflow_a, push_i |-> count_q < CountW'(DEPTH))
   `SLC_ASSERT(underflow_a, pop_i |-> count_q != '0)
   `SLC_ASSERT(second_present_a, pop_i && pop_second_i |-> count_q >= CountW'(2))
+  // verilog_format: on
 
 endmodule

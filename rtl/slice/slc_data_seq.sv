@@ -399,6 +399,7 @@ module slc_data_seq
   assign busy_o     = head_valid;
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(inst_data_expected_a,
               inst_rd_data_valid_i |-> head_valid && (head.kind == DOP_INSTALL) &&
                                        (inst_got_q < inst_sent_q))
@@ -406,5 +407,6 @@ module slc_data_seq
   `SLC_ASSERT(read_has_room_a, uop_go && uop_valid && (uop == UOP_READ) |-> port_room)
   `SLC_ASSERT(pass_reads_only_a, use_second |-> (front.kind == DOP_READ) && (second.kind == DOP_READ))
   `SLC_ASSERT(read_mask_set_a, head_valid && (head.kind == DOP_READ) |-> head.beat_mask != '0)
+  // verilog_format: on
 
 endmodule

@@ -134,6 +134,8 @@ module slc_data_write
   assign copied_o       = copied_q;
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(write_stage_free_a, copy |-> !to_write && !inst_write_i)
+  // verilog_format: on
 
 endmodule

@@ -99,8 +99,10 @@ module slc_excl
   end
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(set_or_clear_a, !(set_valid_i && clear_valid_i))
   `SLC_ASSERT(owner_unique_a, $onehot0(owner_match))
   `SLC_ASSERT(one_stop_a, set_valid_i |-> $onehot(stop))
+  // verilog_format: on
 
 endmodule

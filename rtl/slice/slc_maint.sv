@@ -29,7 +29,7 @@ module slc_maint
 
   localparam int unsigned PassLog2 = 12;
   localparam int unsigned ScheduleCycles = 3840;  // the schedule ends 256 cycles early
-  localparam int unsigned PassW = 14;         // passes counted mod 16 x 2^10
+  localparam int unsigned PassW = 14;  // passes counted mod 16 x 2^10
   localparam int unsigned MaxScrubShift = 10;
   localparam int unsigned SetCountW = SET_W + 1;
 
@@ -362,6 +362,7 @@ module slc_maint
 
   // ASSERTIONS
   // A walk step on schedule gives way to a flush step, and a flush step to an urgent walk step.
+  // verilog_format: off
   `SLC_ASSERT(init_stable_a, maint_valid_o && !maint_ready_i && maint_o.op == OP_INIT |=>
                              maint_valid_o && $stable(maint_o))
   `SLC_ASSERT(flush_stable_a, maint_valid_o && !maint_ready_i && maint_o.op == OP_FLUSH |=>
@@ -384,5 +385,6 @@ module slc_maint
                                 maint_o.op == OP_WALK)
   `SLC_COVER(walk_ahead_of_flush_c, flush_offer && walk_step)
   `SLC_COVER(flush_tracked_wait_c, flush_busy_q && !sweep_open && (tracked_q & wb_busy_i) != '0)
+  // verilog_format: on
 
 endmodule

@@ -67,10 +67,10 @@ module slc_mshr
 
   `include "slc_assert.svh"
 
-  localparam int unsigned CountW  = $clog2(TARGETS + 1);
+  localparam int unsigned CountW = $clog2(TARGETS + 1);
   localparam int unsigned TargetW = (TARGETS > 1) ? $clog2(TARGETS) : 1;
-  localparam int unsigned EntryW  = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
-  localparam int unsigned OwedW   = 6;  // merge beats owed, bounded by the write data buffer
+  localparam int unsigned EntryW = (ENTRIES > 1) ? $clog2(ENTRIES) : 1;
+  localparam int unsigned OwedW = 6;  // merge beats owed, bounded by the write data buffer
 
   // Counted cycles from the last fill beat to retirement; see the retirement bound notes.
   localparam int unsigned RetireBound = ENTRIES * (BEATS * TARGETS + 1) + 8;
@@ -363,10 +363,10 @@ module slc_mshr
   logic [$clog2(FillDepth)-1:0]   fill_count;
 
   assign fill_push = '{
-    line:      commit_i.line,
-    crit_beat: commit_write ? 1'b0 : commit_i.crit_beat,
-    mshr:      commit_i.mshr
-  };
+      line: commit_i.line,
+      crit_beat: commit_write ? 1'b0 : commit_i.crit_beat,
+      mshr: commit_i.mshr
+    };
 
   slc_mshr_fill_queue #(
     .DEPTH(FillDepth)
@@ -387,11 +387,7 @@ module slc_mshr
   error_place_t alloc_place;
   error_place_t error_place;
 
-  assign alloc_place = '{
-    line: commit_i.line,
-    set:  commit_i.set,
-    way:  commit_i.way
-  };
+  assign alloc_place = '{line: commit_i.line, set: commit_i.set, way: commit_i.way};
 
   slc_ram_1r1w #(
     .WIDTH($bits(error_place_t)),
@@ -489,7 +485,7 @@ module slc_mshr
   end
 
   slc_mshr_buf #(
-    .ENTRIES      (ENTRIES)
+    .ENTRIES(ENTRIES)
   ) u_buf (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
@@ -578,12 +574,14 @@ module slc_mshr
 `endif
 
 `ifndef SYNTHESIS
+  // verilog_format: off
   `SLC_ASSERT(retire_bound_a, age_over == '0)
   `SLC_ASSERT(alloc_in_range_a, commit_alloc |-> 32'(commit_i.mshr) < ENTRIES)
   `SLC_ASSERT(marked_valid_a, (mshr_marked_o & ~valid) == '0)
   `SLC_ASSERT(fill_count_a, 32'(fill_count) <= $countones(valid))
   `SLC_ASSERT(alloc_set_a, commit_alloc |-> commit_i.set == set_of(commit_i.line, SLICE_BITS))
   `SLC_ASSERT(target_port_a, commit_rd_merge |-> 32'(commit_i.port) < NUM_PORTS)
+  // verilog_format: on
 `endif
 
 `ifdef FORMAL

@@ -191,14 +191,14 @@ module slc_mshr_buf
   end
 
   assign rsp_word = '{
-    port:   access_port,
-    slot:   access_slot,
-    beat:   addr_q[0],
-    last:   last_q,
-    resp:   rsp_resp,
-    data:   old_word.data,
-    poison: held_poison
-  };
+      port: access_port,
+      slot: access_slot,
+      beat: addr_q[0],
+      last: last_q,
+      resp: rsp_resp,
+      data: old_word.data,
+      poison: held_poison
+    };
 
   // RESPONSE OUTPUT
   // A response is read only when the output register is empty or being taken. The word lands
@@ -285,11 +285,13 @@ module slc_mshr_buf
   assign inst_o       = inst_q;
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(one_access_kind_a, valid_i |-> $onehot0({fill_i, merge_i, install_i}))
   `SLC_ASSERT(drop_alone_a, drop |-> !(valid_i && !fill_i && !merge_i && !install_i))
   `SLC_ASSERT(retry_first_a, retry_valid_q && valid_i && !fill_i && !merge_i && !install_i |->
                              retry_i && addr_i == retry_addr_q)
   `SLC_ASSERT(rsp_stable_a, rsp_valid_o && !rsp_ready_i |=> rsp_valid_o && $stable(rsp_o))
   `SLC_ASSERT(reader_sees_data_a, valid_q && !write |-> touched_q || forward_q)
+  // verilog_format: on
 
 endmodule

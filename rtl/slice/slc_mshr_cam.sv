@@ -89,8 +89,7 @@ module slc_mshr_cam
   always_comb begin
     key_shared = 1'b0;
     for (int unsigned first = 0; first < ENTRIES; first++) begin
-      alloc_match[first] = open_i[first] &&
-                           key_q[first] == alloc_line_i[LA_W-1:SLICE_BITS];
+      alloc_match[first] = open_i[first] && key_q[first] == alloc_line_i[LA_W-1:SLICE_BITS];
       for (int unsigned second = first + 1; second < ENTRIES; second++) begin
         key_shared |= open_i[first] && open_i[second] && key_q[first] == key_q[second];
       end
@@ -98,9 +97,11 @@ module slc_mshr_cam
   end
 
 `ifndef SYNTHESIS
+  // verilog_format: off
   `SLC_ASSERT(open_keys_unique_a, !key_shared)
   `SLC_ASSERT(alloc_unique_line_a, alloc_i |-> alloc_match == '0)
   `SLC_ASSERT(one_line_match_a, $onehot0(line_match))
+  // verilog_format: on
 `endif
 
 `ifdef FORMAL

@@ -69,6 +69,8 @@ module slc_mshr_fill_queue
   assign count_o = tail_q - head_q;
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(push_room_a, push_i |-> count_o != '1)
+  // verilog_format: on
 
 endmodule

@@ -57,7 +57,7 @@ module slc_mshr_install
     end
   end
 
-  assign requests = requests_i & ~(at_index & {ENTRIES{valid_q}});
+  assign requests = requests_i & ~(at_index &{ENTRIES{valid_q}});
 
   slc_rr_arb #(
     .N(ENTRIES)
@@ -92,11 +92,11 @@ module slc_mshr_install
   place_t place;
 
   assign alloc_place = '{
-    line: alloc_line_i,
-    set:  alloc_set_i,
-    way:  alloc_way_i,
-    part: alloc_part_i
-  };
+      line: alloc_line_i,
+      set: alloc_set_i,
+      way: alloc_way_i,
+      part: alloc_part_i
+    };
 
   slc_ram_1r1w #(
     .WIDTH($bits(place_t)),
@@ -125,7 +125,9 @@ module slc_mshr_install
   end
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(grant_requested_a, (grant & ~requests) == '0)
   `SLC_ASSERT(stable_a, valid_o && !ready_i |=> valid_q && $stable(index_q))
+  // verilog_format: on
 
 endmodule

@@ -196,6 +196,7 @@ module slc_mshr_mark
   assign marked_o = marked_q | selected;
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(mark_during_scan_a, flush_mark_i |-> !scan_active_q && !read_q)
   `SLC_ASSERT(pending_scanned_a, !scan_active_q && !read_q |-> pending_q == '0)
   `SLC_ASSERT(inflight_room_a, sent_i |-> inflight_count_q < (InflightW + 1)'(InflightDepth))
@@ -204,5 +205,6 @@ module slc_mshr_mark
   `SLC_ASSERT(install_compared_a,
               install_i && pending_q[install_index_i] |-> read_q && read_index_q == install_index_i)
   `SLC_ASSERT(alloc_not_pending_a, alloc_i |-> !pending_q[alloc_index_i] && !marked_q[alloc_index_i])
+  // verilog_format: on
 
 endmodule

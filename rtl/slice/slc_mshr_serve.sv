@@ -93,10 +93,10 @@ module slc_mshr_serve
     first_beats = '0;
     both_beats  = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      served      |= served_q[entry] & {CountW{grant[entry]}};
-      second      |= second_q[entry] && grant[entry];
+      served |= served_q[entry] & {CountW{grant[entry]}};
+      second |= second_q[entry] && grant[entry];
       first_beats |= first_beat_q[entry] & {TARGETS{grant[entry]}};
-      both_beats  |= both_beats_q[entry] & {TARGETS{grant[entry]}};
+      both_beats |= both_beats_q[entry] & {TARGETS{grant[entry]}};
     end
     index = served[TargetW-1:0];
   end
@@ -167,7 +167,9 @@ module slc_mshr_serve
   end
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(go_granted_a, go_o |-> $onehot(grant))
   `SLC_ASSERT(served_in_range_a, go_o |-> served < CountW'(TARGETS))
+  // verilog_format: on
 
 endmodule

@@ -131,13 +131,13 @@ module slc_mshr_state
     access_error_o      = 1'b0;
     access_error_resp_o = RESP_OKAY;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      owed_commit         |= owed_q[entry] & {OWED_W{at_commit[entry]}};
-      owed_merge          |= owed_q[entry] & {OWED_W{at_merge[entry]}};
-      commit_count_o      |= count_q[entry] & {CountW{at_commit[entry]}};
-      filled_at_fill      |= filled_q[entry] & {BEATS{at_fill[entry]}};
-      fill_failed_o       |= error_q[entry] && at_fill[entry];
-      access_touched_o    |= touched_q[entry][access_beat_i] && at_access[entry];
-      access_error_o      |= error_q[entry] && at_access[entry];
+      owed_commit |= owed_q[entry] & {OWED_W{at_commit[entry]}};
+      owed_merge |= owed_q[entry] & {OWED_W{at_merge[entry]}};
+      commit_count_o |= count_q[entry] & {CountW{at_commit[entry]}};
+      filled_at_fill |= filled_q[entry] & {BEATS{at_fill[entry]}};
+      fill_failed_o |= error_q[entry] && at_fill[entry];
+      access_touched_o |= touched_q[entry][access_beat_i] && at_access[entry];
+      access_error_o |= error_q[entry] && at_access[entry];
       access_error_resp_o = axi_resp_e'(access_error_resp_o |
                                         (error_resp_q[entry] & {2{at_access[entry]}}));
     end
@@ -363,6 +363,7 @@ module slc_mshr_state
        !(|(at_inst_read & inst_read_beat)));
 
 `ifndef SYNTHESIS
+  // verilog_format: off
   `SLC_ASSERT(commit_rule_a, commit_rule)
   `SLC_ASSERT(fill_expected_a, fill_rule)
   `SLC_ASSERT(merge_owed_a, merge_rule)
@@ -372,6 +373,7 @@ module slc_mshr_state
   `SLC_ASSERT(free_index_a,
               free_valid_o |-> !(|(valid_q & at_free)) &&
                                !(alloc_i && commit_index_i == free_index_o))
+  // verilog_format: on
 `endif
 
 `ifdef FORMAL

@@ -348,6 +348,7 @@ module slc_replay
     end
   end
 
+  // verilog_format: off
   `SLC_ASSERT(no_overflow_a, park_valid_i && park_new_i |-> !(&valid_q))
   `SLC_ASSERT(count_matches_a, count_q == (EntryW + 1)'($countones(valid_q)))
   `SLC_ASSERT(replay_park_owns_entry_a,
@@ -368,5 +369,6 @@ module slc_replay
   `SLC_ASSERT(miss_release_order_a,
               release_valid_i && miss[release_entry_i] |-> (valid_q & miss & release_older) == '0)
   `SLC_ASSERT(one_miss_replaying_a, $onehot0(busy_q & miss))
+  // verilog_format: on
 
 endmodule

@@ -67,7 +67,7 @@ module slc_slice
   logic [PORT_W-1:0] release_port;
 
   slc_slice_req #(
-    .NUM_PORTS (NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS)
   ) u_req (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -263,7 +263,7 @@ module slc_slice
   rd_rsp_t         wb_rsp;
 
   slc_wb #(
-    .SLICE_BITS (SLICE_BITS)
+    .SLICE_BITS(SLICE_BITS)
   ) u_wb (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -347,7 +347,7 @@ module slc_slice
 
   // RESPONSES AND ACKS
   slc_slice_rsp #(
-    .NUM_PORTS (NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS)
   ) u_rsp (
     .clk_i               (clk_i),
     .rst_ni              (rst_ni),
@@ -369,7 +369,7 @@ module slc_slice
   );
 
   slc_slice_ack #(
-    .NUM_PORTS (NUM_PORTS)
+    .NUM_PORTS(NUM_PORTS)
   ) u_ack (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -382,7 +382,7 @@ module slc_slice
 
   // ERROR EVENTS
   slc_slice_err #(
-    .SOURCES (ErrSources)
+    .SOURCES(ErrSources)
   ) u_err (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
@@ -392,7 +392,9 @@ module slc_slice
   );
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(one_response_beat_a, $onehot0({data_rsp_valid, mshr_rsp_valid && mshr_rsp_ready,
                                              wb_rsp_valid && wb_rsp_ready}))
+  // verilog_format: on
 
 endmodule

@@ -125,11 +125,15 @@ module slc_slice_ack
   assign wr_ack_o       = head_q;
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(ack_port_known_a, ack_valid_i |-> 32'(ack_i.port) < NUM_PORTS)
   `SLC_ASSERT(fetch_port_a, fetch_q != '0 |-> fetch_q[fetch_port_q])
+  // verilog_format: on
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_assert
+    // verilog_format: off
     `SLC_ASSERT(no_overflow_a, store[port] |-> stored_q[port] < CountW'(DEPTH))
     `SLC_ASSERT(fetch_fills_empty_a, fetch_q[port] |-> !head_valid_q[port])
+    // verilog_format: on
   end
 
 endmodule

@@ -84,12 +84,14 @@ module slc_slice_err
       end
     end
 
+    // verilog_format: off
     `SLC_ASSERT(count_in_range_a, count_q <= CountW'(DEPTH))
+    // verilog_format: on
   end
 
   // OUTPUT
   slc_rr_arb #(
-    .N (SOURCES)
+    .N(SOURCES)
   ) u_arb (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -117,8 +119,9 @@ module slc_slice_err
   logic [LossW-1:0] losses_q;
   logic [LossW:0]   losses_sum;
 
-  assign losses_sum = (LossW + 1)'(losses_q) + (LossW + 1)'($countones(lost)) -
-                      (LossW + 1)'(losses_q != '0);
+  assign losses_sum = (LossW + 1)'(losses_q) + (LossW + 1)'($countones(
+    lost
+  )) - (LossW + 1)'(losses_q != '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -138,6 +141,8 @@ module slc_slice_err
   assign lost_o = losses_q != '0;
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_COVER(event_lost_c, |lost)
+  // verilog_format: on
 
 endmodule

@@ -202,7 +202,9 @@ module slc_slice_req
       // verilator lint_on PINCONNECTEMPTY
     );
 
+    // verilog_format: off
     `SLC_ASSERT(wq_room_a, wq_push[port] |-> wq_push_ready[port])
+    // verilog_format: on
   end
 
   // ARBITER
@@ -234,7 +236,7 @@ module slc_slice_req
   assign bypass = rd_req_valid_i && load && !arb_valid;
 
   slc_rr_arb #(
-    .N (Requesters)
+    .N(Requesters)
   ) u_arb (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -332,13 +334,17 @@ module slc_slice_req
 
   // ASSERTIONS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_assert
+    // verilog_format: off
     `SLC_ASSERT(rd_credit_overflow_a,
                 rd_push[port] |-> rd_count_q[port] < RdCountW'(RD_CREDITS))
+    // verilog_format: on
   end
+  // verilog_format: off
   `SLC_ASSERT(wdb_line_free_a, wr_valid_i && !open_q |-> free_q != '0)
   `SLC_ASSERT(wr_port_steady_a, wr_valid_i && open_q |-> wr_i.beat != 1'b0)
   `SLC_ASSERT(release_of_used_a,
               release_valid_i |-> !free_q[WdbIdxW'(release_slot_i)])
   `SLC_ASSERT(req_stable_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(out))
+  // verilog_format: on
 
 endmodule

@@ -256,12 +256,15 @@ module slc_slice_rsp
   end
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT_INIT(depth_power_of_two_a, DEPTH == (1 << PtrW))
   `SLC_ASSERT(one_push_a, !(data_valid_i && other_go))
   `SLC_ASSERT(push_port_known_a, push_valid |-> 32'(push_port) < NUM_PORTS)
   `SLC_ASSERT(load_into_open_head_a, fetch_q && !load[fetch_port_q] |->
                                      head_valid_q[fetch_port_q] && !pop[fetch_port_q])
+  // verilog_format: on
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_assert
+    // verilog_format: off
     `SLC_ASSERT(reserve_has_room_a, data_reserve_i && (data_reserve_port_i == PORT_W'(port)) |->
                                     room_q[port])
     `SLC_ASSERT(data_has_slot_a, data_valid_i && (data_rsp_i.port == PORT_W'(port)) |->
@@ -270,6 +273,7 @@ module slc_slice_rsp
                                    32'(stored_q[port]) <= Capacity)
     `SLC_ASSERT(no_overflow_a, store[port] |-> stored_q[port] < CountW'(DEPTH))
     `SLC_ASSERT(head_order_a, direct[port] |-> !load[port])
+    // verilog_format: on
   end
 
 endmodule

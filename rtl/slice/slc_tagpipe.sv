@@ -568,7 +568,7 @@ module slc_tagpipe
 
   // REPLAY QUEUE
   slc_replay #(
-    .SLICE_BITS (SLICE_BITS)
+    .SLICE_BITS(SLICE_BITS)
   ) u_replay (
     .clk_i           (clk_i),
     .rst_ni          (rst_ni),
@@ -694,6 +694,7 @@ module slc_tagpipe
     end
   end
 
+  // verilog_format: off
   `SLC_ASSERT(victim_not_fill_pending_a,
               commit_fire && decision.ev_install |->
               (t4_victim_ways & t4_hazard_q.fill_pending) == '0)
@@ -725,5 +726,6 @@ module slc_tagpipe
               maint_ready_o && (maint_i.op == OP_WALK) && !maint_i.urgent |-> !new_go)
   `SLC_ASSERT(flush_removes_one_a,
               commit_fire && (t4_op_q.op == OP_FLUSH) |-> $onehot0(t4_valid_ways & ~new_valid_ways))
+  // verilog_format: on
 
 endmodule

@@ -73,9 +73,11 @@ module slc_tagpipe_fields
   );
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(read_slot_free_a, take_read_i |-> free_q != '0)
   `SLC_ASSERT(release_read_slot_a,
               release_i |-> release_slot_i[SLOT_W-1] && !free_q[ReadW'(release_slot_i)])
   `SLC_ASSERT(take_with_store_a, take_read_i |-> store_i && store_slot_i == read_slot_o)
+  // verilog_format: on
 
 endmodule

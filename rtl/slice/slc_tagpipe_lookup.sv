@@ -125,7 +125,7 @@ module slc_tagpipe_lookup
       owner_flag  = 1'b0;
       owner_epoch = '0;
       for (int unsigned part = 0; part < PARTS; part++) begin
-        owner_flag  |= part_flag[part] && owner[part];
+        owner_flag |= part_flag[part] && owner[part];
         owner_epoch |= part_epoch[part] & {EPOCH_W{owner[part]}};
       end
       stamp           = entries_i[way].key[STAMP_W-1:0];
@@ -238,7 +238,7 @@ module slc_tagpipe_lookup
     for (int entry = REPLAYS - 1; entry >= 0; entry--) begin
       if (youngest_parked[entry]) lookup.line_entry = REPLAY_W'(entry);
     end
-    lookup.plru         = plru_i;
+    lookup.plru = plru_i;
     for (int unsigned part = 0; part < PARTS; part++) begin
       lookup.decay[part] = HAS_STAMP && tables_i.entry[part].decay;
     end
@@ -258,10 +258,12 @@ module slc_tagpipe_lookup
   assign t4_o = t4_q;
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(one_way_per_line_a, valid_i && op_reads_tags(op_i.op) |-> $onehot0(hit_ways))
   `SLC_ASSERT(one_victim_a, valid_i |-> $onehot(victim_select))
   `SLC_ASSERT(flush_bounds_current_a, valid_i && (op_i.op == OP_FLUSH) |->
               (base_q == flush_sel_i.base) &&
               (range_end_q == range_end(flush_sel_i.base, flush_sel_i.lines)))
+  // verilog_format: on
 
 endmodule

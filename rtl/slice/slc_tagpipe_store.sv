@@ -116,7 +116,7 @@ module slc_tagpipe_store
   always_comb begin
     t2_words = '0;
     for (int unsigned row = 0; row < Rows; row++) begin
-      t2_words |= row_rdata[row] & {$bits(tag_word_set_t){row_read_q[row]}};
+      t2_words |= row_rdata[row] & {$bits(tag_word_set_t) {row_read_q[row]}};
     end
   end
 
@@ -154,8 +154,8 @@ module slc_tagpipe_store
     fix_syndrome = '0;
     for (int unsigned way = 0; way < WAYS; way++) begin
       if (fix_select[way]) begin
-        fix_way      |= WAY_W'(way);
-        fix_word     |= t3_words_q[way];
+        fix_way |= WAY_W'(way);
+        fix_word |= t3_words_q[way];
         fix_syndrome |= t3_syndrome[way];
       end
     end
@@ -206,11 +206,13 @@ module slc_tagpipe_store
   assign t4_err_o   = t4_err_q;
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(no_read_during_set_write_a, tag_we_q |-> !plru_re_q)
   `SLC_ASSERT(plru_write_not_read_a, plru_we_i && plru_re_q |-> plru_raddr_q != plru_waddr_i)
   `SLC_ASSERT(set_write_address_a, tag_we_q |-> tag_req_q)
   `SLC_ASSERT(no_move_while_fixing_a, t3_fix_o |-> !t3_move_i)
   `SLC_ASSERT(one_row_read_a, $onehot0(row_read_q))
   `SLC_ASSERT(no_fix_on_move_a, t3_fix_o |-> !t2_move_i)
+  // verilog_format: on
 
 endmodule

@@ -167,13 +167,13 @@ module slc_wb
   logic     forward_push_ready;
 
   assign forward_in = '{
-    wb:        commit_i.wb,
-    beat_mask: commit_i.beat_mask,
-    crit_beat: commit_i.crit_beat,
-    port:      commit_i.port,
-    slot:      commit_i.rb_slot,
-    excl:      commit_i.excl
-  };
+      wb: commit_i.wb,
+      beat_mask: commit_i.beat_mask,
+      crit_beat: commit_i.crit_beat,
+      port: commit_i.port,
+      slot: commit_i.rb_slot,
+      excl: commit_i.excl
+    };
 
   slc_wb_queue #(
     .T    (forward_t),
@@ -548,6 +548,7 @@ module slc_wb
     return 1'b0;
   endfunction
 
+  // verilog_format: off
   `SLC_ASSERT(lines_unique_a, !line_shared())
   `SLC_ASSERT(victim_or_around_a, !(commit_victim && commit_around))
   `SLC_ASSERT(alloc_free_a, commit_alloc |-> !valid_q[commit_i.wb])
@@ -567,6 +568,7 @@ module slc_wb
   `SLC_ASSERT(drop_alone_a, drop |-> !send_go)
   `SLC_ASSERT(shown_held_a, shown_q |-> held_q)
   `SLC_ASSERT(busy_valid_a, (busy_q & ~valid_q) == '0)
+  // verilog_format: on
 
   // Beat 1 of an entry lands right after its beat 0
   logic             landed_first_q;
@@ -582,9 +584,11 @@ module slc_wb
     end
   end
 
+  // verilog_format: off
   `SLC_ASSERT(send_order_a, land |-> land_beat_q == landed_first_q &&
                                      (!land_beat_q || land_entry_q == landed_entry_q))
   `SLC_ASSERT(wb_stable_a, wb_valid_o && !wb_ready_i |=> wb_valid_o && $stable(wb_o))
+  // verilog_format: on
 `endif
 
 endmodule

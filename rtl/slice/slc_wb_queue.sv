@@ -93,7 +93,9 @@ module slc_wb_queue #(
   end
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(count_in_range_a, count_q <= CountW'(DEPTH))
   `SLC_ASSERT(push_stable_a, push_valid_i && !push_ready_o |=> push_valid_i && $stable(push_data_i))
+  // verilog_format: on
 
 endmodule

@@ -298,7 +298,7 @@ module slc_top
   );
 
   slc_csr #(
-    .VARIANT (VARIANT)
+    .VARIANT(VARIANT)
   ) u_csr (
     .clk_i          (clk_i),
     .rst_ni         (rst_n),
@@ -442,7 +442,9 @@ module slc_top
   end
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(no_request_before_init_a,
               !init_done_q |-> (s_awready_o == '0) && (s_arready_o == '0) && (s_wready_o == '0))
+  // verilog_format: on
 
 endmodule

@@ -99,7 +99,7 @@ module slc_top_slc2
 );
 
   slc_top #(
-    .VARIANT (VARIANT_SLC2)
+    .VARIANT(VARIANT_SLC2)
   ) u_top (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

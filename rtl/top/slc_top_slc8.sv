@@ -99,7 +99,7 @@ module slc_top_slc8
 );
 
   slc_top #(
-    .VARIANT (VARIANT_SLC8)
+    .VARIANT(VARIANT_SLC8)
   ) u_top (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),

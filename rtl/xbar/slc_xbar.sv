@@ -98,7 +98,7 @@ module slc_xbar
     end
 
     slc_rr_arb #(
-      .N (NUM_PORTS)
+      .N(NUM_PORTS)
     ) u_arb (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -131,8 +131,8 @@ module slc_xbar
     logic [NUM_PORTS-1:0] request;
     logic [PortIdxW-1:0]  grant_index;
     logic                 granted;
-    logic                 lock_q, lock_d;
-    logic [PortIdxW-1:0]  lock_port_q, lock_port_d;
+    logic lock_q, lock_d;
+    logic [PortIdxW-1:0] lock_port_q, lock_port_d;
     logic [PortIdxW-1:0]  source;
     logic                 accepted;
 
@@ -145,7 +145,7 @@ module slc_xbar
     end
 
     slc_rr_arb #(
-      .N (NUM_PORTS)
+      .N(NUM_PORTS)
     ) u_arb (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -190,7 +190,9 @@ module slc_xbar
       .data_o  (slice_wr_o[slice])
     );
 
+    // verilog_format: off
     `SLC_ASSERT(one_writer_a, $onehot0(wr_accept[slice]))
+    // verilog_format: on
   end
 
   // PORT READY
@@ -220,8 +222,10 @@ module slc_xbar
       assign ack[slice]                     = slice_ack_i[slice][port];
       assign slice_ack_ready_o[slice][port] = ack_ready[slice];
 
+      // verilog_format: off
       `SLC_ASSERT(rsp_port_a, rsp_valid[slice] |-> rsp[slice].port == PORT_W'(port))
       `SLC_ASSERT(ack_port_a, ack_valid[slice] |-> ack[slice].port == PORT_W'(port))
+      // verilog_format: on
     end
 
     slc_xbar_merge #(
@@ -279,6 +283,7 @@ module slc_xbar
       end
     end
 
+    // verilog_format: off
     `SLC_ASSERT(rd_hold_a,
                 port_rd_valid_i[port] && !port_rd_ready_o[port]
                 |=> port_rd_valid_i[port] && $stable(port_rd_i[port]) &&
@@ -298,6 +303,7 @@ module slc_xbar
                 op_open_q |-> port_wr_valid_i[port] && port_wr_ready_o[port] &&
                               port_wr_slice_i[port] == op_slice_q &&
                               port_wr_i[port].hdr.line == op_line_q)
+    // verilog_format: on
   end
 
 endmodule

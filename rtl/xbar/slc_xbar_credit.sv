@@ -15,7 +15,7 @@ module slc_xbar_credit #(
 
   logic [RETURN_STAGES-1:0] give_q;
   logic                     give;
-  logic [CountW-1:0]        count_q, count_d;
+  logic [CountW-1:0] count_q, count_d;
 
   assign give = give_q[RETURN_STAGES-1];
 
@@ -38,8 +38,10 @@ module slc_xbar_credit #(
   assign available_o = (count_q != '0);
 
   // ASSERTIONS
+  // verilog_format: off
   `SLC_ASSERT(credit_not_negative_a, take_i |-> count_q != '0)
   `SLC_ASSERT(credit_not_above_init_a, give |-> count_q < CountW'(INIT))
   `SLC_ASSERT(credit_in_range_a, count_q <= CountW'(INIT))
+  // verilog_format: on
 
 endmodule

@@ -26,7 +26,7 @@ module slc_xbar_merge #(
   assign request = enable_i ? valid_i : '0;
 
   slc_rr_arb #(
-    .N (N)
+    .N(N)
   ) u_arb (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -53,8 +53,10 @@ module slc_xbar_merge #(
 
   // ASSERTIONS
   for (genvar source = 0; source < N; source++) begin : g_check
+    // verilog_format: off
     `SLC_ASSERT(source_hold_a,
                 valid_i[source] && !ready_o[source] |=> valid_i[source] && $stable(data_i[source]))
+    // verilog_format: on
   end
 
 endmodule

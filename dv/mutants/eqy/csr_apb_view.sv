@@ -39,7 +39,7 @@ module csr_apb_view
   logic                  view_setup_q;
 
   slc_csr #(
-    .VARIANT (VARIANT_SLC8)
+    .VARIANT(VARIANT_SLC8)
   ) u_csr (
     .prdata_o (prdata),
     .*

@@ -118,7 +118,7 @@ module tb_csr;
   );
 
   slc_csr #(
-    .VARIANT (Variant)
+    .VARIANT(Variant)
   ) u_csr (
     .clk_i          (clk),
     .rst_ni         (rst_n),
@@ -210,8 +210,7 @@ module tb_csr;
   int unsigned last_setup;
 
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                            input logic [3:0] strb, output logic [31:0] rdata,
-                            output logic error);
+                            input logic [3:0] strb, output logic [31:0] rdata, output logic error);
     @(negedge clk);
     last_setup = cycle;
     psel    = 1'b1;
@@ -239,23 +238,23 @@ module tb_csr;
     logic [31:0] rdata;
     logic        error;
     apb_access(1'b1, addr, wdata, strb, rdata, error);
-    check(error === expect_error, $sformatf("write 0x%03h: PSLVERR %b, expected %b", addr, error,
-                                            expect_error));
+    check(error === expect_error, $sformatf(
+          "write 0x%03h: PSLVERR %b, expected %b", addr, error, expect_error));
   endtask
 
   task automatic apb_read(input logic [11:0] addr, output logic [31:0] rdata,
                           input bit expect_error = 1'b0);
     logic error;
     apb_access(1'b0, addr, 32'h0, 4'h0, rdata, error);
-    check(error === expect_error, $sformatf("read 0x%03h: PSLVERR %b, expected %b", addr, error,
-                                            expect_error));
+    check(error === expect_error, $sformatf(
+          "read 0x%03h: PSLVERR %b, expected %b", addr, error, expect_error));
   endtask
 
   task automatic expect_read(input logic [11:0] addr, input logic [31:0] expected);
     logic [31:0] rdata;
     apb_read(addr, rdata);
-    check(rdata === expected, $sformatf("read 0x%03h = 0x%08h, expected 0x%08h", addr, rdata,
-                                        expected));
+    check(rdata === expected, $sformatf(
+          "read 0x%03h = 0x%08h, expected 0x%08h", addr, rdata, expected));
   endtask
 
   // Model side of a PART_CFG write
@@ -403,9 +402,8 @@ module tb_csr;
     slot = (last_access - CounterLag) % History;
     expected = (kind == 0) ? occ_history[slot][part] :
                (kind == 1) ? hit_history[slot][part] : miss_history[slot][part];
-    check(rdata === 32'(expected),
-          $sformatf("counter %0d of partition %0d = %0d, expected %0d", kind, part, rdata,
-                    32'(expected)));
+    check(rdata === 32'(expected), $sformatf(
+          "counter %0d of partition %0d = %0d, expected %0d", kind, part, rdata, 32'(expected)));
   endtask
 
   // The sticky inexact bit is read two cycles after its event at the earliest
@@ -438,9 +436,13 @@ module tb_csr;
       check(tables.version == tables_before.version + 8'd1, "version did not advance by one");
     end
     if (rst_n) begin
-      check(tables.epoch === model_epoch && tables.armed === model_armed,
-            $sformatf("epochs %h armed %h, expected epochs %h armed %h", tables.epoch,
-                      tables.armed, model_epoch, model_armed));
+      check(tables.epoch === model_epoch && tables.armed === model_armed, $sformatf(
+            "epochs %h armed %h, expected epochs %h armed %h",
+            tables.epoch,
+            tables.armed,
+            model_epoch,
+            model_armed
+            ));
       check(!quiet_irq || irq === 1'b0, "interrupt raised");
     end
   end
@@ -475,9 +477,14 @@ module tb_csr;
 
   task automatic check_active_tables();
     for (int part = 0; part < PARTS; part++) begin
-      check(entry_word(tables.entry[part]) === active_model[part],
-            $sformatf("active entry %0d = 0x%08h, expected 0x%08h", part,
-                      entry_word(tables.entry[part]), active_model[part]));
+      check(entry_word(tables.entry[part]) === active_model[part], $sformatf(
+            "active entry %0d = 0x%08h, expected 0x%08h",
+            part,
+            entry_word(
+              tables.entry[part]
+            ),
+            active_model[part]
+            ));
     end
     check(tables.version === version_model, "version differs from the commit count");
   endtask
@@ -612,8 +619,8 @@ module tb_csr;
       expect_read(AddrVersion, 32'(version_model));
       if ($urandom_range(3) == 0) expect_read(AddrStatus, status_model());
     end
-    check(table_changes == taken, $sformatf("%0d table changes for %0d commits", table_changes,
-                                            taken));
+    check(table_changes == taken, $sformatf(
+          "%0d table changes for %0d commits", table_changes, taken));
     check(taken > 256, "version never wrapped");
     check_shadow_reads();
   endtask
@@ -687,8 +694,9 @@ module tb_csr;
       repeat (3) @(negedge clk);
       reset_models();
       reset_counter_model();
-      check(tables.version === '0 && occupancy === '0 && rd_hits === '0 &&
-            rd_misses === '0 && !inexact, "state not reset");
+      check(
+        tables.version === '0 && occupancy === '0 && rd_hits === '0 && rd_misses === '0 && !inexact,
+        "state not reset");
       @(posedge clk);
       #1;
       rst_n = 1'b1;

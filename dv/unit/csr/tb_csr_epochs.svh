@@ -51,8 +51,7 @@
 
         // Pass starts
         for (int slice = 0; slice < NumSlices; slice++) begin
-          if (pass_start[slice] && decay_now &&
-              now <= model_last_step[part] + 1) begin
+          if (pass_start[slice] && decay_now && now <= model_last_step[part] + 1) begin
             starts_ignored++;
           end
         end
@@ -176,15 +175,20 @@
     armed_rises[3].delete();
     repeat (4 * 4096 + 20) @(negedge clk);
     if (HasDecay) begin
-      check(epoch_changes[3].size() == 4, $sformatf("%0d steps in four epochs",
-                                                     epoch_changes[3].size()));
+      check(epoch_changes[3].size() == 4, $sformatf(
+            "%0d steps in four epochs", epoch_changes[3].size()));
       foreach (epoch_changes[3][index]) begin
-        check(epoch_changes[3][index] == commit_cycle + 1 + 4096 * (index + 1),
-              $sformatf("step %0d seen in cycle %0d, commit in cycle %0d", index,
-                        epoch_changes[3][index], commit_cycle));
+        check(epoch_changes[3][index] == commit_cycle + 1 + 4096 * (index + 1), $sformatf(
+              "step %0d seen in cycle %0d, commit in cycle %0d",
+              index,
+              epoch_changes[3][index],
+              commit_cycle
+              ));
       end
-      check(armed_rises[3].size() == 1 && epoch_changes[3].size() >= 3 &&
-            armed_rises[3][0] == epoch_changes[3][2], "armed not set by the third step");
+      check(
+        armed_rises[3].size() == 1 && epoch_changes[3].size() >= 3 &&
+            armed_rises[3][0] == epoch_changes[3][2],
+        "armed not set by the third step");
     end else begin
       check(epoch_changes[3].size() == 0 && tables.armed === '0, "slc2 epochs moved");
     end
@@ -196,8 +200,8 @@
     commit_and_check(32'h1, 4'h1);
     repeat (4096) @(negedge clk);
     if (HasDecay) begin
-      check(epoch_changes[3].size() == 1 &&
-            epoch_changes[3][0] == commit_cycle + 1 + 4096 * 5, "unchanged commit moved the step");
+      check(epoch_changes[3].size() == 1 && epoch_changes[3][0] == commit_cycle + 1 + 4096 * 5,
+            "unchanged commit moved the step");
       check(tables.armed[3], "unchanged commit cleared armed");
     end
 
@@ -211,7 +215,9 @@
 
     // Random settings, commits and pass patterns
     for (int round = 0; round < 24; round++) begin
-      unique case ($urandom_range(3))
+      unique case ($urandom_range(
+        3
+      ))
         0: set_passes(PASSES_REGULAR, 3000 + $urandom_range(2000), 1500);
         1: set_passes(PASSES_AT_STEPS, 9000, 4000);
         2: set_passes(PASSES_REGULAR, 100, 4000);
@@ -224,7 +230,9 @@
       for (int change = 0; change < 1 + $urandom_range(3); change++) begin
         int part;
         part = $urandom_range(5);
-        unique case ($urandom_range(4))
+        unique case ($urandom_range(
+          4
+        ))
           0: epoch_commit(part, 1'b0, 12);
           1: epoch_commit(part, 1'b1, 13);
           2: begin

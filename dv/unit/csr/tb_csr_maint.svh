@@ -113,7 +113,8 @@
     expect_read(AddrErrAddrHi, 32'h0);
     expect_read(AddrErrSyndrome, 32'h0);
     expect_read(AddrErrLost, 32'h0);
-    for (int counter = 0; counter < 6; counter++) expect_read(AddrErrCount + 12'(4 * counter), 32'h0);
+    for (int counter = 0; counter < 6; counter++)
+      expect_read(AddrErrCount + 12'(4 * counter), 32'h0);
     check(flush_cmd === '0 && walk_cfg === '0 && irq === 1'b0, "outputs not at reset values");
   endtask
 
@@ -154,8 +155,8 @@
         check(start_expected, "flush started without an accepted command");
         start_cycle = cycle;
         last_cmd = flush_cmd;
-        check(flush_cmd === expected_cmd, $sformatf("flush command %h, expected %h", flush_cmd,
-                                                    expected_cmd));
+        check(flush_cmd === expected_cmd, $sformatf(
+              "flush command %h, expected %h", flush_cmd, expected_cmd));
         start_expected = 1'b0;
         flush_pending = 1'b1;
       end
@@ -226,12 +227,11 @@
     end else begin
       expected[0] = 1'b1;
     end
-    check(rdata === expected, $sformatf("FLUSH_STATUS = 0x%08h in cycle %0d, expected 0x%08h",
-                                        rdata, last_setup, expected));
+    check(rdata === expected, $sformatf(
+          "FLUSH_STATUS = 0x%08h in cycle %0d, expected 0x%08h", rdata, last_setup, expected));
   endtask
 
-  task automatic flush_command(input logic [1:0] op, input logic [1:0] sel,
-                               input logic [3:0] strb);
+  task automatic flush_command(input logic [1:0] op, input logic [1:0] sel, input logic [3:0] strb);
     bit valid;
     valid = (op != 2'd0) && (sel != 2'd3);
     if (strb[0] && valid && !flush_busy_model) begin
@@ -242,9 +242,8 @@
     apb_write(AddrFlushCmd, {$urandom_range(255) << 8, 2'b00, sel, 2'b00, op}, strb);
     if (!strb[0]) return;
     if (valid && !flush_busy_model) begin
-      check(!start_expected && start_cycle == longint'(last_access) + 1,
-            $sformatf("flush started in cycle %0d after an access in cycle %0d", start_cycle,
-                      last_access));
+      check(!start_expected && start_cycle == longint'(last_access) + 1, $sformatf(
+            "flush started in cycle %0d after an access in cycle %0d", start_cycle, last_access));
       flush_busy_model = 1'b1;
     end else begin
       refused_model = 1'b1;
@@ -334,8 +333,8 @@
         check(irq === |(irq_status_model & irq_enable_model), "irq_o differs after a clear");
       end
     end
-    check(flush_starts == accepted, $sformatf("%0d starts for %0d accepted commands",
-                                              flush_starts, accepted));
+    check(flush_starts == accepted, $sformatf(
+          "%0d starts for %0d accepted commands", flush_starts, accepted));
     check(accepted > 20 && whole_space_commands > 3, "too few accepted commands");
     check_whole_space();
   endtask
@@ -343,7 +342,7 @@
   // Sizes of 2^34 lines and more at base 0 reach the slices as a range of 2^34 lines, checked
   // against fixed values rather than the command model
   task automatic check_whole_space();
-    logic [31:0] size_hi [3];
+    logic [31:0] size_hi[3];
     size_hi = '{32'h100, 32'h1FF, 32'h180};
     selector_write(0, 32'h0, 4'hF);
     selector_write(1, 32'h0, 4'hF);
@@ -356,10 +355,16 @@
       while (!(busy_fallen && longint'(last_setup) >= busy_fall_cycle + 2)) begin
         check_flush_status_read();
       end
-      check(last_cmd.sel == SEL_RANGE && last_cmd.base == '0 && last_cmd.ways == '0 &&
+      check(
+        last_cmd.sel == SEL_RANGE && last_cmd.base == '0 && last_cmd.ways == '0 &&
             last_cmd.lines == 35'h4_0000_0000,
-            $sformatf("size 0x%03h_%08h at base 0 sent as selector %0d with %0h lines",
-                      size_hi_model, size_lo_model, last_cmd.sel, last_cmd.lines));
+        $sformatf(
+        "size 0x%03h_%08h at base 0 sent as selector %0d with %0h lines",
+        size_hi_model,
+        size_lo_model,
+        last_cmd.sel,
+        last_cmd.lines
+        ));
       flush_busy_model = 1'b0;
       flush_done_model = 1'b1;
       irq_status_model[IrqFlushDone] = 1'b1;
@@ -387,7 +392,9 @@
 
     // Late passes: sticky bits per slice, W1C, and the WALK_LATE cause
     for (int round = 0; round < 100; round++) begin
-      repeat ($urandom_range(1, 6)) begin
+      repeat ($urandom_range(
+        1, 6
+      )) begin
         @(negedge clk);
         walk_late = NumSlices'($urandom()) & NumSlices'($urandom());
         late_model |= 8'(walk_late);
@@ -591,9 +598,12 @@
       if ($urandom_range(3) == 0) apb_write(AddrErrInfo, $urandom() & 32'hFFFF_FFFE);
       check_error_registers();
     end
-    check(err_events > 100 * NumSlices && crowded_cycles > 50 && lost_total > 100,
-          $sformatf("only %0d error events, %0d cycles with several, %0d lost", err_events,
-                    crowded_cycles, lost_total));
+    check(err_events > 100 * NumSlices && crowded_cycles > 50 && lost_total > 100, $sformatf(
+          "only %0d error events, %0d cycles with several, %0d lost",
+          err_events,
+          crowded_cycles,
+          lost_total
+          ));
     $display("errors: %0d events, %0d cycles with several, %0d lost", err_events, crowded_cycles,
              lost_total);
   endtask

@@ -256,8 +256,8 @@ module tb_data;
   endfunction
 
   // A bank read as seen by the model: expected poison, events and corrected data.
-  function automatic logic [3:0] read_beat(int set, int way, int beat, bit rewrite, line_addr_t line,
-                                           output bit any_ce);
+  function automatic logic [3:0] read_beat(int set, int way, int beat, bit rewrite,
+                                           line_addr_t line, output bit any_ce);
     logic [3:0] poison;
     bit any_ue;
     any_ce = 0;
@@ -360,9 +360,9 @@ module tb_data;
     commit = value;
     commit_cycle = cycles;
     if ($test$plusargs("trace")) begin
-      $display("%0d commit %s set %0d way %0d mask %b crit %0d port %0d victim %0d slot %0d", cycles,
-               value.outcome.name(), value.set, value.way, value.beat_mask, value.crit_beat, value.port,
-               value.victim, value.wdb_slot);
+      $display("%0d commit %s set %0d way %0d mask %b crit %0d port %0d victim %0d slot %0d",
+               cycles, value.outcome.name(), value.set, value.way, value.beat_mask,
+               value.crit_beat, value.port, value.victim, value.wdb_slot);
     end
     op_count++;
   endtask
@@ -376,7 +376,7 @@ module tb_data;
     slot = free_slots.pop_front();
   endtask
 
-  task automatic fill_wdb(logic [WDB_W-1:0] slot, logic [BEATS-1:0] mask, beat_t line_data [BEATS]);
+  task automatic fill_wdb(logic [WDB_W-1:0] slot, logic [BEATS-1:0] mask, beat_t line_data[BEATS]);
     for (int beat = 0; beat < BEATS; beat++) begin
       if (mask[beat]) begin
         wait_cycle();
@@ -386,7 +386,7 @@ module tb_data;
         wdb_beat = beat[0];
         wdb_data = line_data[beat];
         wait_cycle();
-        wdb_we   = 1'b0;
+        wdb_we = 1'b0;
       end
     end
   endtask
@@ -639,7 +639,8 @@ module tb_data;
       reserved[rsp_reserve_port]++;
     end
     if (rsp_valid) begin
-      if (reserved[rsp.port] == 0) fail($sformatf("response on port %0d was not reserved", rsp.port));
+      if (reserved[rsp.port] == 0)
+        fail($sformatf("response on port %0d was not reserved", rsp.port));
       else reserved[rsp.port]--;
       if (first_rsp_cycle == 0) first_rsp_cycle = cycles;
       if (exp_rsp[rsp.port].size() == 0) begin
@@ -649,13 +650,27 @@ module tb_data;
         expected = exp_rsp[rsp.port].pop_front();
         if (rsp.slot != expected.slot || rsp.beat != expected.beat || rsp.last != expected.last ||
             rsp.resp != expected.resp || rsp.poison != expected.poison) begin
-          fail($sformatf("response port %0d beat %0d resp %0d poison %b, expected beat %0d resp %0d poison %b",
-                         rsp.port, rsp.beat, rsp.resp, rsp.poison, expected.beat, expected.resp,
-                         expected.poison));
+          fail($sformatf(
+               "response port %0d beat %0d resp %0d poison %b, expected beat %0d resp %0d poison %b",
+               rsp.port,
+               rsp.beat,
+               rsp.resp,
+               rsp.poison,
+               expected.beat,
+               expected.resp,
+               expected.poison
+               ));
         end
         for (int word = 0; word < WORDS_PER_BEAT; word++) begin
           if (!expected.poison[word] && rsp.data[word*64+:64] != expected.data[word*64+:64]) begin
-            fail($sformatf("response data port %0d beat %0d word %0d: %h expected %h", rsp.port, rsp.beat, word, rsp.data[word*64+:64], expected.data[word*64+:64]));
+            fail($sformatf(
+                 "response data port %0d beat %0d word %0d: %h expected %h",
+                 rsp.port,
+                 rsp.beat,
+                 word,
+                 rsp.data[word*64+:64],
+                 expected.data[word*64+:64]
+                 ));
           end
         end
       end
@@ -669,9 +684,15 @@ module tb_data;
         expected = exp_wb.pop_front();
         if (wr_wb != expected.wb || wr_beat != expected.beat || wr_data.strb != expected.data.strb ||
             wr_data.poison != expected.data.poison) begin
-          fail($sformatf("write-back beat wb %0d beat %0d poison %b, expected wb %0d beat %0d poison %b",
-                         wr_wb, wr_beat, wr_data.poison, expected.wb, expected.beat,
-                         expected.data.poison));
+          fail($sformatf(
+               "write-back beat wb %0d beat %0d poison %b, expected wb %0d beat %0d poison %b",
+               wr_wb,
+               wr_beat,
+               wr_data.poison,
+               expected.wb,
+               expected.beat,
+               expected.data.poison
+               ));
         end
         for (int word = 0; word < WORDS_PER_BEAT; word++) begin
           if (!expected.data.poison[word] && expected.data.strb[word*8+:8] != '0 &&
@@ -705,7 +726,8 @@ module tb_data;
       end else begin
         release_exp_t expected;
         expected = exp_release.pop_front();
-        if (release_slot != expected.slot || release_port != expected.port) fail("release mismatch");
+        if (release_slot != expected.slot || release_port != expected.port)
+          fail("release mismatch");
         free_slots.push_back(release_slot);
       end
     end
@@ -734,8 +756,10 @@ module tb_data;
         end
       end
       if (found < 0 || err_evt.syndrome == '0) begin
-        fail($sformatf("unexpected error event kind %0d set %0d way %0d", err_evt.kind, err_evt.set,
-                       err_evt.way));
+        fail(
+          $sformatf(
+          "unexpected error event kind %0d set %0d way %0d", err_evt.kind, err_evt.set, err_evt.way
+          ));
       end else begin
         exp_err.delete(found);
       end
@@ -858,8 +882,10 @@ module tb_data;
 
     // LEFTOVERS
     for (int port = 0; port < NumPorts; port++) begin
-      if (exp_rsp[port].size() != 0) fail($sformatf("%0d responses missing on port %0d", exp_rsp[port].size(), port));
-      if (reserved[port] != 0) fail($sformatf("%0d reservations unused on port %0d", reserved[port], port));
+      if (exp_rsp[port].size() != 0)
+        fail($sformatf("%0d responses missing on port %0d", exp_rsp[port].size(), port));
+      if (reserved[port] != 0)
+        fail($sformatf("%0d reservations unused on port %0d", reserved[port], port));
     end
     if (exp_wb.size() != 0) fail($sformatf("%0d write-back beats missing", exp_wb.size()));
     if (exp_merge.size() != 0) fail($sformatf("%0d merge beats missing", exp_merge.size()));
@@ -871,8 +897,9 @@ module tb_data;
     end
 
     if (scrub_count == 0) fail("no scrub was committed");
-    $display("%0d commits, %0d injected errors, %0d scrubs, %0d bank reads, %0d reads passed, %0d cycles, %0d errors",
-             op_count, inject_count, scrub_count, bank_reads, passes, cycles, errors);
+    $display(
+      "%0d commits, %0d injected errors, %0d scrubs, %0d bank reads, %0d reads passed, %0d cycles, %0d errors",
+      op_count, inject_count, scrub_count, bank_reads, passes, cycles, errors);
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL");
     $finish;

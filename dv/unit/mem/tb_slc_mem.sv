@@ -18,7 +18,7 @@ module tb_slc_mem;
   localparam int Watchdog = 80000;
 
   typedef logic [511:0] line_data_t;
-  typedef logic [7:0]   line_poison_t;
+  typedef logic [7:0] line_poison_t;
 
   // CLOCK, RESET, DUT
   logic clk = 1'b0;
@@ -132,7 +132,7 @@ module tb_slc_mem;
   logic [3:0][1:0] rd_err [line_addr_t];    // per 32 B beat, worst memory response
   axi_resp_e    wr_err [line_addr_t];
   line_addr_t   pool [N][PoolLines];
-  longint       fills_done, wbs_done, fill_errors, wb_errors;
+  longint fills_done, wbs_done, fill_errors, wb_errors;
 
   function automatic bit chance(int unsigned percent);
     return ($urandom_range(99) < percent);
@@ -183,7 +183,7 @@ module tb_slc_mem;
 
   function automatic int pick_line(int s, output line_addr_t line);
     for (int attempt = 0; attempt < 4; attempt++) begin
-      line = pool[s][$urandom_range(PoolLines - 1)];
+      line = pool[s][$urandom_range(PoolLines-1)];
       if (!rd_out.exists(line) && !wr_out.exists(line)) return 1;
     end
     return 0;
@@ -223,11 +223,25 @@ module tb_slc_mem;
         end else begin
           line  = mshr_line[s][m];
           index = (mshr_beats[s][m] == 0) ? int'(mshr_crit[s][m]) : int'(!mshr_crit[s][m]);
-          if (int'(beat.beat) != index) fail($sformatf("slice %0d MSHR %0d beat %0d arrived as beat %0d", s, m, index, beat.beat));
-          if (beat.data != ref_line(line)[index*256+:256]) fail($sformatf("slice %0d MSHR %0d line %0h beat %0d data mismatch", s, m, line, index));
-          if (beat.poison != ref_line_poison(line)[index*4+:4]) fail($sformatf("slice %0d MSHR %0d poison mismatch", s, m));
-          if (beat.resp != axi_resp_e'(rd_err[line][index])) fail($sformatf("slice %0d MSHR %0d beat %0d resp %0d, expected %0d", s, m, index, beat.resp, rd_err[line][index]));
-          if (beat.last != (mshr_beats[s][m] == 1)) fail($sformatf("slice %0d MSHR %0d last flag wrong", s, m));
+          if (int'(beat.beat) != index)
+            fail($sformatf("slice %0d MSHR %0d beat %0d arrived as beat %0d", s, m, index, beat.beat
+                 ));
+          if (beat.data != ref_line(line) [index*256+:256])
+            fail($sformatf("slice %0d MSHR %0d line %0h beat %0d data mismatch", s, m, line, index
+                 ));
+          if (beat.poison != ref_line_poison(line) [index*4+:4])
+            fail($sformatf("slice %0d MSHR %0d poison mismatch", s, m));
+          if (beat.resp != axi_resp_e'(rd_err[line][index]))
+            fail($sformatf(
+                 "slice %0d MSHR %0d beat %0d resp %0d, expected %0d",
+                 s,
+                 m,
+                 index,
+                 beat.resp,
+                 rd_err[line][index]
+                 ));
+          if (beat.last != (mshr_beats[s][m] == 1))
+            fail($sformatf("slice %0d MSHR %0d last flag wrong", s, m));
           if (beat.resp != RESP_OKAY) fill_errors++;
           mshr_beats[s][m]++;
           if (mshr_beats[s][m] == 2) begin
@@ -281,10 +295,24 @@ module tb_slc_mem;
           wr_out[line]     = 1'b1;
           wbe_busy[s][free] = 1'b1;
           wbe_line[s][free] = line;
-          wb[s] <= '{line: line, wb: WB_W'(free), beat: 1'b0, last: 1'b0, data: data[255:0],
-                     strb: strb[31:0], poison: poison[3:0]};
-          wb_pending[s] = '{line: line, wb: WB_W'(free), beat: 1'b1, last: 1'b1,
-                            data: data[511:256], strb: strb[63:32], poison: poison[7:4]};
+          wb[s] <= '{
+            line: line,
+            wb: WB_W'(free),
+            beat: 1'b0,
+            last: 1'b0,
+            data: data[255:0],
+            strb: strb[31:0],
+            poison: poison[3:0]
+          };
+          wb_pending[s] = '{
+            line: line,
+            wb: WB_W'(free),
+            beat: 1'b1,
+            last: 1'b1,
+            data: data[511:256],
+            strb: strb[63:32],
+            poison: poison[7:4]
+          };
           wb_valid[s] <= 1'b1;
           wb_beat_next[s] = 0;
         end
@@ -297,7 +325,14 @@ module tb_slc_mem;
         if (!wbe_busy[s][e]) begin
           fail($sformatf("slice %0d ack for idle write-back entry %0d", s, e));
         end else begin
-          if (wb_ack[s].resp != wr_err[wbe_line[s][e]]) fail($sformatf("slice %0d write-back %0d resp %0d, expected %0d", s, e, wb_ack[s].resp, wr_err[wbe_line[s][e]]));
+          if (wb_ack[s].resp != wr_err[wbe_line[s][e]])
+            fail($sformatf(
+                 "slice %0d write-back %0d resp %0d, expected %0d",
+                 s,
+                 e,
+                 wb_ack[s].resp,
+                 wr_err[wbe_line[s][e]]
+                 ));
           if (wb_ack[s].resp != RESP_OKAY) wb_errors++;
           wbe_busy[s][e] = 1'b0;
           wr_out.delete(wbe_line[s][e]);
@@ -324,7 +359,7 @@ module tb_slc_mem;
     int                ready_at;
   } mem_write_t;
 
-  mem_read_t  reads [$];
+  mem_read_t reads[$];
   typedef struct packed {
     line_data_t   data;
     logic [63:0]  strb;
@@ -349,7 +384,8 @@ module tb_slc_mem;
   endfunction
 
   function automatic bit wid_first(int index);
-    for (int other = 0; other < index; other++) if (bqueue[other].id == bqueue[index].id) return 1'b0;
+    for (int other = 0; other < index; other++)
+    if (bqueue[other].id == bqueue[index].id) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -361,7 +397,9 @@ module tb_slc_mem;
         line_addr_t line;
         logic [1:0] error;
         line = araddr[PA_W-1:6];
-        if (arlen != AXLEN_W'(MemBeats - 1) || arsize != AXSIZE_W'($clog2(BeatBytes)) || arburst != BURST_WRAP)
+        if (arlen != AXLEN_W'(MemBeats - 1) || arsize != AXSIZE_W'($clog2(
+            BeatBytes
+          )) || arburst != BURST_WRAP)
           fail($sformatf("AR burst len %0d size %0d type %0d", arlen, arsize, arburst));
         if (araddr[4:0] != '0) fail($sformatf("AR address %0h not on a 32 B beat", araddr));
         read.id       = arid;
@@ -370,7 +408,8 @@ module tb_slc_mem;
         read.sent     = '0;
         read.ready_at = cycle + $urandom_range(4, 80);
         error = chance(50) ? RESP_SLVERR : RESP_DECERR;
-        for (int beat = 0; beat < 4; beat++) read.resp[beat] = (chance(error_rate) && beat < MemBeats) ? error : RESP_OKAY;
+        for (int beat = 0; beat < 4; beat++)
+        read.resp[beat] = (chance(error_rate) && beat < MemBeats) ? error : RESP_OKAY;
         if (chance(error_rate)) for (int beat = 0; beat < MemBeats; beat++) read.resp[beat] = error;
         rd_err[line] = '0;
         for (int beat = 0; beat < MemBeats; beat++) begin
@@ -417,7 +456,9 @@ module tb_slc_mem;
       if (awvalid && aw_seen_at.size() == aw_taken) aw_seen_at.push_back(cycle);
       if (awvalid && awready) begin
         mem_write_t write;
-        if (awlen != AXLEN_W'(MemBeats - 1) || awsize != AXSIZE_W'($clog2(BeatBytes)) || awburst != BURST_INCR)
+        if (awlen != AXLEN_W'(MemBeats - 1) || awsize != AXSIZE_W'($clog2(
+            BeatBytes
+          )) || awburst != BURST_INCR)
           fail($sformatf("AW burst len %0d size %0d type %0d", awlen, awsize, awburst));
         if (awaddr[5:0] != '0) fail($sformatf("AW address %0h not line aligned", awaddr));
         write.id       = awid;
@@ -471,14 +512,14 @@ module tb_slc_mem;
       if (bvalid && !bready) fail("B not taken");
       bvalid <= 1'b0;
       if (chance(valid_rate)) begin
-        int candidates [$];
+        int candidates[$];
         candidates.delete();
         for (int index = 0; index < bqueue.size(); index++) begin
           if (bqueue[index].ready_at <= cycle && wid_first(index)) candidates.push_back(index);
         end
         if (candidates.size() > 0) begin
           int pick;
-          pick = candidates[$urandom_range(candidates.size() - 1)];
+          pick = candidates[$urandom_range(candidates.size()-1)];
           bvalid <= 1'b1;
           bid    <= bqueue[pick].id;
           bresp  <= wr_err[bqueue[pick].line];
@@ -594,9 +635,12 @@ module tb_slc_mem;
     ready_rate = 80;
     while (outstanding() != 0 && cycle < Watchdog) @(posedge clk);
     repeat (10) @(posedge clk);
-    if (outstanding() != 0) fail($sformatf("%0d fills or write-backs never completed", outstanding()));
-    $display("fills %0d (%0d error beats), write-backs %0d (%0d errors)", fills_done, fill_errors, wbs_done, wb_errors);
-    if (fills_done == 0 || wbs_done == 0 || fill_errors == 0 || wb_errors == 0) fail("a kind of traffic never ran");
+    if (outstanding() != 0)
+      fail($sformatf("%0d fills or write-backs never completed", outstanding()));
+    $display("fills %0d (%0d error beats), write-backs %0d (%0d errors)", fills_done, fill_errors,
+             wbs_done, wb_errors);
+    if (fills_done == 0 || wbs_done == 0 || fill_errors == 0 || wb_errors == 0)
+      fail("a kind of traffic never ran");
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL (%0d errors)", errors);
     $finish;

@@ -131,8 +131,7 @@ module tb_mshr;
         if (&strb[w*8+:8]) begin
           write_poison[beat*4+w] = poison[w];
           covered[beat*4+w] = 1'b1;
-        end
-        else if (|strb[w*8+:8]) write_poison[beat*4+w] |= poison[w];
+        end else if (|strb[w*8+:8]) write_poison[beat*4+w] |= poison[w];
       end
     endfunction
 
@@ -288,7 +287,9 @@ module tb_mshr;
         m.index = entry.index;
         m.beat  = 1'(beat);
         m.data  = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-        case ($urandom_range(0, 3))
+        case ($urandom_range(
+          0, 3
+        ))
           0: m.strb = 32'hFF << (8 * $urandom_range(0, 3));
           1: m.strb = 32'h0F << (4 * $urandom_range(0, 7));
           2: m.strb = 32'hFFFF_FFFF;
@@ -357,7 +358,8 @@ module tb_mshr;
     case (c.outcome)
       OUT_RD_MISS, OUT_RD_MISS_NOALLOC, OUT_WR_MISS_PARTIAL: begin
         foreach (entries[i]) begin
-          if (entries[i] != null && !entries[i].open && entries[i].line == c.line) cov_closed_realloc++;
+          if (entries[i] != null && !entries[i].open && entries[i].line == c.line)
+            cov_closed_realloc++;
         end
         entry = new();
         entry.index   = c.mshr;
@@ -413,7 +415,7 @@ module tb_mshr;
       item.beat  = first ^ 1'(k);
       item.data  = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
       for (int w = 0; w < 4; w++) item.poison[w] = $urandom_range(0, 19) == 0;
-      item.resp  = RESP_OKAY;
+      item.resp = RESP_OKAY;
       if (failing && (k == 1 || $urandom_range(0, 1) == 0)) begin
         item.resp = $urandom_range(0, 1) ? RESP_SLVERR : RESP_DECERR;
       end
@@ -458,7 +460,8 @@ module tb_mshr;
     if (rsp.last != (t.sent == 1 || t.mask != 2'b11)) fail("response last");
     if (rsp.data != entry.beat_data(beat)) fail($sformatf("target %0d data beat %0d", key, beat));
     poison = entry.beat_poison(beat, 1'b0);
-    if (rsp.poison != poison) fail($sformatf("target %0d poison %b, expected %b", key, rsp.poison, poison));
+    if (rsp.poison != poison)
+      fail($sformatf("target %0d poison %b, expected %b", key, rsp.poison, poison));
     if (entry.error) resp = entry.error_resp;
     else if (poison != 0) resp = RESP_SLVERR;
     else if (t.excl) resp = RESP_EXOKAY;
@@ -522,7 +525,8 @@ module tb_mshr;
     end
     if (entry.filled != 2'b11 || entry.owed != 0) fail("retired before fill and merges");
     if (!entry.noalloc && !entry.installed) fail("retired before install");
-    if (entry.installed && !entry.dropped && entry.inst_read != 2'b11) fail("retired before install reads");
+    if (entry.installed && !entry.dropped && entry.inst_read != 2'b11)
+      fail("retired before install reads");
     // A read merge committed in the cycle of the release keeps the entry, closed, for its target
     if (commit.valid && commit.outcome == OUT_RD_MERGE && int'(commit.mshr) == index) begin
       if (!entry.noalloc) fail("read merge into a released allocating entry");
@@ -536,7 +540,7 @@ module tb_mshr;
   // MAIN LOOP
   commit_t     op;
   line_addr_t  candidate;
-  bit          merge_on, inst_on;
+  bit merge_on, inst_on;
 
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -653,8 +657,9 @@ module tb_mshr;
       if (flush_mark) begin
         last_mark = cycle;
         foreach (entries[i]) begin
-          if (entries[i] != null && entries[i].open && !entries[i].noalloc &&
-              flush_selects(flush_sel, entries[i])) begin
+          if (entries[i] != null && entries[i].open && !entries[i].noalloc && flush_selects(
+              flush_sel, entries[i]
+            )) begin
             entries[i].marked = 1'b1;
             cov_marked++;
           end
@@ -705,8 +710,10 @@ module tb_mshr;
           fail("install read data out of time");
         end else begin
           automatic inst_item_t item = inst_expect.pop_front();
-          if (inst_rd_data.data != item.data) fail($sformatf("install data entry %0d beat %0d", item.index, item.beat));
-          if (inst_rd_data.poison != item.poison) fail($sformatf("install poison %b, expected %b", inst_rd_data.poison, item.poison));
+          if (inst_rd_data.data != item.data)
+            fail($sformatf("install data entry %0d beat %0d", item.index, item.beat));
+          if (inst_rd_data.poison != item.poison)
+            fail($sformatf("install poison %b, expected %b", inst_rd_data.poison, item.poison));
           if (inst_rd_data.strb != '1) fail("install strobes");
         end
       end
@@ -720,7 +727,8 @@ module tb_mshr;
           fail("install request from an entry not ready");
         end else begin
           if (install.line != entry.line || install.set != entry.set || install.way != entry.way ||
-              install.part != entry.part) fail("install fields");
+              install.part != entry.part)
+            fail("install fields");
           if (install.dirty != entry.dirty) fail("install dirty");
           if (install.error != entry.error) fail("install error");
           entry.installing = 1'b1;
@@ -733,7 +741,9 @@ module tb_mshr;
 
       if (fill_req_valid && fill_req_ready) begin
         automatic entry_m entry = entries[fill_req.mshr];
-        if (entry == null || entry.requested) fail($sformatf("fill request from entry %0d not waiting (%0d)", fill_req.mshr, entry == null));
+        if (entry == null || entry.requested)
+          fail($sformatf(
+               "fill request from entry %0d not waiting (%0d)", fill_req.mshr, entry == null));
         else begin
           if (fill_req.line != entry.line) fail("fill request line");
           if (fill_req.crit_beat != entry.crit) fail("fill request critical beat");
@@ -747,7 +757,8 @@ module tb_mshr;
         else begin
           automatic entry_m entry = err_expect.pop_front();
           if (err_evt.kind != ERR_FILL || err_evt.line != entry.line || err_evt.set != entry.set ||
-              err_evt.way != entry.way) fail("error event fields");
+              err_evt.way != entry.way)
+            fail("error event fields");
         end
       end
 
@@ -767,9 +778,10 @@ module tb_mshr;
              cov_rd_merge, cov_wr_merge, cov_targets_full, cov_noalloc, cov_single_beat);
     $display("coverage: merge_before_fill %0d merge_after_fill %0d reverse_fill %0d",
              cov_merge_before_fill, cov_merge_after_fill, cov_reverse_fill);
-    $display("coverage: error_drop %0d error_dirty %0d closed_realloc %0d poison_rsp %0d withdraw %0d marked %0d",
-             cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw,
-             cov_marked);
+    $display(
+      "coverage: error_drop %0d error_dirty %0d closed_realloc %0d poison_rsp %0d withdraw %0d marked %0d",
+      cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw,
+      cov_marked);
     $display("coverage: marked_install %0d release_merge %0d rsp_drop %0d", cov_marked_install,
              cov_release_merge, cov_rsp_drop);
     if (cov_rd_merge == 0 || cov_wr_merge == 0 || cov_targets_full == 0 || cov_noalloc == 0 ||

@@ -38,7 +38,7 @@ module tb_wb;
   logic [WBS-1:0] wb_busy;
 
   slc_wb #(
-    .SLICE_BITS (SliceBits)
+    .SLICE_BITS(SliceBits)
   ) u_dut (
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
@@ -251,7 +251,8 @@ module tb_wb;
         if (cam.hit != (entry != null)) fail($sformatf("cam hit %0b", cam.hit));
         else if (entry != null) begin
           if (cam.index != WB_W'(entry.index)) fail("cam index");
-          if (cam.full_line && (entry.around || entry.got != 2'b11 || entry.acked)) fail("cam full_line");
+          if (cam.full_line && (entry.around || entry.got != 2'b11 || entry.acked))
+            fail("cam full_line");
           if (cam.full_line && !draining && $urandom_range(0, 99) < forward_pct) begin
             lookup_item_t item;
             item.due   = cycle + LookupDelay;
@@ -294,7 +295,7 @@ module tb_wb;
           cov_forward++;
         end
       end else if (!draining && free_valid && $urandom_range(0, 9) < 3) begin
-        automatic line_addr_t line = pool[$urandom_range(0, Lines - 1)];
+        automatic line_addr_t line = pool[$urandom_range(0, Lines-1)];
         if (entry_of(line) == null) begin
           c = '0;
           c.valid = 1'b1;
@@ -347,12 +348,15 @@ module tb_wb;
 
       if (wb_valid && wb_ready) begin
         automatic entry_m entry = entries[wb.wb];
-        if (entry == null || entry.got != 2'b11) fail("write-back beat before the line is buffered");
+        if (entry == null || entry.got != 2'b11)
+          fail("write-back beat before the line is buffered");
         else begin
           automatic beat_t expected = entry.beats[entry.sent];
           if (wb.line != entry.line) fail("write-back line");
-          if (wb.beat != 1'(entry.sent) || wb.last != (entry.sent == 1)) fail("write-back beat order");
-          if (wb.data != expected.data || wb.strb != expected.strb) fail("write-back data or strobes");
+          if (wb.beat != 1'(entry.sent) || wb.last != (entry.sent == 1))
+            fail("write-back beat order");
+          if (wb.data != expected.data || wb.strb != expected.strb)
+            fail("write-back data or strobes");
           if (wb.poison != expected.poison) fail("write-back poison");
           if (wb.poison != 0) cov_poison++;
           entry.sent++;
@@ -397,7 +401,8 @@ module tb_wb;
 
       for (int i = 0; i < WBS; i++) begin
         if (freed[i]) begin
-          if (entries[i] == null || !entries[i].acked) fail($sformatf("entry %0d freed before its B response", i));
+          if (entries[i] == null || !entries[i].acked)
+            fail($sformatf("entry %0d freed before its B response", i));
           else entries[i] = null;
         end
       end
@@ -408,8 +413,9 @@ module tb_wb;
     if (cycle >= Watchdog) fail("watchdog: entries still busy");
     if (err_expect.size() != 0) fail("missing error events");
     $display("ops %0d, cycles %0d", committed, cycle);
-    $display("coverage: victim %0d around_single %0d forward %0d forward_after_ack %0d b_error %0d poison %0d",
-             cov_victim, cov_around_single, cov_forward, cov_forward_after_ack, cov_b_error, cov_poison);
+    $display(
+      "coverage: victim %0d around_single %0d forward %0d forward_after_ack %0d b_error %0d poison %0d",
+      cov_victim, cov_around_single, cov_forward, cov_forward_after_ack, cov_b_error, cov_poison);
     $display("coverage: send_drop %0d forward_again %0d", cov_send_drop, cov_forward_again);
     if (cov_victim == 0 || cov_around_single == 0 || cov_forward == 0 || cov_forward_after_ack == 0 ||
         cov_b_error == 0 || cov_poison == 0 || cov_send_drop == 0 || cov_forward_again == 0) begin

@@ -307,7 +307,7 @@ module tb_slc_port;
     high  = (burst.transfer[n] / bytes) * bytes + bytes - 1;
     lanes = '0;
     for (longint unsigned address = low; address <= high; address++) begin
-      lanes[address % BusBytes] = 1'b1;
+      lanes[address%BusBytes] = 1'b1;
     end
     return lanes;
   endfunction
@@ -456,13 +456,13 @@ module tb_slc_port;
       longint unsigned base;
       base = (burst.transfer[n] / BusBytes) * BusBytes;
       for (int lane = 0; lane < StrbW; lane++) begin
-        if (burst.strb[n][lane]) ref_mem[base + lane] = burst.data[n][lane*8+:8];
+        if (burst.strb[n][lane]) ref_mem[base+lane] = burst.data[n][lane*8+:8];
       end
       for (int word = 0; word < LaneW; word++) begin
         logic [7:0] bytes;
         bytes = burst.strb[n][word*8+:8];
         if (bytes == 8'hFF || (bytes != 0 && burst.poison[n][word])) begin
-          ref_poison[(base >> 3) + word] = burst.poison[n][word];
+          ref_poison[(base>>3)+word] = burst.poison[n][word];
         end else if (bytes != 0) begin
           ref_poison.delete((base >> 3) + word);
         end
@@ -530,12 +530,23 @@ module tb_slc_port;
     if (req.line != op.line[LA_W-1:0] || req.beat_mask != op.mask || req.crit_beat != op.crit ||
         req.id != S_ID_W'(op.id) || req.excl != op.excl || req.part != PART_W'(op.part) ||
         req.hint != hint_e'(op.hint) || req.port != PORT_W'(PortIndex)) begin
-      fail($sformatf("read op line %h mask %b crit %0d id %0d excl %0d, expected line %h mask %b crit %0d id %0d excl %0d",
-                     req.line, req.beat_mask, req.crit_beat, req.id, req.excl, op.line, op.mask,
-                     op.crit, op.id, op.excl));
+      fail($sformatf(
+           "read op line %h mask %b crit %0d id %0d excl %0d, expected line %h mask %b crit %0d id %0d excl %0d",
+           req.line,
+           req.beat_mask,
+           req.crit_beat,
+           req.id,
+           req.excl,
+           op.line,
+           op.mask,
+           op.crit,
+           op.id,
+           op.excl
+           ));
     end
     if (int'(slice) != model_slice(op.line)) fail("read op slice");
-    if (req.slot >= RB_SLOTS || rd_slot_busy[req.slot]) fail($sformatf("read slot %0d reused", req.slot));
+    if (req.slot >= RB_SLOTS || rd_slot_busy[req.slot])
+      fail($sformatf("read slot %0d reused", req.slot));
     else rd_slot_busy[req.slot] = 1;
   endtask
 
@@ -586,7 +597,8 @@ module tb_slc_port;
     base  = (burst.transfer[n] / BusBytes) * BusBytes;
     for (int lane = 0; lane < StrbW; lane++) begin
       if (lanes[lane] && rdata[lane*8+:8] !== read_byte(base + lane)) begin
-        fail($sformatf("R data id %0d transfer %0d address %h lane %0d", rid, n, base + lane, lane));
+        fail($sformatf("R data id %0d transfer %0d address %h lane %0d", rid, n, base + lane, lane
+             ));
         break;
       end
     end
@@ -598,9 +610,11 @@ module tb_slc_port;
     if (error != RESP_OKAY) code = error;
     else if (poison != 0) code = RESP_SLVERR;
     else code = burst.excl ? RESP_EXOKAY : RESP_OKAY;
-    if (rresp != code) fail($sformatf("RRESP %0d expected %0d id %0d transfer %0d", rresp, code, rid, n));
+    if (rresp != code)
+      fail($sformatf("RRESP %0d expected %0d id %0d transfer %0d", rresp, code, rid, n));
     if (ruser != user) fail($sformatf("RUSER %b expected %b", ruser, user));
-    if (rlast != (n == burst.len)) fail($sformatf("RLAST %0d on transfer %0d of %0d", rlast, n, burst.len));
+    if (rlast != (n == burst.len))
+      fail($sformatf("RLAST %0d on transfer %0d of %0d", rlast, n, burst.len));
     burst.next++;
     if (n == burst.len) begin
       void'(r_expect[rid].pop_front());
@@ -623,9 +637,17 @@ module tb_slc_port;
         wr_first.hdr.id != S_ID_W'(op.id) || wr_first.hdr.excl != op.excl ||
         wr_first.hdr.part != PART_W'(op.part) || wr_first.hdr.hint != hint_e'(op.hint) ||
         wr_first.hdr.port != PORT_W'(PortIndex)) begin
-      fail($sformatf("write op line %h mask %b id %0d excl %0d, expected line %h mask %b id %0d excl %0d",
-                     wr_first.hdr.line, wr_first.hdr.beat_mask, wr_first.hdr.id, wr_first.hdr.excl,
-                     op.line, op.mask, op.id, op.excl));
+      fail($sformatf(
+           "write op line %h mask %b id %0d excl %0d, expected line %h mask %b id %0d excl %0d",
+           wr_first.hdr.line,
+           wr_first.hdr.beat_mask,
+           wr_first.hdr.id,
+           wr_first.hdr.excl,
+           op.line,
+           op.mask,
+           op.id,
+           op.excl
+           ));
     end
     if (wr_seen != wr_first.hdr.beat_mask) fail("write op beats differ from its mask");
     if (wr_slot_busy[wr_first.hdr.slot]) fail("write slot reused");
@@ -638,7 +660,7 @@ module tb_slc_port;
         if (!wr_seen[beat]) continue;
         for (int offset = 0; offset < 32; offset++) begin
           if (wr_strb_line[beat][offset]) begin
-            model_mem[base + beat * 32 + offset] = wr_data_line[beat][offset*8+:8];
+            model_mem[base+beat*32+offset] = wr_data_line[beat][offset*8+:8];
           end
         end
         for (int word = 0; word < 4; word++) begin
@@ -781,7 +803,8 @@ module tb_slc_port;
         if (!first_r_seen) begin
           first_r_seen = 1;
           if (mode == "latency") begin
-            if (cycle - rsp_cycle != 1) fail($sformatf("response to R took %0d cycles", cycle - rsp_cycle));
+            if (cycle - rsp_cycle != 1)
+              fail($sformatf("response to R took %0d cycles", cycle - rsp_cycle));
             if (int'(cycle - ar_cycle) > latency_worst) latency_worst = int'(cycle - ar_cycle);
           end
         end
@@ -800,7 +823,8 @@ module tb_slc_port;
           burst = b_expect[bid].pop_front();
           if (!burst.w_done) fail("B before the last W beat");
           if (bresp != burst.b_code) begin
-            fail($sformatf("BRESP %0d expected %0d id %0d excl %0d", bresp, burst.b_code, bid, burst.excl));
+            fail($sformatf(
+                 "BRESP %0d expected %0d id %0d excl %0d", bresp, burst.b_code, bid, burst.excl));
           end
           writes_left--;
         end
@@ -812,7 +836,8 @@ module tb_slc_port;
       if (rd_req_valid && rd_req_ready) begin
         pending_c entry;
         check_rd_req(rd_req, rd_req_slice);
-        if (mode == "latency" && cycle - ar_cycle != 1) fail("line op did not leave one cycle after AR");
+        if (mode == "latency" && cycle - ar_cycle != 1)
+          fail("line op did not leave one cycle after AR");
         entry = new;
         entry.req  = rd_req;
         entry.sent = 0;
@@ -834,7 +859,7 @@ module tb_slc_port;
         end
         if (candidates.size() > 0) begin
           rd_rsp_t beat;
-          if (random_traffic) choice = candidates[$urandom % candidates.size()];
+          if (random_traffic) choice = candidates[$urandom%candidates.size()];
           else choice = candidates[0];
           beat = make_rsp(pending[choice]);
           rsp_valid <= 1'b1;
@@ -860,7 +885,8 @@ module tb_slc_port;
           wr_seen  = '0;
           if (mode == "latency" && !first_wr_seen) begin
             first_wr_seen = 1;
-            if (int'(cycle - aw_cycle) > wr_latency_worst) wr_latency_worst = int'(cycle - aw_cycle);
+            if (int'(cycle - aw_cycle) > wr_latency_worst)
+              wr_latency_worst = int'(cycle - aw_cycle);
           end
         end else if (wr.hdr != wr_first.hdr) begin
           fail("write header changed inside an op");
@@ -961,16 +987,22 @@ module tb_slc_port;
     checked = 0;
     foreach (ref_mem[address]) begin
       if (!model_mem.exists(address) || model_mem[address] !== ref_mem[address]) begin
-        fail($sformatf("memory byte %h: %h expected %h", address,
-                       model_mem.exists(address) ? model_mem[address] : 8'hxx, ref_mem[address]));
+        fail($sformatf(
+             "memory byte %h: %h expected %h",
+             address,
+             model_mem.exists(
+               address
+             ) ? model_mem[address] : 8'hxx,
+             ref_mem[address]
+             ));
       end
       checked++;
     end
     foreach (ref_poison[word]) begin
       bit actual;
       actual = model_poison.exists(word) ? model_poison[word] : 1'b0;
-      if (actual != ref_poison[word]) fail($sformatf("poison of word %h: %0d expected %0d", word << 3,
-                                                     actual, ref_poison[word]));
+      if (actual != ref_poison[word])
+        fail($sformatf("poison of word %h: %0d expected %0d", word << 3, actual, ref_poison[word]));
     end
     $display("memory: %0d bytes and %0d poison words compared", checked, ref_poison.size());
   endtask
@@ -991,23 +1023,51 @@ module tb_slc_port;
     window_end = 0;
     r_beats_window = 0;
     aw_window = 0;
-    rready_pct = 70; bready_pct = 70; req_ready_pct = 70; wr_ready_pct = 70;
-    ar_pct = 60; aw_pct = 60; w_pct = 70; max_delay = 40;
+    rready_pct = 70;
+    bready_pct = 70;
+    req_ready_pct = 70;
+    wr_ready_pct = 70;
+    ar_pct = 60;
+    aw_pct = 60;
+    w_pct = 70;
+    max_delay = 40;
     if ($value$plusargs("ready=%d", rready_pct)) begin
-      bready_pct = rready_pct; req_ready_pct = rready_pct; wr_ready_pct = rready_pct;
+      bready_pct = rready_pct;
+      req_ready_pct = rready_pct;
+      wr_ready_pct = rready_pct;
     end
     if (!random_traffic) begin
-      rready_pct = 100; bready_pct = 100; req_ready_pct = 100; wr_ready_pct = 100;
-      ar_pct = 100; aw_pct = 100; w_pct = 100; max_delay = 10;
+      rready_pct = 100;
+      bready_pct = 100;
+      req_ready_pct = 100;
+      wr_ready_pct = 100;
+      ar_pct = 100;
+      aw_pct = 100;
+      w_pct = 100;
+      max_delay = 10;
     end
     // acks in order and at once, so the burst table does not limit the AW rate
     if (mode == "aw_rate") max_delay = 0;
-    arvalid = 0; awvalid = 0; wvalid = 0; rready = 0; bready = 0;
-    rd_req_ready = 0; wr_ready = 0; rsp_valid = 0; ack_valid = 0;
-    rsp = '0; ack = '0;
-    reads_left = 0; writes_left = 0;
-    wr_open = 0; expect_wr_next = 0; first_r_seen = 0;
-    ar_hold = 0; aw_hold = 0; w_hold = 0; w_index = 0;
+    arvalid = 0;
+    awvalid = 0;
+    wvalid = 0;
+    rready = 0;
+    bready = 0;
+    rd_req_ready = 0;
+    wr_ready = 0;
+    rsp_valid = 0;
+    ack_valid = 0;
+    rsp = '0;
+    ack = '0;
+    reads_left = 0;
+    writes_left = 0;
+    wr_open = 0;
+    expect_wr_next = 0;
+    first_r_seen = 0;
+    ar_hold = 0;
+    aw_hold = 0;
+    w_hold = 0;
+    w_index = 0;
     foreach (rd_slot_busy[index]) rd_slot_busy[index] = 0;
     foreach (wr_slot_busy[index]) wr_slot_busy[index] = 0;
 

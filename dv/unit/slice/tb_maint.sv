@@ -5,7 +5,7 @@ module tb_maint;
   localparam int unsigned WatchdogCycles = 200_000;
   localparam int unsigned PassCycles = 4096;
   localparam int unsigned Schedule = PassCycles - 256;  // the linear schedule ends this early
-  localparam int unsigned Depth = 4;        // T1 to T4
+  localparam int unsigned Depth = 4;  // T1 to T4
   localparam int unsigned PopulatedSets = 96;
 
   // Kinds of op in the model pipeline
@@ -262,7 +262,8 @@ module tb_maint;
     bit        needs_wb;
     tag_t      line;
     way = -1;
-    for (int index = WAYS - 1; index >= 0; index--) if (line_matches(running, set, index)) way = index;
+    for (int index = WAYS - 1; index >= 0; index--)
+    if (line_matches(running, set, index)) way = index;
     record.outcome = OUT_SKIP;
     swept[set] = 1'b1;
     if (way < 0) return record;
@@ -288,7 +289,8 @@ module tb_maint;
       record.outcome         = OUT_FLUSH_INV;
       tags[set][way].valid   = 1'b0;
     end
-    for (int index = 0; index < WAYS; index++) if (line_matches(running, set, index)) record.again = 1'b1;
+    for (int index = 0; index < WAYS; index++)
+    if (line_matches(running, set, index)) record.again = 1'b1;
     return record;
   endfunction
 
@@ -319,8 +321,8 @@ module tb_maint;
       record.victim      = 1'b1;
       record.victim_line = victim.line;
       record.wb          = WB_W'(entry);
-      alloc_wb(entry, victim.line, 1'b0, r1_mode ? $urandom_range(2500, 3500) :
-                                                   $urandom_range(ack_min, ack_max));
+      alloc_wb(entry, victim.line, 1'b0, r1_mode ? $urandom_range(2500, 3500) : $urandom_range(
+               ack_min, ack_max));
       if (wbs[entry].selected) r1_evictions++;
     end
     record.outcome  = OUT_RD_MISS;
@@ -389,8 +391,9 @@ module tb_maint;
     // committed in the mark cycle
     if (snap_mark) begin
       for (int entry = 0; entry < MSHRS; entry++) begin
-        if (mshrs[entry].valid && !mshrs[entry].installed &&
-            selected(snap_sel, mshrs[entry].line, mshrs[entry].way, mshrs[entry].part)) begin
+        if (mshrs[entry].valid && !mshrs[entry].installed && selected(
+            snap_sel, mshrs[entry].line, mshrs[entry].way, mshrs[entry].part
+          )) begin
           mshrs[entry].marked = 1'b1;
         end
       end
@@ -410,14 +413,21 @@ module tb_maint;
       mshrs[install_mshr].sent = 1'b1;
       install_want = 1'b0;
     end else if (snap_valid && maint_ready) begin
-      issued = '{kind: K_MAINT, maint: snap_maint, mshr: 0, line: '0, set: int'(snap_maint.set),
-                 part: 0, victim_way: -1};
+      issued = '{
+        kind: K_MAINT,
+        maint: snap_maint,
+        mshr: 0,
+        line: '0,
+        set: int'(snap_maint.set),
+        part: 0,
+        victim_way: -1
+      };
     end else if (traffic_go) begin
       issued = traffic_op;
       traffic_want = 1'b0;
       traffic_replay = 1'b0;
     end
-    for (int stage = Depth; stage > 1; stage--) pipe[stage] = pipe[stage - 1];
+    for (int stage = Depth; stage > 1; stage--) pipe[stage] = pipe[stage-1];
     pipe[1] = issued;
 
     // next install request
@@ -456,7 +466,7 @@ module tb_maint;
   endtask
 
   // TRAFFIC
-  int populated [PopulatedSets];
+  int populated[PopulatedSets];
 
   task automatic traffic_step();
     if (snap_init_done && !traffic_want && $urandom_range(0, 99) < traffic_pct) begin
@@ -509,7 +519,7 @@ module tb_maint;
     if (cycles >= pass_start && walk_committed == SETS &&
         (pass_late || cycles == pass_start + PassCycles - 1)) begin
       passes_done++;
-      pass_start     = cycles + 1;
+      pass_start = cycles + 1;
       pass_number++;
       walk_issued    = 0;
       walk_committed = 0;
@@ -545,8 +555,10 @@ module tb_maint;
       end
       if (snap_maint.scrub) scrubs_checked++;
       if (cycles > pass_start && snap_maint.urgent != urgent_rule_q) begin
-        fail($sformatf("walk urgency %0d with %0d sets after %0d cycles", snap_maint.urgent,
-                       walk_issued, elapsed));
+        fail(
+          $sformatf(
+          "walk urgency %0d with %0d sets after %0d cycles", snap_maint.urgent, walk_issued, elapsed
+          ));
       end
       if (maint_ready) begin
         walk_issued++;
@@ -576,8 +588,8 @@ module tb_maint;
     end
     if (snap_valid && snap_maint.op == OP_FLUSH && (offer_waiting || offer_owed)) begin
       if (int'(snap_maint.set) != offer_set) begin
-        fail($sformatf("flush step on set %0d after a withdrawn step on set %0d", snap_maint.set,
-                       offer_set));
+        fail($sformatf(
+             "flush step on set %0d after a withdrawn step on set %0d", snap_maint.set, offer_set));
       end
       offer_owed = 1'b0;
     end
@@ -594,7 +606,8 @@ module tb_maint;
       marks_seen = 1'b1;
     end
     if (snap_busy && snap_sel != running) fail("flush selector changed while busy");
-    if (snap_valid && maint_ready && snap_maint.op == OP_FLUSH && !snap_busy) fail("flush step while not busy");
+    if (snap_valid && maint_ready && snap_maint.op == OP_FLUSH && !snap_busy)
+      fail("flush step while not busy");
   endtask
 
   // BENCH PROCESS
@@ -626,7 +639,10 @@ module tb_maint;
         entry = tags[set][way];
         if (entry.valid && !exempt.exists(entry.line) && line_matches(running, set, way)) begin
           left++;
-          if (left <= 5) fail($sformatf("line %0h in set %0d way %0d still matches after the flush", entry.line, set, way));
+          if (left <= 5)
+            fail($sformatf(
+                 "line %0h in set %0d way %0d still matches after the flush", entry.line, set, way
+                 ));
         end
       end
     end
@@ -637,7 +653,8 @@ module tb_maint;
     end
     for (int entry = 0; entry < WBS; entry++) begin
       if (!wbs[entry].valid || wbs[entry].acked) continue;
-      if (wbs[entry].alloc_at <= started_at) fail($sformatf("write-back %0d pending at the start not acked", entry));
+      if (wbs[entry].alloc_at <= started_at)
+        fail($sformatf("write-back %0d pending at the start not acked", entry));
       if (wbs[entry].by_flush) fail($sformatf("write-back %0d of the flush not acked", entry));
       if (wbs[entry].selected && wbs[entry].alloc_at <= last_step_commit) begin
         fail($sformatf("write-back %0d of selected line %0h not acked", entry, wbs[entry].line));
@@ -653,8 +670,12 @@ module tb_maint;
       for (int way = 0; way < WAYS; way++) begin
         if (pending[set][way]) continue;
         if ($urandom_range(0, 99) < fill_pct) begin
-          tags[set][way] = '{valid: 1'b1, dirty: ($urandom_range(0, 99) < dirty_pct), part: $urandom_range(0, 3),
-                             line: make_line(set, $urandom_range(1, 999))};
+          tags[set][way] = '{
+            valid: 1'b1,
+            dirty: ($urandom_range(0, 99) < dirty_pct),
+            part: $urandom_range(0, 3),
+            line: make_line(set, $urandom_range(1, 999))
+          };
         end else begin
           tags[set][way].valid = 1'b0;
         end
@@ -672,7 +693,9 @@ module tb_maint;
     for (int set = 0; set < SETS; set++) swept[set] = 1'b0;
     for (int set = 0; set < SETS; set++) begin
       for (int way = 0; way < WAYS; way++) begin
-        if (tags[set][way].valid && selected(running, tags[set][way].line, way, tags[set][way].part)) begin
+        if (tags[set][way].valid && selected(
+            running, tags[set][way].line, way, tags[set][way].part
+          )) begin
           selected_lines[tags[set][way].line] = 1'b1;
         end
       end
@@ -761,7 +784,8 @@ module tb_maint;
     end
     for (int entry = 0; entry < MSHRS; entry++) mshrs[entry].valid = 1'b0;
     for (int entry = 0; entry < WBS; entry++) wbs[entry].valid = 1'b0;
-    for (int index = 0; index < PopulatedSets; index++) populated[index] = $urandom_range(0, SETS - 1);
+    for (int index = 0; index < PopulatedSets; index++)
+    populated[index] = $urandom_range(0, SETS - 1);
     if (!$value$plusargs("test=%s", test_name)) test_name = "walk";
 
     rst_n = 1'b0;
@@ -786,11 +810,12 @@ module tb_maint;
         walk_cfg = '{scrub_en: 1'b0, scrub_shift: 4'd1};
         traffic_pct = 50;
         repeat (6000) @(negedge clk);
-        if (lates_expected == 0 || lates_seen != lates_expected) fail($sformatf("%0d late passes, %0d expected", lates_seen, lates_expected));
+        if (lates_expected == 0 || lates_seen != lates_expected)
+          fail($sformatf("%0d late passes, %0d expected", lates_seen, lates_expected));
         if (passes_done < 8) fail($sformatf("only %0d passes", passes_done));
         if (urgent_steps == 0 || scrubs_checked == 0) fail("no urgent or scrub step seen");
-        $display("%0d passes, %0d late, %0d urgent steps, %0d scrub steps", passes_done, lates_seen,
-                 urgent_steps, scrubs_checked);
+        $display("%0d passes, %0d late, %0d urgent steps, %0d scrub steps", passes_done,
+                 lates_seen, urgent_steps, scrubs_checked);
       end
       "flush_way": begin
         // Flush by way with many dirty lines and few write-back entries, so steps run out of
@@ -798,15 +823,15 @@ module tb_maint;
         ack_min = 50;
         ack_max = 600;
         populate(80, 90);
-        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0, lines: '0,
-                    ways: 16'h0F0F});
+        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
+                  lines: '0, ways: 16'h0F0F});
         populate(80, 90);
         run_flush('{start: 1'b0, op: FLUSH_CLEAN, sel: SEL_WAY, part: '0, base: '0, lines: '0,
-                    ways: 16'hFFFF});
+                  ways: 16'hFFFF});
         populate(60, 90);
         traffic_pct = 30;
         run_flush('{start: 1'b0, op: FLUSH_INV, sel: SEL_WAY, part: '0, base: '0, lines: '0,
-                    ways: 16'h8001});
+                  ways: 16'h8001});
       end
       "flush_speed": begin
         // Without traffic and matches the sweep must issue a step nearly every cycle once the
@@ -814,17 +839,19 @@ module tb_maint;
         // of its schedule, 1,024 in 3,840 cycles.
         int unsigned begin_at;
         begin_at = cycles;
-        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0, lines: '0,
-                    ways: '0});
+        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0,
+                  lines: '0, ways: '0});
         if (cycles - begin_at > SETS * Schedule / (Schedule - SETS) + 60) begin
-          fail($sformatf("sweep without matches beside the walker took %0d cycles", cycles - begin_at));
+          fail($sformatf(
+               "sweep without matches beside the walker took %0d cycles", cycles - begin_at));
         end
         wait (walk_issued == SETS);
         @(negedge clk);
         begin_at = cycles;
-        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0, lines: '0,
-                    ways: '0});
-        if (cycles - begin_at > SETS + 60) fail($sformatf("sweep without matches took %0d cycles", cycles - begin_at));
+        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0,
+                  lines: '0, ways: '0});
+        if (cycles - begin_at > SETS + 60)
+          fail($sformatf("sweep without matches took %0d cycles", cycles - begin_at));
       end
       "flush_marked": begin
         // MSHRs open at the start, one in each round installing long after the sweep passed its set.
@@ -835,13 +862,14 @@ module tb_maint;
         traffic_pct = 10;
         for (int round = 0; round < 3; round++) begin
           open_slow_miss(1 + round, round, 8_000_000 + round);
-          run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: PART_W'(round), base: '0,
-                      lines: '0, ways: '0});
+          run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: PART_W'(round),
+                    base: '0, lines: '0, ways: '0});
           traffic_pct = 60;
           repeat (800) @(negedge clk);
           traffic_pct = 10;
         end
-        if (late_installs < 3) fail($sformatf("only %0d marked MSHRs installed late", late_installs));
+        if (late_installs < 3)
+          fail($sformatf("only %0d marked MSHRs installed late", late_installs));
         $display("%0d marked MSHRs installed late", late_installs);
       end
       "flush_r1": begin
@@ -853,8 +881,15 @@ module tb_maint;
         for (int round = 0; round < 4; round++) begin
           flush_cmd_t cmd;
           populate(10, 60);
-          cmd = '{start: 1'b0, op: (round % 2) ? FLUSH_INV : FLUSH_CLEAN, sel: SEL_RANGE, part: '0,
-                  base: '0, lines: line_addr_t'(SETS * 1000), ways: '0};
+          cmd = '{
+            start: 1'b0,
+            op: (round % 2) ? FLUSH_INV : FLUSH_CLEAN,
+            sel: SEL_RANGE,
+            part: '0,
+            base: '0,
+            lines: line_addr_t'(SETS * 1000),
+            ways: '0
+          };
           fork
             run_flush(cmd);
             begin
@@ -871,7 +906,9 @@ module tb_maint;
                   if (!tags[set][way].valid || !tags[set][way].dirty || pending[set][way]) continue;
                   victim = tags[set][way].line;
                   shots++;
-                  for (int attempt = 0; attempt < 40 && tags[set][way].line == victim; attempt++) begin
+                  for (
+                    int attempt = 0; attempt < 40 && tags[set][way].line == victim; attempt++
+                  ) begin
                     wait (!traffic_want);
                     traffic_op = '{kind: K_MISS, maint: '0, mshr: 0,
                                    line: make_line(set, 5_000_000 + 16 * index + way), set: set, part: 0,
@@ -894,9 +931,11 @@ module tb_maint;
             end
           join
         end
-        if (r1_evictions == 0 || r1_arounds == 0) fail($sformatf("%0d selected evictions, %0d selected write-arounds",
-                                                                r1_evictions, r1_arounds));
-        $display("%0d selected lines evicted and %0d written around during sweeps", r1_evictions, r1_arounds);
+        if (r1_evictions == 0 || r1_arounds == 0)
+          fail($sformatf(
+               "%0d selected evictions, %0d selected write-arounds", r1_evictions, r1_arounds));
+        $display("%0d selected lines evicted and %0d written around during sweeps", r1_evictions,
+                 r1_arounds);
       end
       "walk_flush": begin
         // A CLEAN_INV of dirty lines under memory backpressure offers flush steps for several
@@ -910,16 +949,18 @@ module tb_maint;
         passes_before = passes_done;
         urgent_before = urgent_steps;
         fork
-          run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0, lines: '0,
-                      ways: 16'hFFFF});
+          run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
+                    lines: '0, ways: 16'hFFFF});
           begin
             // a stall that catches a flush step on offer while the walker falls behind
             repeat (6000) @(negedge clk);
             stall_until = cycles + 300;
           end
         join
-        if (lates_seen != 0 || lates_expected != 0) fail($sformatf("%0d late passes during the flush", lates_seen));
-        if (passes_done - passes_before < 4) fail($sformatf("only %0d passes during the flush", passes_done - passes_before));
+        if (lates_seen != 0 || lates_expected != 0)
+          fail($sformatf("%0d late passes during the flush", lates_seen));
+        if (passes_done - passes_before < 4)
+          fail($sformatf("only %0d passes during the flush", passes_done - passes_before));
         if (urgent_steps == urgent_before) fail("no urgent walk step during the flush");
         if (withdrawals == 0) fail("no flush step was withdrawn for an urgent walk step");
         $display("%0d passes and %0d urgent walk steps during the flush, %0d flush steps withdrawn",

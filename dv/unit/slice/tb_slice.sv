@@ -196,7 +196,8 @@ module tb_slice;
 
   function automatic line_data_t initial_line(line_addr_t line);
     line_data_t value;
-    for (int word = 0; word < 16; word++) value[word*32+:32] = {line[23:0], 8'(word)} ^ 32'h5A00_0000;
+    for (int word = 0; word < 16; word++)
+    value[word*32+:32] = {line[23:0], 8'(word)} ^ 32'h5A00_0000;
     return value;
   endfunction
 
@@ -271,13 +272,13 @@ module tb_slice;
   // SAMPLING
   always @(negedge clk) begin
     #1;
-    if (rst_n) sample();
+    if (rst_n) sample ();
   end
 
-  task automatic sample();
+  task automatic sample ();
     if (fill_req_valid && fill_req_ready) begin
       fill_jobs.push_back('{fill_req.line, fill_req.crit_beat, fill_req.mshr,
-                            cycles + mem_latency + $urandom_range(0, 10)});
+                          cycles + mem_latency + $urandom_range(0, 10)});
     end
 
     if (wb_valid && wb_ready) begin
@@ -335,10 +336,17 @@ module tb_slice;
     if (expected.beats_seen == 0 && beat.beat != first_beat) fail("critical beat not first");
     if (!expected.mask[beat.beat]) fail("beat not asked for");
     if (beat.port != PORT_W'(port)) fail("response on the wrong port");
-    if (beat.resp != RESP_OKAY || beat.poison != '0) fail($sformatf("response code %0d", beat.resp));
+    if (beat.resp != RESP_OKAY || beat.poison != '0)
+      fail($sformatf("response code %0d", beat.resp));
     if (beat.data != expected.data[beat.beat*BEAT_W+:BEAT_W]) begin
-      fail($sformatf("read data port %0d line %h beat %0d: %h expected %h", port, expected.line, beat.beat,
-                     beat.data[63:0], expected.data[beat.beat*BEAT_W+:64]));
+      fail($sformatf(
+           "read data port %0d line %h beat %0d: %h expected %h",
+           port,
+           expected.line,
+           beat.beat,
+           beat.data[63:0],
+           expected.data[beat.beat*BEAT_W+:64]
+           ));
     end
     if (expected.beats_seen == 0) last_latency = cycles - expected.sent;
     expected.beats_seen++;
@@ -459,7 +467,9 @@ module tb_slice;
   endtask
 
   task automatic wait_line(line_addr_t line);
-    while (line_busy.exists(line)) begin
+    while (line_busy.exists(
+      line
+    )) begin
       @(negedge clk);
       idle_inputs();
     end
@@ -484,7 +494,9 @@ module tb_slice;
 
   function automatic line_strb_t random_strobes();
     line_strb_t strb;
-    case ($urandom_range(0, 3))
+    case ($urandom_range(
+      0, 3
+    ))
       0: strb = '1;
       1: strb = {$urandom, $urandom};
       2: strb = line_strb_t'({$urandom}) << (32 * $urandom_range(0, 1));
@@ -573,8 +585,8 @@ module tb_slice;
     send_read(2, line_c, 2'b01, 1'b0);
     wait_line(line_c);
     wait_all();
-    $display("directed part: %0d reads, %0d writes, %0d fills, %0d write-backs, %0d errors", reads_done,
-             writes_done, fills, writebacks, errors);
+    $display("directed part: %0d reads, %0d writes, %0d fills, %0d write-backs, %0d errors",
+             reads_done, writes_done, fills, writebacks, errors);
 
     // Random traffic over 40 lines in two sets, so dirty lines are evicted and fetched again.
     for (int index = 0; index < 20; index++) begin
@@ -589,14 +601,17 @@ module tb_slice;
       line   = pool[$urandom_range(0, pool.size() - 1)];
       port   = $urandom_range(0, NumPorts - 1);
       choice = $urandom_range(0, 99);
-      while (line_busy.exists(line)) begin
+      while (line_busy.exists(
+        line
+      )) begin
         @(negedge clk);
         idle_inputs();
       end
       if (choice < 55) begin
         logic [BEATS-1:0] mask;
         mask = BEATS'($urandom_range(1, 3));
-        send_read(port, line, mask, 1'($urandom), ($urandom_range(0, 9) == 0) ? HINT_NOALLOC : HINT_NORMAL);
+        send_read(port, line, mask, 1'($urandom), ($urandom_range(0, 9
+                  ) == 0) ? HINT_NOALLOC : HINT_NORMAL);
       end else if (choice < 90) begin
         send_write(port, line, random_line_data(), random_strobes());
       end else if (choice < 95) begin
@@ -608,11 +623,13 @@ module tb_slice;
     busy_percent = 0;
     wait_all();
 
-    $display("%0d reads, %0d writes, %0d fills, %0d write-backs, %0d cycles, %0d errors", reads_done,
-             writes_done, fills, writebacks, cycles, errors);
+    $display("%0d reads, %0d writes, %0d fills, %0d write-backs, %0d cycles, %0d errors",
+             reads_done, writes_done, fills, writebacks, cycles, errors);
     for (int port = 0; port < NumPorts; port++) begin
-      if (rd_credits[port] != RD_CREDITS) fail($sformatf("port %0d read credits %0d", port, rd_credits[port]));
-      if (wr_credits[port] != WR_CREDITS) fail($sformatf("port %0d write credits %0d", port, wr_credits[port]));
+      if (rd_credits[port] != RD_CREDITS)
+        fail($sformatf("port %0d read credits %0d", port, rd_credits[port]));
+      if (wr_credits[port] != WR_CREDITS)
+        fail($sformatf("port %0d write credits %0d", port, wr_credits[port]));
     end
     if (writebacks == 0) fail("no write-back was seen");
     $display("%0d ties between MSHR and write-back responses", source_ties);

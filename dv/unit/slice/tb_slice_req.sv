@@ -41,7 +41,7 @@ module tb_slice_req;
   req_fields_t           fields;
 
   slc_slice_req #(
-    .NUM_PORTS (NumPorts)
+    .NUM_PORTS(NumPorts)
   ) dut (
     .clk_i           (clk),
     .rst_ni          (rst_n),
@@ -116,10 +116,10 @@ module tb_slice_req;
   // SAMPLING
   always @(negedge clk) begin
     #1;
-    if (rst_n) sample();
+    if (rst_n) sample ();
   end
 
-  task automatic sample();
+  task automatic sample ();
     if (wdb_we) begin
       if (!wr_valid) fail("buffer write without a write beat");
       if (wdb_data.data != wr.data) fail("buffer write data differs from the beat");
@@ -166,16 +166,25 @@ module tb_slice_req;
       if (got.line != exp.hdr.line || f.beat_mask != exp.hdr.beat_mask || got.part != exp.hdr.part ||
           f.hint != exp.hdr.hint || got.excl != exp.hdr.excl || f.id != exp.hdr.id ||
           f.wr_slot != exp.hdr.slot || got.full_line != exp.full_line) begin
-        fail($sformatf("write on port %0d: got line %h mask %b full %b id %0d, expected line %h mask %b full %b id %0d",
-                       port, got.line, f.beat_mask, got.full_line, f.id, exp.hdr.line,
-                       exp.hdr.beat_mask, exp.full_line, exp.hdr.id));
+        fail($sformatf(
+             "write on port %0d: got line %h mask %b full %b id %0d, expected line %h mask %b full %b id %0d",
+             port,
+             got.line,
+             f.beat_mask,
+             got.full_line,
+             f.id,
+             exp.hdr.line,
+             exp.hdr.beat_mask,
+             exp.full_line,
+             exp.hdr.id
+             ));
       end
       if (got.slot[SLOT_W-1]) fail("write names a read slot");
       if (!slot_busy[wdb]) fail($sformatf("write names free buffer line %0d", wdb));
       for (int beat = 0; beat < BEATS; beat++) begin
         if (exp.hdr.beat_mask[beat] && buffer[wdb][beat] != exp.data[beat]) begin
-          fail($sformatf("write on port %0d: buffer line %0d beat %0d holds other data", port,
-                         wdb, beat));
+          fail($sformatf(
+               "write on port %0d: buffer line %0d beat %0d holds other data", port, wdb, beat));
         end
       end
       release_jobs.push_back('{WDB_W'(wdb), cycles + $urandom_range(1, 12)});
@@ -190,8 +199,16 @@ module tb_slice_req;
       if (got.line != exp.line || f.beat_mask != exp.beat_mask || f.crit_beat != exp.crit_beat ||
           got.part != exp.part || f.hint != exp.hint || got.excl != exp.excl || f.id != exp.id ||
           f.rb_slot != exp.slot) begin
-        fail($sformatf("read on port %0d: got line %h id %0d slot %0d, expected line %h id %0d slot %0d",
-                       port, got.line, f.id, f.rb_slot, exp.line, exp.id, exp.slot));
+        fail($sformatf(
+             "read on port %0d: got line %h id %0d slot %0d, expected line %h id %0d slot %0d",
+             port,
+             got.line,
+             f.id,
+             f.rb_slot,
+             exp.line,
+             exp.id,
+             exp.slot
+             ));
       end
       reads_done++;
     end
@@ -301,13 +318,15 @@ module tb_slice_req;
     ready_percent = 100;
     repeat (50) @(negedge clk);
 
-    $display("%0d reads, %0d writes, %0d stalled cycles, %0d cycles, %0d errors", reads_done, writes_done,
-             stalls, cycles, errors);
+    $display("%0d reads, %0d writes, %0d stalled cycles, %0d cycles, %0d errors", reads_done,
+             writes_done, stalls, cycles, errors);
     for (int port = 0; port < NumPorts; port++) begin
       if (read_queue[port].size() != 0) fail($sformatf("port %0d has reads left", port));
       if (write_queue[port].size() != 0) fail($sformatf("port %0d has writes left", port));
-      if (rd_credits[port] != RD_CREDITS) fail($sformatf("port %0d read credits %0d", port, rd_credits[port]));
-      if (wr_credits[port] != WR_CREDITS) fail($sformatf("port %0d write credits %0d", port, wr_credits[port]));
+      if (rd_credits[port] != RD_CREDITS)
+        fail($sformatf("port %0d read credits %0d", port, rd_credits[port]));
+      if (wr_credits[port] != WR_CREDITS)
+        fail($sformatf("port %0d write credits %0d", port, wr_credits[port]));
     end
     if (stalls == 0) fail("the tag pipeline never stalled a request");
     if (errors == 0) $display("RESULT: PASS");

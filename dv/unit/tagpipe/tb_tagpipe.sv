@@ -5,15 +5,15 @@ module tb_tagpipe;
 
 `ifdef SLC_VARIANT_SLC2
   localparam int unsigned SliceBits = 1;
-  localparam bit          HasStamp  = 1'b0;
-  localparam int unsigned NumPorts  = 2;
+  localparam bit HasStamp = 1'b0;
+  localparam int unsigned NumPorts = 2;
 `else
   localparam int unsigned SliceBits = 3;
-  localparam bit          HasStamp  = 1'b1;
-  localparam int unsigned NumPorts  = 4;
+  localparam bit HasStamp = 1'b1;
+  localparam int unsigned NumPorts = 4;
 `endif
   localparam int unsigned SliceIndex = 1;
-  localparam int unsigned Watchdog   = 400_000;
+  localparam int unsigned Watchdog = 400_000;
 
   // Requests as the bench makes them: the pipe request and the fields it reads at commit
   typedef struct packed {
@@ -125,10 +125,10 @@ module tb_tagpipe;
   int    seed;
   int    mshr_limit;       // MSHRs the model offers
   int    wb_limit;
-  int    fill_min, fill_max;
-  int    retire_min, retire_max;
-  int    wb_full_min, wb_full_max;
-  int    wb_free_min, wb_free_max;
+  int fill_min, fill_max;
+  int retire_min, retire_max;
+  int wb_full_min, wb_full_max;
+  int wb_free_min, wb_free_max;
   int    stall_percent;    // data_ready low
   int    gap_percent;      // idle cycles between requests
   int    error_percent;    // fill errors
@@ -211,9 +211,9 @@ module tb_tagpipe;
 
   // RAM outputs are scrambled in every cycle after which they carry no read
   bit          scramble;
-  bit          tag_read_next, tag_read_last;
-  int          tag_row_next, tag_row_last;
-  bit          plru_read_next, plru_read_last;
+  bit tag_read_next, tag_read_last;
+  int tag_row_next, tag_row_last;
+  bit plru_read_next, plru_read_last;
 
   typedef struct {
     bit         valid;
@@ -226,10 +226,10 @@ module tb_tagpipe;
   int          resv_clock;
 
   // Drive values of the cycle being decided, and of the cycle before
-  bit          drive_mshr_free_valid, decide_mshr_free_valid;
-  int          drive_mshr_free_index, decide_mshr_free_index;
-  bit          drive_wb_free_valid, decide_wb_free_valid;
-  int          drive_wb_free_index, decide_wb_free_index;
+  bit drive_mshr_free_valid, decide_mshr_free_valid;
+  int drive_mshr_free_index, decide_mshr_free_index;
+  bit drive_wb_free_valid, decide_wb_free_valid;
+  int drive_wb_free_index, decide_wb_free_index;
   bit [MSHRS-1:0] lag_mshr_busy;
   bit [WBS-1:0]   lag_wb_busy;
 
@@ -527,18 +527,33 @@ module tb_tagpipe;
   function automatic void allocate_mshr(int index, line_addr_t line, int way, bit noalloc,
                                         int reads, bit dirty);
     if (model_mshr[index].busy) fail($sformatf("MSHR %0d allocated while busy", index));
-    model_mshr[index] = '{busy: 1, closed: 0, allocating: !noalloc, noalloc: noalloc, line: line,
-                          set: set_index(line), way: way, reads: reads, dirty: dirty,
-                          error: ($urandom % 100) < error_percent,
-                          fill_at: cycle_count + rand_range(fill_min, fill_max),
-                          retire_at: 0, install_sent: 0};
+    model_mshr[index] = '{
+      busy: 1,
+      closed: 0,
+      allocating: !noalloc,
+      noalloc: noalloc,
+      line: line,
+      set: set_index(line),
+      way: way,
+      reads: reads,
+      dirty: dirty,
+      error: ($urandom % 100) < error_percent,
+      fill_at: cycle_count + rand_range(fill_min, fill_max),
+      retire_at: 0,
+      install_sent: 0
+    };
   endfunction
 
   function automatic void allocate_wb(int index, line_addr_t line, bit victim);
     if (model_wb[index].busy) fail($sformatf("write-back entry %0d allocated while busy", index));
-    model_wb[index] = '{busy: 1, full: 0, victim: victim, line: line,
-                        full_at: cycle_count + rand_range(wb_full_min, wb_full_max),
-                        free_at: cycle_count + wb_full_max + rand_range(wb_free_min, wb_free_max)};
+    model_wb[index] = '{
+      busy: 1,
+      full: 0,
+      victim: victim,
+      line: line,
+      full_at: cycle_count + rand_range(wb_full_min, wb_full_max),
+      free_at: cycle_count + wb_full_max + rand_range(wb_free_min, wb_free_max)
+    };
   endfunction
 
   function automatic void reserve(full_req_t request);
@@ -547,7 +562,8 @@ module tb_tagpipe;
     target = -1;
     foreach (model_resv[index]) begin
       if (model_resv[index].valid && model_resv[index].port == request.port &&
-          model_resv[index].id == request.id) target = index;
+          model_resv[index].id == request.id)
+        target = index;
     end
     if (target < 0) begin
       foreach (model_resv[index]) if (!model_resv[index].valid && target < 0) target = index;
@@ -560,8 +576,13 @@ module tb_tagpipe;
       target = oldest;
     end
     resv_clock++;
-    model_resv[target] = '{valid: 1, port: request.port, id: request.id, line: request.line,
-                           stamp: resv_clock};
+    model_resv[target] = '{
+      valid: 1,
+      port: request.port,
+      id: request.id,
+      line: request.line,
+      stamp: resv_clock
+    };
   endfunction
 
   function automatic void clear_reservations(line_addr_t line);
@@ -572,9 +593,18 @@ module tb_tagpipe;
                                        int remove_part, bit hit_event, bit miss_event);
     if (occ_evt.install !== install_event || occ_evt.remove !== remove_event ||
         occ_evt.rd_hit !== hit_event || occ_evt.rd_miss !== miss_event) begin
-      fail($sformatf("events %b%b%b%b, expected %b%b%b%b for %s", occ_evt.install, occ_evt.remove,
-                     occ_evt.rd_hit, occ_evt.rd_miss, install_event, remove_event, hit_event,
-                     miss_event, observed.outcome.name()));
+      fail($sformatf(
+           "events %b%b%b%b, expected %b%b%b%b for %s",
+           occ_evt.install,
+           occ_evt.remove,
+           occ_evt.rd_hit,
+           occ_evt.rd_miss,
+           install_event,
+           remove_event,
+           hit_event,
+           miss_event,
+           observed.outcome.name()
+           ));
     end
     if (install_event && occ_evt.install_part != observed.part) fail("install event partition");
     if (remove_event && int'(occ_evt.remove_part) != remove_part) fail("removal event partition");
@@ -605,10 +635,19 @@ module tb_tagpipe;
     set = set_index(op.req.line);
 
     // A write-back released or completed after the lookup still parks the op.
-    if (observed.outcome == OUT_PARK && want.outcome != OUT_PARK &&
-        wb_freed_at.exists(op.req.line) && wb_freed_at[op.req.line] >= op.last_issue) begin
-      want = '{outcome: OUT_PARK, way: -1, evict: 0, dirty_victim: 0, victim_line: '0,
-               victim_part: 0, mshr: -1, wb: -1};
+    if (observed.outcome == OUT_PARK && want.outcome != OUT_PARK && wb_freed_at.exists(
+        op.req.line
+      ) && wb_freed_at[op.req.line] >= op.last_issue) begin
+      want = '{
+        outcome: OUT_PARK,
+        way: -1,
+        evict: 0,
+        dirty_victim: 0,
+        victim_line: '0,
+        victim_part: 0,
+        mshr: -1,
+        wb: -1
+      };
     end
     if (observed.outcome == OUT_PARK && want.outcome == OUT_RD_FORWARD &&
         wb_full_cycle[want.wb] >= op.last_issue) begin
@@ -616,29 +655,45 @@ module tb_tagpipe;
     end
 
     if (observed.outcome != want.outcome) begin
-      fail($sformatf("seq %0d line %h set %0d: outcome %s, model %s", op.seq, op.req.line, set,
-                     observed.outcome.name(), want.outcome.name()));
+      fail($sformatf(
+           "seq %0d line %h set %0d: outcome %s, model %s",
+           op.seq,
+           op.req.line,
+           set,
+           observed.outcome.name(),
+           want.outcome.name()
+           ));
       return;
     end
     if (want.way >= 0 && int'(observed.way) != want.way) begin
-      fail($sformatf("seq %0d %s: way %0d, model %0d", op.seq, want.outcome.name(), observed.way,
-                     want.way));
+      fail($sformatf(
+           "seq %0d %s: way %0d, model %0d", op.seq, want.outcome.name(), observed.way, want.way));
     end
     if (want.mshr >= 0 && want.outcome != OUT_PARK && int'(observed.mshr) != want.mshr) begin
-      fail($sformatf("seq %0d %s: MSHR %0d, model %0d", op.seq, want.outcome.name(), observed.mshr,
-                     want.mshr));
+      fail($sformatf(
+           "seq %0d %s: MSHR %0d, model %0d", op.seq, want.outcome.name(), observed.mshr, want.mshr
+           ));
     end
     if (want.wb >= 0 && want.outcome != OUT_PARK && int'(observed.wb) != want.wb) begin
-      fail($sformatf("seq %0d %s: write-back %0d, model %0d", op.seq, want.outcome.name(),
-                     observed.wb, want.wb));
+      fail(
+        $sformatf(
+        "seq %0d %s: write-back %0d, model %0d", op.seq, want.outcome.name(), observed.wb, want.wb
+        ));
     end
     if (observed.victim != want.dirty_victim || trace.victim_valid != want.evict) begin
-      fail($sformatf("seq %0d %s: victim flags %b%b, model %b%b", op.seq, want.outcome.name(),
-                     trace.victim_valid, observed.victim, want.evict, want.dirty_victim));
+      fail($sformatf(
+           "seq %0d %s: victim flags %b%b, model %b%b",
+           op.seq,
+           want.outcome.name(),
+           trace.victim_valid,
+           observed.victim,
+           want.evict,
+           want.dirty_victim
+           ));
     end
     if (want.dirty_victim && observed.victim_line != want.victim_line) begin
-      fail($sformatf("seq %0d: victim line %h, model %h", op.seq, observed.victim_line,
-                     want.victim_line));
+      fail($sformatf(
+           "seq %0d: victim line %h, model %h", op.seq, observed.victim_line, want.victim_line));
     end
     if (want.evict && int'(trace.victim_part) != want.victim_part) fail("trace victim partition");
 
@@ -648,8 +703,12 @@ module tb_tagpipe;
     excl_ok = op.req.excl && write_outcome;
     if (observed.outcome != OUT_PARK) begin
       if (line_last_seq.exists(op.req.line) && line_last_seq[op.req.line] > op.seq) begin
-        fail($sformatf("seq %0d committed after seq %0d on line %h", op.seq,
-                       line_last_seq[op.req.line], op.req.line));
+        fail($sformatf(
+             "seq %0d committed after seq %0d on line %h",
+             op.seq,
+             line_last_seq[op.req.line],
+             op.req.line
+             ));
       end
       line_last_seq[op.req.line] = op.seq;
     end
@@ -662,11 +721,13 @@ module tb_tagpipe;
       fail($sformatf("seq %0d: ack without a committed write", op.seq));
     end
 
-    check_events(observed, want.outcome inside {OUT_RD_MISS, OUT_WR_MISS_FULL, OUT_WR_MISS_PARTIAL},
-                 want.evict, want.victim_part, want.outcome == OUT_RD_HIT,
-                 want.outcome inside {OUT_RD_MISS, OUT_RD_MISS_NOALLOC, OUT_RD_MERGE, OUT_RD_FORWARD});
+    check_events(
+      observed, want.outcome inside {OUT_RD_MISS, OUT_WR_MISS_FULL, OUT_WR_MISS_PARTIAL},
+      want.evict, want.victim_part, want.outcome == OUT_RD_HIT,
+      want.outcome inside {OUT_RD_MISS, OUT_RD_MISS_NOALLOC, OUT_RD_MERGE, OUT_RD_FORWARD});
 
-    if (want.evict && want.outcome != OUT_PARK && model_dead(set, want.way, version)) dead_victims++;
+    if (want.evict && want.outcome != OUT_PARK && model_dead(set, want.way, version))
+      dead_victims++;
 
     // Apply
     case (want.outcome)
@@ -702,8 +763,13 @@ module tb_tagpipe;
     if (want.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_RD_MISS, OUT_WR_MISS_FULL,
                              OUT_WR_MISS_PARTIAL} &&
         trace.stamp != model_tags[set][want.way].stamp) begin
-      fail($sformatf("seq %0d %s: stamp %0d, model %0d", op.seq, want.outcome.name(), trace.stamp,
-                     model_tags[set][want.way].stamp));
+      fail($sformatf(
+           "seq %0d %s: stamp %0d, model %0d",
+           op.seq,
+           want.outcome.name(),
+           trace.stamp,
+           model_tags[set][want.way].stamp
+           ));
     end
     if (observed.outcome != OUT_PARK && op.req.excl && !op.req.write) reserve(op.req);
     if (write_outcome) clear_reservations(op.req.line);
@@ -736,15 +802,16 @@ module tb_tagpipe;
       check_events(observed, 0, holds, model_tags[set][model_mshr[index].way].part, 0, 0);
       model_tags[set][model_mshr[index].way].valid = 1'b0;
     end else begin
-      if (observed.outcome != OUT_INSTALL) fail($sformatf("install outcome %s", observed.outcome.name()));
+      if (observed.outcome != OUT_INSTALL)
+        fail($sformatf("install outcome %s", observed.outcome.name()));
       check_events(observed, 0, 0, 0, 0, 0);
-      model_tags[set][model_mshr[index].way] = '{valid: 1, dirty: model_mshr[index].dirty ||
-                                                 model_tags[set][model_mshr[index].way].dirty,
-                                                 part: model_tags[set][model_mshr[index].way].part,
-                                                 line: model_mshr[index].line,
-                                                 stamp: holds ?
-                                                   model_tags[set][model_mshr[index].way].stamp :
-                                                   view_of(set, observed.part)};
+      model_tags[set][model_mshr[index].way] = '{
+        valid: 1,
+        dirty: model_mshr[index].dirty || model_tags[set][model_mshr[index].way].dirty,
+        part: model_tags[set][model_mshr[index].way].part,
+        line: model_mshr[index].line,
+        stamp: holds ? model_tags[set][model_mshr[index].way].stamp : view_of(set, observed.part)
+      };
     end
     if (int'(observed.way) != model_mshr[index].way) fail("install way");
     model_mshr[index].closed = 1'b1;
@@ -780,8 +847,8 @@ module tb_tagpipe;
       end
       if (int'(err_evt.set) != expect_err_set || int'(err_evt.way) != expect_err_way ||
           err_evt.kind != expect_err_kind) begin
-        fail($sformatf("error event set %0d way %0d kind %s", err_evt.set, err_evt.way,
-                       err_evt.kind.name()));
+        fail($sformatf(
+             "error event set %0d way %0d kind %s", err_evt.set, err_evt.way, err_evt.kind.name()));
       end
       if (occ_evt.inexact != (err_evt.kind == ERR_TAG_UE)) fail("inexact pulse");
     end else if (occ_evt.inexact) begin
@@ -823,8 +890,13 @@ module tb_tagpipe;
     end
     step = maint_issued.pop_front();
     if (step.op != op || step.set != set) begin
-      fail($sformatf("%s commit on set %0d, oldest step is %s on set %0d", op.name(), set,
-                     step.op.name(), step.set));
+      fail($sformatf(
+           "%s commit on set %0d, oldest step is %s on set %0d",
+           op.name(),
+           set,
+           step.op.name(),
+           step.set
+           ));
     end
     return step;
   endfunction
@@ -866,10 +938,13 @@ module tb_tagpipe;
     pending = fill_pending_of(set);
     scrub = step.scrub && model_tags[set][step.scrub_way].valid && !pending[step.scrub_way];
     if (observed.scrub != scrub || trace.scrub != scrub) begin
-      fail($sformatf("walk of set %0d way %0d: scrub %b, model %b", set, step.scrub_way,
-                     observed.scrub, scrub));
+      fail($sformatf(
+           "walk of set %0d way %0d: scrub %b, model %b", set, step.scrub_way, observed.scrub, scrub
+           ));
     end
-    if (scrub && (observed.way != step.scrub_way || observed.line != model_line(set, step.scrub_way))) begin
+    if (scrub && (observed.way != step.scrub_way || observed.line != model_line(
+        set, step.scrub_way
+      ))) begin
       fail($sformatf("walk of set %0d: scrub way %0d line %h", set, observed.way, observed.line));
     end
     if (observed.again) fail("walk step with again set");
@@ -898,7 +973,7 @@ module tb_tagpipe;
     matching = '0;
     for (int way = 0; way < WAYS; way++) begin
       matching[way] = model_tags[set][way].valid && !pending[way] && flush_selects(set, way) &&
-                     (model_tags[set][way].dirty || flush_sel.op != FLUSH_CLEAN);
+        (model_tags[set][way].dirty || flush_sel.op != FLUSH_CLEAN);
     end
     return matching;
   endfunction
@@ -929,8 +1004,14 @@ module tb_tagpipe;
       again = $countones(matching) > 1;
     end
     if (observed.outcome != outcome || observed.again != again || trace.again != again) begin
-      fail($sformatf("flush of set %0d: %s again %b, model %s again %b", set,
-                     observed.outcome.name(), observed.again, outcome.name(), again));
+      fail($sformatf(
+           "flush of set %0d: %s again %b, model %s again %b",
+           set,
+           observed.outcome.name(),
+           observed.again,
+           outcome.name(),
+           again
+           ));
       return;
     end
     if (ack_valid) fail("flush step acknowledged a write");
@@ -939,17 +1020,31 @@ module tb_tagpipe;
       check_events(observed, 0, 0, 0, 0, 0);
       if (observed.victim) fail("skipped flush step wrote back");
     end else begin
-      if (int'(observed.way) != way || observed.line != model_line(set, way) ||
-          observed.victim_line != model_line(set, way) ||
-          int'(observed.part) != int'(model_tags[set][way].part)) begin
-        fail($sformatf("flush of set %0d: way %0d line %h, model way %0d line %h", set,
-                       observed.way, observed.line, way, model_line(set, way)));
+      if (int'(observed.way) != way || observed.line != model_line(
+          set, way
+        ) || observed.victim_line != model_line(
+          set, way
+        ) || int'(observed.part) != int'(model_tags[set][way].part)) begin
+        fail($sformatf(
+             "flush of set %0d: way %0d line %h, model way %0d line %h",
+             set,
+             observed.way,
+             observed.line,
+             way,
+             model_line(
+               set, way
+             )
+             ));
       end
-      if (observed.victim != write_back) fail($sformatf("flush of set %0d: write-back %b",
-                                                        set, observed.victim));
+      if (observed.victim != write_back)
+        fail($sformatf("flush of set %0d: write-back %b", set, observed.victim));
       if (write_back && int'(observed.wb) != decide_wb_free_index) begin
-        fail($sformatf("flush of set %0d: write-back entry %0d, model %0d", set, observed.wb,
-                       decide_wb_free_index));
+        fail($sformatf(
+             "flush of set %0d: write-back entry %0d, model %0d",
+             set,
+             observed.wb,
+             decide_wb_free_index
+             ));
       end
       check_events(observed, 0, outcome == OUT_FLUSH_INV, model_tags[set][way].part, 0, 0);
       if (write_back) allocate_wb(decide_wb_free_index, model_line(set, way), 1'b1);
@@ -1191,7 +1286,7 @@ module tb_tagpipe;
 
   // STIMULUS HELPERS
   function automatic full_req_t make_request(line_addr_t line, bit write, bit full, hint_e hint,
-                                        int part, bit excl, int port, int id);
+                                             int part, bit excl, int port, int id);
     full_req_t request;
     int   key;
     request = '0;
@@ -1216,7 +1311,7 @@ module tb_tagpipe;
     outstanding++;
   endfunction
 
-  function automatic void push_random(line_addr_t lines [$], int parts);
+  function automatic void push_random(line_addr_t lines[$], int parts);
     int     choice;
     bit     write;
     bit     full;
@@ -1229,7 +1324,7 @@ module tb_tagpipe;
     hint = hint_e'($urandom % 4);
     port = int'($urandom % NumPorts);
     excl = ($urandom % 100) < 10;
-    push(lines[$urandom % lines.size()], write, full, hint, int'($urandom % parts), excl, port,
+    push(lines[$urandom%lines.size()], write, full, hint, int'($urandom % parts), excl, port,
          int'($urandom % 4));
   endfunction
 
@@ -1244,7 +1339,7 @@ module tb_tagpipe;
     end
   endtask
 
-  task automatic set_masks(bit [15:0] masks [PARTS]);
+  task automatic set_masks(bit [15:0] masks[PARTS]);
     for (int part = 0; part < PARTS; part++) tables.entry[part].ways = masks[part];
     commit_tables();
   endtask
@@ -1279,20 +1374,42 @@ module tb_tagpipe;
         check = word[way*TAG_ENTRY_W+TAG_DATA_W+:TAG_CHECK_W];
         if (check !== slc_ecc_pkg::tag_check(entry)) begin
           if (bad_words < 10) begin
-            fail($sformatf("tag array set %0d way %0d: check bits %b, entry %h encodes to %b",
-                           set, way, check, entry, slc_ecc_pkg::tag_check(entry)));
+            fail($sformatf(
+                 "tag array set %0d way %0d: check bits %b, entry %h encodes to %b",
+                 set,
+                 way,
+                 check,
+                 entry,
+                 slc_ecc_pkg::tag_check(
+                   entry
+                 )
+                 ));
           end
           bad_words++;
         end
         want = model_tags[set][way];
         if (entry.valid != want.valid ||
             (want.valid && (entry.dirty != want.dirty || entry.part != want.part ||
-                            key_tag(entry.key, HasStamp) != tag_of(want.line, SliceBits) ||
-                            (HasStamp && entry.key[1:0] != want.stamp)))) begin
+                            key_tag(
+            entry.key, HasStamp
+          ) != tag_of(
+            want.line, SliceBits
+          ) || (HasStamp && entry.key[1:0] != want.stamp)))) begin
           if (mismatches < 10) begin
-            fail($sformatf("tag array set %0d way %0d: %b%b part %0d key %h, model %b%b part %0d line %h stamp %0d",
-                           set, way, entry.valid, entry.dirty, entry.part, entry.key, want.valid,
-                           want.dirty, want.part, want.line, want.stamp));
+            fail($sformatf(
+                 "tag array set %0d way %0d: %b%b part %0d key %h, model %b%b part %0d line %h stamp %0d",
+                 set,
+                 way,
+                 entry.valid,
+                 entry.dirty,
+                 entry.part,
+                 entry.key,
+                 want.valid,
+                 want.dirty,
+                 want.part,
+                 want.line,
+                 want.stamp
+                 ));
           end
           mismatches++;
         end
@@ -1330,10 +1447,11 @@ module tb_tagpipe;
   task automatic finish();
     if (outcome_count[OUT_INIT] != SETS) fail($sformatf("%0d init steps", outcome_count[OUT_INIT]));
     if (pass_starts != walk_zero_commits) begin
-      fail($sformatf("%0d pass start pulses for %0d walk steps of set 0", pass_starts,
-                     walk_zero_commits));
+      fail($sformatf(
+           "%0d pass start pulses for %0d walk steps of set 0", pass_starts, walk_zero_commits));
     end
-    foreach (outcome_count[outcome]) $display("  %-22s %0d", outcome.name(), outcome_count[outcome]);
+    foreach (outcome_count[outcome])
+      $display("  %-22s %0d", outcome.name(), outcome_count[outcome]);
     $display("commits %0d, parks %0d, cycles %0d, dead victims %0d", commits, parks, cycle_count,
              dead_victims);
     if (errors == 0) $display("RESULT: PASS %s", test_name);
@@ -1345,7 +1463,7 @@ module tb_tagpipe;
   `include "tb_tagpipe_tests.svh"
 
   initial begin
-    bit [15:0] masks [PARTS];
+    bit [15:0] masks[PARTS];
     if (!$value$plusargs("test=%s", test_name)) test_name = "random_set";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -1398,7 +1516,8 @@ module tb_tagpipe;
       view_cur[part] = '0;
       view_prev[part] = '0;
     end
-    for (int set = 0; set < SETS; set++) maint_queue.push_back('{op: OP_INIT, set: SET_W'(set), default: '0});
+    for (int set = 0; set < SETS; set++)
+    maint_queue.push_back('{op: OP_INIT, set: SET_W'(set), default: '0});
     tables = '0;
     tables.version = '1;
     foreach (masks[part]) masks[part] = 16'hFFFF;

@@ -1,10 +1,10 @@
 // Test bodies of the tag pipeline testbench, selected by +test=<name>.
 
-function automatic void masks_all(ref bit [15:0] masks [PARTS], input bit [15:0] value);
+function automatic void masks_all(ref bit [15:0] masks[PARTS], input bit [15:0] value);
   foreach (masks[part]) masks[part] = value;
 endfunction
 
-function automatic void lines_in_set(ref line_addr_t lines [$], input int set, input int count,
+function automatic void lines_in_set(ref line_addr_t lines[$], input int set, input int count,
                                      input int first_tag = 1);
   for (int tag = first_tag; tag < first_tag + count; tag++) lines.push_back(make_line(set, tag));
 endfunction
@@ -15,7 +15,7 @@ endtask
 
 // Partitions 0-2 own disjoint ways, partition 3 has an empty mask.
 task automatic split_masks();
-  bit [15:0] masks [PARTS];
+  bit [15:0] masks[PARTS];
   masks_all(masks, 16'hFFFF);
   masks[0] = 16'h00FF;
   masks[1] = 16'h0F00;
@@ -25,7 +25,7 @@ task automatic split_masks();
 endtask
 
 task automatic test_random_set();
-  line_addr_t lines [$];
+  line_addr_t lines[$];
   lines_in_set(lines, 77, 24);
   split_masks();
   mshr_limit = 4;
@@ -149,7 +149,8 @@ task automatic test_l2();
   stall_percent = 0;
   mshr_limit = 1;
   mshr_hold = 1'b1;
-  for (int index = 0; index < 40; index++) push(make_line(100 + index % 10, 20 + index), 0, 0, HINT_NORMAL, 0);
+  for (int index = 0; index < 40; index++)
+    push(make_line(100 + index % 10, 20 + index), 0, 0, HINT_NORMAL, 0);
   most_parked = 0;
   repeat (400) begin
     step();
@@ -173,7 +174,7 @@ task automatic test_l8();
   stall_percent = 30;
   gap_percent = 0;
   for (int count = 0; count < 1500; count++) begin
-    push(lines[$urandom % lines.size()], $urandom % 2, $urandom % 2, HINT_NORMAL, 0);
+    push(lines[$urandom%lines.size()], $urandom % 2, $urandom % 2, HINT_NORMAL, 0);
     if (pending.size() > 4) wait_idle_some(4);
     masks_all(masks, 16'hFFFF);
     masks[0] = (count % 2) ? 16'h00FF : 16'h000F;
@@ -185,7 +186,7 @@ endtask
 
 // Exclusive pairs from several ports and IDs against plain writes.
 task automatic test_excl();
-  line_addr_t lines [$];
+  line_addr_t lines[$];
   lines_in_set(lines, 900, 3);
   lines_in_set(lines, 901, 3);
   for (int count = 0; count < 1500; count++) begin
@@ -276,7 +277,7 @@ task automatic test_ecc_multi();
     wait_idle();
     drain_resources();
     run_cycles(5);
-    for (int index = 0; index < 4; index++) ways[index] = hit_way(lines[index + 1]);
+    for (int index = 0; index < 4; index++) ways[index] = hit_way(lines[index+1]);
 
     // Two correctable ways
     flip_tag_bit(60 + round, ways[0], (round * 7 + 2) % TAG_ENTRY_W);
@@ -339,7 +340,7 @@ task automatic test_ecc_shared();
     wait_idle();
     drain_resources();
     run_cycles(5);
-    for (int index = 0; index < 3; index++) ways[index] = hit_way(lines[index + 1]);
+    for (int index = 0; index < 3; index++) ways[index] = hit_way(lines[index+1]);
     bad = (round < 4) ? 2 : 3;
     ue_way = -1;
     low = WAYS;
@@ -367,7 +368,7 @@ task automatic test_ecc_shared();
     end
     injected_ue = ue_way >= 0;
     expect_errs.push_back('{set: set, way: (ue_way >= 0) ? ue_way : low,
-                            kind: (ue_way >= 0) ? ERR_TAG_UE : ERR_TAG_CE});
+                          kind: (ue_way >= 0) ? ERR_TAG_UE : ERR_TAG_CE});
     if (round % 2 == 1) begin
       other_way = hit_way(other[1]);
       flip_tag_bit(other_set, other_way, (round * 3 + 4) % TAG_ENTRY_W);
@@ -378,8 +379,8 @@ task automatic test_ecc_shared();
     push(other[0], 0, 0, HINT_NORMAL, 0);
     wait_idle();
     drain_resources();
-    if (expect_errs.size() != 0) fail($sformatf("round %0d: %0d error events missing", round,
-                                                expect_errs.size()));
+    if (expect_errs.size() != 0)
+      fail($sformatf("round %0d: %0d error events missing", round, expect_errs.size()));
     expect_errs.delete();
     injected_ue = 1'b0;
 
@@ -403,7 +404,7 @@ task automatic test_bandwidth();
   foreach (lines[index]) push(lines[index], 1, 1, HINT_NORMAL, 0);
   wait_idle();
   drain_resources();
-  for (int count = 0; count < 2000; count++) push(lines[count % 64], 0, 0, HINT_NORMAL, 0);
+  for (int count = 0; count < 2000; count++) push(lines[count%64], 0, 0, HINT_NORMAL, 0);
   start = cycle_count;
   hits_before = outcome_count[OUT_RD_HIT];
   wait_idle();
@@ -414,7 +415,7 @@ endtask
 
 // Mixed hits and misses over 64 sets with the data path refusing half of the commits
 task automatic test_held_t2();
-  line_addr_t lines [$];
+  line_addr_t lines[$];
   stall_percent = 50;
   gap_percent = 0;
   mshr_limit = 8;
@@ -542,7 +543,8 @@ task automatic test_targets_full();
     run_cycles(60);
     if (parked_count() != 1) fail("the read behind a full target list did not park");
     if (outcome_count[OUT_PARK] != parks + 1) begin
-      fail($sformatf("%0d parks before the MSHR freed, expected 1", outcome_count[OUT_PARK] - parks));
+      fail($sformatf("%0d parks before the MSHR freed, expected 1", outcome_count[OUT_PARK] - parks
+           ));
     end
     fill_min = 4;
     fill_max = 40;
@@ -561,7 +563,7 @@ endtask
 
 function automatic void push_walk(int set, bit urgent = 0, bit scrub = 0, int scrub_way = 0);
   maint_queue.push_back('{op: OP_WALK, set: SET_W'(set), urgent: urgent, scrub: scrub,
-                          scrub_way: WAY_W'(scrub_way)});
+                        scrub_way: WAY_W'(scrub_way)});
 endfunction
 
 task automatic walk_pass(bit urgent = 0);
@@ -573,10 +575,17 @@ function automatic void push_flush(int set);
   maint_queue.push_back('{op: OP_FLUSH, set: SET_W'(set), default: '0});
 endfunction
 
-task automatic run_flush(flush_op_e op, flush_sel_e sel, int sets [$], int part = 0,
+task automatic run_flush(flush_op_e op, flush_sel_e sel, int sets[$], int part = 0,
                          line_addr_t base = '0, line_addr_t lines = '0, bit [15:0] ways = '0);
-  flush_sel = '{start: 1'b0, op: op, sel: sel, part: PART_W'(part), base: base, lines: lines,
-                ways: ways};
+  flush_sel = '{
+    start: 1'b0,
+    op: op,
+    sel: sel,
+    part: PART_W'(part),
+    base: base,
+    lines: lines,
+    ways: ways
+  };
   run_cycles(2);
   foreach (sets[index]) push_flush(sets[index]);
   wait_maint();
@@ -633,7 +642,8 @@ task automatic test_decay_victim();
       if (ram_stamp(set, way) != ((way % 8) < 4 ? 2 : 0)) fail($sformatf("stamp of way %0d", way));
     end
   end
-  if (model_plru_victim(16'hFFFF, model_plru[set]) < 12) fail("PLRU does not point into ways 12-15");
+  if (model_plru_victim(16'hFFFF, model_plru[set]) < 12)
+    fail("PLRU does not point into ways 12-15");
   run_flush(FLUSH_INV, SEL_WAY, '{set}, 0, '0, '0, 16'h0020);
   if (model_tags[set][5].valid) fail("way 5 was not dropped");
   line = make_line(set, 100);
@@ -643,7 +653,8 @@ task automatic test_decay_victim();
   line = make_line(set, 101);
   push(line, 0, 0, HINT_NORMAL, 2);
   wait_idle();
-  if (HasStamp && hit_way(line) != 4) fail($sformatf("dead way 4 not chosen, got %0d", hit_way(line)));
+  if (HasStamp && hit_way(line) != 4)
+    fail($sformatf("dead way 4 not chosen, got %0d", hit_way(line)));
 
   // With the dead ways outside the mask the choice falls to PLRU.
   masks_all(masks, 16'hFFFF);
@@ -671,7 +682,8 @@ task automatic test_decay_off();
   line = make_line(set, 200);
   push(line, 0, 0, HINT_NORMAL, 2);
   wait_idle();
-  if (hit_way(line) != want) fail($sformatf("decay off: way %0d, PLRU way %0d", hit_way(line), want));
+  if (hit_way(line) != want)
+    fail($sformatf("decay off: way %0d, PLRU way %0d", hit_way(line), want));
 
   // Decay on but not armed: still PLRU
   set_decay(2, 1, 0);
@@ -679,7 +691,8 @@ task automatic test_decay_off();
   line = make_line(set, 201);
   push(line, 0, 0, HINT_NORMAL, 2);
   wait_idle();
-  if (hit_way(line) != want) fail($sformatf("not armed: way %0d, PLRU way %0d", hit_way(line), want));
+  if (hit_way(line) != want)
+    fail($sformatf("not armed: way %0d, PLRU way %0d", hit_way(line), want));
 
   // Armed: the lowest line stamped in epoch 0 is dead under view 3
   set_decay(2, 1, 1);
@@ -713,19 +726,22 @@ task automatic test_decay_alias();
     if (HasStamp) begin
       stamp = ram_stamp(set, 0);
       if (round >= 3 && 2'(epoch - stamp) != 2'd3) begin
-        fail($sformatf("step %0d: untouched line stamp %0d is not dead under epoch %0d", round,
-                       stamp, epoch));
+        fail($sformatf(
+             "step %0d: untouched line stamp %0d is not dead under epoch %0d", round, stamp, epoch
+             ));
       end
       if (round < 3 && stamp != 0) fail($sformatf("step %0d: untouched stamp %0d", round, stamp));
       for (int way = 1; way < WAYS; way++) begin
-        if (2'(epoch - ram_stamp(set, way)) != 2'd1) fail($sformatf("step %0d: way %0d stamp", round, way));
+        if (2'(epoch - ram_stamp(set, way)) != 2'd1)
+          fail($sformatf("step %0d: way %0d stamp", round, way));
       end
     end
   end
   line = make_line(set, 300);
   push(line, 0, 0, HINT_NORMAL, 3);
   wait_idle();
-  if (HasStamp && hit_way(line) != 0) fail($sformatf("dead way 0 not chosen, got %0d", hit_way(line)));
+  if (HasStamp && hit_way(line) != 0)
+    fail($sformatf("dead way 0 not chosen, got %0d", hit_way(line)));
   drain_resources();
 endtask
 
@@ -756,10 +772,12 @@ task automatic test_decay_stale_hit();
   drain_resources();
   run_cycles(10);
   if (HasStamp) begin
-    if (ram_stamp(set, hit_way(lines[0])) != 1) fail("read hit on a dirty line kept its stale stamp");
+    if (ram_stamp(set, hit_way(lines[0])) != 1)
+      fail("read hit on a dirty line kept its stale stamp");
     if (ram_stamp(set, hit_way(lines[1])) != 1) fail("write hit kept its stale stamp");
     if (ram_stamp(set, hit_way(lines[2])) != 0) fail("decay-off line was restamped");
-    if (ram_stamp(set, hit_way(lines[3])) != 1) fail("hit by another partition kept the stale stamp");
+    if (ram_stamp(set, hit_way(lines[3])) != 1)
+      fail("hit by another partition kept the stale stamp");
   end
 endtask
 
@@ -784,7 +802,7 @@ task automatic test_decay_random();
   for (int round = 0; round < 14; round++) begin
     lines.delete();
     for (int set = 0; set < 3; set++) begin
-      for (int index = 0; index < 6; index++) lines.push_back(pool[set][(round * 3 + index) % 48]);
+      for (int index = 0; index < 6; index++) lines.push_back(pool[set][(round*3+index)%48]);
     end
     for (int count = 0; count < 250; count++) begin
       push_random(lines, 3);
@@ -852,7 +870,8 @@ task automatic test_init();
   for (int set = 0; set < SETS; set++) begin
     if (dut.u_store.u_plru_ram.memory_q[set] != '0) dirty_words++;
   end
-  if (dirty_words != 0) fail($sformatf("%0d PLRU words not cleared by initialization", dirty_words));
+  if (dirty_words != 0)
+    fail($sformatf("%0d PLRU words not cleared by initialization", dirty_words));
 endtask
 
 // New requests keep the slot from walk steps on schedule, urgent steps go first.
@@ -865,7 +884,7 @@ task automatic test_walk_priority();
   foreach (lines[index]) push(lines[index], 1, 1, HINT_NORMAL, 0);
   wait_idle();
   drain_resources();
-  for (int count = 0; count < 1000; count++) push(lines[count % 64], 0, 0, HINT_NORMAL, 0);
+  for (int count = 0; count < 1000; count++) push(lines[count%64], 0, 0, HINT_NORMAL, 0);
   run_cycles(20);
   walks_before = outcome_count[OUT_WALK];
   for (int set = 0; set < 50; set++) push_walk(set * 16 + 3);
@@ -882,7 +901,7 @@ endtask
 
 // FLUSH TESTS
 // Four sets of mixed lines: partitions 0-3, dirty and clean.
-task automatic fill_flush_sets(int sets [$]);
+task automatic fill_flush_sets(int sets[$]);
   error_percent = 0;
   foreach (sets[index]) begin
     for (int tag = 1; tag <= 14; tag++) begin
@@ -893,13 +912,14 @@ task automatic fill_flush_sets(int sets [$]);
   drain_resources();
 endtask
 
-function automatic int matching_lines(int sets [$], bit clean_op);
+function automatic int matching_lines(int sets[$], bit clean_op);
   int count;
   count = 0;
   foreach (sets[index]) begin
     for (int way = 0; way < WAYS; way++) begin
-      if (model_tags[sets[index]][way].valid && flush_selects(sets[index], way) &&
-          (!clean_op || model_tags[sets[index]][way].dirty)) begin
+      if (model_tags[sets[index]][way].valid && flush_selects(
+          sets[index], way
+        ) && (!clean_op || model_tags[sets[index]][way].dirty)) begin
         count++;
       end
     end
@@ -1001,8 +1021,15 @@ task automatic test_flush_nowb();
   wb_hold = 1'b1;
   push(make_line(set + 1, 3), 1, 0, HINT_NOALLOC, 0);
   wait_idle();
-  flush_sel = '{start: 1'b0, op: FLUSH_CLEAN, sel: SEL_PART, part: 1, base: '0, lines: '0,
-                ways: '0};
+  flush_sel = '{
+    start: 1'b0,
+    op: FLUSH_CLEAN,
+    sel: SEL_PART,
+    part: 1,
+    base: '0,
+    lines: '0,
+    ways: '0
+  };
   run_cycles(2);
   again_before = flush_again;
   push_flush(set);
@@ -1012,8 +1039,8 @@ task automatic test_flush_nowb();
   wb_hold = 1'b0;
   wait_maint();
   flush_sel = '0;
-  if (outcome_count[OUT_FLUSH_CLEAN] != 6) fail($sformatf("%0d lines cleaned, expected 6",
-                                                          outcome_count[OUT_FLUSH_CLEAN]));
+  if (outcome_count[OUT_FLUSH_CLEAN] != 6)
+    fail($sformatf("%0d lines cleaned, expected 6", outcome_count[OUT_FLUSH_CLEAN]));
   drain_resources();
 endtask
 

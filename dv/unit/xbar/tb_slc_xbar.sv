@@ -9,7 +9,7 @@ module tb_slc_xbar;
 `endif
   localparam int P = num_ports(Variant);
   localparam int S = num_slices(Variant);
-  localparam int CreditDelay = 3;     // cycles from a credit pulse to its use at the port
+  localparam int CreditDelay = 3;  // cycles from a credit pulse to its use at the port
   localparam int TrafficCycles = 12000;
   localparam int ResetCycle = 5000;
   localparam int SaturateCycles = 1500;
@@ -109,10 +109,10 @@ module tb_slc_xbar;
   int       rsp_seq [S][P];
   int       ack_seq [S][P];
   int       rd_seq [P];
-  longint   rd_sent, wr_sent, rsp_sent, ack_sent;
-  longint   rd_got, wr_got, rsp_got, ack_got;
-  int       max_rd_wait, max_wr_wait, max_rsp_wait;
-  int       sat_busy [P];
+  longint rd_sent, wr_sent, rsp_sent, ack_sent;
+  longint rd_got, wr_got, rsp_got, ack_got;
+  int max_rd_wait, max_wr_wait, max_rsp_wait;
+  int sat_busy[P];
 
   function automatic bit chance(int unsigned percent);
     return ($urandom_range(99) < percent);
@@ -191,7 +191,8 @@ module tb_slc_xbar;
         exp_rd[p][s].push_back(port_rd[p]);
         rd_sent++;
         rd_sure[p][s]--;
-        if (rd_sure[p][s] < 0) fail($sformatf("port %0d took a read credit for slice %0d it cannot hold", p, s));
+        if (rd_sure[p][s] < 0)
+          fail($sformatf("port %0d took a read credit for slice %0d it cannot hold", p, s));
         port_rd_valid[p] <= 1'b0;
         if (traffic && chance(rd_rate)) begin
           port_rd[p]       <= random_rd(p);
@@ -211,7 +212,8 @@ module tb_slc_xbar;
         wr_sent++;
         if (port_wr_beats_left[p] == 0) begin
           wr_sure[p][s]--;
-          if (wr_sure[p][s] < 0) fail($sformatf("port %0d took a write credit for slice %0d it cannot hold", p, s));
+          if (wr_sure[p][s] < 0)
+            fail($sformatf("port %0d took a write credit for slice %0d it cannot hold", p, s));
         end
         port_wr_valid[p] <= 1'b0;
         if (!port_wr[p].last) begin
@@ -260,7 +262,7 @@ module tb_slc_xbar;
     if (rst_n) begin
       for (int p = 0; p < P; p++) begin
         int s;
-        bool_others: begin
+        bool_others : begin
           bit others;
 
           // reads
@@ -270,13 +272,16 @@ module tb_slc_xbar;
             if (q != p && port_rd_valid[q] && int'(port_rd_slice[q]) == s) others = 1'b1;
           end
           if (port_rd_valid[p] && rd_sure[p][s] > 0 && !others && !port_rd_ready[p] && dut.active_q)
-            fail($sformatf("port %0d read to slice %0d refused with a credit and no contender", p, s));
+            fail($sformatf("port %0d read to slice %0d refused with a credit and no contender", p, s
+                 ));
           if (port_rd_valid[p] && !port_rd_ready[p] && rd_sure[p][s] > 0) begin
             for (int q = 0; q < P; q++) begin
-              if (q != p && port_rd_valid[q] && port_rd_ready[q] && int'(port_rd_slice[q]) == s) rd_wait[p]++;
+              if (q != p && port_rd_valid[q] && port_rd_ready[q] && int'(port_rd_slice[q]) == s)
+                rd_wait[p]++;
             end
             if (rd_wait[p] > max_rd_wait) max_rd_wait = rd_wait[p];
-            if (rd_wait[p] > P - 1) fail($sformatf("port %0d read passed over %0d times", p, rd_wait[p]));
+            if (rd_wait[p] > P - 1)
+              fail($sformatf("port %0d read passed over %0d times", p, rd_wait[p]));
           end else begin
             rd_wait[p] = 0;
           end
@@ -286,10 +291,12 @@ module tb_slc_xbar;
           if (port_wr_valid[p] && !port_wr_ready[p] && port_wr_beats_left[p] == 0 && wr_sure[p][s] > 0) begin
             for (int q = 0; q < P; q++) begin
               if (q != p && port_wr_valid[q] && port_wr_ready[q] && port_wr_beats_left[q] == 0 &&
-                  int'(port_wr_slice[q]) == s) wr_wait[p]++;
+                  int'(port_wr_slice[q]) == s)
+                wr_wait[p]++;
             end
             if (wr_wait[p] > max_wr_wait) max_wr_wait = wr_wait[p];
-            if (wr_wait[p] > P - 1) fail($sformatf("port %0d write passed over %0d times", p, wr_wait[p]));
+            if (wr_wait[p] > P - 1)
+              fail($sformatf("port %0d write passed over %0d times", p, wr_wait[p]));
           end else begin
             wr_wait[p] = 0;
           end
@@ -315,11 +322,13 @@ module tb_slc_xbar;
         if (exp_rd[p][s].size() == 0) begin
           fail($sformatf("slice %0d got an unexpected read from port %0d", s, p));
         end else begin
-          if (exp_rd[p][s][0] != req) fail($sformatf("slice %0d read from port %0d out of order or corrupted", s, p));
+          if (exp_rd[p][s][0] != req)
+            fail($sformatf("slice %0d read from port %0d out of order or corrupted", s, p));
           void'(exp_rd[p][s].pop_front());
         end
         slice_fifo[s][p].push_back(req);
-        if (slice_fifo[s][p].size() > RD_CREDITS) fail($sformatf("slice %0d read FIFO of port %0d overflows", s, p));
+        if (slice_fifo[s][p].size() > RD_CREDITS)
+          fail($sformatf("slice %0d read FIFO of port %0d overflows", s, p));
       end
 
       if (rst_n && slice_wr_valid[s]) begin
@@ -331,13 +340,17 @@ module tb_slc_xbar;
         if (exp_wr[p][s].size() == 0) begin
           fail($sformatf("slice %0d got an unexpected write beat from port %0d", s, p));
         end else begin
-          if (exp_wr[p][s][0] != beat) fail($sformatf("slice %0d write beat from port %0d out of order or corrupted", s, p));
+          if (exp_wr[p][s][0] != beat)
+            fail($sformatf("slice %0d write beat from port %0d out of order or corrupted", s, p));
           void'(exp_wr[p][s].pop_front());
         end
-        if (wr_open[s] && wr_open_port[s] != p) fail($sformatf("slice %0d write ops of ports %0d and %0d interleave", s, wr_open_port[s], p));
+        if (wr_open[s] && wr_open_port[s] != p)
+          fail($sformatf(
+               "slice %0d write ops of ports %0d and %0d interleave", s, wr_open_port[s], p));
         if (!wr_open[s]) begin
           wdb_ops[s][p]++;
-          if (wdb_ops[s][p] > WR_CREDITS) fail($sformatf("slice %0d write buffer of port %0d overflows", s, p));
+          if (wdb_ops[s][p] > WR_CREDITS)
+            fail($sformatf("slice %0d write buffer of port %0d overflows", s, p));
         end
         wr_open[s]      = !beat.last;
         wr_open_port[s] = p;
@@ -419,7 +432,9 @@ module tb_slc_xbar;
             if (t != s && slice_rsp_valid[t][p] && slice_rsp_ready[t][p]) rsp_wait[s][p]++;
           end
           if (rsp_wait[s][p] > max_rsp_wait) max_rsp_wait = rsp_wait[s][p];
-          if (rsp_wait[s][p] > S - 1) fail($sformatf("slice %0d response to port %0d passed over %0d times", s, p, rsp_wait[s][p]));
+          if (rsp_wait[s][p] > S - 1)
+            fail($sformatf(
+                 "slice %0d response to port %0d passed over %0d times", s, p, rsp_wait[s][p]));
         end else begin
           rsp_wait[s][p] = 0;
         end
@@ -427,7 +442,9 @@ module tb_slc_xbar;
           for (int t = 0; t < S; t++) begin
             if (t != s && slice_ack_valid[t][p] && slice_ack_ready[t][p]) ack_wait[s][p]++;
           end
-          if (ack_wait[s][p] > S - 1) fail($sformatf("slice %0d ack to port %0d passed over %0d times", s, p, ack_wait[s][p]));
+          if (ack_wait[s][p] > S - 1)
+            fail($sformatf("slice %0d ack to port %0d passed over %0d times", s, p, ack_wait[s][p]
+                 ));
         end else begin
           ack_wait[s][p] = 0;
         end
@@ -450,7 +467,8 @@ module tb_slc_xbar;
         end else if (exp_rsp[p][s].size() == 0) begin
           fail($sformatf("port %0d got an unexpected response from slice %0d", p, s));
         end else begin
-          if (exp_rsp[p][s][0] != rsp) fail($sformatf("port %0d response from slice %0d out of order or corrupted", p, s));
+          if (exp_rsp[p][s][0] != rsp)
+            fail($sformatf("port %0d response from slice %0d out of order or corrupted", p, s));
           void'(exp_rsp[p][s].pop_front());
         end
       end
@@ -465,7 +483,8 @@ module tb_slc_xbar;
         end else if (exp_ack[p][s].size() == 0) begin
           fail($sformatf("port %0d got an unexpected ack from slice %0d", p, s));
         end else begin
-          if (exp_ack[p][s][0] != ack) fail($sformatf("port %0d ack from slice %0d out of order", p, s));
+          if (exp_ack[p][s][0] != ack)
+            fail($sformatf("port %0d ack from slice %0d out of order", p, s));
           void'(exp_ack[p][s].pop_front());
         end
       end
@@ -493,7 +512,8 @@ module tb_slc_xbar;
       count += int'(port_rd_valid[p]) + int'(port_wr_valid[p]);
     end
     for (int s = 0; s < S; s++) begin
-      for (int p = 0; p < P; p++) count += int'(slice_rsp_valid[s][p]) + int'(slice_ack_valid[s][p]);
+      for (int p = 0; p < P; p++)
+      count += int'(slice_rsp_valid[s][p]) + int'(slice_ack_valid[s][p]);
     end
     return count;
   endfunction
@@ -564,7 +584,11 @@ module tb_slc_xbar;
     repeat (SaturateCycles) @(posedge clk);
     saturate = 1'b0;
     for (int p = 0; p < P; p++) begin
-      if (sat_busy[p] < SaturateCycles - 2) fail($sformatf("port %0d took %0d response beats in %0d saturated cycles", p, sat_busy[p], SaturateCycles));
+      if (sat_busy[p] < SaturateCycles - 2)
+        fail(
+          $sformatf(
+          "port %0d took %0d response beats in %0d saturated cycles", p, sat_busy[p], SaturateCycles
+          ));
     end
 
     // drain
@@ -575,10 +599,12 @@ module tb_slc_xbar;
     if (cycle >= Watchdog) fail("watchdog expired with work outstanding");
     if (pending() != 0) fail($sformatf("%0d transfers never arrived", pending()));
 
-    $display("reads %0d/%0d, write beats %0d/%0d, responses %0d/%0d, acks %0d/%0d",
-             rd_got, rd_sent, wr_got, wr_sent, rsp_got, rsp_sent, ack_got, ack_sent);
-    $display("worst waits: read %0d, write %0d, response %0d grants", max_rd_wait, max_wr_wait, max_rsp_wait);
-    if (rd_got == 0 || wr_got == 0 || rsp_got == 0 || ack_got == 0) fail("a channel carried no traffic");
+    $display("reads %0d/%0d, write beats %0d/%0d, responses %0d/%0d, acks %0d/%0d", rd_got,
+             rd_sent, wr_got, wr_sent, rsp_got, rsp_sent, ack_got, ack_sent);
+    $display("worst waits: read %0d, write %0d, response %0d grants", max_rd_wait, max_wr_wait,
+             max_rsp_wait);
+    if (rd_got == 0 || wr_got == 0 || rsp_got == 0 || ack_got == 0)
+      fail("a channel carried no traffic");
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL (%0d errors)", errors);
     $finish;

@@ -5,7 +5,7 @@ module tb_slc_xbar_sweep;
   localparam int P = 4;
   localparam int S = 8;
   localparam int SliceBits = 3;
-  localparam int IssueDepth = 2;     // issue queue of the port
+  localparam int IssueDepth = 2;  // issue queue of the port
   localparam int Warmup = 1000;
   localparam int Window = 20000;
 
@@ -153,12 +153,14 @@ module tb_slc_xbar_sweep;
 
     total = 0;
     for (int p = 0; p < P; p++) begin
-      $display("port %0d: request taken %.3f, lost its slice arbiter %.3f, no credit %.3f, queue empty %.3f",
-               p, real'(issued[p]) / Window, real'(lost[p]) / Window, real'(no_credit[p]) / Window,
-               real'(empty[p]) / Window);
+      $display(
+        "port %0d: request taken %.3f, lost its slice arbiter %.3f, no credit %.3f, queue empty %.3f",
+        p, real'(issued[p]) / Window, real'(lost[p]) / Window, real'(no_credit[p]) / Window,
+        real'(empty[p]) / Window);
       total += real'(issued[p]);
     end
-    $display("FIGURE xbar_read_hit_bw_64b_at32_sweep %.1f B/cycle target none", total * BEAT_BYTES / Window);
+    $display("FIGURE xbar_read_hit_bw_64b_at32_sweep %.1f B/cycle target none",
+             total * BEAT_BYTES / Window);
     $display("RESULT: PASS");
     $finish;
   end
