@@ -250,26 +250,6 @@ The table below is rewritten from the mutant table after every run.
      - ``port_reset``
      - killed by port_reset, line moved to 84
      - ``make mutants VARIANT=slc8 SEED=11``
-   * - m06
-     - mshr
-     - control
-     - ``rtl/slice/slc_mshr.sv:409``
-     - eq-to-ne
-     - ``if (install_fire && select_index_q == MSHR_W'(entry)) begin``
-     - ``if (install_fire && select_index_q != MSHR_W'(entry)) begin``
-     - ``mshr_random``
-     - killed by mshr_random, line moved to 568
-     - ``make mutants VARIANT=slc8 SEED=11``
-   * - m09
-     - mshr
-     - control
-     - ``rtl/slice/slc_mshr.sv:377``
-     - zero-to-one
-     - ``open_q[entry]      <= 1'b0;``
-     - ``open_q[entry]      <= 1'b1;``
-     - ``mshr_random``
-     - killed by mshr_random, line moved to 536
-     - ``make mutants VARIANT=slc8 SEED=11``
    * - m10
      - slice
      - control
@@ -279,16 +259,6 @@ The table below is rewritten from the mutant table after every run.
      - ``if (other_go) prefer_wb_q <= other_wb;``
      - ``slice_smoke``
      - killed by slice_smoke, line moved to 132
-     - ``make mutants VARIANT=slc8 SEED=11``
-   * - m11
-     - mshr
-     - control
-     - ``rtl/slice/slc_mshr_buf.sv:205``
-     - and-to-or
-     - ``assign rsp_push   = valid_q && !fill_q && !merge_q && !install_q;``
-     - ``assign rsp_push   = valid_q || !fill_q && !merge_q && !install_q;``
-     - ``mshr_random``
-     - killed by mshr_random, line moved to 198
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m13
      - mshr
@@ -309,16 +279,6 @@ The table below is rewritten from the mutant table after every run.
      - ``t3_valid_q <= 1'b1;``
      - ``tagpipe_o1``
      - killed by tagpipe_o1, line moved to 494
-     - ``make mutants VARIANT=slc8 SEED=11``
-   * - m15
-     - data
-     - control
-     - ``rtl/slice/slc_data.sv:425``
-     - zero-to-one
-     - ``victim_done_q <= 1'b0;``
-     - ``victim_done_q <= 1'b1;``
-     - ``data_install_latency2``
-     - killed by data_install_latency2, line moved to 459
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m16
      - tagpipe
@@ -370,16 +330,6 @@ The table below is rewritten from the mutant table after every run.
      - ``tagpipe_random_sets``
      - killed by tagpipe_random_sets, line moved to 638
      - ``make mutants VARIANT=slc8 SEED=11``
-   * - m21
-     - mshr
-     - datapath
-     - ``rtl/slice/slc_mshr.sv:358``
-     - fill-zero-to-one
-     - ``served_q[entry]     <= '0;``
-     - ``served_q[entry]     <= '1;``
-     - ``mshr_random``
-     - killed by mshr_random, line moved to 517
-     - ``make mutants VARIANT=slc8 SEED=11``
    * - m22
      - tagpipe
      - datapath
@@ -400,16 +350,6 @@ The table below is rewritten from the mutant table after every run.
      - ``csr_regs``
      - killed by csr_regs
      - ``make mutants VARIANT=slc8 SEED=11``
-   * - m24
-     - excl
-     - datapath
-     - ``rtl/slice/slc_excl.sv:110``
-     - one-to-zero
-     - ``older_q[entry][target_index] <= 1'b1;``
-     - ``older_q[entry][target_index] <= 1'b0;``
-     - ``tagpipe_excl``
-     - killed by tagpipe_excl
-     - ``make mutants VARIANT=slc8 SEED=11``
    * - m25
      - mshr
      - datapath
@@ -419,16 +359,6 @@ The table below is rewritten from the mutant table after every run.
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b0;``
      - ``mshr_random``
      - killed by mshr_random, line moved to 137
-     - ``make mutants VARIANT=slc8 SEED=11``
-   * - m26
-     - tagpipe
-     - datapath
-     - ``rtl/slice/slc_tagpipe.sv:173``
-     - eq-to-ne
-     - ``(t3_valid_q && t3_op_q.set == set) || (t4_valid_q && t4_op_q.set == set);``
-     - ``(t3_valid_q && t3_op_q.set != set) || (t4_valid_q && t4_op_q.set == set);``
-     - ``tagpipe_o1``
-     - killed by tagpipe_o1, line moved to 191
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m27
      - tagpipe
@@ -448,8 +378,8 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_write = 1'b1;``
      - ``result.plru_write = 1'b0;``
      - ``tagpipe_*``
-     - survived, line moved to 270 (waived: the masked PLRU walk reads a node only where both subtrees hold candidates, and a victim is chosen by PLRU only when every candidate way was installed, and so touched, since init. The bits left from before init are never read. A proof needs an invariant over the PLRU RAM and was not finished.)
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - pending
+     -
    * - m29
      - port
      - datapath
@@ -480,16 +410,6 @@ The table below is rewritten from the mutant table after every run.
      - ``port_*``
      - killed by port_random port_same_id port_backpressure port_reset
      - ``make mutants VARIANT=slc8 SEED=11``
-   * - m32
-     - data
-     - control
-     - ``rtl/slice/slc_data.sv:507``
-     - drop-not
-     - ``end else if (!freeze) begin``
-     - ``end else if (freeze) begin``
-     - ``data_*``
-     - killed by data_random data_install_latency2 data_errors
-     - ``make mutants VARIANT=slc8 SEED=11``
    * - m33
      - csr
      - control
@@ -510,5 +430,85 @@ The table below is rewritten from the mutant table after every run.
      - ``@(slice_smoke|slice_maint_walk|slice_maint_flush_way|slice_maint_flush_speed|slice_maint_flush_marked|slice_maint_flush_r1|slice_maint_flush_random)``
      - killed by slice_maint_walk slice_maint_flush_way slice_maint_flush_speed slice_maint_flush_marked slice_maint_flush_r1 slice_maint_flush_random
      - ``make mutants VARIANT=slc8 SEED=11 UNITS="maint"``
+   * - m35
+     - port
+     - control
+     - ``rtl/port/slc_port_rd.sv:95``
+     - and-to-or
+     - ``assign ar_fire   = arvalid_i && arready_o;``
+     - ``assign ar_fire   = arvalid_i || arready_o;``
+     - ``port_*``
+     - pending
+     -
+   * - m36
+     - mshr
+     - control
+     - ``rtl/slice/slc_mshr_buf.sv:243``
+     - zero-to-one
+     - ``retry_valid_q <= 1'b0;``
+     - ``retry_valid_q <= 1'b1;``
+     - ``@(mshr_random|mshr_fill_errors)``
+     - pending
+     -
+   * - m37
+     - mshr
+     - control
+     - ``rtl/slice/slc_mshr.sv:129``
+     - eq-to-ne
+     - ``(commit_i.valid && commit_i.outcome == OUT_PARK);``
+     - ``(commit_i.valid && commit_i.outcome != OUT_PARK);``
+     - ``@(mshr_random|mshr_fill_errors)``
+     - pending
+     -
+   * - m38
+     - wb
+     - control
+     - ``rtl/slice/slc_wb.sv:211``
+     - or-to-and
+     - ``assign send_ready      = retry_valid_q || send_valid;``
+     - ``assign send_ready      = retry_valid_q && send_valid;``
+     - ``mshr_wb_*``
+     - pending
+     -
+   * - m39
+     - maint
+     - control
+     - ``rtl/slice/slc_maint.sv:321``
+     - bitor-to-bitand
+     - ``assign wb_busy_now = wb_busy_i | wb_alloc;``
+     - ``assign wb_busy_now = wb_busy_i & wb_alloc;``
+     - ``@(slice_smoke|slice_maint_walk|slice_maint_flush_way|slice_maint_flush_speed|slice_maint_flush_marked|slice_maint_flush_r1|slice_maint_flush_random|slice_maint_walk_flush)``
+     - pending
+     -
+   * - m40
+     - wb
+     - datapath
+     - ``rtl/slice/slc_wb.sv:479``
+     - zero-to-one
+     - ``around_q[entry]   <= 1'b0;``
+     - ``around_q[entry]   <= 1'b1;``
+     - ``mshr_wb_*``
+     - pending
+     -
+   * - m41
+     - mshr
+     - datapath
+     - ``rtl/slice/slc_mshr_buf.sv:224``
+     - and-to-or
+     - ``assign drop       = rsp_access && !out_free;``
+     - ``assign drop       = rsp_access || !out_free;``
+     - ``@(mshr_random|mshr_fill_errors)``
+     - pending
+     -
+   * - m42
+     - port
+     - datapath
+     - ``rtl/port/slc_port_wr.sv:415``
+     - zero-to-one
+     - ``send_beat_q  <= 1'b0;``
+     - ``send_beat_q  <= 1'b1;``
+     - ``port_*``
+     - pending
+     -
 
 .. mutant rows end
