@@ -4,7 +4,7 @@ Design review record
 The plan was reviewed before any RTL by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan later added two cases
-(R1 and R2). Every fix below is in the design. The last column names the test
+(R1 and R2), and a review of the slice area redesign six more (A1 to A6). Every fix below is in the design. The last column names the test
 or run that covers the case. Where that test does not exist yet, the column
 says so, and the case is in the known-issues list.
 
@@ -168,3 +168,51 @@ says so, and the case is in the known-issues list.
      - the poison mask has odd weight and is no column of the code, so one
        further flip gives an even, uncorrectable syndrome
      - ``ecc_data_secded``
+   * - A1
+     - a set write sent from the commit register takes the T4 slot of the
+       next op, so misses at memory rate with a restamping walker need about
+       1.6 tag slots per cycle
+     - requirement missed (walker deadline)
+     - the set write keeps its own copy of the set
+     - ``top_walker_slots``, ``tagpipe_bandwidth``
+   * - A2
+     - response queues without per-port heads add a cycle to an unloaded
+       hit (16 in all, 17 with an AR register slice) and bring back
+       cross-port blocking
+     - requirement at risk (latency, bandwidth)
+     - the four heads stay, and AR has no register slice
+     - ``perf_latency``, ``smoke_latency`` (15 cycles), ``perf_read_bw``,
+       ``top_hit_bandwidth``
+   * - A3
+     - a range flush stepping one way per slot needs 16,384 steps per slice,
+       and flush steps going ahead of walk steps starve the walker, which
+       freezes every epoch through the hold. A long CLEAN of dirty lines
+       under slow B responses starves it the same way
+     - requirement missed (walker deadline)
+     - the per-way range compares stay, and an urgent walk step goes ahead
+       of flush steps
+     - ``top_flush_walker``, ``slice_maint_walk_flush``,
+       ``top_flush_range``; ``top_epoch_hold`` no longer reaches a late
+       pass (known issues)
+   * - A4
+     - moving payloads to arrays and the listed cuts deliver about 8,000 of
+       the 28,000 cells needed
+     - target missed (slice area)
+     - measure each submodule first, take request fields off the pipeline,
+       narrow the CAMs, and list what remains with its cost
+     - ``make synth-slice VARIANT=slc8`` (Synthesis, Slice area budget); the
+       miss is in the known issues
+   * - A5
+     - a shared tag corrector that reloads its syndromes every cycle
+       corrects a later bad way of a set with the syndromes of the next op
+     - data corruption
+     - the syndromes are loaded at the T2-to-T3 move and each is cleared as
+       its way is corrected
+     - ``tagpipe_ecc_shared`` (two and three bad ways with an op behind),
+       ``tagpipe_ecc_multi``
+   * - A6
+     - a small regfile macro with its halo costs more silicon than its flops
+     - area
+     - macros only for arrays of several hundred bits or more
+     - ``make elab`` and ``make synth-slice VARIANT=slc8`` macro counts; two
+       arrays below that size are listed in the known issues

@@ -10,65 +10,75 @@ Failing tests
 -------------
 
 - ``perf_read_bw_offset``: slc8 64 B reads that start 32 B into a line reach
-  114.3 of the 115 B per cycle target. Each such read is two line ops of one
-  beat, and a port splits one line op per cycle, so the pattern has no slack
-  left for slice conflicts between ports.
+  114.3 of the 115 B per cycle target. Each such read is two one-beat line
+  ops. A port offers one read request per cycle, and its head loses the
+  arbiter of its slice to another port in about 11% of cycles, which the port
+  never makes up (Crossbar and memory ports, Head-of-line blocking). The
+  ``xbar_sweep`` unit bench measures 114.1 B per cycle from that loss alone.
+- ``top_epoch_hold``: its stimulus makes slice 4's walker pass late with a
+  CLEAN flush while every B response is held. Urgent walk steps now go ahead
+  of flush steps, so no pass runs late and its three checks of the hold
+  fail. No stimulus that the issue order at T0 allows made a pass late at
+  the top level: the closest was a pass of 3,937 of 4,096 cycles under a
+  miss stream into one slice. The hold itself is checked by ``csr_epochs``,
+  which drives a starved slice directly.
 
 Features not yet built
 ----------------------
 
-- Coverage and formal targets in CI.
-- ``make pnr`` has no script yet, so nothing has been placed or routed.
+- ``make pnr`` has not laid out any block to the end. The slc2 slice has
+  been taken through floorplan, macro placement and its power grid only, and
+  the top level has not been run (Synthesis, Layout results). The top level
+  without its slices is about 105,000 cells in slc2 and 273,000 in slc8,
+  which does not fit this machine's 24 GB at about 18 GB per 60,000 cells.
+- Coverage (``make coverage``) runs outside CI. Its last run covered every
+  slc8 test and only the tag pipeline, port and register unit tests of slc2
+  (Test plan, Coverage).
 
 Missed targets
 --------------
 
 - Slice area: ``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to
-  88,581 cells, of which 216 are macros, so 88,365 cells of logic against the
-  target of 60,000. This is the best figure after two restructuring passes
-  (168,006 before them, 106,926 after the first). The per-unit table and the
-  largest items left are in the Synthesis notes. The tag pipeline, the MSHR
-  and the replay queue hold most of the excess.
-- Timing at 600 MHz: ``make synth VARIANT=slc8`` gives a worst setup slack
-  of -29 ps over 2 endpoints at the slow corner before placement, both on
-  the write burst state of a port (``u_wr.cur_valid_q`` and the B response
-  emitter) from ``s_awsize_i``, which carries 500 ps of input delay. This is
-  the best figure after two passes (-753 ps over 17,452 endpoints before
-  them, -43 ps over 18 after the first). ``make synth VARIANT=slc2`` and
-  ``make synth-slice VARIANT=slc8`` meet 1667 ps. Registering the AW channel
-  would remove the path and add a cycle from AW to the first write op.
+  75,860 cells, of which 217 are macros, so 75,643 cells of logic against the
+  target of 60,000. This is the best figure after three passes (168,006
+  before them, 106,926 after the first, 88,365 after the second). The
+  per-unit table, and for each unit over its budget what would remove the
+  rest and what it would cost, are in the Synthesis notes (Slice area
+  budget).
 - Read-hit bandwidth at a 32 B offset, see ``perf_read_bw_offset`` above.
 
 Weaknesses found
 ----------------
 
-- ``slice_maint_flush_marked`` fails its own cover check at seed 19,
-  because no marked MSHR installs after the sweep has passed its set. No
-  functional check failed. CI runs it at seed 11, where it passes.
-- An MSHR release wakes every op parked on the MSHRs, so a younger miss of a
-  set can take an MSHR ahead of an older one when releases come close
-  together. This was seen in slc2 at seed 11 with all held fills released
-  at once. The tag pipeline notes allow it, and ``top_stress_replay`` checks
-  age order only with one release at a time.
-- A range flush of the whole 40-bit space is sent to the slices as the
-  every-way selector, because the range size in lines is 34 bits wide. It
-  selects the same lines and MSHRs.
-- Three files are past the point where a module is split: ``slc_tagpipe.sv``
-  (about 710 lines of code with its declarations and assertions),
-  ``slc_mshr.sv`` (680) and ``slc_data.sv`` (620). The tag pipeline's set
-  write and error correction, and the MSHR's fill request queue, are the
-  natural next cuts.
+- A flush that finds no free write-back entry commits its step with
+  ``again`` and revisits the set at once, so a CLEAN of dirty lines under
+  slow B responses keeps the maintenance slot, which goes ahead of new
+  requests, for as long as the write-back entries stay busy. In
+  ``top_flush_walker`` the longest read into the flushed slice waited 4,071
+  cycles (45,640 before urgent walk steps went ahead of flush steps). A
+  revisit that waits for a write-back release would remove it.
+- In a trial stimulus for ``top_epoch_hold`` (misses at memory latency 60 to
+  80 cycles with a scrub on every walk step, not kept) the reference model
+  reported a walker pass of slice 4 starting 3,978 cycles after the previous
+  one. It was not investigated.
+- ``make synth-slice VARIANT=slc2`` synthesizes the slice with its default
+  parameters, which are those of slc8, because no slice parameters reach the
+  flow. The layout flow passes them (``VERILOG_TOP_PARAMS``).
+- ``slc_tagpipe.sv`` is still past the point where a module is split (about
+  730 lines with its declarations and assertions).
+- Coverage gaps with no test yet: the saturation of the slice's error loss
+  count and its cover point ``event_lost_c`` (the 4-deep error queue must
+  be full when events arrive), an ``OP_RCW`` that commits ``OUT_SKIP`` (a
+  correctable data error whose line leaves before the rewrite passes the
+  pipeline), and a stalled initialization step in ``slc_maint``.
+- ``slc_data_info`` keeps 8 x 46 bits on a 32 x 46 regfile macro, which
+  costs more silicon than its flops would (design review A6), and the replay
+  payload (16 x 13 bits since this pass) sits on a macro for the same size.
+  Both were kept on macros because flops would add several hundred cells.
 
 Flow
 ----
 
-- The RTL is laid out by hand in Verible's style but has not been passed
-  through ``verible-verilog-format``, because the formatter splits the
-  arguments of the assertion macros (``$stable(x)`` becomes ``$stable``
-  and ``(x)`` on two lines). The files would need format-off markers
-  around their assertion sections first.
-- CI misses the 10-minute aim for lint, test and elab: about 31 minutes on
-  8 cores while other builds shared the machine, and about 50 minutes with
-  the mutants, against the half-hour aim. Most of the time is the C++
-  compilation of the top-level testbench, once per variant, and the unit
-  bench builds of the mutant copies.
+- ``dv/top/tb_model_pkg.sv`` is not checked by the formatter, because
+  Verible cannot parse a select on a function result in it. ``make lint``
+  prints it as not checked.

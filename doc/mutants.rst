@@ -20,7 +20,11 @@ assignment and the replay queue's state into next-state logic. Row m08 (the
 data unit's op queue count at reset) left when the op queue moved into a
 module of its own. A later draw (``draw.py --refill 30``) then added m31 to
 m34 from the lines of every unit that no row names yet, all four in control
-logic, so that the table again holds 30 rows, 15 of each kind.
+logic, so that the table again holds 30 rows, 15 of each kind. When the MSHR,
+the data unit and the tag pipeline were split into modules and the exclusive
+monitor was rewritten, eight lines left the files their rows name (m06, m09,
+m11, m15, m21, m24, m26 and m32), and a second refill draw added m35 to m42,
+five in control and three in datapath logic.
 
 Drawing the lines
 -----------------

@@ -695,6 +695,31 @@ Not yet covered
 - Functional coverage from the coverage database; the cover points above are
   checked by the tests themselves.
 
+Formal proofs
+-------------
+
+``make prove`` runs every job in ``dv/formal`` with SymbiYosys and is part
+of CI. Each job is a full proof in prove mode, by PDR or by k-induction, and
+an undecided or failed job fails the target. The inputs of the unit are free
+except for the interface rules of its neighbours, written as assumptions in
+the job's harness. The same properties are concurrent assertions in the RTL,
+so they also run in every Verilator bench.
+
+=================  ==========================  ==================================================  ===================
+Job                Unit and size               Property                                            Engine
+=================  ==========================  ==================================================  ===================
+``mshr_unique``    ``slc_mshr``, 4 entries,    no two open MSHRs hold the same line                k-induction, depth 4
+                   2 targets
+``mshr_retire``    ``slc_mshr``, 2 entries,    every MSHR retires within the bound of the MSHR     PDR
+                   2 targets                   notes after its last fill beat
+``replay_age``     ``slc_replay``, 4 entries   the oldest ready entry is offered, and a parked     PDR
+                                               miss is never overtaken for an MSHR by a younger
+                                               parked miss
+``mask``           T3 lookup, replacement and  a committed allocation lies in the requester's      PDR
+                   decision, slc2-sized        way mask as the tables stood at T3
+                   lookup with stamps
+=================  ==========================  ==================================================  ===================
+
 Coverage
 --------
 

@@ -46,7 +46,8 @@ are built from one RTL.
   alias, rewrites correctable tag errors and scrubs data at a programmable
   rate.
 - Flushes by partition, address range or way mask (CLEAN, INV, CLEAN_INV),
-  an error log with counters per kind, and interrupts.
+  an error log with counters per kind, and interrupts. A walk step that is
+  behind its schedule goes ahead of flush steps.
 
 The specification is in `doc/` (reStructuredText), starting at
 `doc/interface.rst`. The register header is `sw/slc_regs.h`. What is not yet
@@ -56,14 +57,18 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 
 | command | what it does |
 |---|---|
-| `make lint` | Verilator `-Wall` and slang on both variants |
+| `make lint` | Verilator `-Wall` and slang on both variants, and the Verible format of every SystemVerilog file |
 | `make test VARIANT=slc8 SEED=11` | unit and top-level tests of one variant; closes with `N passed, N failed` |
 | `make seeds VARIANT=slc8 SEEDS="1 2 3"` | the random top-level tests over further seeds, outside CI |
 | `make elab` | Yosys `read_slang` elaboration of both variants, failing on latches, loops, undriven or multiply driven nets |
 | `make model` | Murphi models of the slice ordering rules (needs Debian's `rumur`) |
-| `make mutants` | runs the drawn one-line mutants (deliberate test bugs, applied to copies, 29 rows) against their tests |
+| `make prove` | SymbiYosys full proofs of MSHR uniqueness, MSHR retirement, replay age order and mask compliance at small sizes |
+| `make coverage` | Verilator line, branch and cover property coverage of both variants, with a per-file table of `rtl/`, outside CI |
+| `make mutants` | runs the drawn one-line mutants (deliberate test bugs, applied to copies, 30 rows) against their tests |
 | `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
+| `make pnr VARIANT=slc2` | OpenROAD flow layout of the slice and then the top level; no block has been laid out to the end yet |
+| `make gate VARIANT=slc2` | the slice netlist in the top-level testbench, smoke and one random test, from random flop values |
 
 `make test` builds each testbench once per variant (the top-level testbench
 holds every top-level test, and the ECC and MSHR unit benches, which do not
@@ -72,10 +77,11 @@ parallel, one per core. `TESTS='top_*'` selects tests by name. Logs go to
 `build/<variant>/`, and the measured figures of a run are collected in
 `build/<variant>/figures.txt`.
 
-CI runs `bash .ci/run`, which runs lint, elab, the tests of both variants and
-the mutants, and prints the time of each phase.
-The tools come with the rtl-flow machine image (Verilator 5.052, slang, Yosys
-with `read_slang`); a missing tool fails the run.
+CI runs `bash .ci/run`, which runs lint, elab, the proofs, the tests of both
+variants and the mutants, and prints the time of each phase.
+The tools come with the rtl-flow machine image (Verilator 5.052, slang,
+Verible, Yosys with `read_slang`, SymbiYosys with ABC and Yices); a missing
+tool fails the run.
 
 ## Measured results
 
