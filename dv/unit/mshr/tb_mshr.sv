@@ -215,6 +215,8 @@ module tb_mshr;
   int cov_marked;
   int cov_marked_install;
   int cov_release_merge;
+  int cov_park;
+  bit [MSHRS-1:0] named_last;  // entries that the previous cycle's commit named
   int last_mark = -int'(MarkSettle);
 
   function automatic void fail(string msg);
@@ -305,7 +307,8 @@ module tb_mshr;
     entry.dirty = 1'b1;
   endfunction
 
-  // One op per cycle as the tag pipeline would commit it; ops that would park are dropped.
+  // One op per cycle as the tag pipeline would commit it. An op that would park on an entry
+  // commits its park now and then, and is dropped otherwise.
   function automatic commit_t pick_op(line_addr_t line);
     commit_t c = '0;
     entry_m  entry = open_entry(line);
@@ -320,13 +323,21 @@ module tb_mshr;
       if (!write) begin
         if (entry.targets == MSHR_TARGETS) begin
           cov_targets_full++;
-          return '0;
+          if ($urandom_range(0, 3) != 0) return '0;
+          c.valid   = 1'b1;
+          c.outcome = OUT_PARK;
+          return c;
         end
         c = read_fields(c);
         c.valid   = 1'b1;
         c.outcome = OUT_RD_MERGE;
       end else begin
-        if (entry.targets != 0 || entry.noalloc) return '0;
+        if (entry.targets != 0 || entry.noalloc) begin
+          if ($urandom_range(0, 3) != 0) return '0;
+          c.valid   = 1'b1;
+          c.outcome = OUT_PARK;
+          return c;
+        end
         c.valid     = 1'b1;
         c.outcome   = OUT_WR_MERGE;
         c.beat_mask = 2'($urandom_range(1, 3));
@@ -762,8 +773,16 @@ module tb_mshr;
         end
       end
 
+      // A merge, install or park named in the ready cycle holds the release
       for (int i = 0; i < MSHRS; i++) begin
+        if (freed[i] && named_last[i]) fail($sformatf("entry %0d released after a commit named it", i));
         if (freed[i]) check_retire(i);
+      end
+      named_last = '0;
+      if (commit.valid && commit.outcome inside {OUT_RD_MERGE, OUT_WR_MERGE, OUT_INSTALL,
+                                                 OUT_INSTALL_DROP, OUT_PARK}) begin
+        named_last[commit.mshr] = 1'b1;
+        if (commit.outcome == OUT_PARK) cov_park++;
       end
 
       if (draining && busy_entries() == 0 && targets.num() == 0 && inst_expect.size() == 0) break;
@@ -782,13 +801,13 @@ module tb_mshr;
       "coverage: error_drop %0d error_dirty %0d closed_realloc %0d poison_rsp %0d withdraw %0d marked %0d",
       cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw,
       cov_marked);
-    $display("coverage: marked_install %0d release_merge %0d rsp_drop %0d", cov_marked_install,
-             cov_release_merge, cov_rsp_drop);
+    $display("coverage: marked_install %0d release_merge %0d rsp_drop %0d park %0d",
+             cov_marked_install, cov_release_merge, cov_rsp_drop, cov_park);
     if (cov_rd_merge == 0 || cov_wr_merge == 0 || cov_targets_full == 0 || cov_noalloc == 0 ||
         cov_single_beat == 0 || cov_merge_before_fill == 0 || cov_merge_after_fill == 0 ||
         cov_reverse_fill == 0 || cov_error_drop == 0 || cov_error_dirty == 0 ||
         cov_closed_realloc == 0 || cov_poison_rsp == 0 || cov_marked == 0 || cov_marked_install == 0 ||
-        cov_release_merge == 0 || cov_rsp_drop == 0) begin
+        cov_release_merge == 0 || cov_rsp_drop == 0 || cov_park == 0) begin
       fail("a required case was not reached");
     end
     if (errors == 0) $display("RESULT: PASS");
