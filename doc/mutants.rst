@@ -492,7 +492,7 @@ The table below is rewritten from the mutant table after every run.
      - ``around_q[entry]   <= 1'b0;``
      - ``around_q[entry]   <= 1'b1;``
      - ``mshr_wb_*``
-     - pending
+     - pending (waived: around_q is read only for a valid entry (the forwarding rule and the strobes of its send), and the allocation that makes the entry valid loads it, so its reset value is never read. An eqy proof would need the write and send interface constrained to allocated entries and was not written.)
      -
    * - m41
      - mshr
@@ -512,7 +512,7 @@ The table below is rewritten from the mutant table after every run.
      - ``send_beat_q  <= 1'b0;``
      - ``send_beat_q  <= 1'b1;``
      - ``port_*``
-     - pending
+     - pending (waived: send_beat_q is loaded with the first beat in the cycle a line op starts sending, and it reaches the write channel and the buffer read address only while a send is valid, so its reset value is never read. An eqy proof would need the send handshake constrained and was not written.)
      -
 
 .. mutant rows end
