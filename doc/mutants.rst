@@ -492,7 +492,7 @@ The table below is rewritten from the mutant table after every run.
      - ``around_q[entry]   <= 1'b0;``
      - ``around_q[entry]   <= 1'b1;``
      - ``mshr_wb_*``
-     - pending (waived: around_q is read only for a valid entry (the forwarding rule and the strobes of its send), and the allocation that makes the entry valid loads it, so its reset value is never read. An eqy proof would need the write and send interface constrained to allocated entries and was not written.)
+     - pending (waived: around_q is read only in the full-line flag of forwarding, together with busy_q, and in assertions, and busy_q is set only by the allocation that loads around_q, so its reset value is never read. An eqy proof would need the beat writes constrained to allocated entries and was not written.)
      -
    * - m41
      - mshr
