@@ -121,10 +121,6 @@ signals are packed arrays indexed by port number.
      - out
      - 1
      - interrupt, level, active high
-   * - ``trace_o``
-     - out
-     - per slice
-     - commit trace for verification, on ``slc_top`` only
 
 The memory ports drive no lock, cache, prot, qos, region or user signals on
 the address channels. Memory signals that AXI4 defines but the table omits are
@@ -374,9 +370,12 @@ on a memory port together.
 Commit trace
 ------------
 
-``slc_top`` drives one ``trace_t`` record per slice per cycle on ``trace_o``
-for the testbench. A record with ``valid`` set describes one op at the commit
-point, including installs, initialization steps and parks.
+The design has no trace port. The top-level testbench binds a monitor
+(``tb_commit_mon``) to the commit point of every slice, which builds one
+``trace_t`` record per slice per cycle from the commit-point signals and
+stamps it with the testbench's own cycle count. A record with ``valid`` set
+describes one op at the commit point, including installs, initialization
+steps and parks.
 
 .. list-table::
    :header-rows: 1
@@ -384,7 +383,7 @@ point, including installs, initialization steps and parks.
    * - Field
      - Meaning
    * - ``cycle``
-     - cycles since the end of reset
+     - the testbench's cycle count
    * - ``slice``
      - slice index
    * - ``op``

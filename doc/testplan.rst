@@ -5,8 +5,9 @@ The top-level testbench drives ``slc_top`` through its ports and checks
 every decision the block makes against a transaction-level reference model
 written from the interface specification, the register map and the tag
 pipeline notes. It never looks inside the design. The only view below the
-ports is the commit trace (``trace_o``), which the model reads to learn the
-order in which each slice committed its line ops. Expected values come from
+ports is the commit record that a monitor bound to each slice's commit point
+builds, which the model reads to learn the order in which each slice
+committed its line ops. Expected values come from
 the model and the data image, never from the design.
 
 Environment

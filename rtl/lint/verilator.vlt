@@ -6,8 +6,5 @@ lint_off -rule UNUSEDPARAM -file "*rtl/pkg/*"
 // Assertions read the asynchronous reset in their disable iff clause, which is not a synchronous use.
 lint_off -rule SYNCASYNCNET
 
-// The variant wrappers leave the verification-only commit trace unconnected on purpose.
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/slc_top_slc*.sv"
-
 // The wrappers' macro choice matters to the synthesis view only.
 lint_off -rule UNUSEDPARAM -file "*rtl/common/slc_ram_*.sv" -match "*'MACRO'*"

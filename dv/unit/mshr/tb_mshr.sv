@@ -775,7 +775,8 @@ module tb_mshr;
 
       // A merge, install or park named in the ready cycle holds the release
       for (int i = 0; i < MSHRS; i++) begin
-        if (freed[i] && named_last[i]) fail($sformatf("entry %0d released after a commit named it", i));
+        if (freed[i] && named_last[i])
+          fail($sformatf("entry %0d released after a commit named it", i));
         if (freed[i]) check_retire(i);
       end
       named_last = '0;
