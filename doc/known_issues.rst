@@ -45,6 +45,14 @@ Missed targets
   per-unit table, and for each unit over its budget what would remove the
   rest and what it would cost, are in the Synthesis notes (Slice area
   budget).
+- Timing at 600 MHz: ``make synth VARIANT=slc8`` gives a worst setup slack
+  of -8 ps (total -698 ps over 88 endpoints) and ``make synth VARIANT=slc2``
+  -9 ps (total -180 ps over 22 endpoints) at the slow corner before
+  placement. Every failing endpoint is a bank request register of the data
+  array, behind one unbuffered inverter that drives 33 loads (Synthesis,
+  Worst paths). ``make synth-slice VARIANT=slc8`` meets 1667 ps with +52 ps.
+  This is the best figure after three passes (-753 ps before them, -43 ps
+  after the first, -29 ps after the second, all in slc8).
 - Read-hit bandwidth at a 32 B offset, see ``perf_read_bw_offset`` above.
 
 Weaknesses found

@@ -164,8 +164,8 @@ Every figure below comes from the slow corner at 1667 ps. Cell counts
 include the macros, and slack is in ps. The "before" rows are the RTL as it
 stood with decay, walker and flush in place and before the slice was
 restructured for area and timing. The "first pass" rows follow the first
-restructuring, and the rows without a label are the RTL as it is now, after
-the second (Slice area budget).
+restructuring and the "second pass" rows the second. The rows without a
+label are the RTL as it is now, after the third pass (Slice area budget).
 
 =================================  ===========================================================  ==================================
 Run                                Result                                                       Make target
@@ -180,12 +180,18 @@ slc8 slice, first pass             107,139 cells (213 macros), worst slack -191,
                                    negative slack -1,971 over 50 endpoints
 slc2, whole design, first pass     297,878 cells (453 macros), worst slack -43, total           ``make synth VARIANT=slc2``
                                    negative slack -170 over 4 endpoints
-slc8, whole design                 945,600 cells (1,776 macros), worst slack -29, total         ``make synth VARIANT=slc8``
+slc8, whole design, second pass    945,600 cells (1,776 macros), worst slack -29, total         ``make synth VARIANT=slc8``
                                    negative slack -48 over 2 endpoints, slice 84,107 cells
-slc8 slice                         88,581 cells (216 macros), worst slack +38, no failing       ``make synth-slice VARIANT=slc8``
+slc8 slice, second pass            88,581 cells (216 macros), worst slack +38, no failing       ``make synth-slice VARIANT=slc8``
                                    endpoint
-slc2, whole design                 261,029 cells (459 macros), worst slack +60, no failing      ``make synth VARIANT=slc2``
+slc2, whole design, second pass    261,029 cells (459 macros), worst slack +60, no failing      ``make synth VARIANT=slc2``
                                    endpoint, slice 78,107 cells
+slc8, whole design                 843,087 cells (1,784 macros), worst slack -8, total          ``make synth VARIANT=slc8``
+                                   negative slack -698 over 88 endpoints
+slc8 slice                         75,861 cells (217 macros), worst slack +52, no failing       ``make synth-slice VARIANT=slc8``
+                                   endpoint
+slc2, whole design                 236,624 cells (461 macros), worst slack -9, total            ``make synth VARIANT=slc2``
+                                   negative slack -180 over 22 endpoints
 =================================  ===========================================================  ==================================
 
 The whole design synthesizes the slice once. A slc8 run takes about half an
@@ -206,46 +212,43 @@ flop, port or macro pin.
 ====================  ======  =====  ===============================================================
 Module                Slack   Depth  Worst path
 ====================  ======  =====  ===============================================================
-slc_port (slc8)       -29     24     ``s_awsize_i`` to the write burst state (``u_wr.cur_valid_q``),
-                                     an input with 30% delay
-slc_port (slc2)       60      24     ``s_awsize_i`` to ``u_wr.cur_remaining_q``
-slc_maint             38      32     replay park ready flop through the slice request unit's hold
-                                     to the flush sweep pointer (slice run)
-slc_tagpipe           114     32     T3 op register through the lookup to ``t4_lookup_q``
-                                     (slice run)
-slc_replay            183     33     commit trace valid to the park entry register (slice run)
-slc_mshr              194     33     commit trace valid to the install arbiter mask (slice run)
-slc_slice (slc2)      221     26     commit record to the MSHR buffer's touched register
-slc_mshr_buf          221     26     MSHR merge count to the forward register (slice run)
-slc_slice (slc8)      253     23     MSHR merges owed to the MSHR buffer's touched register
-slc_data_err          292     25     data bank macro output through SECDED to the rewrite queue
-                                     (slice run)
+slc_slice (slc8)      -8      3      data array write register (``u_data.u_array.write_q``) to the
+                                     bank request register (``req_q``)
+slc_slice (slc2)      -9      3      the same path
+slc_slice_req         52      34     commit record to a write queue count (slice run)
+slc_mshr_buf          86      30     MSHR merges owed to the line buffer's touched register (slice
+                                     run)
+slc_slice_rsp         87      23     fill valid to the response queue's room count (slice run)
+slc_port (slc8)       95      21     ``s_arsize_i`` to the read issue queue, an input with 30% delay
+slc_maint             99      28     commit record to the flush step weight (slice run)
+slc_port (slc2)       99      27     return buffer head register to its next head
+slc_tagpipe_store     210     27     commit record to the T3 set words (slice run)
+slc_part (slc8)       213     20     ``apb_paddr_i`` to an epoch counter
 ====================  ======  =====  ===============================================================
 
-The slice meets 1667 ps in the slice run and in both whole designs. The one
-failing group left is the write burst state of the slc8 ports (-29 ps, 2
-endpoints), which starts at ``s_awsize_i`` with 500 ps of input delay. The
-write path now computes the first op of a burst with one add per AxSIZE and
-selects by ``s_awsize_i`` at the end, which meets by 125 ps in a run of
-``slc_port`` alone and by 60 ps in slc2, but the slc8 design maps it 29 ps
-short. A register stage on the AW channel would remove it at the cost of a
-cycle from AW to the first write op.
+Every failing endpoint of both whole designs is a bank request register of
+the data array (88 in slc8, 22 in slc2), and the slice alone meets 1667 ps
+with +52 ps. Each failing path is three cells deep: the write register of a
+bank has only an inverted output, and the one inverter behind it drives the
+write enables of the bank's 32 macros and the request logic, 33 loads with no
+buffer before placement, for about 1,050 ps. Placement buffers such a net,
+and a separate copy of the register for the request logic would remove the
+path in the RTL. The AW register slice at the ports removed the write path
+that failed in the second pass, at one cycle from AW to the first write op.
 
 The paths that failed in the first pass are gone. The MSHR releases its
-entries from a register and the replay queue decides its issue choice for
-each commit case in parallel, so the commit record no longer reaches the
-issue choice. The PLRU array has its own read address flop and a registered
-write, and the T3 lookup selects per partition before it selects per way.
-The response queue chooses its array read from registered state, so the
-crossbar's pops reach only the address step of the read. Once the queue had
-been sized for a full queue, this path failed by -54 ps in the whole slc8
-design.
+entries from a register and the replay queue chooses its offer from
+registered state, so the commit record does not reach the issue choice. The
+PLRU array has its own read address flop and a registered write, and the T3
+lookup selects per partition before it selects per way. The response queue
+chooses its array read from registered state, so the crossbar's pops reach
+only the address step of the read.
 
 Slice area budget
 -----------------
 
-``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 75,860 cells, of
-which 217 are macros, so the slice holds 75,643 cells of logic against the
+``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 75,861 cells, of
+which 217 are macros, so the slice holds 75,644 cells of logic against the
 requirement of under 60,000. Before this pass it held 88,365 (88,581 cells
 with 216 macros). The table gives the cells of each kept unit without its
 kept children and without macros: before this pass (the second pass), now,
@@ -266,7 +269,7 @@ Unit                    Before this pass  Now     Budget  What it must hold
 tag pipeline                      30,338  21,860  17,000  three copies of the set, 16 syndromes, per-way tag, range
                                                           and stamp tests, stage records, field table control
 slc_replay                         8,228   6,511   4,000  CAM on 16 line addresses, age order, wake, payload array
-slc_excl                           2,411   1,584   1,500  eight reservations, all compared at T4
+slc_excl                           2,411   1,585   1,500  eight reservations, all compared at T4
 slc_mshr and parts                14,398  14,418   9,000  CAM on 24 line addresses, per-entry state, free index
 slc_mshr_buf                       4,712   3,441   3,000  merge of one beat with its strobes, one output register
 slc_wb                             4,742   4,800   4,000  16 line addresses with a CAM for forwarding, entry state
@@ -278,7 +281,7 @@ slc_slice_err                        853     853     500  error event queues
 slc_maint                          1,431   1,489   1,500  reset initialization, walker and flush engine
 slc_slice_req                      1,686   1,707   1,500  per-port read queues and write headers in 1R1W arrays
 slc_slice                              6       6          glue
-Total                             88,365  75,643  60,000
+Total                             88,365  75,644  60,000
 ======================  ================  ======  ======  ==========================================================
 
 The tag pipeline, ``slc_excl`` and ``slc_slice_req`` were restructured as
