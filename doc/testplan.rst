@@ -754,7 +754,10 @@ Verilator's figures mean the following:
 Results
 ~~~~~~~
 
-We ran ``TEST_JOBS=3 make coverage`` once. The slc8 half ran all 117 slc8
+We ran ``TEST_JOBS=3 make coverage`` once, on the RTL as it stood before
+the third area pass and the closure changes were merged, when the CSR and
+MSHR benches had not yet followed the wider flush range size. It has not
+been repeated on the current RTL. The slc8 half ran all 117 slc8
 tests. 113 passed, ``perf_read_bw_offset`` failed as the known-issues list
 expects, and ``csr_flush``, ``mshr_random`` and ``mshr_fill_errors`` failed,
 the two MSHR tests without writing data. The slc2 half was stopped during its

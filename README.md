@@ -96,11 +96,13 @@ them in `build/<variant>/figures.txt`.
 | read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 128.0 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
 | read-hit bandwidth, slc2 (64 B and 32 B reads) | `read_hit_bw_64b_sweep`, `read_hit_bw_32b_sweep` | at least 29 B/cycle | 32.0 B/cycle for both | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
 | unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b` | at most 16 cycles | 15 cycles, both variants | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`) |
-| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.7 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
+| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.8 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
 | isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 0 hits apart, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
 | read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.7 B/cycle, no late pass | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
-| slice area without macros | | under 60,000 cells | 88,365 cells of logic (88,581 with 216 macros), missed | `make synth-slice VARIANT=slc8` |
-| timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 -29 ps over 2 endpoints in the ports' write path, missed; slc2 +60 ps; slice alone +38 ps | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8` |
+| slice area without macros | | under 60,000 cells | 75,644 cells of logic (75,861 with 217 macros), missed | `make synth-slice VARIANT=slc8` |
+| timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 -8 ps over 88 endpoints and slc2 -9 ps over 22, all on one unbuffered data array net, missed; slice alone +52 ps | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8` |
+| RTL line and branch coverage | | 90% of lines and of branches | 98.3% of lines and 99.1% of branches, over every slc8 test and the tag pipeline, port and register unit tests of slc2, on the RTL before the third area pass | `make coverage` |
+| proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 
 The test figures come from one `make test` per variant with seed 11, and the
 synthesis figures from one run of each make target, all on the same RTL.
