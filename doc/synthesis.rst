@@ -454,7 +454,10 @@ size, because it is the block that repeats and the only one that fits a
 partition tables and registers, is laid out around the slices, which it
 places as macros from the slice run's abstract.
 
-Every laid-out block has one configuration and one SDC under ``syn/pnr/``.
+Every laid-out block has one configuration under ``syn/pnr/``. The two
+slices share their settings (``slice.mk``) and SDC (``slice.sdc``), and the
+two top levels theirs (``top.mk``, ``top.sdc``), so a block's configuration
+adds only what differs by variant.
 
 =============  ====================================  =================  ================================
 Block          Top module                            Configuration      Macros
