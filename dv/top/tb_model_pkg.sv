@@ -575,7 +575,7 @@ package tb_model_pkg;
     if (park) begin
       // Parked ops of one key are a prefix of its queue. A park is the first
       // park of the first unparked op, or a re-park of a parked op, and the
-      // hint and exclusive flag tell the two apart where they differ.
+      // hint, exclusive flag and partition tell the two apart where they differ.
       line_op fresh;
       line_op again;
       fresh = null;
@@ -584,7 +584,7 @@ package tb_model_pkg;
         line_op candidate = pending[key].q[i];
         bit fits;
         fits = (candidate.hint == int'(t.hint) || (candidate.hint == 3 && t.hint == HINT_NORMAL)) &&
-               candidate.excl == t.excl;
+               candidate.excl == t.excl && candidate.part == int'(t.part);
         if (!candidate.parked) begin
           if (fits) fresh = candidate;
           break;
