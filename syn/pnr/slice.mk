@@ -10,21 +10,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS       = -noabc
 export SYNTH_HIERARCHICAL = 0
 
-# ASAP7 CORNERS
-export CORNER           = WC
-export CORNERS          = WC BC
-export WC_LIB_FILES     = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES     = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export ADDER_MAP_FILE  :=
+include $(SLC_PNR_DIR)/../asap7.mk
 
-# MACROS
-SLC_MACROS = fakeram7_2048x39 fakeram7_256x256 fakeram_256x128 fakeram_256x64 \
-             fakeram7_256x32 fakeram7_128x64 \
-             fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
-export ADDITIONAL_LEFS  = $(foreach macro,$(SLC_MACROS),$(FLOW_HOME)/platforms/asap7/lef/$(macro).lef)
-export ADDITIONAL_LIBS  = $(foreach macro,$(SLC_MACROS),$(FLOW_HOME)/platforms/asap7/lib/NLDM/$(macro).lib)
-export GDS_ALLOW_EMPTY  = fake.*
-export MACRO_PLACE_HALO = 2 2
+# MACRO ROWS
 # Rows are cut 3 um around each macro, 1 um past its halo, so that no
 # sliver of rows is left between stacked macros where no M5 stripe lands.
 export MACRO_ROWS_HALO_X = 3
