@@ -69,6 +69,13 @@ Weaknesses found
   80 cycles with a scrub on every walk step, not kept) the reference model
   reported a walker pass of slice 4 starting 3,978 cycles after the previous
   one. It was not investigated.
+- ``make seeds`` over seeds 1 to 50 passed 300 of 300 runs in slc8 and 198
+  of 200 in slc2. At seed 35 in slc2, ``top_random_mix`` stops on its own
+  cover check because no failed fill was dropped (``OUT_INSTALL_DROP``); no
+  functional check failed. At seed 49 in slc2, ``smoke_random`` failed
+  because the reference model matched the re-park of the older of two parked
+  reads of one port, ID and line to the younger one. The model now also
+  matches the partition, and that seed passes.
 - ``make synth-slice VARIANT=slc2`` synthesizes the slice with its default
   parameters, which are those of slc8, because no slice parameters reach the
   flow. The layout flow passes them (``VERILOG_TOP_PARAMS``).
