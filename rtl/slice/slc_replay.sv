@@ -29,7 +29,7 @@ module slc_replay
   input  logic                               issue_ready_i,
   output replay_payload_t                    payload_o,
 
-  // Line CAM at T1: parked ops older than the looked-up op
+  // Line CAM at T2: parked ops older than the looked-up op
   // verilator lint_off UNUSEDSIGNAL
   input  line_addr_t                         cam_line_i,     // the bits below the slice hash are not compared
   // verilator lint_on UNUSEDSIGNAL
