@@ -14,6 +14,7 @@ module tb_tagpipe;
 `endif
   localparam int unsigned SliceIndex = 1;
   localparam int unsigned Watchdog = 400_000;
+  localparam int ParkWakeMargin = 4;  // cycles from a lookup to its park commit
 
   // Requests as the bench makes them: the pipe request and the fields it reads at commit
   typedef struct packed {
@@ -175,6 +176,7 @@ module tb_tagpipe;
     full_req_t req;
     bit   parked;
     int   last_issue;   // cycle of acceptance or of the last park
+    int   wait_mshr;    // MSHR of its last park, or -1
   } model_op_t;
 
   model_tag_t  model_tags [SETS][WAYS];
@@ -184,6 +186,7 @@ module tb_tagpipe;
   model_op_t   model_ops [int];
   int          line_last_seq [line_addr_t];
   int          wb_freed_at [line_addr_t];
+  int          mshr_freed_at [MSHRS];
   int          wb_full_cycle [WBS];
   bit [15:0]   mask_history [int][PARTS];
   bit          decay_history [int][PARTS];
@@ -631,6 +634,15 @@ module tb_tagpipe;
       fail($sformatf("commit fields differ from request seq %0d", op.seq));
     end
     version = int'(trace.tbl_version);
+
+    // An op parked on an MSHR replays only once that MSHR is released. A release seen
+    // between its lookup and its park wakes it at once, hence the few cycles of margin.
+    if (op.parked && op.wait_mshr >= 0 && mshr_freed_at[op.wait_mshr] < op.last_issue - ParkWakeMargin) begin
+      fail(
+        $sformatf(
+        "seq %0d replayed before MSHR %0d, which it parked on, was released", op.seq, op.wait_mshr
+        ));
+    end
     want = expected(op, version);
     set = set_index(op.req.line);
 
@@ -778,6 +790,7 @@ module tb_tagpipe;
       parks++;
       model_ops[key].parked = 1'b1;
       model_ops[key].last_issue = cycle_count;
+      model_ops[key].wait_mshr = (want.outcome == OUT_PARK) ? want.mshr : -1;
     end else begin
       if (op.req.write) wdb_busy[op.req.wdb_slot] = 1'b0;
       model_ops.delete(key);
@@ -1065,6 +1078,7 @@ module tb_tagpipe;
           model_mshr[index].retire_at != 0 && cycle_count >= model_mshr[index].retire_at) begin
         model_mshr[index].busy = 1'b0;
         mshr_freed[index] = 1'b1;
+        mshr_freed_at[index] = cycle_count;
       end
     end
     for (int index = 0; index < MSHRS; index++) begin
@@ -1266,6 +1280,7 @@ module tb_tagpipe;
         if (op.req.write) wdb_busy[op.req.wdb_slot] = 1'b1;
         op.parked = 1'b0;
         op.last_issue = cycle_count;
+        op.wait_mshr = -1;
         model_ops[key_of(op.req)] = op;
         void'(pending.pop_front());
       end
