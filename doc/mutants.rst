@@ -24,7 +24,13 @@ logic, so that the table again holds 30 rows, 15 of each kind. When the MSHR,
 the data unit and the tag pipeline were split into modules and the exclusive
 monitor was rewritten, eight lines left the files their rows name (m06, m09,
 m11, m15, m21, m24, m26 and m32), and a second refill draw added m35 to m42,
-five in control and three in datapath logic.
+five in control and three in datapath logic. In the first run after that
+draw, m30 and m37 survived. The tag pipeline testbench now checks that an op
+parked on an MSHR replays only after that MSHR's release, and the MSHR
+testbench commits parks on open entries and checks that a named entry's
+release is held. Each kills its mutant, and the table records those runs of
+the row's test on a mutated copy. m28 is killed by ``tagpipe_init``, which
+checks that initialization clears every PLRU word.
 
 Drawing the lines
 -----------------
@@ -222,7 +228,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign line_done = wr_valid_i && wr_i.last;``
      - ``assign line_done = wr_valid_i || wr_i.last;``
      - ``slice_smoke``
-     - killed by slice_smoke, line moved to 123
+     - killed by slice_smoke, line moved to 129
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m03
      - slice
@@ -232,7 +238,7 @@ The table below is rewritten from the mutant table after every run.
      - ``rd_credit_o  <= '0;``
      - ``rd_credit_o  <= '1;``
      - ``slice_smoke``
-     - killed by slice_smoke, line moved to 253
+     - killed by slice_smoke, line moved to 262
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m04
      - part
@@ -272,7 +278,7 @@ The table below is rewritten from the mutant table after every run.
      - ``inst_valid_q <= 1'b0;``
      - ``inst_valid_q <= 1'b1;``
      - ``mshr_random``
-     - killed by mshr_random, line moved to 222
+     - killed by mshr_random, line moved to 274
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m14
      - tagpipe
@@ -282,7 +288,7 @@ The table below is rewritten from the mutant table after every run.
      - ``t3_valid_q <= 1'b0;``
      - ``t3_valid_q <= 1'b1;``
      - ``tagpipe_o1``
-     - killed by tagpipe_o1, line moved to 494
+     - killed by tagpipe_o1, line moved to 391
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m16
      - tagpipe
@@ -292,7 +298,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_touch = !excl_fail;``
      - ``result.plru_touch = excl_fail;``
      - ``tagpipe_random_set``
-     - killed by tagpipe_random_set, line moved to 145
+     - killed by tagpipe_random_set, line moved to 150
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m17
      - wb
@@ -312,7 +318,7 @@ The table below is rewritten from the mutant table after every run.
      - ``prdata_q <= '0;``
      - ``prdata_q <= '1;``
      - ``csr_*``
-     - survived, line moved to 513 (equivalent: every APB access follows a setup phase that loads PRDATA, so the reset value is never sampled, proved by dv/mutants/eqy/m18.eqy)
+     - survived, line moved to 510 (equivalent: every APB access follows a setup phase that loads PRDATA, so the reset value is never sampled, proved by dv/mutants/eqy/m18.eqy)
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m19
      - common
@@ -332,7 +338,7 @@ The table below is rewritten from the mutant table after every run.
      - ``(mshr_free_index_i == mshr_alloc_q);``
      - ``(mshr_free_index_i != mshr_alloc_q);``
      - ``tagpipe_random_sets``
-     - killed by tagpipe_random_sets, line moved to 638
+     - killed by tagpipe_random_sets, line moved to 513
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m22
      - tagpipe
@@ -342,7 +348,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result.clear_set  = 1'b1;``
      - ``result.clear_set  = 1'b0;``
      - ``tagpipe_o1``
-     - killed by tagpipe_o1, line moved to 269
+     - killed by tagpipe_o1, line moved to 274
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m23
      - part
@@ -362,7 +368,7 @@ The table below is rewritten from the mutant table after every run.
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b1;``
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b0;``
      - ``mshr_random``
-     - killed by mshr_random, line moved to 137
+     - killed by mshr_random, line moved to 105
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m27
      - tagpipe
@@ -372,7 +378,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
      - ``tagpipe_targets_full``
-     - killed by tagpipe_targets_full, line moved to 117
+     - killed by tagpipe_targets_full, line moved to 122
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m28
      - tagpipe
@@ -382,8 +388,8 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_write = 1'b1;``
      - ``result.plru_write = 1'b0;``
      - ``tagpipe_*``
-     - pending
-     -
+     - killed by tagpipe_init, line moved to 275
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m29
      - port
      - datapath
@@ -402,7 +408,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
      - ``tagpipe_ord_o3``
-     - killed by tagpipe_ord_o3, line moved to 125
+     - killed by tagpipe_ord_o3, line moved to 129
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m31
      - port
@@ -412,7 +418,7 @@ The table below is rewritten from the mutant table after every run.
      - ``if (Halves > 1) begin``
      - ``if (Halves >= 1) begin``
      - ``port_*``
-     - killed by port_random port_same_id port_backpressure port_reset
+     - killed by port_random port_same_id port_backpressure port_reset, line moved to 346
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m33
      - csr
@@ -422,7 +428,7 @@ The table below is rewritten from the mutant table after every run.
      - ``err_info_word = '0;``
      - ``err_info_word = '1;``
      - ``csr_*``
-     - killed by csr_regs csr_reset csr_errors
+     - killed by csr_regs csr_reset csr_errors, line moved to 460
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m34
      - maint
@@ -433,7 +439,7 @@ The table below is rewritten from the mutant table after every run.
      - ``pass_active_q <= 1'b1;``
      - ``@(slice_smoke|slice_maint_walk|slice_maint_flush_way|slice_maint_flush_speed|slice_maint_flush_marked|slice_maint_flush_r1|slice_maint_flush_random)``
      - killed by slice_maint_walk slice_maint_flush_way slice_maint_flush_speed slice_maint_flush_marked slice_maint_flush_r1 slice_maint_flush_random
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="maint"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m35
      - port
      - control
@@ -442,8 +448,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign ar_fire   = arvalid_i && arready_o;``
      - ``assign ar_fire   = arvalid_i || arready_o;``
      - ``port_*``
-     - pending
-     -
+     - killed by port_random port_same_id port_backpressure port_reset port_latency port_bandwidth port_aw_rate
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m36
      - mshr
      - control
@@ -452,8 +458,8 @@ The table below is rewritten from the mutant table after every run.
      - ``retry_valid_q <= 1'b0;``
      - ``retry_valid_q <= 1'b1;``
      - ``@(mshr_random|mshr_fill_errors)``
-     - pending
-     -
+     - killed by mshr_random mshr_fill_errors
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m37
      - mshr
      - control
@@ -462,8 +468,8 @@ The table below is rewritten from the mutant table after every run.
      - ``(commit_i.valid && commit_i.outcome == OUT_PARK);``
      - ``(commit_i.valid && commit_i.outcome != OUT_PARK);``
      - ``@(mshr_random|mshr_fill_errors)``
-     - pending
-     -
+     - killed by mshr_random mshr_fill_errors
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m38
      - wb
      - control
@@ -472,8 +478,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign send_ready      = retry_valid_q || send_valid;``
      - ``assign send_ready      = retry_valid_q && send_valid;``
      - ``mshr_wb_*``
-     - pending
-     -
+     - killed by mshr_wb_random mshr_wb_forward_stress
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m39
      - maint
      - control
@@ -482,8 +488,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign wb_busy_now = wb_busy_i | wb_alloc;``
      - ``assign wb_busy_now = wb_busy_i & wb_alloc;``
      - ``@(slice_smoke|slice_maint_walk|slice_maint_flush_way|slice_maint_flush_speed|slice_maint_flush_marked|slice_maint_flush_r1|slice_maint_flush_random|slice_maint_walk_flush)``
-     - pending
-     -
+     - killed by slice_maint_flush_way slice_maint_flush_marked slice_maint_flush_r1 slice_maint_flush_random slice_maint_walk_flush
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m40
      - wb
      - datapath
@@ -492,8 +498,8 @@ The table below is rewritten from the mutant table after every run.
      - ``around_q[entry]   <= 1'b0;``
      - ``around_q[entry]   <= 1'b1;``
      - ``mshr_wb_*``
-     - pending (waived: around_q is read only in the full-line flag of forwarding, together with busy_q, and in assertions, and busy_q is set only by the allocation that loads around_q, so its reset value is never read. An eqy proof would need the beat writes constrained to allocated entries and was not written.)
-     -
+     - survived (waived: around_q is read only in the full-line flag of forwarding, together with busy_q, and in assertions, and busy_q is set only by the allocation that loads around_q, so its reset value is never read. An eqy proof would need the beat writes constrained to allocated entries and was not written.)
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m41
      - mshr
      - datapath
@@ -502,8 +508,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign drop       = rsp_access && !out_free;``
      - ``assign drop       = rsp_access || !out_free;``
      - ``@(mshr_random|mshr_fill_errors)``
-     - pending
-     -
+     - killed by mshr_random mshr_fill_errors
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m42
      - port
      - datapath
@@ -512,7 +518,7 @@ The table below is rewritten from the mutant table after every run.
      - ``send_beat_q  <= 1'b0;``
      - ``send_beat_q  <= 1'b1;``
      - ``port_*``
-     - pending (waived: send_beat_q is loaded with the first beat in the cycle a line op starts sending, and it reaches the write channel and the buffer read address only while a send is valid, so its reset value is never read. An eqy proof would need the send handshake constrained and was not written.)
-     -
+     - survived (waived: send_beat_q is loaded with the first beat in the cycle a line op starts sending, and it reaches the write channel and the buffer read address only while a send is valid, so its reset value is never read. An eqy proof would need the send handshake constrained and was not written.)
+     - ``make mutants VARIANT=slc8 SEED=11``
 
 .. mutant rows end
