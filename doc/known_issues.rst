@@ -97,3 +97,10 @@ Flow
 - ``dv/top/tb_model_pkg.sv`` is not checked by the formatter, because
   Verible cannot parse a select on a function result in it. ``make lint``
   prints it as not checked.
+- CI misses its half-hour aim: ``.ci/run`` on 8 cores took about 49 minutes
+  while other builds shared the machine, most of it the C++ compilation of
+  the top-level testbench once per variant and the unit bench builds of the
+  mutant copies.
+- Two mutants, m40 and m42, are waived rather than proved equivalent: each
+  changes the reset value of a register that is loaded before it is read
+  (Mutation testing).

@@ -107,9 +107,11 @@ them in `build/<variant>/figures.txt`.
 The test figures come from one `make test` per variant with seed 11, and the
 synthesis figures from one run of each make target, all on the same RTL.
 
-`.ci/run` on a clean clone with 8 cores, while other builds shared the
-machine, spent about 3 minutes in lint and elab, 16 minutes in the slc8 tests
-and 11 minutes in the slc2 tests, so lint, test and elab took about 31
-minutes against the 10-minute aim. Most of it is the C++ compilation of the
-top-level testbench, once per variant. Its mutant phase took 20 minutes, and
-the whole run 50 minutes.
+`.ci/run` on a clean clone with 8 cores, with an empty HOME and while other
+builds shared the machine, spent 81 s in lint, 153 s in elab, 111 s in the
+proofs, 1,077 s in the slc8 tests, 537 s in the slc2 tests and 1,001 s in the
+mutants, about 49 minutes in all against the half-hour aim. Most of the test
+time is the C++ compilation of the top-level testbench, once per variant. In
+that run four mutants survived (m30, m37, m40 and m42). The testbench checks
+that kill m30 and m37 came after it, and those two rows were then run again
+on their own and killed; m40 and m42 are waived (Mutation testing).
