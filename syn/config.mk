@@ -19,3 +19,5 @@ include $(SLC_SYN_DIR)/asap7.mk
 # FLOORPLAN
 export CORE_UTILIZATION = 40
 export PLACE_DENSITY    = 0.55
+
+include $(SLC_SYN_DIR)/slice_params.mk

@@ -62,6 +62,7 @@ for block in $blocks; do
   mkdir -p "$build"
 
   export SLC_TOP=$top
+  export SLC_VARIANT=$variant
   export SLC_NICKNAME=$nickname
   export SLC_VERILOG_FILES="${files[*]}"
   export SLC_INCLUDE_DIRS="${incdirs[*]}"

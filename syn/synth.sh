@@ -23,6 +23,7 @@ source "$root/syn/filelist.sh"
 expand "$root/$filelist" "$root"
 
 export SLC_TOP=$top
+export SLC_VARIANT=$variant
 export SLC_VERILOG_FILES="${files[*]}"
 export SLC_INCLUDE_DIRS="${incdirs[*]}"
 export SLC_SYN_DIR=$root/syn
