@@ -41,7 +41,9 @@ Missed targets
 - Slice area: ``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to
   75,860 cells, of which 217 are macros, so 75,643 cells of logic against the
   target of 60,000. This is the best figure after three passes (168,006
-  before them, 106,926 after the first, 88,365 after the second). The
+  before them, 106,926 after the first, 88,365 after the second). The slc2
+  slice (``make synth-slice VARIANT=slc2``) has 70,412 cells of logic
+  besides its 217 macros. The
   per-unit table, and for each unit over its budget what would remove the
   rest and what it would cost, are in the Synthesis notes (Slice area
   budget).
@@ -76,11 +78,6 @@ Weaknesses found
   because the reference model matched the re-park of the older of two parked
   reads of one port, ID and line to the younger one. The model now also
   matches the partition, and that seed passes.
-- ``make synth-slice VARIANT=slc2`` synthesizes the slice with its default
-  parameters, which are those of slc8, because no slice parameters reach the
-  flow. The layout flow passes them (``VERILOG_TOP_PARAMS``).
-- ``slc_tagpipe.sv`` is still past the point where a module is split (about
-  730 lines with its declarations and assertions).
 - Coverage gaps with no test yet: the saturation of the slice's error loss
   count and its cover point ``event_lost_c`` (the 4-deep error queue must
   be full when events arrive), an ``OP_RCW`` that commits ``OUT_SKIP`` (a

@@ -192,6 +192,8 @@ slc8 slice                         75,861 cells (217 macros), worst slack +52, n
                                    endpoint
 slc2, whole design                 236,624 cells (461 macros), worst slack -9, total            ``make synth VARIANT=slc2``
                                    negative slack -180 over 22 endpoints
+slc2 slice                         70,629 cells (217 macros), worst slack +113, no failing      ``make synth-slice VARIANT=slc2``
+                                   endpoint
 =================================  ===========================================================  ==================================
 
 The whole design synthesizes the slice once. A slc8 run takes about half an
@@ -473,8 +475,9 @@ slc8 top       ``slc_top_slc8``                      ``top_slc8``       8 slices
 =============  ====================================  =================  ================================
 
 The RTL never reads the variant define, so the slice takes its variant as
-parameters from the configuration (``VERILOG_TOP_PARAMS``), with the values
-that ``slc_top`` gives it.
+parameters (``VERILOG_TOP_PARAMS``), with the values that ``slc_top`` gives
+it. ``syn/slice_params.mk`` holds them for both the layout and
+``make synth-slice``.
 
 Flow
 ~~~~

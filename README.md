@@ -99,7 +99,7 @@ them in `build/<variant>/figures.txt`.
 | memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.8 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
 | isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 0 hits apart, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
 | read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.7 B/cycle, no late pass | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
-| slice area without macros | | under 60,000 cells | 75,644 cells of logic (75,861 with 217 macros), missed | `make synth-slice VARIANT=slc8` |
+| slice area without macros | | under 60,000 cells | slc8 75,644 cells of logic (75,861 with 217 macros), slc2 70,412 (70,629), missed | `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
 | timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 -8 ps over 88 endpoints and slc2 -9 ps over 22, all on one unbuffered data array net, missed; slice alone +52 ps | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8` |
 | RTL line and branch coverage | | 90% of lines and of branches | 98.3% of lines and 99.1% of branches, over every slc8 test and the tag pipeline, port and register unit tests of slc2, on the RTL before the third area pass | `make coverage` |
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
