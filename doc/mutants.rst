@@ -25,12 +25,14 @@ the data unit and the tag pipeline were split into modules and the exclusive
 monitor was rewritten, eight lines left the files their rows name (m06, m09,
 m11, m15, m21, m24, m26 and m32), and a second refill draw added m35 to m42,
 five in control and three in datapath logic. In the first run after that
-draw, m30 and m37 survived. The tag pipeline testbench now checks that an op
-parked on an MSHR replays only after that MSHR's release, and the MSHR
-testbench commits parks on open entries and checks that a named entry's
+draw, m30, m37, m40 and m42 survived. The tag pipeline testbench now checks
+that an op parked on an MSHR replays only after that MSHR's release, and the
+MSHR testbench commits parks on open entries and checks that a named entry's
 release is held. Each kills its mutant, and the table records those runs of
-the row's test on a mutated copy. m28 is killed by ``tagpipe_init``, which
-checks that initialization clears every PLRU word.
+the row's test on a mutated copy. m40 and m42 change the reset value of a
+register that is loaded before it is read, and both are proved equivalent.
+m28 is killed by ``tagpipe_init``, which checks that initialization clears
+every PLRU word.
 
 Drawing the lines
 -----------------
@@ -197,7 +199,77 @@ Survivors
 A survivor gets a new test, or it is proved equivalent to the design with
 ``eqy`` or ``mcy``. At most two survivors are waived. A proof or a waiver is
 written in the row's note column, starting with ``equivalent:`` or
-``waived:`` and giving the reason.
+``waived:`` and giving the reason. Five rows are proved equivalent (m04,
+m18, m19, m40 and m42), and no row is waived.
+
+Equivalence proofs
+------------------
+
+``dv/mutants/eqy/prove.sh`` takes row ids. For each row it copies ``rtl/``
+twice under ``build/mutants/eqy/<id>/``, places the mutant in the second
+copy exactly as ``run.sh`` does, and runs the row's job
+``dv/mutants/eqy/<id>.eqy``, which compares the module that holds the line
+against the unchanged module. A row is proved only when ``eqy`` proves every
+partition. A failed, undecided or timed-out partition leaves the row
+unproved.
+
+The jobs of m40 and m42 are set up alike:
+
+- Every input is free in every cycle, and no interface rule is assumed. The
+  reset input also stays free after the start.
+- Both designs start from their reset state. Registers without a reset and
+  RAM contents start from zero in both.
+- The sources are read without ``SYNTHESIS`` and without assertions, so each
+  RAM wrapper is its behavioral model and assertion-only logic is left out.
+  Where the model drives x (no read in the previous cycle), ``eqy`` takes
+  the unchanged design's value as don't care.
+- ``eqy`` cuts the designs at signals of equal name. The mutated register is
+  left unmatched, and the register that guards it (``busy_q`` in m40,
+  ``send_valid_q`` in m42) is merged into every partition that reads it, so
+  that the two are proved together.
+- Each partition is proved by temporal induction (the ``sat`` strategy at
+  depth 3), and any partition that induction leaves goes to ``abc pdr``.
+  Both give unbounded proofs. In these two jobs induction proved every
+  partition.
+- The modules have their slc8 parameters (``SLICE_BITS`` of 3, and a 256-bit
+  port for ``slc_port_wr``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Id
+     - Module
+     - Outputs compared
+     - Partitions
+     - Run time
+     - Result
+   * - m40
+     - ``slc_wb``
+     - Every output in every cycle
+     - 1,882
+     - 56 s
+     - Equivalent
+   * - m42
+     - ``slc_port_wr``
+     - Every output in every cycle, except ``wr_o``, which is compared while
+       ``wr_valid_o`` is asserted
+     - 2,634
+     - 85 s
+     - Equivalent
+
+The run times are wall-clock times of ``bash dv/mutants/eqy/prove.sh m40``
+and ``bash dv/mutants/eqy/prove.sh m42``, with four ``eqy`` jobs on a shared
+8-core machine. No make target runs the proofs.
+
+In m42, ``wr_o.beat`` is ``send_beat_q`` itself, so it shows the mutated
+reset value from reset to the first send, while ``wr_valid_o`` is low. The
+same job with ``wr_o`` compared in every cycle fails on that bit alone, in
+the reset state. The crossbar takes a write beat only while its valid is
+asserted, so the job compares ``wr_o`` through a wrapper
+(``dv/mutants/eqy/port_wr_view.sv``) that drives it to zero otherwise. The
+job also maps the line buffer to registers, because ``eqy`` would otherwise
+compare the buffer's read address in cycles without a read, where it holds
+``send_beat_q``.
 
 Results
 -------
@@ -498,7 +570,7 @@ The table below is rewritten from the mutant table after every run.
      - ``around_q[entry]   <= 1'b0;``
      - ``around_q[entry]   <= 1'b1;``
      - ``mshr_wb_*``
-     - survived (waived: around_q is read only in the full-line flag of forwarding, together with busy_q, and in assertions, and busy_q is set only by the allocation that loads around_q, so its reset value is never read. An eqy proof would need the beat writes constrained to allocated entries and was not written.)
+     - survived (equivalent: around_q is read only in the full-line flag of forwarding, which also needs busy_q, and busy_q is set only by the allocation that loads around_q, so the reset value is never read. Every output compared from reset with free inputs, proved by dv/mutants/eqy/m40.eqy (bash dv/mutants/eqy/prove.sh m40))
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m41
      - mshr
@@ -518,7 +590,7 @@ The table below is rewritten from the mutant table after every run.
      - ``send_beat_q  <= 1'b0;``
      - ``send_beat_q  <= 1'b1;``
      - ``port_*``
-     - survived (waived: send_beat_q is loaded with the first beat in the cycle a line op starts sending, and it reaches the write channel and the buffer read address only while a send is valid, so its reset value is never read. An eqy proof would need the send handshake constrained and was not written.)
+     - survived (equivalent: send_beat_q is loaded with the first beat in the cycle a line op starts sending and reaches the buffer read address and wr_o only while a send is valid, so the reset value is never read. Every output compared from reset with free inputs, wr_o while wr_valid_o is asserted, proved by dv/mutants/eqy/m42.eqy (bash dv/mutants/eqy/prove.sh m42))
      - ``make mutants VARIANT=slc8 SEED=11``
 
 .. mutant rows end
