@@ -98,6 +98,3 @@ Flow
   while other builds shared the machine, most of it the C++ compilation of
   the top-level testbench once per variant and the unit bench builds of the
   mutant copies.
-- Two mutants, m40 and m42, are waived rather than proved equivalent: each
-  changes the reset value of a register that is loaded before it is read
-  (Mutation testing).

@@ -114,4 +114,4 @@ mutants, about 49 minutes in all against the half-hour aim. Most of the test
 time is the C++ compilation of the top-level testbench, once per variant. In
 that run four mutants survived (m30, m37, m40 and m42). The testbench checks
 that kill m30 and m37 came after it, and those two rows were then run again
-on their own and killed; m40 and m42 are waived (Mutation testing).
+on their own and killed; m40 and m42 are proved equivalent with eqy (Mutation testing).
