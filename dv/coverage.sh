@@ -1,11 +1,15 @@
 #!/usr/bin/env bash
 # Usage: coverage.sh [variants] [name pattern]
-# Set COVERAGE_REPORT_ONLY=1 to merge and report the data of an earlier run.
+# Set COVERAGE_REPORT_ONLY=1 to merge and report the data of an earlier run,
+# COVERAGE_DIR to use another folder under build/, and COVERAGE_ALSO to merge
+# the data of a run in a further folder under build/ into the table.
 set -u
 read -r -a variants <<<"${1:-slc8 slc2}"
 filter=${2:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
-out=$root/build/coverage
+dir=${COVERAGE_DIR:-build/coverage}
+also=${COVERAGE_ALSO:-}
+out=$root/$dir
 mkdir -p "$out"
 
 # RUNS
@@ -22,12 +26,12 @@ if [ -z "${COVERAGE_REPORT_ONLY:-}" ]; then
 fi
 
 # MERGE
-mapfile -t data < <(cd "$root" && ls build/coverage/*/*.log.dat 2>/dev/null)
+mapfile -t data < <(cd "$root" && ls "$dir"/*/*.log.dat ${also:+"$also"/*/*.log.dat} 2>/dev/null)
 [ ${#data[@]} -gt 0 ] || { echo "no coverage data in $out"; exit 1; }
-(cd "$root" && verilator_coverage -write build/coverage/merged.dat "${data[@]}") || exit 1
+(cd "$root" && verilator_coverage -write "$dir/merged.dat" "${data[@]}") || exit 1
 rm -rf "$out/annotated"
-(cd "$root" && verilator_coverage --annotate build/coverage/annotated --annotate-min 1 \
-  build/coverage/merged.dat >/dev/null) || exit 1
+(cd "$root" && verilator_coverage --annotate "$dir/annotated" --annotate-min 1 \
+  "$dir/merged.dat" >/dev/null) || exit 1
 
 # TABLE
 # Instances of a module are merged: a line is hit when any point that spans
@@ -87,5 +91,5 @@ tr '\001\002' '|=' <"$out/merged.dat" | awk -F"'" '
     for (point in user) { users++; users_hit += user[point] }
     printf "cover properties: %d of %d hit\n", users_hit, users
   }' | tee "$out/table.txt"
-echo "merged data in build/coverage/merged.dat, annotated sources in build/coverage/annotated"
+echo "merged data in $dir/merged.dat, annotated sources in $dir/annotated"
 exit $status

@@ -108,6 +108,7 @@ module tb_maint;
   // stimulus knobs
   int unsigned traffic_pct;
   int unsigned stall_until;
+  int unsigned init_refuse_pct;  // initialization steps refused
   int unsigned ack_min;
   int unsigned ack_max;
   bit          r1_mode;
@@ -375,7 +376,8 @@ module tb_maint;
     install_go     = rst_n && install_want && !held(mshrs[install_mshr].set);
     replay_go      = rst_n && !install_go && traffic_want && traffic_replay && !held(traffic_op.set);
     maint_ready    = rst_n && !install_go && !replay_go && maint_valid && !held(int'(maint.set)) &&
-                     cycles >= stall_until && (maint.op != OP_WALK || maint.urgent || !traffic_want);
+                     cycles >= stall_until && (maint.op != OP_WALK || maint.urgent || !traffic_want) &&
+                     !(maint.op == OP_INIT && $urandom_range(0, 99) < init_refuse_pct);
     traffic_go     = rst_n && !install_go && (replay_go || (!(maint_valid && maint_ready) &&
                      traffic_want && !held(traffic_op.set) && init_done));
   end
@@ -571,6 +573,60 @@ module tb_maint;
     walk_cfg_q = walk_cfg;
   endtask
 
+  // INITIALIZATION CHECK
+  // Every set once, a refused step offered again unchanged, nothing else offered before
+  // init_done, and init_done eight cycles after the last step was taken
+  bit          init_seen [SETS];
+  int unsigned init_steps;
+  int unsigned init_refusals;
+  int unsigned init_last_taken;
+  bit          init_refused;
+  int          init_refused_set;
+  bit          init_checked;
+
+  task automatic init_check();
+    if (snap_init_done) begin
+      if (!init_checked) begin
+        init_checked = 1'b1;
+        if (init_steps != SETS)
+          fail($sformatf("init_done after %0d initialization steps", init_steps));
+        if (cycles - 1 - init_last_taken != 8) begin
+          fail($sformatf(
+               "init_done rose %0d cycles after the last initialization step",
+               cycles - 1 - init_last_taken
+               ));
+        end
+      end
+      return;
+    end
+    if (!snap_valid) begin
+      if (init_steps < SETS) fail("no initialization step offered");
+      return;
+    end
+    if (snap_maint.op != OP_INIT) begin
+      fail($sformatf("%s step offered before init_done", snap_maint.op.name()));
+      return;
+    end
+    if (init_steps == SETS) fail("initialization step offered after the last set");
+    if (init_refused && int'(snap_maint.set) != init_refused_set) begin
+      fail($sformatf(
+           "refused initialization step of set %0d replaced by set %0d",
+           init_refused_set,
+           snap_maint.set
+           ));
+    end
+    init_refused = !maint_ready;
+    init_refused_set = int'(snap_maint.set);
+    if (!maint_ready) begin
+      init_refusals++;
+    end else begin
+      if (init_seen[snap_maint.set]) fail($sformatf("set %0d initialized twice", snap_maint.set));
+      init_seen[snap_maint.set] = 1'b1;
+      init_steps++;
+      init_last_taken = cycles;
+    end
+  endtask
+
   // FLUSH CHECKS
   bit          marks_seen;
   bit          offer_waiting;    // a flush step was offered and not taken
@@ -622,6 +678,7 @@ module tb_maint;
       walk_started = 1'b0;
       for (int stage = 0; stage <= Depth; stage++) pipe[stage].kind = K_NONE;
     end else begin
+      init_check();
       walker_check();
       flush_check();
       model_step();
@@ -771,6 +828,7 @@ module tb_maint;
     walk_cfg     = '0;
     traffic_pct  = 0;
     stall_until  = 0;
+    init_refuse_pct = 0;
     ack_min      = 10;
     ack_max      = 200;
     r1_mode      = 1'b0;
@@ -787,6 +845,12 @@ module tb_maint;
     for (int index = 0; index < PopulatedSets; index++)
     populated[index] = $urandom_range(0, SETS - 1);
     if (!$value$plusargs("test=%s", test_name)) test_name = "walk";
+
+    // No step is taken for the first 300 cycles, then 30 percent are refused.
+    if (test_name == "init_stall") begin
+      stall_until = 300;
+      init_refuse_pct = 30;
+    end
 
     rst_n = 1'b0;
     repeat (5) @(negedge clk);
@@ -966,6 +1030,15 @@ module tb_maint;
         $display("%0d passes and %0d urgent walk steps during the flush, %0d flush steps withdrawn",
                  passes_done - passes_before, urgent_steps - urgent_before, withdrawals);
       end
+      "init_stall": begin
+        // The walker must start on time after a slow initialization.
+        traffic_pct = 20;
+        repeat (9000) @(negedge clk);
+        if (init_refusals < 300)
+          fail($sformatf("only %0d initialization steps refused", init_refusals));
+        if (passes_done < 2) fail($sformatf("only %0d passes after initialization", passes_done));
+        $display("%0d initialization steps refused, %0d passes", init_refusals, passes_done);
+      end
       "flush_random": begin
         traffic_pct = 25;
         for (int round = 0; round < 8; round++) begin
@@ -977,6 +1050,7 @@ module tb_maint;
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
+    if (!init_checked) fail("initialization never finished");
     $display("%0d cycles, %0d errors", cycles, errors);
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL");

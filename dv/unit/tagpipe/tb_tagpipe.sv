@@ -212,6 +212,11 @@ module tb_tagpipe;
   int          walk_scrubs;
   int          dead_victims;
 
+  // Rewrites: queued by the tests, issued in order, committed in order
+  rcw_req_t    rcw_queue [$];
+  rcw_req_t    rcw_issued [$];
+  int          rcw_skips;
+
   // RAM outputs are scrambled in every cycle after which they carry no read
   bit          scramble;
   bit tag_read_next, tag_read_last;
@@ -879,6 +884,7 @@ module tb_tagpipe;
       end
       OP_WALK: check_walk(commit);
       OP_FLUSH: check_flush(commit);
+      OP_RCW: check_rcw(commit);
       default: fail($sformatf("unexpected op %s", commit.op.name()));
     endcase
   endfunction
@@ -962,6 +968,53 @@ module tb_tagpipe;
     end
     if (observed.again) fail("walk step with again set");
     if (observed.scrub) walk_scrubs++;
+  endfunction
+
+  // REWRITE
+  function automatic void check_rcw(commit_t observed);
+    rcw_req_t request;
+    int       set;
+    int       way;
+    bit       holds;
+    outcome_e outcome;
+    if (rcw_issued.size() == 0) begin
+      fail("rewrite commit with none issued");
+      return;
+    end
+    request = rcw_issued.pop_front();
+    set = int'(request.set);
+    way = int'(request.way);
+    holds = model_tags[set][way].valid && model_tags[set][way].line == request.line;
+    outcome = holds ? OUT_RCW : OUT_SKIP;
+    if (!holds) rcw_skips++;
+    if (observed.outcome != outcome) begin
+      fail($sformatf(
+           "rewrite of line %h way %0d: %s, model %s",
+           request.line,
+           way,
+           observed.outcome.name(),
+           outcome.name()
+           ));
+    end
+    if (observed.set != request.set || observed.way != request.way ||
+        observed.line != request.line) begin
+      fail($sformatf(
+           "rewrite of line %h way %0d committed as line %h set %0d way %0d",
+           request.line,
+           way,
+           observed.line,
+           observed.set,
+           observed.way
+           ));
+    end
+    if (ack_valid) fail("rewrite acknowledged a write");
+    if (observed.victim || trace.victim_valid || observed.again || observed.scrub) begin
+      fail("rewrite with victim, again or scrub set");
+    end
+    if (trace.stamp != (holds ? model_tags[set][way].stamp : 2'd0)) begin
+      fail($sformatf("rewrite of line %h: stamp %0d", request.line, trace.stamp));
+    end
+    check_events(observed, 0, 0, 0, 0, 0);
   endfunction
 
   // FLUSH STEP
@@ -1173,6 +1226,11 @@ module tb_tagpipe;
     maint = maint_valid ? maint_queue[0] : '0;
   endfunction
 
+  function automatic void drive_rcw();
+    rcw_valid = rcw_queue.size() > 0;
+    rcw = rcw_valid ? rcw_queue[0] : '0;
+  endfunction
+
   function automatic logic [575:0] random_word();
     logic [575:0] word;
     for (int chunk = 0; chunk < 18; chunk++) word[chunk*32+:32] = $urandom;
@@ -1265,6 +1323,7 @@ module tb_tagpipe;
       drive_install();
       drive_request();
       drive_maint();
+      drive_rcw();
       data_ready = ($urandom % 100) >= stall_percent;
       #1;
       tag_read_next = dut.u_store.tag_req_q && !dut.u_store.tag_we_q;
@@ -1273,6 +1332,7 @@ module tb_tagpipe;
       if (maint_valid && maint_ready) begin
         maint_issued.push_back(maint_queue.pop_front());
       end
+      if (rcw_valid && rcw_ready) rcw_issued.push_back(rcw_queue.pop_front());
       if (req_valid && req_ready) begin
         model_op_t op;
         op.seq = seq_next++;

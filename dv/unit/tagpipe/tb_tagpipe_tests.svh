@@ -1044,6 +1044,90 @@ task automatic test_flush_nowb();
   drain_resources();
 endtask
 
+// REWRITE TESTS
+function automatic void push_rcw(line_addr_t line, int way);
+  rcw_queue.push_back('{set: SET_W'(set_index(line)), way: WAY_W'(way), line: line});
+endfunction
+
+task automatic wait_rcw(int limit = 20000);
+  int start;
+  start = cycle_count;
+  while ((rcw_queue.size() > 0 || rcw_issued.size() > 0) && cycle_count - start < limit) step();
+  if (rcw_queue.size() > 0 || rcw_issued.size() > 0) fail("rewrites never committed");
+endtask
+
+// A rewrite commits OUT_RCW only while its way holds its line. The line leaves ahead of the
+// rewrite by an eviction, by a flush step and by a random stream of ops on its set.
+task automatic test_rcw();
+  int         set;
+  int         way;
+  line_addr_t line;
+  line_addr_t lines[$];
+  stall_percent = 0;
+  error_percent = 0;
+  set = 200;
+  for (int tag = 1; tag <= WAYS; tag++) push(make_line(set, tag), 1, 1, HINT_NORMAL, 0);
+  wait_idle();
+  drain_resources();
+
+  // Held lines, another way of the set, and a line never cached
+  for (way = 0; way < 4; way++) push_rcw(model_line(set, way), way);
+  push_rcw(model_line(set, 6), 5);
+  push_rcw(make_line(set + 1, 40), 3);
+  wait_rcw();
+  if (outcome_count[OUT_RCW] != 4 || rcw_skips != 2) fail("directed rewrites");
+
+  // The PLRU victim is evicted by a write miss issued just before its rewrite.
+  way = model_plru_victim(16'hFFFF, model_plru[set]);
+  line = model_line(set, way);
+  push(make_line(set, 100), 1, 1, HINT_NORMAL, 0);
+  while (pending.size() > 0) step();
+  push_rcw(line, way);
+  wait_rcw();
+  wait_idle();
+  if (rcw_skips != 3) fail("rewrite of an evicted line did not skip");
+
+  // A flush step drops the line just before its rewrite.
+  way = 9;
+  line = model_line(set, way);
+  flush_sel = '{
+    start: 1'b0,
+    op: FLUSH_INV,
+    sel: SEL_WAY,
+    part: '0,
+    base: '0,
+    lines: '0,
+    ways: 16'h0200
+  };
+  run_cycles(2);
+  push_flush(set);
+  while (maint_queue.size() > 0) step();
+  push_rcw(line, way);
+  wait_rcw();
+  wait_maint();
+  flush_sel = '0;
+  if (rcw_skips != 4) fail("rewrite of a flushed line did not skip");
+  drain_resources();
+
+  // Random ops on 24 lines of the set, with rewrites of held and departed lines among them
+  error_percent = 5;
+  stall_percent = 10;
+  lines_in_set(lines, set, 24, 1);
+  for (int count = 0; count < 3000; count++) begin
+    if (pending.size() < 4) push_random(lines, 4);
+    if ($urandom % 8 == 0) begin
+      line = lines[$urandom%lines.size()];
+      way = hit_way(line);
+      push_rcw(line, (way >= 0 && $urandom % 4 != 0) ? way : int'($urandom % WAYS));
+    end
+    step();
+  end
+  wait_rcw();
+  wait_idle();
+  drain_resources();
+  $display("rewrites: %0d committed OUT_RCW, %0d skipped", outcome_count[OUT_RCW], rcw_skips);
+endtask
+
 task automatic run_test();
   case (test_name)
     "random_set":  test_random_set();
@@ -1077,6 +1161,7 @@ task automatic run_test();
     "flush_clean_inv": test_flush_clean_inv();
     "flush_range":  test_flush_range();
     "flush_nowb":   test_flush_nowb();
+    "rcw":          test_rcw();
     default:       fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
