@@ -731,13 +731,16 @@ of every test is merged with ``verilator_coverage`` and a table of the files
 of ``rtl/`` is printed, with the lines and branches hit, their totals and
 percentages, and a total row. Builds, logs, the merged data and the annotated
 sources are placed in ``build/coverage``. ``VARIANTS=slc8`` or ``TESTS=...``
-narrows a run, and ``COVERAGE_REPORT_ONLY=1`` merges and prints the data of an
-earlier run without running anything. The target is 90% of the lines and 90%
-of the branches of ``rtl/``, with every exclusion given a reason below.
+narrows a run. ``COVERAGE_DIR`` places a run in another folder under
+``build/``, ``COVERAGE_ALSO`` merges the data of a further folder into the
+table, and ``COVERAGE_REPORT_ONLY=1`` merges and prints the data of an
+earlier run without running anything. The target is 90% of the lines and
+90% of the branches of ``rtl/``, with every exclusion given a reason below.
 
 Coverage runs outside CI. On the shared machine the coverage build of the
-top-level testbench alone took 33 minutes, which is more than the half hour
-CI aims at for all of its phases.
+top-level testbench took 18 to 33 minutes per variant, and a whole run takes
+about an hour, which is more than the half hour CI aims at for all of its
+phases.
 
 Verilator's figures mean the following:
 
@@ -749,24 +752,36 @@ Verilator's figures mean the following:
   items are counted as lines.
 - The instances of a module are merged. A line or branch is hit when any
   instance hit it.
+- Combinational code is counted whenever it is evaluated, also in cycles in
+  which its result is not used.
 - A test that stops on an error writes no coverage data.
 
 Results
 ~~~~~~~
 
-We ran ``TEST_JOBS=3 make coverage`` once, on the RTL as it stood before
-the third area pass and the closure changes were merged, when the CSR and
-MSHR benches had not yet followed the wider flush range size. It has not
-been repeated on the current RTL. The slc8 half ran all 117 slc8
-tests. 113 passed, ``perf_read_bw_offset`` failed as the known-issues list
-expects, and ``csr_flush``, ``mshr_random`` and ``mshr_fill_errors`` failed,
-the two MSHR tests without writing data. The slc2 half was stopped during its
-top-level build. In its place we ran the slc2 unit tests of the tag
-pipeline, the port and the CSR block, which hold the code that only slc2
-reaches (``make coverage VARIANTS=slc2 TESTS='@(tagpipe_*|port_*|csr_*)'``,
-42 of 43 passed and ``csr_flush`` failed). The figures below merge both
-runs. The slc2 top-level tests and the other slc2 unit tests have not been
-run with coverage.
+We ran ``TEST_JOBS=2 make coverage`` on commit 43e4e49, which ran every test
+of both variants at seed 11. The two failing slc8 tests are those of the
+known-issues list. Both end normally and their data are merged. Two names in
+each variant share the run of another name with the same plusargs
+(``top_hit_latency`` and ``perf_isolation``), so slc8 has 122 runs and slc2
+100.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 20 40
+
+   * - Variant
+     - Tests
+     - Passed
+     - Failed
+   * - slc8
+     - 124
+     - 122
+     - 2, ``perf_read_bw_offset`` and ``top_epoch_hold``
+   * - slc2
+     - 102
+     - 102
+     - none
 
 .. list-table::
    :header-rows: 1
@@ -776,13 +791,13 @@ run with coverage.
      - Lines
      - Branches
    * - all of ``rtl/``
-     - 3143 of 3196 (98.3%)
-     - 941 of 950 (99.1%)
+     - 3102 of 3155 (98.3%)
+     - 956 of 962 (99.4%)
    * - all of ``rtl/``, without the exclusions below
-     - 3143 of 3143 (100%)
-     - 941 of 944 (99.7%)
+     - 3102 of 3102 (100%)
+     - 956 of 958 (99.8%)
 
-Cover properties: 3 of the 4 ``SLC_COVER`` points were hit. The cover point
+Cover properties: 7 of the 8 ``SLC_COVER`` points were hit. The cover point
 ``event_lost_c`` of the slice error queue was not.
 
 Files below 95% in lines or branches:
@@ -807,10 +822,10 @@ Files below 95% in lines or branches:
      - 69 of 73 (94.5%)
      - 30 of 30
    * - ``rtl/slice/slc_replay.sv``
-     - 110 of 116 (94.8%)
-     - 36 of 36
+     - 112 of 118 (94.9%)
+     - 34 of 34
    * - ``rtl/pkg/slc_pkg.sv``
-     - 41 of 43 (95.3%)
+     - 47 of 49 (95.9%)
      - 3 of 4 (75.0%)
    * - ``rtl/csr/slc_csr_errors.sv``
      - 60 of 60
@@ -819,18 +834,79 @@ Files below 95% in lines or branches:
      - 29 of 29
      - 15 of 16 (93.8%)
 
-Every line that was not hit is an exclusion below. Three branches that were
+Every line that was not hit is an exclusion below. Two branches that were
 not hit are not excluded: the saturation of the slice's loss count
-(``slc_slice_err``), an ``OP_RCW`` that finds its line gone and commits
-``OUT_SKIP`` (``slc_tagpipe_decide``), and a stalled step of the
-initialization walk (``slc_maint``). No test reaches them yet.
+(``slc_slice_err``, line 137) and a stalled step of the initialization walk
+(``slc_maint``, line 64). The ``OP_RCW`` arm that gives ``OUT_SKIP``
+(``slc_tagpipe_decide``, line 278) was hit. The decision is combinational
+and is also evaluated while T4 holds an old op, so that count does not show
+that a rewrite committed ``OUT_SKIP``.
+
+Gap tests
+~~~~~~~~~
+
+The following unit tests reach these three points directly. They were added
+after the run above and are not part of it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 50
+
+   * - Test
+     - Point
+     - Checks
+   * - ``slice_err_bursts``
+     - saturation of the loss count, ``event_lost_c``
+     - ``slc_slice_err`` alone, with bursts from one to four sources at full
+       and random rates against a model of the four-entry queues. Each event
+       must be kept or dropped as the queue rule gives, kept events appear
+       with their fields in source order two cycles after their grant, a
+       grant is made in every cycle with an event queued, no source with an
+       event queued goes four cycles without a grant, and one loss pulse
+       follows each drop.
+   * - ``tagpipe_rcw``
+     - ``OP_RCW`` committing ``OUT_SKIP``
+     - Rewrites of held lines, of another way, of a line never cached, of a
+       line evicted or flushed by the op just ahead, and 3,000 cycles of
+       random ops on one set with rewrites among them. Outcome, fields,
+       stamp and events of each rewrite and the whole tag array are checked
+       against the model.
+   * - ``slice_maint_init_stall``
+     - stalled initialization step
+     - No step is taken for 300 cycles after reset, then 30% are refused.
+       Every set is initialized once, a refused step comes back unchanged,
+       nothing else is offered, ``init_done_o`` rises eight cycles after the
+       last step, and the walker keeps its schedule afterwards. The
+       initialization checks run in every ``tb_maint`` test.
+
+In the four-source burst of ``slice_err_bursts``, 286 events were dropped
+and 126 loss pulses given. The count of owed pulses saturates, which the
+notes on the data array and slice assembly (Error events) do not state, so
+in that burst the test only checks that no pulse runs ahead of its drop.
+
+We ran the three tests alone with coverage in both variants, into their own
+folder, and merged their data with that of the run above:
+
+.. code-block:: text
+
+   COVERAGE_DIR=build/coverage_new COVERAGE_ALSO=build/coverage TEST_JOBS=2 \
+     make coverage TESTS='@(slice_err_bursts|tagpipe_rcw|slice_maint_init_stall)'
+
+All six runs passed. The merged table gives 3102 of 3155 lines (98.3%) and
+958 of 962 branches (99.6%), which is every branch outside the exclusions,
+and all 8 cover points hit.
 
 Exclusions
 ~~~~~~~~~~
 
 The following points are never hit by design or by the way Verilator
-counts. Line numbers are those of the sources the run above used, and a new
-run gives the current ones in its annotated sources.
+counts. Line numbers are those of commit 43e4e49, and a new run gives the
+current ones in its annotated sources.
+
+Verilator 5.052 never counts a block that ends in ``return``, although the
+function runs. The first lines of ``decode`` in ``slc_csr`` count 1,697,888
+calls in the run above, and a small function with three returning case
+items, called nine times over every selector, shows 0 on each of them.
 
 .. list-table::
    :header-rows: 1
@@ -841,28 +917,20 @@ run gives the current ones in its annotated sources.
      - Reason
    * - ``rtl/csr/slc_csr.sv``
      - 89 to 110, 111 (``if`` arm), 112 and 113, 115 to 120
-     - Case items of ``decode`` that return. Verilator 5.052 never counts a
-       block that ends in ``return``, although the function runs (its first
-       lines count 1.5 million calls). A small function with three returning
-       case items, called with every selector, shows 0 on each of them.
+     - Returning case items of ``decode``.
    * - ``rtl/slice/slc_mshr_mark.sv``
-     - 59 to 62
-     - Returning case items of ``selects``, as above.
+     - 61 to 64
+     - Returning case items of ``selects``.
    * - ``rtl/port/slc_port_bresp.sv``
      - 44 to 47
-     - Returning case items of ``rank``, as above.
+     - Returning case items of ``rank``.
    * - ``rtl/slice/slc_replay.sv``
-     - 89 to 94
-     - Returning case items of ``wait_met``, as above.
+     - 65 to 70
+     - Returning case items of ``wait_met``.
    * - ``rtl/port/slc_port.sv``
      - 167 to 169, 171
      - ``legal_burst`` is called only by the assertions ``ar_legal_a`` and
        ``aw_legal_a``, and its case items return.
-   * - ``rtl/slice/slc_mshr.sv``
-     - 746 (``if`` arm), 747 and 748, 808 (``if`` arm)
-     - ``open_line_shared`` and ``cam_line_open`` are assertion-only. The
-       arms that return 1 are the failures of ``open_lines_unique_a`` and
-       ``alloc_unique_line_a``.
    * - ``rtl/slice/slc_wb.sv``
      - 545 (``if`` arm)
      - ``line_shared`` is assertion-only. The arm is the failure of
@@ -876,10 +944,16 @@ run gives the current ones in its annotated sources.
      - ``slice_hash`` would take it only with no slice bits. Both variants
        have slice bits (3 and 1).
    * - ``rtl/csr/slc_csr.sv``
-     - 274
+     - 273
      - Default item of the flush state machine. Its three states are all
        listed and the fourth encoding is never loaded.
    * - ``rtl/csr/slc_csr_errors.sv``
      - 135 (``?:`` arm)
      - Saturation of the 32-bit lost-event count, which needs 2\ :sup:`32`
        lost events.
+   * - ``rtl/slice/slc_tagpipe_decide.sv``
+     - 290 and 291
+     - Default item of the decision for ops that are not requests. Every
+       op kind but ``OP_NONE`` has its own item, and no issue path loads
+       ``OP_NONE``. The T4 op register has no reset, so the item runs only
+       when its random initial value is ``OP_NONE``.
