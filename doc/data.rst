@@ -324,8 +324,9 @@ RAM, and a round-robin arbiter moves one event per cycle to the registered
 ``err_evt_o``. The granted event is read from its RAM in the grant cycle, so
 it reaches ``err_evt_o`` two cycles after the grant. An event
 that finds its queue full is dropped, and ``err_lost_o`` is high for one cycle
-per dropped event, in the cycles after the loss. Only a burst of errors from
-several sources at once can fill a queue.
+per dropped event, in the cycles after the loss. The count of pulses still
+owed saturates at 31, and a drop beyond that gives no pulse. Only a burst of
+errors from several sources at once can fill a queue.
 
 The sources are:
 

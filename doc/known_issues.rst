@@ -31,8 +31,10 @@ Features not yet built
   the top level has not been run (Synthesis, Layout results). The top level
   without its slices is about 105,000 cells in slc2 and 273,000 in slc8,
   which does not fit this machine's 24 GB at about 18 GB per 60,000 cells.
-- Coverage (``make coverage``) runs outside CI. Its last run covered every
-  slc8 test and only the tag pipeline, port and register unit tests of slc2
+- Coverage (``make coverage``) runs outside CI, because one run of both
+  variants takes about an hour. Its last run covered every test of both
+  variants, and the gap tests ``slice_err_bursts``, ``tagpipe_rcw`` and
+  ``slice_maint_init_stall`` were run with coverage on their own after it
   (Test plan, Coverage).
 
 Missed targets
@@ -78,11 +80,11 @@ Weaknesses found
   because the reference model matched the re-park of the older of two parked
   reads of one port, ID and line to the younger one. The model now also
   matches the partition, and that seed passes.
-- Coverage gaps with no test yet: the saturation of the slice's error loss
-  count and its cover point ``event_lost_c`` (the 4-deep error queue must
-  be full when events arrive), an ``OP_RCW`` that commits ``OUT_SKIP`` (a
-  correctable data error whose line leaves before the rewrite passes the
-  pipeline), and a stalled initialization step in ``slc_maint``.
+- ``slc_slice_err`` counts the loss pulses it still owes in 5 bits, which
+  saturate at 31. In the four-source burst of ``slice_err_bursts``, 160 of
+  286 dropped events gave no pulse on ``err_lost_o``, so ``ERR_LOG_LOST``
+  undercounts such a burst. Only the unit bench reaches it, because a burst
+  from the slice's own sources does not drop events that fast.
 - ``slc_data_info`` keeps 8 x 46 bits on a 32 x 46 regfile macro, which
   costs more silicon than its flops would (design review A6), and the replay
   payload (16 x 13 bits since this pass) sits on a macro for the same size.
