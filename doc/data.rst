@@ -351,6 +351,7 @@ Test                       What it checks
 ``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests, scrubs (3 percent of commits in every ``data_*`` test) that repair and log what they find
 ``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
 ``slice_req_random``       ``slc_slice_req`` alone: 4,000 reads and 4,000 line writes from random ports while the tag pipeline is ready in 10 to 100 percent of cycles, every request against a per-port queue of what was sent, buffer data, line reuse and the return of every credit
+``slice_err_bursts``       ``slc_slice_err`` alone: bursts from one to four sources against a model of the four-entry queues, every event kept or dropped as the queue rule gives, kept events in source order two cycles after their grant, no loss pulse ahead of its drop
 =========================  =========================================================================
 
 These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds

@@ -237,6 +237,7 @@ Test                              What it checks
 ``slice_maint_flush_r1``          a selected dirty line evicted by a replayed miss, and write-arounds to selected addresses, while the sweep is on its way, with B responses after 2,500 to 3,500 cycles
 ``slice_maint_flush_random``      eight random selectors and operations under 25 percent miss traffic
 ``slice_maint_walk_flush``        CLEAN_INV of 96 sets of dirty lines with B responses after 200 to 400 cycles, so the flush offers steps for several passes; no pass is late, and a flush step withdrawn for an urgent walk step comes back on the same set
+``slice_maint_init_stall``        no initialization step taken for 300 cycles after reset and then 30 percent refused; every set initialized once, a refused step offered again unchanged, ``init_done_o`` eight cycles after the last step
 ================================  ==============================================================
 
 The bench does not depend on the variant. Its seven tests were run on seeds

@@ -880,9 +880,9 @@ after the run above and are not part of it.
        initialization checks run in every ``tb_maint`` test.
 
 In the four-source burst of ``slice_err_bursts``, 286 events were dropped
-and 126 loss pulses given. The count of owed pulses saturates, which the
-notes on the data array and slice assembly (Error events) do not state, so
-in that burst the test only checks that no pulse runs ahead of its drop.
+and 126 loss pulses given, because the count of owed pulses saturates at 31
+(Data array and slice assembly, Error events). In that burst the test checks
+that no pulse runs ahead of its drop.
 
 We ran the three tests alone with coverage in both variants, into their own
 folder, and merged their data with that of the run above:
