@@ -23,11 +23,6 @@ export MACRO_ROWS_HALO_Y = 3
 # pins there, and the macros' M4 rails are strapped to the M5 stripes.
 export CORE_UTILIZATION = 50
 export PLACE_DENSITY    = 0.60
-# Repeaters that repair inserts on long nets over the macros can land in a
-# channel between two macros, which has no rows. The detailed placer's
-# default reach of 27 um left two of them unplaced (DPL-0036), so it may move
-# a cell up to 100 um across and 60 um up or down.
-export DETAIL_PLACEMENT_ARGS = -max_displacement {100 60}
 export PDN_TCL          = $(SLC_PNR_DIR)/pdn_block.tcl
 export POST_PDN_TCL     = $(SLC_PNR_DIR)/pdn_check.tcl
 
