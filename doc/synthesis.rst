@@ -599,50 +599,65 @@ can be named as the second argument of the script.
 Layout results
 ~~~~~~~~~~~~~~
 
-No block has been laid out to the end yet, because the slice RTL is being
-restructured for area, and a full slice run takes hours and about 18 GB.
-The figures below come from partial runs of the flow. Cell counts include
-the macros.
+No block has been laid out to the end. The slc2 slice was run once through
+``make pnr VARIANT=slc2 PNR_BLOCKS=slice`` on the current slice RTL and
+stopped in detailed placement. Cell counts include the macros.
 
 ==========================================  ============================================================
-Target                                      Result
+Step                                        Result
 ==========================================  ============================================================
-``make pnr VARIANT=slc2 PNR_BLOCKS=slice    synthesis: 77,478 cells, of which 216 macros (128
-PNR_STEP=floorplan``                        ``fakeram7_2048x39``, 36 ``fakeram_256x64``, 29
-                                            ``fakeregfile_32x46``, 14 ``fakeregfile_64x64``, 9
-                                            ``fakeregfile_128x64``), 472,818 um2 of which 467,581 um2
-                                            macros; floorplan: die 980 x 980 um for 50% utilization;
-                                            216 of 216 macros placed, ``VDD`` and ``VSS`` reach every
-                                            placed instance (``2_4_pdn_check.rpt``), with 1,001
-                                            M4 to M5 vias that did not fit (``PDN-0110``)
-``make gate VARIANT=slc2``                  slc2 slice netlist from the layout flow's synthesis, seed
-                                            11: ``smoke`` passes in 1,618 cycles, ``random_mix``
-                                            passes in 6,558 cycles
+synthesis (flat, ``-noabc``)                65,903 cells, of which 217 macros (128 ``fakeram7_2048x39``,
+                                            36 ``fakeram_256x64``, 30 ``fakeregfile_32x46``, 14
+                                            ``fakeregfile_64x64``, 9 ``fakeregfile_128x64``),
+                                            471,613 um2, in 3 minutes
+floorplan and macro placement               die 979 x 979 um for 50% utilization, macro placement in 30
+                                            minutes, 217 of 217 macros placed
+power grid                                  ``VDD`` and ``VSS`` reach every placed instance
+                                            (``2_4_pdn_check.rpt``), with 1,001 M4 to M5 vias that did
+                                            not fit (``PDN-0110``)
+global placement                            25 minutes, 5.8 GB peak, timing-driven worst slack -2.3 ns
+repair after placement                      6,122 buffers in 3,218 nets; worst setup slack -2,467 ps and
+                                            total negative slack -7,727,563 ps at the slow corner;
+                                            worst hold slack -1 ps at the fast corner, ideal clocks
+detailed placement                          failed (``DPL-0036``): two repeaters left in a 4 um channel
+                                            between two data bank macros, 26 um from the nearest row
 ==========================================  ============================================================
 
-The standard cells of the slc2 slice take 10,946 um2 against 467,581 um2
-of macros, so the slice's size is set by its 128 data bank macros.
+The worst setup path runs from a bank select register of the data array
+(``u_data.u_array.read_q``) through the read word mux of the 128 bank macros,
+which the macro placer spreads over the whole die, and the SECDED decoder to
+``u_data.u_write.write_data_o``. It takes 4,134 ps, of which about 2,000 ps
+are repeaters on wires across the die. Before placement the same path met
+1667 ps. The reset input is the second problem. Its recovery check at the
+flops fails by 592 ps, because one cycle does not cover its distribution over
+the die after the 30% input delay. Both need RTL changes before the slice can
+meet 600 MHz in layout:
+
+- registers on the read words next to each group of bank macros, and the
+  bank select copied per group, ahead of the mux and the decoder;
+- a reset distributed through a few register stages inside the slice, so
+  that no flop sees the input directly.
+
+A second try of detailed placement with a reach of 100 um across and 60 um
+up or down (``DETAIL_PLACEMENT_ARGS``) took 23 minutes and left 62 cells
+unplaced, so the setting was not kept.
 
 These have not been run:
 
-- The slc2 slice past its power grid, and the slc8 slice at all, so there
-  is no placed or routed slice and no abstract yet. The macro placement of
-  the slc2 slice took 1 hour 42 minutes on the shared machine. Its first
-  power grid stopped at ``PDN-0179``, because rows cut at 2 um around the
-  macros left a 1.1 um sliver of rows between two stacked macros that no
-  stripe reached. With the rows cut at 3 um, the tap cell and power grid
-  steps passed on the same macro placement. They were run as the flow's
-  own steps on that placement, not by a new ``make pnr``, and the
-  synthesis behind it predates the ``clk_io`` constraint.
-- Either top level. Its configuration is written but has not been read by
-  a run. Without its slices the slc2 top level holds about 105,000 cells
-  (the slc2 synthesis result less two slices), and the slc8 one about
-  273,000, against the 60,000 cells that take 18 GB on ASAP7, so neither
-  fits this machine as it is.
+- The slc2 slice past detailed placement, and the slc8 slice at all, so
+  there is no clock tree, routed slice or abstract, and no DRC count.
+- Either top level. Without its slices the slc2 top level holds about
+  105,000 cells (the slc2 synthesis result less two slices), and the slc8 one
+  about 273,000. The slice run peaked at 5.8 GB before its clock tree and
+  routing, which take the most memory, so how much the top levels need was
+  not measured.
 - The 200 ps port latency against a routed slice.
-- The gate-level run on a routed netlist, and on the slc8 slice.
+- The gate-level run on a routed netlist, and on the slc8 slice. The run on
+  the slc2 slice netlist from the layout flow's synthesis passed before the
+  third area pass (``make gate VARIANT=slc2``: ``smoke`` in 1,618 cycles and
+  ``random_mix`` in 6,558 cycles, seed 11).
 - A finished run of any block, so ``syn/pnr_report.py`` and
   ``syn/pnr/corners.tcl`` have only been tried on reports written by hand
   and on the memory port after clock tree synthesis. The memory port run
-  above was stopped in its first detailed routing pass, at half of the
-  design with 1,435 violations, when the router passed 8 GB.
+  under Constraints was stopped in its first detailed routing pass, at half
+  of the design with 1,435 violations, when the router passed 8 GB.
