@@ -26,11 +26,11 @@ Failing tests
 Features not yet built
 ----------------------
 
-- ``make pnr`` has not laid out any block to the end. The slc2 slice has
-  been taken through floorplan, macro placement and its power grid only, and
-  the top level has not been run (Synthesis, Layout results). The top level
-  without its slices is about 105,000 cells in slc2 and 273,000 in slc8,
-  which does not fit this machine's 24 GB at about 18 GB per 60,000 cells.
+- ``make pnr`` has not laid out any block to the end. The slc2 slice run
+  stops in detailed placement, where two repeaters land in a 4 um channel
+  between two data bank macros that has no rows (``DPL-0036``). The slc8
+  slice and both top levels have not been run, and the gate-level run on a
+  routed netlist has not been done (Synthesis, Layout results).
 - Coverage (``make coverage``) runs outside CI, because one run of both
   variants takes about an hour. Its last run covered every test of both
   variants, and the gap tests ``slice_err_bursts``, ``tagpipe_rcw`` and
@@ -57,6 +57,12 @@ Missed targets
   Worst paths). ``make synth-slice VARIANT=slc8`` meets 1667 ps with +52 ps.
   This is the best figure after three passes (-753 ps before them, -43 ps
   after the first, -29 ps after the second, all in slc8).
+- Timing in layout: after placement the slc2 slice misses 1667 ps by
+  2,467 ps at the slow corner (total -7,727,563 ps). The worst path is the
+  data array's read word mux and decoder over the 128 bank macros, spread
+  across a 979 um die, and the reset input fails its recovery check by
+  592 ps. Registers next to each group of bank macros and a staged reset
+  inside the slice would be needed (Synthesis, Layout results).
 - Read-hit bandwidth at a 32 B offset, see ``perf_read_bw_offset`` above.
 
 Weaknesses found
