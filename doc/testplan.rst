@@ -230,8 +230,11 @@ which writes one log per test and seed to ``build/<variant>/seeds``.
      - both
      - CPU, GPU and I/O stash traffic on overlapping lines with 25% gaps on
        every channel, memory latency 10 to 120, 2% fill errors, 1%
-       write-back errors, poisoned memory words and WUSER poison; partitions
-       with disjoint masks and one with an empty mask
+       write-back errors, poisoned memory words and WUSER poison, partitions
+       with disjoint masks and one with an empty mask. Eight reads from
+       every port in turn, spread over the run, fetch lines of the pool's
+       sets that no other requester touches, and their fills fail, so each
+       must be dropped at its install
    * - ``top_random_clean``
      - slc8
      - the same traffic without gaps or errors
@@ -504,6 +507,23 @@ A test fails when its stimulus did not reach the limit it is about.
        runs, memory latency 10 to 400, 1% fill and write-back errors, poison,
        held B waves and partition 1 switching between 2 and 4 ways; a CLEAN
        flush of every way at the end and every CPU line compared with memory
+   * - ``top_error_flood``
+     - both
+     - 16 sets of the last slice hold 36 lines with uncorrectable words in
+       both beats or one correctable word, and one bad tag entry per set
+       (four of them uncorrectable, on clean lines). With 32 failed fills and
+       8 failed write-backs of the same slice in flight, every port reads
+       every line twice at once, so events arrive faster than the slice
+       reports them and some must be dropped. Every read must return SLVERR
+       with RUSER poison on every beat of an uncorrectable line and OKAY with
+       the corrected data otherwise, and a failed fill its memory response.
+       The model expects one data event per bad beat of every hit read that
+       commits before the rewrite of its line. ERR_LOG_LOST must count every event that was not logged, each
+       ERR_COUNT may fall short of its events only by the dropped ones,
+       IRQ_STATUS and ``irq_o`` must follow the counters and STATUS.INEXACT
+       must be set. The first flood goes into an empty log, which must hold
+       one of its errors. The second follows a logged data UE, which must
+       stay in the log
 
 The replay order is checked from the commit records. The model logs every
 commit of an op that had parked before, and the test compares the first

@@ -134,6 +134,14 @@ package tb_model_pkg;
   bit inexact_expected;
   longint rcw_records;
 
+  // Bad data words per line, one bit per 32 B beat, and the events that hit reads of them
+  // must report. A line that is written, evicted, flushed or lost is forgotten, because its
+  // later events are not counted here.
+  logic [1:0] data_ce_plant[la_t];
+  logic [1:0] data_ue_plant[la_t];
+  longint data_ce_events;
+  longint data_ue_events;
+
   // Resource peaks per slice, for the stress tests
   int parked_now[NSLICES];
   int parked_peak[NSLICES];
@@ -293,6 +301,8 @@ package tb_model_pkg;
     flush_touched.delete();
     flush_wbs.delete();
     tag_ue_plant.delete();
+    data_ce_plant.delete();
+    data_ue_plant.delete();
     inexact_expected = 0;
     version = 0;
     for (int p = 0; p < 16; p++) begin
@@ -511,6 +521,7 @@ package tb_model_pkg;
     if (s.valid[way]) begin
       occ[s.part[way]]--;
       evicted_part[s.part[way]]++;
+      forget_data_errors(s.line[way]);
       if (s.dirty[way]) begin
         wb_rec w = new;
         w.line = s.line[way];
@@ -782,7 +793,10 @@ package tb_model_pkg;
           if (HAS_DECAY && table_at(int'(t.tbl_version)).decay[owner]) s.stamp[hit_way] = 2'(epoch_view(slice, set, owner));
           check_stamp(t, s, hit_way);
         end
-        if (!write) hits[op.part]++;
+        if (!write) begin
+          hits[op.part]++;
+          count_data_errors(op);
+        end
       end
 
       OUT_RD_MISS, OUT_WR_MISS_FULL, OUT_WR_MISS_PARTIAL: begin
@@ -903,6 +917,7 @@ package tb_model_pkg;
     // Data image and reservations at commit
     if (write) begin
       image[op.line] = merge_bytes(image_get(op.line), op.data, op.strb, op.poison);
+      forget_data_errors(op.line);
       resv_clear_line(slice, op.line);
       writes_committed++;
     end else begin
@@ -1123,6 +1138,7 @@ package tb_model_pkg;
     holds = s.valid[t.way] && s.line[t.way] == t.line;
     outcome_count[t.outcome]++;
     rcw_records++;
+    if (t.outcome == OUT_RCW && holds) data_ce_plant.delete(t.line);
     if (t.outcome == OUT_RCW && !holds) tb_error($sformatf("rewrite of a way that no longer holds its line: %s", describe(t)));
     else if (t.outcome == OUT_SKIP && holds) tb_error($sformatf("rewrite skipped while the way holds its line: %s", describe(t)));
     else if (t.outcome != OUT_RCW && t.outcome != OUT_SKIP) tb_error($sformatf("rewrite with outcome %s", t.outcome.name()));
@@ -1151,6 +1167,7 @@ package tb_model_pkg;
         image[s.line[w]] = value;
         undefined_seen = 1;
       end
+      forget_data_errors(s.line[w]);
       s.valid[w] = 0;
       inexact_expected = 1;
     end
@@ -1163,6 +1180,29 @@ package tb_model_pkg;
     value = image_get(line);
     value.poison[word] = 1;
     image[line] = value;
+    if (!data_ue_plant.exists(line)) data_ue_plant[line] = '0;
+    data_ue_plant[line][word/4] = 1'b1;
+  endfunction
+
+  // A single flip is corrected on every read until a rewrite of the line
+  function automatic void plant_data_ce(la_t line, int word);
+    if (!data_ce_plant.exists(line)) data_ce_plant[line] = '0;
+    data_ce_plant[line][word/4] = 1'b1;
+  endfunction
+
+  function automatic void forget_data_errors(la_t line);
+    data_ce_plant.delete(line);
+    data_ue_plant.delete(line);
+  endfunction
+
+  // One event per beat read that holds a bad word. Data ops run in commit order, so a read
+  // committed before the rewrite of its line still finds the correctable word.
+  function automatic void count_data_errors(line_op op);
+    for (int beat = 0; beat < 2; beat++) begin
+      if (op.need[32*beat+:32] == 0) continue;
+      if (data_ue_plant.exists(op.line) && data_ue_plant[op.line][beat]) data_ue_events++;
+      else if (data_ce_plant.exists(op.line) && data_ce_plant[op.line][beat]) data_ce_events++;
+    end
   endfunction
 
   // FLUSH
@@ -1279,6 +1319,7 @@ package tb_model_pkg;
         end else begin
           // INV discards dirty data, so the line reads as memory holds it
           if (s.dirty[way] && f.op == FLUSH_INV) image.delete(s.line[way]);
+          forget_data_errors(s.line[way]);
           occ[s.part[way]]--;
           s.valid[way] = 0;
           flush_removed++;

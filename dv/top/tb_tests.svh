@@ -683,6 +683,25 @@
   endtask
 
   // RANDOM MIX
+  // Reads of lines that no other requester touches, into the sets of the pool, with the
+  // fill answered SLVERR or DECERR. No write can merge into such a fetch, so every
+  // one of them must be dropped at its install.
+  task automatic failed_fills(int count, la_t pool[$], int spacing);
+    axi_txn open_list[$];
+    for (int n = 0; n < count; n++) begin
+      la_t line;
+      axi_txn t;
+      wait_cycles(urange(spacing / 2, spacing));
+      line = pool[urange(0, pool.size() - 1)];
+      line = make_line(slice_of(line), set_of_line(line), 700 + n);
+      forced_rd_err[line] = chance(50) ? 2 : 3;
+      t = line_read(n % NPORTS, 20 + n % 4, line, 0);
+      submit(t);
+      open_list.push_back(t);
+    end
+    wait_all(open_list);
+  endtask
+
   // Pools overlap so that the requesters meet on lines, sets and resources.
   task automatic random_mix(int count, bit errors);
     la_t cpu_pool[$];
@@ -710,6 +729,7 @@
       if (NPORTS == 4) cpu_traffic(1, count, cpu_pool, 0, 8);
       gpu_traffic((NPORTS == 4) ? 2 : 1, count / 4, cpu_pool[0] & ~34'hFFF, 16, 2);
       io_traffic(NPORTS - 1, count / 2, io_pool, 3);
+      if (errors) failed_fills(count / 50, cpu_pool, 400);
     join
     wait_quiet();
     mem_rd_err_pct = 0;

@@ -1,5 +1,5 @@
   // STRESS TESTS
-  localparam string STRESS_TEST_NAMES = "stress_mshr stress_replay stress_resp stress_wb stress_wdata stress_errq stress_excl stress_mix";
+  localparam string STRESS_TEST_NAMES = "stress_mshr stress_replay stress_resp stress_wb stress_wdata stress_errq stress_excl stress_mix error_flood";
 
   // Replay entries per slice, from the park credit of the tag pipeline
   localparam int REPLAY_ENTRIES = 16;
@@ -997,6 +997,382 @@
     check_counters();
   endtask
 
+  // ERROR FLOOD
+  typedef struct {
+    axi_txn txn;
+    int resp;
+  } flood_read_t;
+
+  // Plants errors in a fresh group of sets of one slice. Every flood line holds bad data words
+  // in both 32 B beats (uncorrectable, or in some lines one correctable word), and some of
+  // their tag entries are bad as well, so most beats read give an event. Failed fills and
+  // write-backs of the same slice add the other two sources.
+  task automatic flood_plant(int round, int slice, ref err_rec_t expected[$], ref la_t lines[$],
+                             ref la_t ue_lines[$], ref la_t fills[$], ref la_t victims[$],
+                             ref la_t evictors[$]);
+    int base;
+    int words[4] = '{0, 3, 4, 7};
+    la_t tag_ue_lines[$];
+    la_t ce_lines[$];
+    axi_txn setup[$];
+    err_rec_t rec;
+    base = 200 + 64 * round;
+    lines.delete();
+    ue_lines.delete();
+    fills.delete();
+    victims.delete();
+    evictors.delete();
+
+    // Resident lines, dirty flood lines and clean lines for the tag UEs
+    for (int i = 0; i < 16; i++) begin
+      la_t first;
+      la_t second;
+      first = make_line(slice, base + i, 11);
+      second = make_line(slice, base + i, 12);
+      lines.push_back(first);
+      lines.push_back(second);
+      ue_lines.push_back(first);
+      if (i % 4 == 1) ce_lines.push_back(second);
+      else ue_lines.push_back(second);
+      if (i % 4 == 0) begin
+        tag_ue_lines.push_back(make_line(slice, base + i, 13));
+        lines.push_back(tag_ue_lines[$]);
+      end
+    end
+    foreach (ue_lines[i]) setup.push_back(line_write(i % NPORTS, 1, ue_lines[i], 0));
+    foreach (ce_lines[i]) setup.push_back(line_write(i % NPORTS, 1, ce_lines[i], 0));
+    foreach (tag_ue_lines[i]) setup.push_back(line_read(i % NPORTS, 1, tag_ue_lines[i], 0));
+    for (int k = 0; k < 8; k++) begin
+      victims.push_back(make_line(slice, base + 48 + k, 15));
+      evictors.push_back(make_line(slice, base + 48 + k, 16));
+      setup.push_back(line_write(k % NPORTS, 1, victims[k], 1));
+    end
+    foreach (setup[i]) submit(setup[i]);
+    wait_all(setup);
+    wait_quiet();
+
+    // Bad words 0 and 3 of the lower beat and 4 and 7 of the upper beat, so that every 16 B
+    // transfer of slc2 touches one
+    foreach (ue_lines[i]) begin
+      foreach (words[w]) plant_data_error(ue_lines[i], words[w], 2);
+      rec = '{
+        kind: 4,
+        slice: slice,
+        set: set_of_line(ue_lines[i]),
+        way: model_way(ue_lines[i]),
+        line: ue_lines[i]
+      };
+      expected.push_back(rec);
+    end
+    foreach (ce_lines[i]) begin
+      int word;
+      word = (i % 2 == 0) ? 2 : 5;
+      plant_data_error(ce_lines[i], word, 1);
+      plant_data_ce(ce_lines[i], word);
+      rec = '{
+        kind: 3,
+        slice: slice,
+        set: set_of_line(ce_lines[i]),
+        way: model_way(ce_lines[i]),
+        line: ce_lines[i]
+      };
+      expected.push_back(rec);
+    end
+
+    // One bad tag entry per set: a UE on the clean line, else a CE on the first line
+    for (int i = 0; i < 16; i++) begin
+      la_t line;
+      bit uncorrectable;
+      uncorrectable = (i % 4 == 0);
+      line = uncorrectable ? tag_ue_lines[i/4] : make_line(slice, base + i, 11);
+      rec = '{kind: uncorrectable ? 2 : 1, slice: slice, set: base + i, way: model_way(line), line: '0};
+      expected.push_back(rec);
+      plant_tag_error(slice, base + i, model_way(line), uncorrectable ? 2 : 1);
+    end
+
+    // Fills and write-backs answered with an error
+    for (int j = 0; j < 32; j++) begin
+      fills.push_back(make_line(slice, base + 16 + j, 14));
+      forced_rd_err[fills[j]] = 2 + j % 2;
+      rec = '{kind: 6, slice: slice, set: base + 16 + j, way: -1, line: fills[j]};
+      expected.push_back(rec);
+    end
+    foreach (victims[k]) begin
+      forced_wr_err[victims[k]] = 2 + k % 2;
+      rec = '{kind: 5, slice: slice, set: base + 48 + k, way: -1, line: victims[k]};
+      expected.push_back(rec);
+    end
+  endtask
+
+  function automatic void flood_shuffle(ref la_t lines[$]);
+    for (int i = lines.size() - 1; i > 0; i--) begin
+      int j;
+      la_t keep;
+      j = urange(0, i);
+      keep = lines[i];
+      lines[i] = lines[j];
+      lines[j] = keep;
+    end
+  endfunction
+
+  // The tag and data error kinds name their set and way, and only the data and memory
+  // response kinds name their line
+  function automatic bit flood_log_matches(err_log_t log, err_rec_t rec);
+    if (!log.valid || log.kind != rec.kind || log.slice != rec.slice) return 0;
+    if (log.fatal != (rec.kind == 2 || rec.kind == 5)) return 0;
+    if (rec.kind <= 4 && (log.set != rec.set || log.way != rec.way)) return 0;
+    if (rec.kind >= 3 && log.line != rec.line) return 0;
+    if ((rec.kind <= 4) != (log.syndrome != 0)) return 0;
+    return 1;
+  endfunction
+
+  function automatic void flood_expect_resp(flood_read_t r);
+    if (r.txn.rresp.size() != r.txn.beats())
+      tb_error($sformatf(
+               "port %0d line %09h returned %0d beats of %0d",
+               r.txn.port,
+               r.txn.addr[39:6],
+               r.txn.rresp.size(),
+               r.txn.beats()
+               ));
+    foreach (r.txn.rresp[beat]) begin
+      if (r.txn.rresp[beat] != r.resp) begin
+        tb_error($sformatf(
+                 "port %0d line %09h beat %0d RRESP %0d, expected %0d",
+                 r.txn.port,
+                 r.txn.addr[39:6],
+                 beat,
+                 r.txn.rresp[beat],
+                 r.resp
+                 ));
+        break;
+      end
+    end
+  endfunction
+
+  // Submits the misses first, then every port reads every flood line twice, and returns the
+  // number of events expected of each kind
+  task automatic flood_run(int round, int slice, output longint due[6], ref err_rec_t expected[$]);
+    la_t lines[$];
+    la_t ue_lines[$];
+    la_t fills[$];
+    la_t victims[$];
+    la_t evictors[$];
+    bit ue_line[la_t];
+    flood_read_t reads[$];
+    longint ce_before;
+    longint ue_before;
+    expected.delete();
+    flood_plant(round, slice, expected, lines, ue_lines, fills, victims, evictors);
+    foreach (ue_lines[i]) ue_line[ue_lines[i]] = 1;
+    ce_before = data_ce_events;
+    ue_before = data_ue_events;
+    set_latency(60, 120);
+
+    foreach (fills[j]) begin
+      flood_read_t r;
+      r.txn = line_read(j % NPORTS, 40 + j % 8, fills[j], 0);
+      r.resp = forced_rd_err[fills[j]];
+      reads.push_back(r);
+      submit(r.txn);
+    end
+    foreach (evictors[k]) begin
+      flood_read_t r;
+      r.txn = line_read(k % NPORTS, 48 + k % 4, evictors[k], 1);
+      r.resp = 0;
+      reads.push_back(r);
+      submit(r.txn);
+    end
+    for (int pass = 0; pass < 2; pass++) begin
+      la_t order[NPORTS][$];
+      for (int port = 0; port < NPORTS; port++) begin
+        order[port] = lines;
+        flood_shuffle(order[port]);
+      end
+      foreach (lines[n]) begin
+        for (int port = 0; port < NPORTS; port++) begin
+          flood_read_t r;
+          r.txn = line_read(port, n % 16, order[port][n], 0);
+          r.resp = ue_line.exists(order[port][n]) ? 2 : 0;
+          reads.push_back(r);
+          submit(r.txn);
+        end
+      end
+    end
+    foreach (reads[i]) wait_txn(reads[i].txn);
+    wait_quiet();
+    wait_cycles(100);
+    foreach (reads[i]) flood_expect_resp(reads[i]);
+    foreach (fills[j]) begin
+      if (forced_rd_err.exists(fills[j]))
+        tb_error($sformatf("line %09h was never fetched", fills[j]));
+    end
+    foreach (victims[k]) begin
+      if (forced_wr_err.exists(victims[k]))
+        tb_error($sformatf("line %09h was never written back", victims[k]));
+    end
+
+    foreach (due[kind]) due[kind] = 0;
+    foreach (expected[i]) begin
+      if (expected[i].kind == 1) due[COUNT_TAG_CE]++;
+      if (expected[i].kind == 2) due[COUNT_TAG_UE]++;
+      if (expected[i].kind == 5) due[COUNT_WB]++;
+      if (expected[i].kind == 6) due[COUNT_FILL]++;
+    end
+    due[COUNT_DATA_CE] = data_ce_events - ce_before;
+    due[COUNT_DATA_UE] = data_ue_events - ue_before;
+    tb_note($sformatf(
+            "flood %0d: %0d reads, events due: tag CE %0d, tag UE %0d, data CE %0d, data UE %0d, fill %0d, write-back %0d",
+            round,
+            reads.size(),
+            due[COUNT_TAG_CE],
+            due[COUNT_TAG_UE],
+            due[COUNT_DATA_CE],
+            due[COUNT_DATA_UE],
+            due[COUNT_FILL],
+            due[COUNT_WB]
+            ));
+  endtask
+
+  // Counters, causes and the lost count after a flood. An event that a slice drops reaches
+  // ERR_LOG_LOST only, so each counter may fall short of its events, and the shortfall over
+  // all counters is the number of dropped events.
+  task automatic flood_check(int round, longint baseline[6], longint due[6], longint lost_due,
+                             err_log_t log);
+    longint counted[6];
+    longint total;
+    longint sum;
+    logic [31:0] status;
+    logic [31:0] enable;
+    total = 0;
+    sum = 0;
+    for (int kind = 0; kind < 6; kind++) begin
+      slc_err_count(kind, counted[kind]);
+      counted[kind] -= baseline[kind];
+      total += due[kind];
+      sum += counted[kind];
+      if (counted[kind] > due[kind] || counted[kind] < 0)
+        tb_error($sformatf(
+                 "flood %0d: ERR_COUNT%0d grew by %0d for %0d events",
+                 round,
+                 kind,
+                 counted[kind],
+                 due[kind]
+                 ));
+    end
+    tb_note($sformatf(
+            "flood %0d: %0d events, %0d counted, %0d dropped", round, total, sum, total - sum));
+    if (sum == total) tb_error($sformatf("flood %0d: no error event was dropped", round));
+    if (!log.overflow || log.lost != lost_due)
+      tb_error($sformatf(
+               "flood %0d: log overflow %0d lost %0d, expected 1 and %0d",
+               round,
+               log.overflow,
+               log.lost,
+               lost_due
+               ));
+    slc_irq_status(status);
+    for (int kind = 0; kind < 6; kind++) begin
+      if (status[kind] != (counted[kind] > 0))
+        tb_error($sformatf(
+                 "flood %0d: IRQ_STATUS bit %0d is %0d with %0d events of its kind counted",
+                 round,
+                 kind,
+                 status[kind],
+                 counted[kind]
+                 ));
+    end
+    apb_read(REG_IRQ_ENABLE, enable);
+    if (irq != ((status & enable & 32'hFF) != 0))
+      tb_error($sformatf(
+               "flood %0d: irq_o %0d with IRQ_STATUS %02h and IRQ_ENABLE %02h",
+               round,
+               irq,
+               status[7:0],
+               enable[7:0]
+               ));
+    apb_read(REG_STATUS, status);
+    if (!status[2]) tb_error($sformatf("flood %0d: STATUS.INEXACT clear after tag UEs", round));
+  endtask
+
+  task automatic test_error_flood();
+    err_rec_t expected[$];
+    err_rec_t leader;
+    longint baseline[6];
+    longint due[6];
+    longint total;
+    err_log_t log;
+    la_t lines[$];
+    bit found;
+    int slice;
+    wait_init();
+    slice = NSLICES - 1;
+    slc_part_set(1, 16'h0001);
+    slc_commit();
+
+    // Into an empty log, which keeps one of the flood's errors
+    slc_err_log(log);
+    if (log.valid || log.overflow || log.lost != 0) tb_error("error log not empty after reset");
+    for (int kind = 0; kind < 6; kind++) slc_err_count(kind, baseline[kind]);
+    flood_run(0, slice, due, expected);
+    slc_err_log(log);
+    found = 0;
+    foreach (expected[i]) if (flood_log_matches(log, expected[i])) found = 1;
+    if (!found)
+      tb_error($sformatf(
+               "flood 0: log holds kind %0d slice %0d set %0d way %0d line %09h, none of the planted errors",
+               log.kind,
+               log.slice,
+               log.set,
+               log.way,
+               log.line
+               ));
+    total = 0;
+    foreach (due[kind]) total += due[kind];
+    flood_check(0, baseline, due, total - 1, log);
+
+    // A logged error ahead of the second flood stays in the log
+    slc_irq_clear(32'hFF);
+    slc_err_clear();
+    set_latency(20, 40);
+    set_lines(slice, 330, 1, 11, lines);
+    run_txn(line_write(0, 1, lines[0], 0));
+    wait_quiet();
+    plant_data_error(lines[0], 1, 2);
+    leader = '{kind: 4, slice: slice, set: 330, way: model_way(lines[0]), line: lines[0]};
+    run_txn(line_read(1 % NPORTS, 2, lines[0], 0));
+    wait_quiet();
+    wait_cycles(10);
+    slc_err_log(log);
+    if (!flood_log_matches(log, leader) || log.overflow || log.lost != 0)
+      tb_error($sformatf(
+               "leader: log valid %0d kind %0d set %0d way %0d line %09h overflow %0d lost %0d",
+               log.valid,
+               log.kind,
+               log.set,
+               log.way,
+               log.line,
+               log.overflow,
+               log.lost
+               ));
+    slc_irq_clear(32'hFF);
+    for (int kind = 0; kind < 6; kind++) slc_err_count(kind, baseline[kind]);
+    flood_run(1, slice, due, expected);
+    slc_err_log(log);
+    if (!flood_log_matches(log, leader)) tb_error("flood 1 replaced the logged error");
+    total = 0;
+    foreach (due[kind]) total += due[kind];
+    flood_check(1, baseline, due, total, log);
+
+    slc_irq_clear(32'hFF);
+    slc_err_clear();
+    slc_err_log(log);
+    if (log.valid || log.overflow || log.lost != 0)
+      tb_error("error log not cleared by writing VALID");
+    stress_knobs_off();
+    check_counters();
+  endtask
+
   // EXCLUSIVE MONITOR
   // Exclusive reads of the 8 B word at offset 0 by pairs of port and ID
   task automatic excl_read(int pair, la_t line);
@@ -1177,3 +1553,4 @@
   `TB_TEST(stress_errq)
   `TB_TEST(stress_excl)
   `TB_TEST(stress_mix)
+  `TB_TEST(error_flood)
