@@ -509,17 +509,19 @@ A test fails when its stimulus did not reach the limit it is about.
        flush of every way at the end and every CPU line compared with memory
    * - ``top_error_flood``
      - both
-     - 16 sets of the last slice hold 36 lines with uncorrectable words in
-       both beats or one correctable word, and one bad tag entry per set
-       (four of them uncorrectable, on clean lines). With 32 failed fills and
-       8 failed write-backs of the same slice in flight, every port reads
-       every line twice at once, so events arrive faster than the slice
-       reports them and some must be dropped. Every read must return SLVERR
-       with RUSER poison on every beat of an uncorrectable line and OKAY with
-       the corrected data otherwise, and a failed fill its memory response.
-       The model expects one data event per bad beat of every hit read that
-       commits before the rewrite of its line. ERR_LOG_LOST must count every event that was not logged, each
-       ERR_COUNT may fall short of its events only by the dropped ones,
+     - 64 sets of the last slice each hold a dirty line with uncorrectable
+       words in both beats and one bad tag entry (a CE on that line, or in
+       four sets a UE on a clean line), and four sets also a line with one
+       correctable word. With 32 failed fills and 8 failed write-backs of
+       the same slice in flight, one read of each set spread over the ports
+       gives a tag event and two data events every two cycles, and then
+       every port reads every line twice. Some events must be dropped.
+       Every read must return SLVERR with RUSER poison on every beat of an
+       uncorrectable line and OKAY with the corrected data otherwise, and a
+       failed fill its memory response. The model expects one data event
+       per bad beat of every hit read that commits before the rewrite of
+       its line. ERR_LOG_LOST must count every event that was not logged,
+       each ERR_COUNT may fall short of its events only by the dropped ones,
        IRQ_STATUS and ``irq_o`` must follow the counters and STATUS.INEXACT
        must be set. The first flood goes into an empty log, which must hold
        one of its errors. The second follows a logged data UE, which must

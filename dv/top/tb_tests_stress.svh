@@ -1003,38 +1003,38 @@
     int resp;
   } flood_read_t;
 
-  // Plants errors in a fresh group of sets of one slice. Every flood line holds bad data words
-  // in both 32 B beats (uncorrectable, or in some lines one correctable word), and some of
-  // their tag entries are bad as well, so most beats read give an event. Failed fills and
-  // write-backs of the same slice add the other two sources.
-  task automatic flood_plant(int round, int slice, ref err_rec_t expected[$], ref la_t lines[$],
-                             ref la_t ue_lines[$], ref la_t fills[$], ref la_t victims[$],
-                             ref la_t evictors[$]);
+  // Plants errors in a fresh group of sets of one slice. Each of 64 sets holds a line with
+  // uncorrectable words in both 32 B beats and one bad tag entry, a CE on that line or a UE
+  // on a clean line of its own, and a few sets also hold a line with one correctable word.
+  // The first read of such a set gives a tag event and two data events in two cycles, more
+  // than the slice can report. Failed fills and write-backs add the other two sources.
+  task automatic flood_plant(int round, int slice, ref err_rec_t expected[$], ref la_t firsts[$],
+                             ref la_t lines[$], ref la_t ue_lines[$], ref la_t fills[$],
+                             ref la_t victims[$], ref la_t evictors[$]);
     int base;
     int words[4] = '{0, 3, 4, 7};
     la_t tag_ue_lines[$];
     la_t ce_lines[$];
     axi_txn setup[$];
     err_rec_t rec;
-    base = 200 + 64 * round;
+    base = 200 + 128 * round;
+    firsts.delete();
     lines.delete();
     ue_lines.delete();
     fills.delete();
     victims.delete();
     evictors.delete();
 
-    // Resident lines, dirty flood lines and clean lines for the tag UEs
-    for (int i = 0; i < 16; i++) begin
-      la_t first;
-      la_t second;
-      first = make_line(slice, base + i, 11);
-      second = make_line(slice, base + i, 12);
-      lines.push_back(first);
-      lines.push_back(second);
-      ue_lines.push_back(first);
-      if (i % 4 == 1) ce_lines.push_back(second);
-      else ue_lines.push_back(second);
-      if (i % 4 == 0) begin
+    // Dirty lines with data errors, clean lines for the tag UEs, dirty victims
+    for (int i = 0; i < 64; i++) begin
+      firsts.push_back(make_line(slice, base + i, 11));
+      ue_lines.push_back(firsts[i]);
+      lines.push_back(firsts[i]);
+      if (i % 16 == 1) begin
+        ce_lines.push_back(make_line(slice, base + i, 12));
+        lines.push_back(ce_lines[$]);
+      end
+      if (i % 16 == 0) begin
         tag_ue_lines.push_back(make_line(slice, base + i, 13));
         lines.push_back(tag_ue_lines[$]);
       end
@@ -1043,8 +1043,8 @@
     foreach (ce_lines[i]) setup.push_back(line_write(i % NPORTS, 1, ce_lines[i], 0));
     foreach (tag_ue_lines[i]) setup.push_back(line_read(i % NPORTS, 1, tag_ue_lines[i], 0));
     for (int k = 0; k < 8; k++) begin
-      victims.push_back(make_line(slice, base + 48 + k, 15));
-      evictors.push_back(make_line(slice, base + 48 + k, 16));
+      victims.push_back(make_line(slice, base + 96 + k, 15));
+      evictors.push_back(make_line(slice, base + 96 + k, 16));
       setup.push_back(line_write(k % NPORTS, 1, victims[k], 1));
     end
     foreach (setup[i]) submit(setup[i]);
@@ -1079,12 +1079,12 @@
       expected.push_back(rec);
     end
 
-    // One bad tag entry per set: a UE on the clean line, else a CE on the first line
-    for (int i = 0; i < 16; i++) begin
+    // One bad tag entry per set
+    for (int i = 0; i < 64; i++) begin
       la_t line;
       bit uncorrectable;
-      uncorrectable = (i % 4 == 0);
-      line = uncorrectable ? tag_ue_lines[i/4] : make_line(slice, base + i, 11);
+      uncorrectable = (i % 16 == 0);
+      line = uncorrectable ? tag_ue_lines[i/16] : firsts[i];
       rec = '{kind: uncorrectable ? 2 : 1, slice: slice, set: base + i, way: model_way(line), line: '0};
       expected.push_back(rec);
       plant_tag_error(slice, base + i, model_way(line), uncorrectable ? 2 : 1);
@@ -1092,14 +1092,14 @@
 
     // Fills and write-backs answered with an error
     for (int j = 0; j < 32; j++) begin
-      fills.push_back(make_line(slice, base + 16 + j, 14));
+      fills.push_back(make_line(slice, base + 64 + j, 14));
       forced_rd_err[fills[j]] = 2 + j % 2;
-      rec = '{kind: 6, slice: slice, set: base + 16 + j, way: -1, line: fills[j]};
+      rec = '{kind: 6, slice: slice, set: base + 64 + j, way: -1, line: fills[j]};
       expected.push_back(rec);
     end
     foreach (victims[k]) begin
       forced_wr_err[victims[k]] = 2 + k % 2;
-      rec = '{kind: 5, slice: slice, set: base + 48 + k, way: -1, line: victims[k]};
+      rec = '{kind: 5, slice: slice, set: base + 96 + k, way: -1, line: victims[k]};
       expected.push_back(rec);
     end
   endtask
@@ -1150,9 +1150,19 @@
     end
   endfunction
 
-  // Submits the misses first, then every port reads every flood line twice, and returns the
-  // number of events expected of each kind
+  function automatic void flood_read(int port, int id, la_t line, int part, int resp,
+                                     ref flood_read_t reads[$]);
+    flood_read_t r;
+    r.txn = line_read(port, id, line, part);
+    r.resp = resp;
+    reads.push_back(r);
+    submit(r.txn);
+  endfunction
+
+  // Submits the misses, then one read of each set spread over the ports, then every port
+  // reads every line twice. Returns the number of events due of each kind.
   task automatic flood_run(int round, int slice, output longint due[6], ref err_rec_t expected[$]);
+    la_t firsts[$];
     la_t lines[$];
     la_t ue_lines[$];
     la_t fills[$];
@@ -1163,26 +1173,17 @@
     longint ce_before;
     longint ue_before;
     expected.delete();
-    flood_plant(round, slice, expected, lines, ue_lines, fills, victims, evictors);
+    flood_plant(round, slice, expected, firsts, lines, ue_lines, fills, victims, evictors);
     foreach (ue_lines[i]) ue_line[ue_lines[i]] = 1;
     ce_before = data_ce_events;
     ue_before = data_ue_events;
     set_latency(60, 120);
 
-    foreach (fills[j]) begin
-      flood_read_t r;
-      r.txn = line_read(j % NPORTS, 40 + j % 8, fills[j], 0);
-      r.resp = forced_rd_err[fills[j]];
-      reads.push_back(r);
-      submit(r.txn);
-    end
-    foreach (evictors[k]) begin
-      flood_read_t r;
-      r.txn = line_read(k % NPORTS, 48 + k % 4, evictors[k], 1);
-      r.resp = 0;
-      reads.push_back(r);
-      submit(r.txn);
-    end
+    foreach (fills[j])
+      flood_read(j % NPORTS, 40 + j % 8, fills[j], 0, forced_rd_err[fills[j]], reads);
+    foreach (evictors[k]) flood_read(k % NPORTS, 48 + k % 4, evictors[k], 1, 0, reads);
+    flood_shuffle(firsts);
+    foreach (firsts[n]) flood_read(n % NPORTS, 20 + n % 8, firsts[n], 0, 2, reads);
     for (int pass = 0; pass < 2; pass++) begin
       la_t order[NPORTS][$];
       for (int port = 0; port < NPORTS; port++) begin
@@ -1190,13 +1191,8 @@
         flood_shuffle(order[port]);
       end
       foreach (lines[n]) begin
-        for (int port = 0; port < NPORTS; port++) begin
-          flood_read_t r;
-          r.txn = line_read(port, n % 16, order[port][n], 0);
-          r.resp = ue_line.exists(order[port][n]) ? 2 : 0;
-          reads.push_back(r);
-          submit(r.txn);
-        end
+        for (int port = 0; port < NPORTS; port++)
+        flood_read(port, n % 16, order[port][n], 0, ue_line.exists(order[port][n]) ? 2 : 0, reads);
       end
     end
     foreach (reads[i]) wait_txn(reads[i].txn);
@@ -1335,11 +1331,11 @@
     slc_irq_clear(32'hFF);
     slc_err_clear();
     set_latency(20, 40);
-    set_lines(slice, 330, 1, 11, lines);
+    set_lines(slice, 500, 1, 11, lines);
     run_txn(line_write(0, 1, lines[0], 0));
     wait_quiet();
     plant_data_error(lines[0], 1, 2);
-    leader = '{kind: 4, slice: slice, set: 330, way: model_way(lines[0]), line: lines[0]};
+    leader = '{kind: 4, slice: slice, set: 500, way: model_way(lines[0]), line: lines[0]};
     run_txn(line_read(1 % NPORTS, 2, lines[0], 0));
     wait_quiet();
     wait_cycles(10);
