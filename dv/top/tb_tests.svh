@@ -702,6 +702,25 @@
     wait_all(open_list);
   endtask
 
+  // Exclusive pairs on pool lines with a plain write between, so every exclusive write fails
+  task automatic failed_exclusives(int count, la_t pool[$], int spacing);
+    for (int n = 0; n < count; n++) begin
+      int port;
+      la_t line;
+      axi_txn t;
+      wait_cycles(urange(spacing / 2, spacing));
+      port = n % NPORTS;
+      line = pool[urange(0, pool.size() - 1)];
+      run_txn(make_read(port, 24, {line, 6'd0}, 0, 3, 1, 0, 0, 1));
+      run_txn(partial_write(port, 25, line, 8, 8, 0));
+      t = make_write(port, 24, {line, 6'd0}, 0, 3, 1, 0, 0, 1);
+      run_txn(t);
+      if (t.bresp != 0)
+        tb_error($sformatf(
+                 "exclusive write after a plain write to line %09h answered %0d", line, t.bresp));
+    end
+  endtask
+
   // Pools overlap so that the requesters meet on lines, sets and resources.
   task automatic random_mix(int count, bit errors);
     la_t cpu_pool[$];
@@ -730,6 +749,7 @@
       gpu_traffic((NPORTS == 4) ? 2 : 1, count / 4, cpu_pool[0] & ~34'hFFF, 16, 2);
       io_traffic(NPORTS - 1, count / 2, io_pool, 3);
       if (errors) failed_fills(count / 50, cpu_pool, 400);
+      if (errors) failed_exclusives(count / 50, cpu_pool, 400);
     join
     wait_quiet();
     mem_rd_err_pct = 0;

@@ -1091,7 +1091,7 @@
     end
 
     // Fills and write-backs answered with an error
-    for (int j = 0; j < 32; j++) begin
+    for (int j = 0; j < 16; j++) begin
       fills.push_back(make_line(slice, base + 64 + j, 14));
       forced_rd_err[fills[j]] = 2 + j % 2;
       rec = '{kind: 6, slice: slice, set: base + 64 + j, way: -1, line: fills[j]};
@@ -1159,8 +1159,9 @@
     submit(r.txn);
   endfunction
 
-  // Submits the misses, then one read of each set spread over the ports, then every port
-  // reads every line twice. Returns the number of events due of each kind.
+  // Holds the misses in memory, starts one read of each set spread over the ports and then
+  // every port's two reads of every line, and lets memory answer while the first reads are
+  // still under way. Returns the number of events due of each kind.
   task automatic flood_run(int round, int slice, output longint due[6], ref err_rec_t expected[$]);
     la_t firsts[$];
     la_t lines[$];
@@ -1177,11 +1178,14 @@
     foreach (ue_lines[i]) ue_line[ue_lines[i]] = 1;
     ce_before = data_ce_events;
     ue_before = data_ue_events;
-    set_latency(60, 120);
+    set_latency(60, 60);
+    mem_hold_r = 1;
+    mem_hold_b = 1;
 
     foreach (fills[j])
       flood_read(j % NPORTS, 40 + j % 8, fills[j], 0, forced_rd_err[fills[j]], reads);
     foreach (evictors[k]) flood_read(k % NPORTS, 48 + k % 4, evictors[k], 1, 0, reads);
+    wait_mshrs(slice, fills.size() + evictors.size());
     flood_shuffle(firsts);
     foreach (firsts[n]) flood_read(n % NPORTS, 20 + n % 8, firsts[n], 0, 2, reads);
     for (int pass = 0; pass < 2; pass++) begin
@@ -1191,10 +1195,15 @@
         flood_shuffle(order[port]);
       end
       foreach (lines[n]) begin
-        for (int port = 0; port < NPORTS; port++)
-        flood_read(port, n % 16, order[port][n], 0, ue_line.exists(order[port][n]) ? 2 : 0, reads);
+        for (int port = 0; port < NPORTS; port++) begin
+          flood_read(port, n % 16, order[port][n], 0, ue_line.exists(order[port][n]) ? 2 : 0,
+                     reads);
+        end
       end
     end
+    wait_cycles(60);
+    mem_hold_r = 0;
+    mem_hold_b = 0;
     foreach (reads[i]) wait_txn(reads[i].txn);
     wait_quiet();
     wait_cycles(100);
