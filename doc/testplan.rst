@@ -234,7 +234,9 @@ which writes one log per test and seed to ``build/<variant>/seeds``.
        with disjoint masks and one with an empty mask. Eight reads from
        every port in turn, spread over the run, fetch lines of the pool's
        sets that no other requester touches, and their fills fail, so each
-       must be dropped at its install
+       must be dropped at its install. Eight exclusive pairs on pool lines
+       have a plain write of the same port between read and write, so each
+       exclusive write must fail
    * - ``top_random_clean``
      - slc8
      - the same traffic without gaps or errors
@@ -512,10 +514,12 @@ A test fails when its stimulus did not reach the limit it is about.
      - 64 sets of the last slice each hold a dirty line with uncorrectable
        words in both beats and one bad tag entry (a CE on that line, or in
        four sets a UE on a clean line), and four sets also a line with one
-       correctable word. With 32 failed fills and 8 failed write-backs of
-       the same slice in flight, one read of each set spread over the ports
-       gives a tag event and two data events every two cycles, and then
-       every port reads every line twice. Some events must be dropped.
+       correctable word. Memory holds 16 fills that will fail and 8
+       write-backs that will fail, all of the same slice. One read of each
+       set, spread over the ports, then gives a tag event and two data
+       events per op, every port then reads every line twice, and memory
+       answers while the first reads are under way. Some events must be
+       dropped.
        Every read must return SLVERR with RUSER poison on every beat of an
        uncorrectable line and OKAY with the corrected data otherwise, and a
        failed fill its memory response. The model expects one data event
