@@ -79,15 +79,6 @@ Weaknesses found
   80 cycles with a scrub on every walk step, not kept) the reference model
   reported a walker pass of slice 4 starting 3,978 cycles after the previous
   one. It was not investigated.
-- ``make seeds`` over seeds 1 to 50 passed 300 of 300 runs in slc8 and 198
-  of 200 in slc2. At seed 35 in slc2, ``top_random_mix`` stopped on its own
-  cover check because no failed fill was dropped (``OUT_INSTALL_DROP``). The
-  test now adds eight reads whose fills fail on lines that no other
-  requester touches, and eight exclusive pairs broken by a plain write, and
-  passes 50 of 50 seeds in each variant. At seed 49 in slc2,
-  ``smoke_random`` failed because the reference model matched the re-park of
-  the older of two parked reads of one port, ID and line to the younger one.
-  The model now also matches the partition, and that seed passes.
 - ``slc_slice_err`` counts the loss pulses it still owes in 5 bits, which
   saturate at 31. In the four-source burst of ``slice_err_bursts``, 160 of
   286 dropped events gave no pulse on ``err_lost_o``, so ``ERR_LOG_LOST``
