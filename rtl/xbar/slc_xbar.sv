@@ -41,6 +41,7 @@ module slc_xbar
 
   localparam int unsigned WireStages = 2;  // slices and ports sit about 2 mm apart
   localparam int unsigned PortIdxW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned ReadQueueDepth = 4;
 
   // Ready stays low in the first cycle after reset, so nothing is taken while the stages reset.
   logic active_q;
@@ -85,16 +86,58 @@ module slc_xbar
     end
   end
 
+  // READ QUEUES
+  logic    [NUM_PORTS-1:0]              first_valid;
+  rd_req_t [NUM_PORTS-1:0]              first;
+  logic    [NUM_PORTS-1:0][SLICE_W-1:0] first_slice;
+  logic    [NUM_PORTS-1:0]              second_valid;
+  rd_req_t [NUM_PORTS-1:0]              second;
+  logic    [NUM_PORTS-1:0][SLICE_W-1:0] second_slice;
+  logic    [NUM_PORTS-1:0]              first_take;
+  logic    [NUM_PORTS-1:0]              second_take;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_rd_queue
+    slc_xbar_read_queue #(
+      .DEPTH(ReadQueueDepth)
+    ) u_queue (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .enable_i       (active_q),
+      .push_valid_i   (port_rd_valid_i[port]),
+      .push_ready_o   (port_rd_ready_o[port]),
+      .push_i         (port_rd_i[port]),
+      .push_slice_i   (port_rd_slice_i[port]),
+      .first_valid_o  (first_valid[port]),
+      .first_o        (first[port]),
+      .first_slice_o  (first_slice[port]),
+      .second_valid_o (second_valid[port]),
+      .second_o       (second[port]),
+      .second_slice_o (second_slice[port]),
+      .first_take_i   (first_take[port]),
+      .second_take_i  (second_take[port])
+    );
+  end
+
   // READ REQUESTS
+  // The two candidates of a port never share a slice, so every arbiter sees at most one
+  // request per port and the arbiters stay independent.
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] first_grant;
+  logic [NUM_SLICES-1:0][NUM_PORTS-1:0] second_grant;
+
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_rd
-    logic [NUM_PORTS-1:0] request;
-    logic [PortIdxW-1:0]  grant_index;
-    logic                 granted;
+    logic    [NUM_PORTS-1:0] from_first;
+    logic    [NUM_PORTS-1:0] from_second;
+    logic    [NUM_PORTS-1:0] request;
+    rd_req_t [NUM_PORTS-1:0] candidate;
+    logic    [PortIdxW-1:0]  grant_index;
+    logic                    granted;
 
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_request
-      assign request[port] = active_q && port_rd_valid_i[port] &&
-                             (port_rd_slice_i[port] == SLICE_W'(slice)) &&
-                             rd_credit_ok[slice][port];
+      assign from_first[port]  = first_valid[port] && (first_slice[port] == SLICE_W'(slice));
+      assign from_second[port] = second_valid[port] && (second_slice[port] == SLICE_W'(slice));
+      assign request[port]     = (from_first[port] || from_second[port]) &&
+                                 rd_credit_ok[slice][port];
+      assign candidate[port]   = from_first[port] ? first[port] : second[port];
     end
 
     slc_rr_arb #(
@@ -109,6 +152,9 @@ module slc_xbar
       .gnt_valid_o (granted)
     );
 
+    assign first_grant[slice]  = rd_grant[slice] & from_first;
+    assign second_grant[slice] = rd_grant[slice] & from_second;
+
     slc_xbar_pipe #(
       .T      (rd_req_t),
       .STAGES (WireStages)
@@ -116,10 +162,23 @@ module slc_xbar
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (granted),
-      .data_i  (port_rd_i[grant_index]),
+      .data_i  (candidate[grant_index]),
       .valid_o (slice_rd_valid_o[slice]),
       .data_o  (slice_rd_o[slice])
     );
+
+    // verilog_format: off
+    `SLC_ASSERT(one_candidate_per_port_a, (from_first & from_second) == '0)
+    // verilog_format: on
+  end
+
+  always_comb begin
+    first_take  = '0;
+    second_take = '0;
+    for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
+      first_take  |= first_grant[slice];
+      second_take |= second_grant[slice];
+    end
   end
 
   // WRITE BEATS
@@ -197,10 +256,8 @@ module slc_xbar
 
   // PORT READY
   always_comb begin
-    port_rd_ready_o = '0;
     port_wr_ready_o = '0;
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
-      port_rd_ready_o |= rd_grant[slice];
       port_wr_ready_o |= wr_accept[slice];
     end
   end

@@ -10,7 +10,10 @@ module tb_slc_xbar;
   localparam int P = num_ports(Variant);
   localparam int S = num_slices(Variant);
   localparam int CreditDelay = 3;  // cycles from a credit pulse to its use at the port
+  localparam int WireStages = 2;
+  localparam int ReadQueueDepth = 4;  // read requests a port can have waiting in the crossbar
   localparam int TrafficCycles = 12000;
+  localparam int StreamCycles = 3000;
   localparam int ResetCycle = 5000;
   localparam int SaturateCycles = 1500;
   localparam int Watchdog = 60000;
@@ -78,6 +81,12 @@ module tb_slc_xbar;
     .slice_ack_ready_o (slice_ack_ready)
   );
 
+  typedef struct {
+    rd_req_t req;
+    int      slice;
+    int      cycle;  // handshake at the port
+  } queued_rd_t;
+
   // MODEL STATE
   int          cycle;
   int          errors;
@@ -97,11 +106,15 @@ module tb_slc_xbar;
   int       wdb_done [S][P];         // of those, complete and releasable
   bit       wr_open [S];
   int       wr_open_port [S];
-  int       rd_sure [P][S];          // credits the port surely holds
+  int       rd_sure [P][S];          // read credits held in the cycle of the take
   int       wr_sure [P][S];
   int       rd_ret_stamp [P][S][$]; // cycles of credit pulses not yet usable
   int       wr_ret_stamp [P][S][$];
-  int       rd_wait [P];             // starts by others at the target slice while waiting
+  int       rd_wait [P];             // takes by others at the slice of the queue head
+  queued_rd_t rd_queued [P][$];      // taken from the port, not yet seen at a slice
+  bit       rd_offer_hist [P][4];    // port valid, ready and crossbar active by cycle mod 4
+  bit       rd_ready_hist [P][4];
+  bit       active_hist [4];
   int       wr_wait [P];
   int       rsp_wait [S][P];
   int       ack_wait [S][P];
@@ -111,6 +124,7 @@ module tb_slc_xbar;
   int       rd_seq [P];
   longint rd_sent, wr_sent, rsp_sent, ack_sent;
   longint rd_got, wr_got, rsp_got, ack_got;
+  longint rd_two_taken, rd_second_ahead, rd_queue_full;
   int max_rd_wait, max_wr_wait, max_rsp_wait;
   int sat_busy[P];
 
@@ -142,6 +156,7 @@ module tb_slc_xbar;
       end
       rd_wait[p] = 0;
       wr_wait[p] = 0;
+      rd_queued[p].delete();
       port_wr_beats_left[p] = 0;
     end
     for (int s = 0; s < S; s++) wr_open[s] = 1'b0;
@@ -189,10 +204,8 @@ module tb_slc_xbar;
       if (rst_n && port_rd_valid[p] && port_rd_ready[p]) begin
         s = int'(port_rd_slice[p]);
         exp_rd[p][s].push_back(port_rd[p]);
+        rd_queued[p].push_back('{req: port_rd[p], slice: s, cycle: cycle});
         rd_sent++;
-        rd_sure[p][s]--;
-        if (rd_sure[p][s] < 0)
-          fail($sformatf("port %0d took a read credit for slice %0d it cannot hold", p, s));
         port_rd_valid[p] <= 1'b0;
         if (traffic && chance(rd_rate)) begin
           port_rd[p]       <= random_rd(p);
@@ -243,16 +256,12 @@ module tb_slc_xbar;
     end
   end
 
-  // REQUEST FAIRNESS AND CREDIT TIMING
+  // WRITE FAIRNESS AND CREDIT TIMING
   // A pulse driven in cycle k is usable by a request in cycle k + CreditDelay, which this block
   // samples at the edge where cycle reads k + CreditDelay + 1.
   always @(posedge clk) begin
     for (int p = 0; p < P; p++) begin
       for (int s = 0; s < S; s++) begin
-        while (rd_ret_stamp[p][s].size() > 0 && rd_ret_stamp[p][s][0] + CreditDelay + 1 <= cycle) begin
-          void'(rd_ret_stamp[p][s].pop_front());
-          rd_sure[p][s]++;
-        end
         while (wr_ret_stamp[p][s].size() > 0 && wr_ret_stamp[p][s][0] + CreditDelay + 1 <= cycle) begin
           void'(wr_ret_stamp[p][s].pop_front());
           wr_sure[p][s]++;
@@ -262,45 +271,146 @@ module tb_slc_xbar;
     if (rst_n) begin
       for (int p = 0; p < P; p++) begin
         int s;
-        bool_others : begin
-          bit others;
-
-          // reads
-          s = int'(port_rd_slice[p]);
-          others = 1'b0;
+        s = int'(port_wr_slice[p]);
+        if (port_wr_valid[p] && !port_wr_ready[p] && port_wr_beats_left[p] == 0 && wr_sure[p][s] > 0) begin
           for (int q = 0; q < P; q++) begin
-            if (q != p && port_rd_valid[q] && int'(port_rd_slice[q]) == s) others = 1'b1;
+            if (q != p && port_wr_valid[q] && port_wr_ready[q] && port_wr_beats_left[q] == 0 &&
+                int'(port_wr_slice[q]) == s)
+              wr_wait[p]++;
           end
-          if (port_rd_valid[p] && rd_sure[p][s] > 0 && !others && !port_rd_ready[p] && dut.active_q)
-            fail($sformatf("port %0d read to slice %0d refused with a credit and no contender", p, s
-                 ));
-          if (port_rd_valid[p] && !port_rd_ready[p] && rd_sure[p][s] > 0) begin
-            for (int q = 0; q < P; q++) begin
-              if (q != p && port_rd_valid[q] && port_rd_ready[q] && int'(port_rd_slice[q]) == s)
-                rd_wait[p]++;
-            end
+          if (wr_wait[p] > max_wr_wait) max_wr_wait = wr_wait[p];
+          if (wr_wait[p] > P - 1)
+            fail($sformatf("port %0d write passed over %0d times", p, wr_wait[p]));
+        end else begin
+          wr_wait[p] = 0;
+        end
+      end
+    end
+  end
+
+  // READ QUEUE
+  // The crossbar may take the oldest waiting request of a port and the one behind it, the latter
+  // only to another slice. A take in cycle t reaches the slice in cycle t + WireStages, so this
+  // block rebuilds each port's queue as it stood in cycle t from the port handshakes and the
+  // slice arrivals, and checks the arrivals of cycle t + WireStages against it.
+  always @(posedge clk) begin
+    int t;
+    int index;
+    t     = cycle - WireStages;
+    index = cycle % 4;
+    for (int p = 0; p < P; p++) begin
+      rd_offer_hist[p][index] = rst_n && port_rd_valid[p];
+      rd_ready_hist[p][index] = rst_n && port_rd_ready[p];
+    end
+    active_hist[index] = rst_n && dut.active_q;
+
+    for (int p = 0; p < P; p++) begin
+      for (int s = 0; s < S; s++) begin
+        while (rd_ret_stamp[p][s].size() > 0 &&
+               rd_ret_stamp[p][s][0] + CreditDelay + 1 + WireStages <= cycle) begin
+          void'(rd_ret_stamp[p][s].pop_front());
+          rd_sure[p][s]++;
+        end
+      end
+    end
+
+    if (rst_n && t >= 0) begin
+      int  count [P];         // waiting in the crossbar in cycle t
+      int  offered [P];       // candidates in cycle t, 1 or 2
+      bit  arrived [S];
+      int  arrived_port [S];
+      int  taken [P];
+      bit  first_taken [P];
+      bit  second_taken [P];
+      int  back;
+
+      back = t % 4;
+
+      // queue in cycle t
+      for (int p = 0; p < P; p++) begin
+        count[p] = 0;
+        while (count[p] < rd_queued[p].size() && rd_queued[p][count[p]].cycle < t) count[p]++;
+        if (count[p] > ReadQueueDepth)
+          fail($sformatf("port %0d has %0d reads waiting in the crossbar", p, count[p]));
+        if (count[p] == ReadQueueDepth) rd_queue_full++;
+        if (rd_ready_hist[p][back] && count[p] >= ReadQueueDepth)
+          fail($sformatf("port %0d read taken in cycle %0d with a full queue", p, t));
+        if (active_hist[back] && !rd_ready_hist[p][back] && count[p] < ReadQueueDepth)
+          fail($sformatf("port %0d read refused in cycle %0d with room in the queue", p, t));
+        offered[p] = 0;
+        if (rd_queued[p].size() > 0 && rd_queued[p][0].cycle <= t) begin
+          offered[p] = 1;
+          if (rd_queued[p].size() > 1 && rd_queued[p][1].cycle <= t &&
+              rd_queued[p][1].slice != rd_queued[p][0].slice)
+            offered[p] = 2;
+        end
+        taken[p]        = 0;
+        first_taken[p]  = 1'b0;
+        second_taken[p] = 1'b0;
+      end
+
+      // arrivals against the candidates
+      for (int s = 0; s < S; s++) begin
+        arrived[s] = slice_rd_valid[s];
+        arrived_port[s] = int'(slice_rd[s].port);
+        if (slice_rd_valid[s] && arrived_port[s] < P) begin
+          int p;
+          p = arrived_port[s];
+          taken[p]++;
+          if (offered[p] >= 1 && rd_queued[p][0].slice == s && rd_queued[p][0].req == slice_rd[s]) begin
+            first_taken[p] = 1'b1;
+          end else if (offered[p] == 2 && rd_queued[p][1].slice == s &&
+                       rd_queued[p][1].req == slice_rd[s]) begin
+            second_taken[p] = 1'b1;
+          end else begin
+            fail($sformatf(
+                 "slice %0d got a read of port %0d that was neither of its two oldest in cycle %0d",
+                 s, p, t));
+          end
+          if (rd_sure[p][s] <= 0)
+            fail($sformatf("port %0d took a read credit for slice %0d it cannot hold", p, s));
+        end
+      end
+
+      // work conservation and fairness at each slice
+      for (int s = 0; s < S; s++) begin
+        bit eligible;
+        eligible = 1'b0;
+        for (int p = 0; p < P; p++) begin
+          for (int k = 0; k < offered[p]; k++) begin
+            if (rd_queued[p][k].slice == s && rd_sure[p][s] > 0) eligible = 1'b1;
+          end
+        end
+        if (eligible && !arrived[s])
+          fail($sformatf("slice %0d took no read in cycle %0d with a request holding a credit", s,
+                         t));
+      end
+      for (int p = 0; p < P; p++) begin
+        int s;
+        if (offered[p] == 0 || first_taken[p]) begin
+          rd_wait[p] = 0;
+        end else begin
+          s = rd_queued[p][0].slice;
+          if (rd_sure[p][s] > 0) begin
+            if (arrived[s] && arrived_port[s] != p) rd_wait[p]++;
             if (rd_wait[p] > max_rd_wait) max_rd_wait = rd_wait[p];
             if (rd_wait[p] > P - 1)
-              fail($sformatf("port %0d read passed over %0d times", p, rd_wait[p]));
+              fail($sformatf("port %0d read at the head passed over %0d times", p, rd_wait[p]));
           end else begin
             rd_wait[p] = 0;
           end
-
-          // write op starts
-          s = int'(port_wr_slice[p]);
-          if (port_wr_valid[p] && !port_wr_ready[p] && port_wr_beats_left[p] == 0 && wr_sure[p][s] > 0) begin
-            for (int q = 0; q < P; q++) begin
-              if (q != p && port_wr_valid[q] && port_wr_ready[q] && port_wr_beats_left[q] == 0 &&
-                  int'(port_wr_slice[q]) == s)
-                wr_wait[p]++;
-            end
-            if (wr_wait[p] > max_wr_wait) max_wr_wait = wr_wait[p];
-            if (wr_wait[p] > P - 1)
-              fail($sformatf("port %0d write passed over %0d times", p, wr_wait[p]));
-          end else begin
-            wr_wait[p] = 0;
-          end
         end
+      end
+
+      // remove what was taken, credits as of cycle t + 1
+      for (int p = 0; p < P; p++) begin
+        if (taken[p] == 2) rd_two_taken++;
+        if (second_taken[p] && !first_taken[p]) rd_second_ahead++;
+        if (second_taken[p]) rd_queued[p].delete(1);
+        if (first_taken[p]) rd_queued[p].delete(0);
+      end
+      for (int s = 0; s < S; s++) begin
+        if (arrived[s] && arrived_port[s] < P) rd_sure[arrived_port[s]][s]--;
       end
     end
   end
@@ -576,6 +686,13 @@ module tb_slc_xbar;
     rst_n = 1'b1;
     repeat (TrafficCycles - ResetCycle) @(posedge clk);
 
+    // streaming reads with fast credit returns, so the queues drain two at a time
+    rd_rate = 100;
+    credit_rate = 90;
+    repeat (StreamCycles) @(posedge clk);
+    rd_rate = 60;
+    credit_rate = 40;
+
     // saturated responses: every port must take a beat every cycle
     for (int p = 0; p < P; p++) sat_busy[p] = 0;
     saturate = 1'b1;
@@ -603,6 +720,10 @@ module tb_slc_xbar;
              rd_sent, wr_got, wr_sent, rsp_got, rsp_sent, ack_got, ack_sent);
     $display("worst waits: read %0d, write %0d, response %0d grants", max_rd_wait, max_wr_wait,
              max_rsp_wait);
+    $display("read queue: two taken in %0d port cycles, second ahead of the head in %0d, full in %0d",
+             rd_two_taken, rd_second_ahead, rd_queue_full);
+    if (rd_two_taken == 0 || rd_second_ahead == 0 || rd_queue_full == 0)
+      fail("the read queue never took two requests, passed its head or filled");
     if (rd_got == 0 || wr_got == 0 || rsp_got == 0 || ack_got == 0)
       fail("a channel carried no traffic");
     if (errors == 0) $display("RESULT: PASS");
