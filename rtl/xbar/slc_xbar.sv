@@ -176,7 +176,7 @@ module slc_xbar
     first_take  = '0;
     second_take = '0;
     for (int unsigned slice = 0; slice < NUM_SLICES; slice++) begin
-      first_take  |= first_grant[slice];
+      first_take |= first_grant[slice];
       second_take |= second_grant[slice];
     end
   end

@@ -363,9 +363,7 @@ module tb_slc_xbar;
                        rd_queued[p][1].req == slice_rd[s]) begin
             second_taken[p] = 1'b1;
           end else begin
-            fail($sformatf(
-                 "slice %0d got a read of port %0d that was neither of its two oldest in cycle %0d",
-                 s, p, t));
+            fail($sformatf("slice %0d got a read of port %0d that was not a candidate", s, p));
           end
           if (rd_sure[p][s] <= 0)
             fail($sformatf("port %0d took a read credit for slice %0d it cannot hold", p, s));
@@ -382,8 +380,7 @@ module tb_slc_xbar;
           end
         end
         if (eligible && !arrived[s])
-          fail($sformatf("slice %0d took no read in cycle %0d with a request holding a credit", s,
-                         t));
+          fail($sformatf("slice %0d took no read with a request holding a credit", s));
       end
       for (int p = 0; p < P; p++) begin
         int s;
@@ -720,7 +717,7 @@ module tb_slc_xbar;
              rd_sent, wr_got, wr_sent, rsp_got, rsp_sent, ack_got, ack_sent);
     $display("worst waits: read %0d, write %0d, response %0d grants", max_rd_wait, max_wr_wait,
              max_rsp_wait);
-    $display("read queue: two taken in %0d port cycles, second ahead of the head in %0d, full in %0d",
+    $display("read queue: two taken %0d, second ahead of the head %0d, full %0d port cycles",
              rd_two_taken, rd_second_ahead, rd_queue_full);
     if (rd_two_taken == 0 || rd_second_ahead == 0 || rd_queue_full == 0)
       fail("the read queue never took two requests, passed its head or filled");

@@ -65,10 +65,12 @@ module tb_slc_xbar_sweep;
   line_addr_t cursor [P][$];
   int         reads [P];
   longint     cycle;
-  longint     issued [P];
-  longint     lost [P];
-  longint     no_credit [P];
-  longint     empty [P];
+  longint     taken [P];      // requests the slice arbiters took
+  longint     two_taken [P];  // cycles with the head and the entry behind it taken
+  longint     lost [P];       // cycles the head lost its slice arbiter
+  longint     no_credit [P];  // cycles the head waited for a credit
+  longint     held [P];       // cycles the port waited on a full crossbar queue
+  longint     empty [P];      // cycles the port had nothing to offer
 
   function automatic longint unsigned sweep_base(int p);
     return 64'h00_1000_0000 + (longint'(p) << 20) + 64 * 37 * p;
@@ -101,15 +103,19 @@ module tb_slc_xbar_sweep;
     if (rst_n) begin
       cycle <= cycle + 1;
       for (int p = 0; p < P; p++) begin
-        bit taken;
-        taken = port_rd_valid[p] && port_rd_ready[p];
+        bit accepted;
+        accepted = port_rd_valid[p] && port_rd_ready[p];
         if (cycle >= Warmup && cycle < Warmup + Window) begin
+          taken[p] += int'(dut.first_take[p]) + int'(dut.second_take[p]);
+          if (dut.first_take[p] && dut.second_take[p]) two_taken[p]++;
+          if (dut.first_valid[p] && !dut.first_take[p]) begin
+            if (dut.rd_credit_ok[dut.first_slice[p]][p]) lost[p]++;
+            else no_credit[p]++;
+          end
           if (!port_rd_valid[p]) empty[p]++;
-          else if (taken) issued[p]++;
-          else if (!dut.rd_credit_ok[port_rd_slice[p]][p]) no_credit[p]++;
-          else lost[p]++;
+          else if (!accepted) held[p]++;
         end
-        if (taken) void'(issue[p].pop_front());
+        if (accepted) void'(issue[p].pop_front());
         if (issue[p].size() < IssueDepth) begin
           if (cursor[p].size() == 0) next_read(p);
           issue[p].push_back(cursor[p].pop_front());
@@ -142,9 +148,11 @@ module tb_slc_xbar_sweep;
     cycle = 0;
     for (int p = 0; p < P; p++) begin
       reads[p]     = 0;
-      issued[p]    = 0;
+      taken[p]     = 0;
+      two_taken[p] = 0;
       lost[p]      = 0;
       no_credit[p] = 0;
+      held[p]      = 0;
       empty[p]     = 0;
     end
     repeat (3) @(posedge clk);
@@ -153,11 +161,11 @@ module tb_slc_xbar_sweep;
 
     total = 0;
     for (int p = 0; p < P; p++) begin
-      $display(
-        "port %0d: request taken %.3f, lost its slice arbiter %.3f, no credit %.3f, queue empty %.3f",
-        p, real'(issued[p]) / Window, real'(lost[p]) / Window, real'(no_credit[p]) / Window,
-        real'(empty[p]) / Window);
-      total += real'(issued[p]);
+      $write("port %0d: taken %.3f, two taken %.3f, head lost its slice arbiter %.3f, ", p,
+             real'(taken[p]) / Window, real'(two_taken[p]) / Window, real'(lost[p]) / Window);
+      $display("head without credit %.3f, port held %.3f, port empty %.3f",
+               real'(no_credit[p]) / Window, real'(held[p]) / Window, real'(empty[p]) / Window);
+      total += real'(taken[p]);
     end
     $display("FIGURE xbar_read_hit_bw_64b_at32_sweep %.1f B/cycle target none",
              total * BEAT_BYTES / Window);
