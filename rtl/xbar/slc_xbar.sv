@@ -120,13 +120,16 @@ module slc_xbar
 
   // READ REQUESTS
   // The two candidates of a port never share a slice, so every arbiter sees at most one
-  // request per port and the arbiters stay independent.
+  // request per port and the arbiters stay independent. Heads go first, which leaves a second
+  // candidate only the cycles that no head wants and keeps the wait of a head as it was.
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] first_grant;
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] second_grant;
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_rd
     logic    [NUM_PORTS-1:0] from_first;
     logic    [NUM_PORTS-1:0] from_second;
+    logic    [NUM_PORTS-1:0] head_request;
+    logic    [NUM_PORTS-1:0] second_request;
     logic    [NUM_PORTS-1:0] request;
     rd_req_t [NUM_PORTS-1:0] candidate;
     logic    [PortIdxW-1:0]  grant_index;
@@ -135,10 +138,12 @@ module slc_xbar
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_request
       assign from_first[port]  = first_valid[port] && (first_slice[port] == SLICE_W'(slice));
       assign from_second[port] = second_valid[port] && (second_slice[port] == SLICE_W'(slice));
-      assign request[port]     = (from_first[port] || from_second[port]) &&
-                                 rd_credit_ok[slice][port];
-      assign candidate[port]   = from_first[port] ? first[port] : second[port];
+      assign head_request[port]   = from_first[port] && rd_credit_ok[slice][port];
+      assign second_request[port] = from_second[port] && rd_credit_ok[slice][port];
+      assign candidate[port]      = from_first[port] ? first[port] : second[port];
     end
+
+    assign request = (head_request != '0) ? head_request : second_request;
 
     slc_rr_arb #(
       .N(NUM_PORTS)

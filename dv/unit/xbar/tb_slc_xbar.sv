@@ -370,17 +370,25 @@ module tb_slc_xbar;
         end
       end
 
-      // work conservation and fairness at each slice
+      // work conservation, heads ahead of second candidates, fairness
       for (int s = 0; s < S; s++) begin
         bit eligible;
-        eligible = 1'b0;
+        bit head_waits;
+        eligible   = 1'b0;
+        head_waits = 1'b0;
         for (int p = 0; p < P; p++) begin
           for (int k = 0; k < offered[p]; k++) begin
-            if (rd_queued[p][k].slice == s && rd_sure[p][s] > 0) eligible = 1'b1;
+            if (rd_queued[p][k].slice == s && rd_sure[p][s] > 0) begin
+              eligible = 1'b1;
+              if (k == 0) head_waits = 1'b1;
+            end
           end
         end
         if (eligible && !arrived[s])
           fail($sformatf("slice %0d took no read with a request holding a credit", s));
+        if (head_waits && arrived[s] && arrived_port[s] < P && second_taken[arrived_port[s]] &&
+            rd_queued[arrived_port[s]][1].slice == s)
+          fail($sformatf("slice %0d took a second candidate ahead of a head", s));
       end
       for (int p = 0; p < P; p++) begin
         int s;
