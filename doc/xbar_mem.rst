@@ -14,10 +14,28 @@ Request channels
 ~~~~~~~~~~~~~~~~
 
 The request side is arbitrated at the port end, before the wire stages. Each
-slice has one round-robin arbiter per request channel over the ports. A port
-gets ``ready`` only when it wins the arbiter of the slice it addresses, so at
+slice has one round-robin arbiter per request channel over the ports, so at
 most one read request and one write beat per slice enter the stages each
-cycle and no queue is needed in the crossbar.
+cycle.
+
+Read requests reach the arbiters through a read queue of four entries per
+port (``slc_xbar_read_queue``). The port gets ``ready`` while its queue has a
+free entry, and this ``ready`` comes from the queue's count flop. The queue
+offers two candidates each cycle, its oldest entry and the entry behind it.
+The second is offered only when it addresses a different slice from the
+oldest, so two requests of one port to one slice are never reordered and an
+arbiter never sees two candidates of one port. Either candidate or both can
+be taken in a cycle, and the entries behind them move up. An empty queue
+passes the arriving request to the arbiters as its oldest entry, and a queue
+of one offers the arriving request as its second candidate. A request that
+wins at once is therefore taken in its handshake cycle, and only a request
+that has to wait is written into the queue. At each slice arbiter the heads
+of the queues go ahead of second candidates, so a second candidate takes only
+a cycle that no head can use and a head never waits for one.
+
+A write beat gets ``ready`` only when it wins the arbiter of the slice it
+addresses or that slice is locked to its port (see below), so the write
+channel has no queue.
 
 We hold one credit counter per (port, slice) and channel at the port end:
 
@@ -27,9 +45,10 @@ We hold one credit counter per (port, slice) and channel at the port end:
   when it frees the write data buffer line. Only the first beat of an op takes
   a credit.
 
-A read request, or the first beat of a write op, is eligible only while its
-counter is non-zero. The counters are reset to their full value and asserted
-never to go below zero or above that value. A credit pulse also crosses two
+A read candidate, or the first beat of a write op, is eligible only while its
+counter is non-zero, and it takes a credit when its arbiter takes it. The
+counters are reset to their full value and asserted never to go below zero or
+above that value. A credit pulse also crosses two
 stages, so it is usable from the third cycle after the pulse.
 
 Once a write op has its first beat accepted, the slice is locked to that port
@@ -65,17 +84,22 @@ write ack, slice to port         ``port_ack_valid_o`` in cycle 2
 credit pulse, slice to port      usable by a request in cycle 3
 ===============================  ========================================
 
-In the read-hit budget the port issues in cycle 1, the slice sees the request
-in cycle 3 and takes it into T0 in cycle 4. A response beat handed over in
-cycle 11 reaches the port in cycle 13, in time for the R bypass in cycle 14.
+The read request figure holds for a request taken in its handshake cycle. A
+request that waits in its read queue reaches the slice two cycles after its
+arbiter takes it.
+
+In the read-hit budget the port issues in cycle 1, the request passes the
+empty read queue, and the slice sees it in cycle 3 and takes it into T0 in
+cycle 4. A response beat handed over in cycle 11 reaches the port in cycle 13,
+in time for the R bypass in cycle 14.
 The first R beat is then seen in cycle 15. The data unit's bank access stage
 (Data array, Pipeline) adds the cycle that takes the budget from 14 to 15.
 
 The bounds below hold as long as the waiting source keeps its request up and,
 on the request side, holds a credit:
 
-- a read request waits for at most ``NUM_PORTS - 1`` requests of other ports
-  at its slice,
+- a read request at the head of its port's read queue waits for at most
+  ``NUM_PORTS - 1`` requests of other ports at its slice,
 - a write op waits for at most ``NUM_PORTS - 1`` op starts of other ports,
   plus the remaining beat of the op that holds the lock,
 - a response beat or ack waits for at most ``NUM_SLICES - 1`` beats of other
@@ -87,37 +111,49 @@ slices.
 Head-of-line blocking
 ~~~~~~~~~~~~~~~~~~~~~
 
-A port offers only the head of its issue queue, one read request per cycle.
-When the head loses the arbiter of its slice, the requests behind it wait as
-well. The port splits at most one line op per cycle, so a lost cycle is never
-made up. Streams of one-beat ops feel this most. In the slc8 offset sweep
-(64 B reads that start 32 B into a line, so two one-beat ops per read) we
-measured the crossbar alone with ideal slices:
+The port splits at most one line op per cycle and hands the crossbar one read
+request per cycle. If the crossbar took only the request at the head of the
+port, a head that lost the arbiter of its slice would hold up every request
+behind it, and the lost cycle would never be made up. Streams of one-beat ops
+feel this most, and in the slc8 offset sweep (64 B reads that start 32 B into
+a line, so two one-beat ops per read) this loss alone kept the design below
+the 115 B per cycle required.
 
-=================================  ===============
-Per port and cycle                 slc8, seed 11
-=================================  ===============
-request taken                      0.890 to 0.893
-head lost its slice arbiter        0.107 to 0.110
-head waiting for a credit          0
-issue queue empty                  0
-=================================  ===============
+The read queue makes up the loss. A request that loses waits in the queue
+while the port goes on handing over one request per cycle, and the queue
+later sends two requests to two slices in one cycle. We measured the
+crossbar alone with ideal slices in the offset sweep (``xbar_sweep``,
+``make test VARIANT=slc8 TESTS='@(xbar_sweep)'``):
 
-The four ports then move 114.1 B per cycle, which is the whole shortfall of
-the whole design in the same pattern (114.3 B per cycle against 115). A
-deeper issue queue in the port does not help, because the crossbar still
-takes at most one request of a port per cycle. To make up lost cycles, the
-crossbar would have to take two requests of one port in a cycle, to two
-different slices, for example from a short per-port queue behind the port
-interface.
+=======================================  ===============
+Per port and cycle                       slc8, seed 11
+=======================================  ===============
+requests taken                           1.000
+head and second entry taken together     0.083 to 0.115
+head lost its slice arbiter              0.103 to 0.125
+head waiting for a credit                0
+port refused by a full queue             0
+port issue queue empty                   0
+=======================================  ===============
+
+The four ports move 128.0 B per cycle from the crossbar alone, and the whole
+design reaches 127.9 B per cycle in ``perf_read_bw_offset``
+(``make test VARIANT=slc8 SEED=11``).
+
+The queue leaves the arbiters independent. A take is the OR of one port's
+grants over the slices and steers only that port's queue, so no grant of one
+slice reaches the arbiter of another in the same cycle. The longest path runs
+from the queue's count flop through the candidate select, a 3-bit slice
+compare, the credit gate, the choice between heads and second candidates and
+the four-input arbiter to the shift select of the queue entries. The port's ``ready`` depends on no arbiter.
 
 Reset
 ~~~~~
 
 Every ``ready`` output is low in reset and in the first cycle after it, so a
-transfer presented in that cycle is taken one cycle later. Stage valids, locks
-and arbiter pointers are reset, and credit counters return to their full
-value. The payload flops are not reset.
+transfer presented in that cycle is taken one cycle later. Stage valids, read
+queue counts, locks and arbiter pointers are reset, and credit counters
+return to their full value. The payload flops are not reset.
 
 Memory ports
 ------------
@@ -231,9 +267,17 @@ Verification notes
   crossbar with ideal slices and reports the table above. It checks no
   figure against a target.
 - The crossbar test checks delivery exactly once and in order per
-  (port, slice), the write lock, slice FIFO occupancy against the credits,
-  the credit latency above, the fairness bounds, and that every port takes a
-  response beat per cycle when all queues are full.
+  (port, slice). It rebuilds every port's read queue from the handshakes and
+  the slice arrivals, and checks that each read a slice receives was the
+  oldest queued request of its port or the one behind it on another slice,
+  that a port is refused if and only if its queue is full, that no slice
+  stays idle while a candidate for it holds a credit, and that no second
+  candidate is taken while a head for the same slice holds a credit. A phase of reads in
+  every cycle makes the queues drain two at a time, and the test fails if no
+  queue ever took two requests, passed its head or filled. It also checks the
+  write lock, slice FIFO occupancy against the credits, the credit latency
+  above, the fairness bounds, and that every port takes a response beat per
+  cycle when all response queues are full.
 - The memory port test runs an AXI memory model with random latency,
   reordering and R interleaving across IDs, backpressure on AR, AW and W, and
   injected SLVERR and DECERR on R beats and B. Fill data, poison, beat order
