@@ -139,10 +139,9 @@ port issue queue empty                   0
 The four ports move 128.0 B per cycle from the crossbar alone, and the whole
 design reaches 127.9 B per cycle in ``perf_read_bw_offset``
 (``make test VARIANT=slc8 SEED=11``). Where the R channel is the limit, the
-changed order in which a port's requests reach the slices costs a few beats.
-``top_hit_bandwidth`` (128 B reads over line pairs, same make target)
-reaches 127.9 B per cycle, with ports 2 and 3 at 31.9, and the cause has not
-been traced.
+queue costs a few beats. ``top_hit_bandwidth`` (128 B reads over line pairs,
+same make target) reaches 127.9 B per cycle, with ports 2 and 3 at 31.9, and
+we have not traced the cause.
 
 The queue leaves the arbiters independent. A take is the OR of one port's
 grants over the slices and steers only that port's queue, so no grant of one
