@@ -120,14 +120,16 @@ says so, and the case is in the known-issues list.
        105 B per cycle
      - requirement missed
      - per-port output queues at each slice and per-beat arbitration at the
-       port
-     - ``perf_read_bw``, ``top_hit_bandwidth``, ``xbar_random``
+       port, and a four-entry read queue per port in the crossbar that can
+       send two requests of a port to two slices in one cycle
+     - ``perf_read_bw``, ``perf_read_bw_offset``, ``top_hit_bandwidth``,
+       ``xbar_random``, ``xbar_sweep``
    * - B2
      - every line op returns two beats, so slc2 reaches 25 of 29 B per cycle
      - requirement missed
      - line ops carry a beat mask and only those beats move
-     - ``perf_read_bw_32b`` (slc2), ``top_beat_mask_bandwidth``;
-       ``perf_read_bw_offset`` misses the target by 0.8 B per cycle
+     - ``perf_read_bw_32b`` (slc2), ``top_beat_mask_bandwidth``,
+       ``perf_read_bw_offset``
    * - B3
      - 32 return lines per port cap reads in flight at 128 lines
      - budget missed

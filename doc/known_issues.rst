@@ -9,12 +9,6 @@ failures.
 Failing tests
 -------------
 
-- ``perf_read_bw_offset``: slc8 64 B reads that start 32 B into a line reach
-  114.3 of the 115 B per cycle target. Each such read is two one-beat line
-  ops. A port offers one read request per cycle, and its head loses the
-  arbiter of its slice to another port in about 11% of cycles, which the port
-  never makes up (Crossbar and memory ports, Head-of-line blocking). The
-  ``xbar_sweep`` unit bench measures 114.1 B per cycle from that loss alone.
 - ``top_epoch_hold``: its stimulus makes slice 4's walker pass late with a
   CLEAN flush while every B response is held. Urgent walk steps now go ahead
   of flush steps, so no pass runs late and its three checks of the hold
@@ -63,7 +57,6 @@ Missed targets
   across a 979 um die, and the reset input fails its recovery check by
   592 ps. Registers next to each group of bank macros and a staged reset
   inside the slice would be needed (Synthesis, Layout results).
-- Read-hit bandwidth at a 32 B offset, see ``perf_read_bw_offset`` above.
 
 Weaknesses found
 ----------------

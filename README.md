@@ -91,9 +91,9 @@ them in `build/<variant>/figures.txt`.
 
 | item | figure | target | measured | make target |
 |---|---|---|---|---|
-| read-hit bandwidth, 64 B reads, slc8 | `read_hit_bw_64b_sweep` | at least 115 B/cycle | 127.1 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw`) |
-| read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 114.3 B/cycle, missed | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
-| read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 128.0 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
+| read-hit bandwidth, 64 B reads, slc8 | `read_hit_bw_64b_sweep` | at least 115 B/cycle | 127.2 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw`) |
+| read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 127.9 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
+| read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 127.9 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
 | read-hit bandwidth, slc2 (64 B and 32 B reads) | `read_hit_bw_64b_sweep`, `read_hit_bw_32b_sweep` | at least 29 B/cycle | 32.0 B/cycle for both | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
 | unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b` | at most 16 cycles | 15 cycles, both variants | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`) |
 | memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.8 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
