@@ -323,10 +323,10 @@ one event per cycle. Each source has a four-entry queue kept in its own small
 RAM, and a round-robin arbiter moves one event per cycle to the registered
 ``err_evt_o``. The granted event is read from its RAM in the grant cycle, so
 it reaches ``err_evt_o`` two cycles after the grant. An event
-that finds its queue full is dropped, and ``err_lost_o`` is high for one cycle
-per dropped event, in the cycles after the loss. The count of pulses still
-owed saturates at 31, and a drop beyond that gives no pulse. Only a burst of
-errors from several sources at once can fill a queue.
+that finds its queue full is dropped, and ``err_lost_o`` gives the number of
+events dropped in the cycle before (0 to 4), so a burst of drops is counted
+exactly. Only a burst of errors from several sources at once can fill a
+queue.
 
 The sources are:
 
@@ -351,7 +351,7 @@ Test                       What it checks
 ``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests, scrubs (3 percent of commits in every ``data_*`` test) that repair and log what they find
 ``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
 ``slice_req_random``       ``slc_slice_req`` alone: 4,000 reads and 4,000 line writes from random ports while the tag pipeline is ready in 10 to 100 percent of cycles, every request against a per-port queue of what was sent, buffer data, line reuse and the return of every credit
-``slice_err_bursts``       ``slc_slice_err`` alone: bursts from one to four sources against a model of the four-entry queues, every event kept or dropped as the queue rule gives, kept events in source order two cycles after their grant, no loss pulse ahead of its drop
+``slice_err_bursts``       ``slc_slice_err`` alone: bursts from one to four sources against a model of the four-entry queues, every event kept or dropped as the queue rule gives, kept events in source order two cycles after their grant, the loss count of each cycle equal to the drops of the cycle before
 =========================  =========================================================================
 
 These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds

@@ -79,11 +79,6 @@ Weaknesses found
   80 cycles with a scrub on every walk step, not kept) the reference model
   reported a walker pass of slice 4 starting 3,978 cycles after the previous
   one. It was not investigated.
-- ``slc_slice_err`` counts the loss pulses it still owes in 5 bits, which
-  saturate at 31. In the four-source burst of ``slice_err_bursts``, 160 of
-  286 dropped events gave no pulse on ``err_lost_o``, so ``ERR_LOG_LOST``
-  undercounts such a burst. Only the unit bench reaches it, because a burst
-  from the slice's own sources does not drop events that fast.
 - ``slc_data_info`` keeps 8 x 46 bits on a 32 x 46 regfile macro, which
   costs more silicon than its flops would (design review A6), and the replay
   payload (16 x 13 bits since this pass) sits on a macro for the same size.

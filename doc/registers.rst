@@ -315,9 +315,9 @@ logged or not.
 Each slice can report one error per cycle, so several can arrive together.
 When the log is empty, the error of the lowest slice is logged and the others
 count as lost. A clearing write takes effect before the errors of its own
-cycle, so the first error that reaches the log in that cycle is logged. A slice that has to drop an error
-event pulses ``err_lost_o``, which should never happen in normal operation.
-Such an error counts in ERR_LOG_LOST and sets OVERFLOW, but its kind is
+cycle, so the first error that reaches the log in that cycle is logged. A slice that has to drop error
+events reports their number on ``err_lost_o``, which should never happen in
+normal operation. Such an error counts in ERR_LOG_LOST and sets OVERFLOW, but its kind is
 unknown, so it reaches no ERR_COUNT register and no IRQ_STATUS bit.
 
 The log is updated two cycles after a slice reports an error, and the

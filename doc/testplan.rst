@@ -893,8 +893,8 @@ after the run above and are not part of it.
        must be kept or dropped as the queue rule gives, kept events appear
        with their fields in source order two cycles after their grant, a
        grant is made in every cycle with an event queued, no source with an
-       event queued goes four cycles without a grant, and one loss pulse
-       follows each drop.
+       event queued goes four cycles without a grant, and the loss count of
+       each cycle equals the drops of the cycle before.
    * - ``tagpipe_rcw``
      - ``OP_RCW`` committing ``OUT_SKIP``
      - Rewrites of held lines, of another way, of a line never cached, of a
@@ -910,10 +910,10 @@ after the run above and are not part of it.
        last step, and the walker keeps its schedule afterwards. The
        initialization checks run in every ``tb_maint`` test.
 
-In the four-source burst of ``slice_err_bursts``, 286 events were dropped
-and 126 loss pulses given, because the count of owed pulses saturates at 31
-(Data array and slice assembly, Error events). In that burst the test checks
-that no pulse runs ahead of its drop.
+The loss count of ``slc_slice_err`` once saturated at 31 owed pulses, and
+that branch is gone. The slice now reports the number of events dropped in
+each cycle, which ``slice_err_bursts`` checks in every phase (Data array and
+slice assembly, Error events).
 
 We ran the three tests alone with coverage in both variants, into their own
 folder, and merged their data with that of the run above:

@@ -42,7 +42,7 @@ module slc_csr
   output walk_cfg_t                       walk_cfg_o,
   input  logic [NumSlices-1:0]            walk_late_i,
   input  err_evt_t [NumSlices-1:0]        err_evt_i,
-  input  logic [NumSlices-1:0]            err_lost_i,
+  input  logic [NumSlices-1:0][ERR_LOST_W-1:0] err_lost_i,
   output logic                            irq_o
 );
 

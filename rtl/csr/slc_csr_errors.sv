@@ -5,12 +5,12 @@ module slc_csr_errors
 #(
   parameter int unsigned NUM_SLICES = 8,
   localparam int unsigned KindSumW = $clog2(NUM_SLICES + 1),
-  localparam int unsigned LostSumW = $clog2(2 * NUM_SLICES + 1)
+  localparam int unsigned LostSumW = $clog2(NUM_SLICES * (ERR_SOURCES + 1) + 1)
 ) (
   input  logic                                  clk_i,
   input  logic                                  rst_ni,
   input  err_evt_t [NUM_SLICES-1:0]             err_evt_i,
-  input  logic [NUM_SLICES-1:0]                 err_lost_i,
+  input  logic [NUM_SLICES-1:0][ERR_LOST_W-1:0] err_lost_i,
   input  logic                                  clear_i,
   output logic                                  log_valid_o,
   output logic                                  log_overflow_o,
@@ -25,7 +25,7 @@ module slc_csr_errors
 
   // EVENT REGISTER
   err_evt_t [NUM_SLICES-1:0] events_q;
-  logic     [NUM_SLICES-1:0] dropped_q;
+  logic     [NUM_SLICES-1:0][ERR_LOST_W-1:0] dropped_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -408,6 +408,9 @@ package slc_pkg;
     logic [7:0]         syndrome;
   } err_evt_t;
 
+  localparam int unsigned ERR_SOURCES = 4;  // error event sources of a slice
+  localparam int unsigned ERR_LOST_W = $clog2(ERR_SOURCES + 1);  // events a slice drops in a cycle
+
   // MAINTENANCE
   typedef struct packed {
     logic               start;   // one-cycle pulse

@@ -45,13 +45,12 @@ module slc_slice
   input  walk_cfg_t                     walk_cfg_i,
   output logic                          walk_late_o,
   output logic                          pass_start_o,
-  output logic                          err_lost_o,
+  output logic [ERR_LOST_W-1:0]         err_lost_o,
   output logic                          init_done_o
 );
 
   `include "slc_assert.svh"
 
-  localparam int unsigned ErrSources = 4;
 
   // REQUEST SIDE
   logic             req_valid;
@@ -120,7 +119,7 @@ module slc_slice
   wr_ack_t            ack;
   logic               data_ready;
   logic               init_done;
-  err_evt_t [ErrSources-1:0] err_evt;
+  err_evt_t [ERR_SOURCES-1:0] err_evt;
   flush_cmd_t         flush_sel;
   logic               flush_mark;
   logic [MSHRS-1:0]   mshr_marked;
@@ -382,7 +381,7 @@ module slc_slice
 
   // ERROR EVENTS
   slc_slice_err #(
-    .SOURCES(ErrSources)
+    .SOURCES(ERR_SOURCES)
   ) u_err (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),

@@ -2,14 +2,14 @@
 module slc_slice_err
   import slc_pkg::*;
 #(
-  parameter int unsigned SOURCES = 4,
+  parameter int unsigned SOURCES = ERR_SOURCES,
   parameter int unsigned DEPTH   = 4
 ) (
   input  logic                     clk_i,
   input  logic                     rst_ni,
   input  err_evt_t [SOURCES-1:0]   evt_i,
   output err_evt_t                 evt_o,
-  output logic                     lost_o   // one cycle per event that found its queue full
+  output logic [$clog2(SOURCES+1)-1:0] lost_o  // events that found their queue full
 );
 
   `include "slc_assert.svh"
@@ -112,21 +112,10 @@ module slc_slice_err
     end
   end
 
-  // LOSS PULSES
-  // Losses in one cycle from several sources leave one pulse each, in the cycles that follow.
-  localparam int unsigned LossW = $clog2(SOURCES + 1) + 2;
-
-  logic [LossW-1:0] losses_q;
-  logic [LossW:0]   losses_sum;
-
-  assign losses_sum = (LossW + 1)'(losses_q) + (LossW + 1)'($countones(
-    lost
-  )) - (LossW + 1)'(losses_q != '0);
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      evt_o    <= '0;
-      losses_q <= '0;
+      evt_o  <= '0;
+      lost_o <= '0;
     end else begin
       evt_o.valid    <= read_valid_q;
       evt_o.kind     <= head[read_index_q].kind;
@@ -134,11 +123,9 @@ module slc_slice_err
       evt_o.way      <= head[read_index_q].way;
       evt_o.line     <= head[read_index_q].line;
       evt_o.syndrome <= head[read_index_q].syndrome;
-      losses_q       <= losses_sum[LossW] ? '1 : losses_sum[LossW-1:0];
+      lost_o         <= $bits(lost_o)'($countones(lost));
     end
   end
-
-  assign lost_o = losses_q != '0;
 
   // ASSERTIONS
   // verilog_format: off

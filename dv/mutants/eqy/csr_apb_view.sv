@@ -31,7 +31,7 @@ module csr_apb_view
   input  err_evt_t [num_slices(VARIANT_SLC8)-1:0] err_evt_i,
   output walk_cfg_t                       walk_cfg_o,
   input  logic [num_slices(VARIANT_SLC8)-1:0] walk_late_i,
-  input  logic [num_slices(VARIANT_SLC8)-1:0] err_lost_i,
+  input  logic [num_slices(VARIANT_SLC8)-1:0][ERR_LOST_W-1:0] err_lost_i,
   output logic                            irq_o
 );
 

@@ -95,7 +95,7 @@ module tb_csr;
   logic [NumSlices-1:0]          pass_start;
   walk_cfg_t                     walk_cfg;
   logic [NumSlices-1:0]          walk_late;
-  logic [NumSlices-1:0]          err_lost;
+  logic [NumSlices-1:0][ERR_LOST_W-1:0] err_lost;
 
   slc_part #(
     .NUM_SLICES (NumSlices),

@@ -448,7 +448,7 @@
 
   always @(negedge clk) begin
     err_evt_t [NumSlices-1:0] events;
-    logic [NumSlices-1:0]     dropped;
+    logic [NumSlices-1:0][ERR_LOST_W-1:0] dropped;
     events = '0;
     dropped = '0;
     if (rst_n && err_on) begin
@@ -465,7 +465,9 @@
           events[slice] = err_evt_t'({$urandom(), $urandom()});
           events[slice].valid = 1'b0;
         end
-        dropped[slice] = $urandom_range(999) < lost_rate;
+        // A slice reports up to all of its sources dropping in one cycle
+        if ($urandom_range(999) < lost_rate)
+          dropped[slice] = ERR_LOST_W'($urandom_range(1, ERR_SOURCES));
       end
       if ($countones(events_valid(events)) > 1) crowded_cycles++;
 
@@ -485,9 +487,9 @@
             overflow_model = 1'b1;
           end
         end
-        if (dropped[slice]) begin
-          lost_total++;
-          lost_model++;
+        if (dropped[slice] != '0) begin
+          lost_total += dropped[slice];
+          lost_model += dropped[slice];
           overflow_model = 1'b1;
         end
       end

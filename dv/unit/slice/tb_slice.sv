@@ -70,7 +70,7 @@ module tb_slice;
   logic                          flush_busy;
   logic                          walk_late;
   logic                          pass_start;
-  logic                          err_lost;
+  logic [ERR_LOST_W-1:0]         err_lost;
   logic                          init_done;
 
   slc_slice #(

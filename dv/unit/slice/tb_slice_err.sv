@@ -19,7 +19,7 @@ module tb_slice_err;
   logic                   rst_n;
   err_evt_t [Sources-1:0] evt_in;
   err_evt_t               evt_out;
-  logic                   lost;
+  logic [2:0]             lost;
 
   slc_slice_err #(
     .SOURCES(Sources),
@@ -37,7 +37,7 @@ module tb_slice_err;
   int          sent_index [longint];  // by source and sequence number
   int unsigned next_sequence [Sources];
   int unsigned rate [Sources];        // percent of cycles with an event
-  bit          lost_at [int];
+  int          lost_at [int];
   int          seen_at_cycle [int];   // sent index shown in a cycle
   int unsigned cycles;
   int unsigned errors;
@@ -110,22 +110,19 @@ module tb_slice_err;
   // PHASE CHECK
   // An event is granted two cycles before it is shown. It is queued when fewer than Depth
   // earlier events of its source arrived and were not granted before its own cycle, and it is
-  // dropped otherwise. Loss pulses follow the drops one for one from the next cycle, unless
-  // exact is clear, in which case they may only fall short.
+  // dropped otherwise. The loss count of each cycle gives the drops of the cycle before.
   typedef struct {
     int drops;
-    int pulses;
-    int most_owed;
+    int reported;
   } phase_result_t;
 
-  function automatic phase_result_t check_phase(string name, int unsigned first, int unsigned last,
-                                                bit exact);
+  function automatic phase_result_t check_phase(string name, int unsigned first, int unsigned last);
     phase_result_t result;
     int            drops_at [int];
     bit            pending [Sources][int];
     bit            granted [Sources][int];
-    int            owed;
-    result = '{drops: 0, pulses: 0, most_owed: 0};
+    int            reported;
+    result = '{drops: 0, reported: 0};
 
     // Queue rule and order of each source
     for (int unsigned source = 0; source < Sources; source++) begin
@@ -205,31 +202,29 @@ module tb_slice_err;
       end
     end
 
-    // Loss pulses
-    owed = 0;
+    // Loss counts
     for (int cycle = first; cycle <= last + DrainCycles; cycle++) begin
-      if (lost_at.exists(cycle) && lost_at[cycle]) begin
-        if (owed == 0)
-          fail($sformatf("%s: loss pulse in cycle %0d with no drop owed", name, cycle));
-        else owed--;
-        result.pulses++;
-      end else if (exact && owed > 0) begin
-        fail($sformatf("%s: no loss pulse in cycle %0d with %0d drops owed", name, cycle, owed));
+      int expected;
+      expected = drops_at.exists(cycle - 1) ? drops_at[cycle - 1] : 0;
+      reported = lost_at.exists(cycle) ? lost_at[cycle] : 0;
+      if (reported != expected) begin
+        fail($sformatf(
+             "%s: loss count %0d in cycle %0d for %0d drops in the cycle before",
+             name,
+             reported,
+             cycle,
+             expected
+             ));
       end
-      if (drops_at.exists(cycle)) owed += drops_at[cycle];
-      if (owed > result.most_owed) result.most_owed = owed;
+      result.reported += reported;
     end
-    if (exact && result.pulses != result.drops) begin
-      fail($sformatf("%s: %0d loss pulses for %0d drops", name, result.pulses, result.drops));
-    end
-    $display("%s: %0d dropped, %0d loss pulses, at most %0d owed", name, result.drops,
-             result.pulses, result.most_owed);
+    $display("%s: %0d dropped, %0d reported lost", name, result.drops, result.reported);
     return result;
   endfunction
 
   // Sources fire at the given rates for a number of cycles, then the queues drain. Rates
   // change just after a falling edge, so they apply from the next cycle.
-  task automatic run_phase(string name, int unsigned rates[Sources], int unsigned length, bit exact,
+  task automatic run_phase(string name, int unsigned rates[Sources], int unsigned length,
                            output phase_result_t result);
     int unsigned first;
     int unsigned last;
@@ -248,7 +243,7 @@ module tb_slice_err;
         break;
       end
     end
-    result = check_phase(name, first, last, exact);
+    result = check_phase(name, first, last);
   endtask
 
   // STIMULUS
@@ -264,33 +259,28 @@ module tb_slice_err;
     rst_n = 1'b1;
 
     // One source in every cycle is moved as it arrives.
-    run_phase("one source", '{0, 0, 100, 0}, 300, 1'b1, result);
+    run_phase("one source", '{0, 0, 100, 0}, 300, result);
     if (result.drops != 0) fail("a single source lost events");
 
     // Two sources in every cycle fill both queues and drop about one event per cycle.
-    run_phase("two sources", '{100, 0, 0, 100}, 60, 1'b1, result);
+    run_phase("two sources", '{100, 0, 0, 100}, 60, result);
     if (result.drops == 0) fail("two full-rate sources lost nothing");
 
     // Random rates of one to 1.65 events per cycle in all
-    run_phase("light random", '{25, 25, 25, 25}, 3000, 1'b1, result);
-    run_phase("heavy random", '{40, 40, 40, 40}, 3000, 1'b1, result);
-    run_phase("uneven random", '{90, 10, 60, 5}, 3000, 1'b1, result);
+    run_phase("light random", '{25, 25, 25, 25}, 3000, result);
+    run_phase("heavy random", '{40, 40, 40, 40}, 3000, result);
+    run_phase("uneven random", '{90, 10, 60, 5}, 3000, result);
 
-    // Three sources for a short burst owe about one more pulse in each cycle.
-    run_phase("three sources", '{100, 100, 0, 100}, 12, 1'b1, result);
+    // Three sources for a short burst
+    run_phase("three sources", '{100, 100, 0, 100}, 12, result);
     if (result.drops == 0) fail("three full-rate sources lost nothing");
 
-    // All four sources in every cycle owe more than 100 pulses. The notes give no limit for
-    // the owed count, so here the pulses are only checked never to run ahead of the drops.
-    run_phase("four sources", '{100, 100, 100, 100}, 100, 1'b0, result);
-    if (result.most_owed < 100) fail("the four-source burst owed fewer than 100 pulses");
-    if (result.pulses < result.drops) begin
-      $display("four sources: %0d of %0d loss pulses not given", result.drops - result.pulses,
-               result.drops);
-    end
+    // All four sources in every cycle drop up to three events per cycle.
+    run_phase("four sources", '{100, 100, 100, 100}, 100, result);
+    if (result.drops < 100) fail("the four-source burst dropped fewer than 100 events");
 
-    // Exact counting resumes after the burst.
-    run_phase("after the burst", '{100, 0, 100, 0}, 60, 1'b1, result);
+    // Counting goes on after the burst.
+    run_phase("after the burst", '{100, 0, 100, 0}, 60, result);
 
     $display("%0d cycles, %0d errors", cycles, errors);
     if (errors == 0) $display("RESULT: PASS");
