@@ -101,7 +101,7 @@ them in `build/<variant>/figures.txt`.
 | read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.7 B/cycle, no late pass | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
 | slice area without macros | | under 60,000 cells | slc8 75,644 cells of logic (75,861 with 217 macros), slc2 70,412 (70,629), missed | `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
 | timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 -8 ps over 88 endpoints and slc2 -9 ps over 22, all on one unbuffered data array net, missed; slice alone +52 ps | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8` |
-| RTL line and branch coverage | | 90% of lines and of branches | 98.3% of lines and 99.1% of branches, over every slc8 test and the tag pipeline, port and register unit tests of slc2, on the RTL before the third area pass | `make coverage` |
+| RTL line and branch coverage | | 90% of lines and of branches | 98.3% of lines (3,102 of 3,155) and 99.6% of branches (958 of 962), over every test of both variants and three unit tests added after them, on commit 43e4e49, before the crossbar read queue and the loss count change; every line not hit is an exclusion with its reason in the test plan | `make coverage` |
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 
 The test figures come from one `make test` per variant with seed 11, and the
