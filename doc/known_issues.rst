@@ -67,7 +67,12 @@ Weaknesses found
   requests, for as long as the write-back entries stay busy. In
   ``top_flush_walker`` the longest read into the flushed slice waited 4,071
   cycles (45,640 before urgent walk steps went ahead of flush steps). A
-  revisit that waits for a write-back release would remove it.
+  revisit that waits for a write-back release was tried and not kept: it
+  cut that wait to 65 cycles, but misses reached T4 ahead of the waiting
+  revisit after each release, so a CLEAN_INV under misses in a quarter of
+  the cycles had not finished after 600,000 cycles in the maintenance unit
+  bench. The tag pipeline would have to keep a released entry for the
+  waiting revisit.
 - In a trial stimulus for ``top_epoch_hold`` (misses at memory latency 60 to
   80 cycles with a scrub on every walk step, not kept) the reference model
   reported a walker pass of slice 4 starting 3,978 cycles after the previous
