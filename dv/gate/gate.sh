@@ -15,13 +15,21 @@ fail() {
   exit 1
 }
 
+# Replace a generated file only when its text changed, so that Verilator
+# skips an unchanged bench on the next run.
+update() {
+  if cmp -s "$1.new" "$1"; then rm -f "$1.new"; else mv "$1.new" "$1"; fi
+}
+
 case $variant in
   slc2) params="2 1 0"; defines="+define+SLC_VARIANT_SLC2" ;;
   slc8) params="4 3 1"; defines="" ;;
   *) fail "unknown variant" ;;
 esac
 [ -n "${FLOW_HOME:-}" ] && [ -d "$cells" ] || fail "FLOW_HOME does not point to the flow"
-command -v verilator >/dev/null || fail "verilator not found"
+for tool in verilator iverilog vvp; do
+  command -v $tool >/dev/null || fail "$tool not found"
+done
 
 # NETLIST
 # The routed slice if there is one, else the slice layout's synthesis netlist.
@@ -35,20 +43,38 @@ if [ -z "$netlist" ]; then
   done
 fi
 [ -n "$netlist" ] && [ -f "$netlist" ] || fail "no slice netlist, run make pnr or name one"
-mkdir -p "$build"
-echo "gate $variant: slice netlist $netlist"
+mkdir -p "$build/include" "$build/icarus"
+echo "gate $variant: slice netlist $netlist ($(md5sum <"$netlist" | cut -c1-12))"
 
 # The netlist has no parameters, so the slice instance's overrides are given
 # somewhere to land and checked against the variant it was built for.
 read -r ports bits stamp <<<"$params"
 perl -0pe '
-  s/^module slc_slice\s*\(/module slc_slice #(parameter int unsigned NUM_PORTS = 0, parameter int unsigned SLICE_BITS = 0, parameter bit HAS_STAMP = 0) (/m or die "no module slc_slice\n";
+  s/^module slc_slice\s*\(/module slc_slice_netlist #(parameter int unsigned NUM_PORTS = 0, parameter int unsigned SLICE_BITS = 0, parameter bit HAS_STAMP = 0) (/m or die "no module slc_slice\n";
   s/endmodule\s*\z/  initial if (NUM_PORTS != '"$ports"' || SLICE_BITS != '"$bits"' || HAS_STAMP != '"$stamp"')\n    \$fatal(1, "slice netlist built for other parameters");\nendmodule\n/ or die "no endmodule\n";
-' "$netlist" >"$build/slc_slice_netlist.v" || fail "netlist $netlist is not a flat slc_slice"
+' "$netlist" >"$build/slc_slice_netlist.v.new" || fail "netlist $netlist is not a flat slc_slice"
+update "$build/slc_slice_netlist.v"
 
+# RTL SLICE
+# The RTL slice runs beside the netlist under another name. Its outputs are
+# compared with the netlist's, and its commit monitor feeds the bench's model.
+sed 's/^module slc_slice$/module slc_slice_rtl/' rtl/slice/slc_slice.sv >"$build/slc_slice_rtl.sv.new"
+grep -q '^module slc_slice_rtl$' "$build/slc_slice_rtl.sv.new" || fail "no module slc_slice in the slice RTL"
+update "$build/slc_slice_rtl.sv"
+awk -v build="$build" '
+  $0 == "-F rtl/slice/slice.f" {
+    while ((getline file <"rtl/slice/slice.f") > 0)
+      print (file == "slc_slice.sv" ? build "/slc_slice_rtl.sv" : "rtl/slice/" file)
+    found = 1
+    next }
+  { print }
+  END { exit !found }
+' dv/gate/gate_tb.f >"$build/gate_tb.f.new" || fail "no slice RTL in dv/gate/gate_tb.f"
+update "$build/gate_tb.f"
+
+# BENCH COPIES
 # The bench's back doors reach into the RTL slice's RAMs, which the netlist
 # does not have. The gate bench gets a copy without them that stops on use.
-mkdir -p "$build/include"
 awk '
   /begin : gen_backdoor/ { skip = 1; found = 1
     print "  always @(negedge clk) if (bd_request) $fatal(1, \"no back door into the slice netlist\");"
@@ -56,7 +82,44 @@ awk '
   skip && /^  end$/ { skip = 0; next }
   !skip { print }
   END { exit !found }
-' dv/top/tb_maint_tasks.svh >"$build/include/tb_maint_tasks.svh" || fail "back doors not found in the bench"
+' dv/top/tb_maint_tasks.svh >"$build/include/tb_maint_tasks.svh.new" || fail "back doors not found in the bench"
+update "$build/include/tb_maint_tasks.svh"
+sed 's/u_slice\.u_tagpipe\.u_commit_mon/u_slice.u_rtl.u_tagpipe.u_commit_mon/' dv/top/tb_top.sv >"$build/tb_top.sv.new"
+grep -q 'u_slice\.u_rtl\.u_tagpipe\.u_commit_mon' "$build/tb_top.sv.new" || fail "commit trace not found in the bench"
+update "$build/tb_top.sv"
+
+status=0
+
+# RESET FROM X
+# Icarus keeps X, and the PDK's flops are UDPs that start at X, so only the
+# reset brings them to a known value. The package copy drops
+# PART_ENTRY_RESET, whose named assignment pattern Icarus cannot read.
+icarus=$build/icarus
+sed '/PART_ENTRY_RESET/d' rtl/pkg/slc_pkg.sv >"$icarus/slc_pkg.sv"
+icarus_cells="$cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v
+  $cells/asap7sc7p5t_OA_RVT_TT_201020.v $cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
+  $cells/asap7sc7p5t_SEQ_RVT_TT_220101.v $cells/empty.v"
+log=$icarus/reset_x.log
+start=$SECONDS
+if ! iverilog -g2012 -o "$icarus/tb_gate_reset.vvp" -s tb_gate_reset -I"$root/rtl/include" \
+     -P tb_gate_reset.NUM_PORTS="$ports" -P tb_gate_reset.SLICE_BITS="$bits" -P tb_gate_reset.HAS_STAMP="$stamp" \
+     "$icarus/slc_pkg.sv" dv/gate/tb_gate_reset.sv $icarus_cells dv/gate/slc_gate_macros.sv \
+     "$build/slc_slice_netlist.v" >"$icarus/build.log" 2>&1; then
+  grep -v 'sorry: ifnone' "$icarus/build.log" | head -10 | sed 's/^/  /'
+  echo "FAIL gate $variant reset_x, Icarus build failed, see $icarus/build.log"
+  status=1
+else
+  timeout 3600 vvp -n "$icarus/tb_gate_reset.vvp" >"$log" 2>&1
+  rc=$?
+  sed -n "s/^\(PASS\|FAIL\) reset_x /\1 gate $variant reset_x /p" "$log"
+  if [ $rc -eq 0 ] && grep -q '^RESULT: PASS' "$log" && ! grep -q '^FAIL\|^ERROR\|RESULT: FAIL' "$log"; then
+    echo "PASS gate $variant reset_x ($(sed -n 's/^RESULT: PASS reset_x, //p' "$log"), $((SECONDS - start)) s)"
+  else
+    echo "FAIL gate $variant reset_x (exit $rc), see $log"
+    grep -m 3 '^ERROR\|RESULT: FAIL\|FATAL\|fatal' "$log" | sed 's/^/  /'
+    status=1
+  fi
+fi
 
 # CELL MODELS
 # The combinational files carry the sequential primitives that Verilator
@@ -77,26 +140,28 @@ echo "gate $variant: building the bench, log $obj.build.log"
 if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
      -Wno-fatal -Wno-lint -Wno-style -j "$jobs" --build-jobs "$jobs" \
      -CFLAGS -O1 $defines $udp_guards -I"$build/include" -I"$root/rtl/include" -I"$root/dv/top" \
-     -Mdir "$obj" -o sim rtl/lint/verilator.vlt -f dv/gate/gate_tb.f $cell_files "$build/slc_slice_netlist.v" \
+     -Mdir "$obj" -o sim rtl/lint/verilator.vlt -f "$build/gate_tb.f" \
+     $cell_files "$build/slc_slice_netlist.v" "$build/tb_top.sv" \
      --top-module tb_top >"$obj.build.log" 2>&1; then
   tail -20 "$obj.build.log"
-  fail "build failed, see $obj.build.log"
+  echo "FAIL gate $variant build, see $obj.build.log"
+  exit 1
 fi
 echo "gate $variant: built in $((SECONDS - start)) s"
 
 # RUNS
-status=0
 for test in smoke random_mix; do
   log=$build/$test.log
   start=$SECONDS
   timeout 3600 "$obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" +test="$test" >"$log" 2>&1
   rc=$?
   if [ $rc -eq 0 ] && grep -q '^RESULT: PASS' "$log" && ! grep -q '%Error\|RESULT: FAIL' "$log"; then
-    echo "PASS gate $variant $test seed $seed ($((SECONDS - start)) s)"
+    echo "PASS gate $variant $test seed $seed ($(sed -n 's/^RESULT: PASS [^,]*, //p' "$log"), $((SECONDS - start)) s)"
   else
     echo "FAIL gate $variant $test seed $seed, see $log"
     grep -m 3 '^ERROR\|%Error\|%Fatal\|RESULT: FAIL' "$log" | sed 's/^/  /'
     status=1
   fi
+  grep '^gate slice' "$log" | sed 's/^/  /'
 done
 exit $status
