@@ -99,12 +99,24 @@ sed '/PART_ENTRY_RESET/d' rtl/pkg/slc_pkg.sv >"$icarus/slc_pkg.sv"
 icarus_cells="$cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v
   $cells/asap7sc7p5t_OA_RVT_TT_201020.v $cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
   $cells/asap7sc7p5t_SEQ_RVT_TT_220101.v $cells/empty.v"
+
+# The cell models have no delay. Every flop output gets 10 ps in the Icarus
+# copy, because a flop on a later branch of a clock tree would otherwise take
+# the new value of a flop that its zero-delay buffers clocked first.
+perl -0pe '
+  my @outputs;
+  s{\.(QN?)\(((?:\\\S+\s+|[\w\[\]:]+)(?:\s*\[\d+\])?\s*)\)}{push @outputs, $2; ".$1(gate_flop_q$#outputs)"}ge;
+  my $assigns = join "", map { "  assign #0.01 $outputs[$_] = gate_flop_q$_;\n" } 0 .. $#outputs;
+  s/endmodule\s*\z/${assigns}endmodule\n/ or die "no endmodule\n";
+' "$build/slc_slice_netlist.v" >"$icarus/slc_slice_netlist.v" || fail "flop outputs not found in the netlist"
+echo "gate $variant: $(grep -c '^  assign #0.01 ' "$icarus/slc_slice_netlist.v") flop outputs delayed for Icarus"
+
 log=$icarus/reset_x.log
 start=$SECONDS
 if ! iverilog -g2012 -o "$icarus/tb_gate_reset.vvp" -s tb_gate_reset -I"$root/rtl/include" \
      -P tb_gate_reset.NUM_PORTS="$ports" -P tb_gate_reset.SLICE_BITS="$bits" -P tb_gate_reset.HAS_STAMP="$stamp" \
      "$icarus/slc_pkg.sv" dv/gate/tb_gate_reset.sv $icarus_cells dv/gate/slc_gate_macros.sv \
-     "$build/slc_slice_netlist.v" >"$icarus/build.log" 2>&1; then
+     "$icarus/slc_slice_netlist.v" >"$icarus/build.log" 2>&1; then
   grep -v 'sorry: ifnone' "$icarus/build.log" | head -10 | sed 's/^/  /'
   echo "FAIL gate $variant reset_x, Icarus build failed, see $icarus/build.log"
   status=1
