@@ -123,9 +123,11 @@ module slc_slice
   // COMPARE
   // Control outputs are compared in every cycle out of reset, and a payload
   // only beside its valid or event bit.
+  int unsigned compared;
   int unsigned mismatches;
 
   function automatic void compare(string name, logic [511:0] gate, logic [511:0] rtl);
+    compared++;
     if (gate === rtl) return;
     mismatches++;
     tb_error($sformatf("slice %0d %s: netlist %0h, RTL %0h", slice_index_i, name, gate, rtl));
@@ -177,6 +179,9 @@ module slc_slice
     end
   end
 
-  final $display("gate slice %0d: %0d output mismatches against the RTL slice", slice_index_i, mismatches);
+  final begin
+    $display("gate slice %0d: %0d of %0d output compares with the RTL slice differ", slice_index_i, mismatches,
+             compared);
+  end
 
 endmodule
