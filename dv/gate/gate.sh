@@ -1,12 +1,12 @@
 #!/usr/bin/env bash
-# Usage: dv/gate/gate.sh VARIANT [NETLIST]
+# Usage: dv/gate/gate.sh VARIANT [NETLIST], GATE_TESTS selects from reset_x smoke random_mix
 set -u
 variant=${1:?variant}
 netlist=${2:-}
 seed=${SEED:-11}
 jobs=${TEST_JOBS:-2}
+tests=${GATE_TESTS:-reset_x smoke random_mix}
 root=$(cd "$(dirname "$0")/../.." && pwd)
-build=$root/build/gate/$variant
 cells=$FLOW_HOME/platforms/asap7/verilog/stdcell
 cd "$root"
 
@@ -43,6 +43,11 @@ if [ -z "$netlist" ]; then
   done
 fi
 [ -n "$netlist" ] && [ -f "$netlist" ] || fail "no slice netlist, run make pnr or name one"
+for test in $tests; do
+  case $test in reset_x | smoke | random_mix) ;; *) fail "unknown test $test" ;; esac
+done
+selected() { [[ " $tests " == *" $1 "* ]]; }
+build=$root/build/gate/$variant/$(basename "$netlist" .v)
 mkdir -p "$build/include" "$build/icarus"
 echo "gate $variant: slice netlist $netlist ($(md5sum <"$netlist" | cut -c1-12))"
 
@@ -95,42 +100,46 @@ status=0
 # reset brings them to a known value. The package copy drops
 # PART_ENTRY_RESET, whose named assignment pattern Icarus cannot read.
 icarus=$build/icarus
-sed '/PART_ENTRY_RESET/d' rtl/pkg/slc_pkg.sv >"$icarus/slc_pkg.sv"
-icarus_cells="$cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v
-  $cells/asap7sc7p5t_OA_RVT_TT_201020.v $cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
-  $cells/asap7sc7p5t_SEQ_RVT_TT_220101.v $cells/empty.v"
+if selected reset_x; then
+  sed '/PART_ENTRY_RESET/d' rtl/pkg/slc_pkg.sv >"$icarus/slc_pkg.sv"
+  icarus_cells="$cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v
+    $cells/asap7sc7p5t_OA_RVT_TT_201020.v $cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
+    $cells/asap7sc7p5t_SEQ_RVT_TT_220101.v $cells/empty.v"
 
-# The cell models have no delay. Every flop output gets 10 ps in the Icarus
-# copy, because a flop on a later branch of a clock tree would otherwise take
-# the new value of a flop that its zero-delay buffers clocked first.
-perl -0pe '
-  my @outputs;
-  s{\.(QN?)\(((?:\\\S+\s+|[\w\[\]:]+)(?:\s*\[\d+\])?\s*)\)}{push @outputs, $2; ".$1(gate_flop_q$#outputs)"}ge;
-  my $assigns = join "", map { "  assign #0.01 $outputs[$_] = gate_flop_q$_;\n" } 0 .. $#outputs;
-  s/endmodule\s*\z/${assigns}endmodule\n/ or die "no endmodule\n";
-' "$build/slc_slice_netlist.v" >"$icarus/slc_slice_netlist.v" || fail "flop outputs not found in the netlist"
-echo "gate $variant: $(grep -c '^  assign #0.01 ' "$icarus/slc_slice_netlist.v") flop outputs delayed for Icarus"
+  # The cell models have no delay. Every flop output gets 10 ps in the Icarus
+  # copy, because a flop on a later branch of a clock tree would otherwise take
+  # the new value of a flop that its zero-delay buffers clocked first.
+  perl -0pe '
+    my @outputs;
+    s{\.(QN?)\(((?:\\\S+\s+|[\w\[\]:]+)(?:\s*\[\d+\])?\s*)\)}{push @outputs, $2; ".$1(gate_flop_q$#outputs)"}ge;
+    my $assigns = join "", map { "  assign #0.01 $outputs[$_] = gate_flop_q$_;\n" } 0 .. $#outputs;
+    s/endmodule\s*\z/${assigns}endmodule\n/ or die "no endmodule\n";
+  ' "$build/slc_slice_netlist.v" >"$icarus/slc_slice_netlist.v" || fail "flop outputs not found in the netlist"
+  echo "gate $variant: $(grep -c '^  assign #0.01 ' "$icarus/slc_slice_netlist.v") flop outputs delayed for Icarus"
 
-log=$icarus/reset_x.log
-start=$SECONDS
-if ! iverilog -g2012 -o "$icarus/tb_gate_reset.vvp" -s tb_gate_reset -I"$root/rtl/include" \
-     -P tb_gate_reset.NUM_PORTS="$ports" -P tb_gate_reset.SLICE_BITS="$bits" -P tb_gate_reset.HAS_STAMP="$stamp" \
-     "$icarus/slc_pkg.sv" dv/gate/tb_gate_reset.sv $icarus_cells dv/gate/slc_gate_macros.sv \
-     "$icarus/slc_slice_netlist.v" >"$icarus/build.log" 2>&1; then
-  grep -v 'sorry: ifnone' "$icarus/build.log" | head -10 | sed 's/^/  /'
-  echo "FAIL gate $variant reset_x, Icarus build failed, see $icarus/build.log"
-  status=1
-else
-  timeout 3600 vvp -n "$icarus/tb_gate_reset.vvp" >"$log" 2>&1
-  rc=$?
-  sed -n "s/^\(PASS\|FAIL\) reset_x /\1 gate $variant reset_x /p" "$log"
-  if [ $rc -eq 0 ] && grep -q '^RESULT: PASS' "$log" && ! grep -q '^FAIL\|^ERROR\|RESULT: FAIL' "$log"; then
-    echo "PASS gate $variant reset_x ($(sed -n 's/^RESULT: PASS reset_x, //p' "$log"), $((SECONDS - start)) s)"
-  else
-    echo "FAIL gate $variant reset_x (exit $rc), see $log"
-    grep -m 3 '^ERROR\|RESULT: FAIL\|FATAL\|fatal' "$log" | sed 's/^/  /'
+  log=$icarus/reset_x.log
+  start=$SECONDS
+  if ! iverilog -g2012 -o "$icarus/tb_gate_reset.vvp" -s tb_gate_reset -I"$root/rtl/include" \
+       -P tb_gate_reset.NUM_PORTS="$ports" -P tb_gate_reset.SLICE_BITS="$bits" -P tb_gate_reset.HAS_STAMP="$stamp" \
+       "$icarus/slc_pkg.sv" dv/gate/tb_gate_reset.sv $icarus_cells dv/gate/slc_gate_macros.sv \
+       "$icarus/slc_slice_netlist.v" >"$icarus/build.log" 2>&1; then
+    grep -v 'sorry: ifnone' "$icarus/build.log" | head -10 | sed 's/^/  /'
+    echo "FAIL gate $variant reset_x, Icarus build failed, see $icarus/build.log"
     status=1
+  else
+    timeout 3600 vvp -n "$icarus/tb_gate_reset.vvp" >"$log" 2>&1
+    rc=$?
+    sed -n "s/^\(PASS\|FAIL\) reset_x /\1 gate $variant reset_x /p" "$log"
+    if [ $rc -eq 0 ] && grep -q '^RESULT: PASS' "$log" && ! grep -q '^FAIL\|^ERROR\|RESULT: FAIL' "$log"; then
+      echo "PASS gate $variant reset_x ($(sed -n 's/^RESULT: PASS reset_x, //p' "$log"), $((SECONDS - start)) s)"
+    else
+      echo "FAIL gate $variant reset_x (exit $rc), see $log"
+      grep -m 3 '^ERROR\|RESULT: FAIL\|FATAL\|fatal' "$log" | sed 's/^/  /'
+      status=1
+    fi
   fi
+else
+  echo "gate $variant: reset_x not selected, not run"
 fi
 
 # CELL MODELS
@@ -146,6 +155,10 @@ cell_files="$cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_
   $cells/dff.v $cells/empty.v dv/gate/slc_gate_flops.v"
 
 # BUILD
+if ! selected smoke && ! selected random_mix; then
+  echo "gate $variant: smoke and random_mix not selected, not run"
+  exit $status
+fi
 obj=$build/tb_top
 start=$SECONDS
 echo "gate $variant: building the bench, log $obj.build.log"
@@ -163,6 +176,10 @@ echo "gate $variant: built in $((SECONDS - start)) s"
 
 # RUNS
 for test in smoke random_mix; do
+  if ! selected $test; then
+    echo "gate $variant: $test not selected, not run"
+    continue
+  fi
   log=$build/$test.log
   start=$SECONDS
   timeout 3600 "$obj/sim" +verilator+seed+"$seed" +verilator+rand+reset+2 +seed="$seed" +test="$test" >"$log" 2>&1
