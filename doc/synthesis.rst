@@ -566,35 +566,136 @@ when routing did not finish.
 Gate-level run
 ~~~~~~~~~~~~~~
 
-``make gate VARIANT=slc2`` runs ``dv/gate/gate.sh``, which builds the
-top-level testbench (``tb_top``) with the slice netlist in place of the RTL
-slices and runs the smoke test (``+test=smoke``) and one random test
-(``+test=random_mix``) with seed 11, or ``SEED``. The netlist is the routed
-slice (``6_final.v``) when the slice has been laid out, and otherwise the
-netlist that the layout flow synthesized (``1_2_yosys.v``). Another netlist
-can be named as the second argument of the script.
+``make gate VARIANT=slc2`` runs ``dv/gate/gate.sh`` on the slice netlist in
+three steps. Icarus first takes the netlist alone from X through reset, and
+then Verilator runs the smoke test (``+test=smoke``) and one random test
+(``+test=random_mix``) in the top-level testbench with seed 11, or ``SEED``.
+The netlist is the routed slice (``6_final.v``) when the slice has been laid
+out, and otherwise the netlist that the layout flow synthesized
+(``1_2_yosys.v``). Another netlist can be named with ``GATE_NETLIST`` or as
+the second argument of the script, and ``dv/gate/write_netlist.tcl`` writes
+one from a layout database (``3_place.odb``, ``4_cts.odb``) with OpenROAD.
+The script prints the path of the netlist and the first 12 digits of its MD5
+sum, and one ``PASS`` or ``FAIL`` line per check and test.
+
+The netlist has no parameters, so the script adds the slice's three
+parameters to it, with a check that stops the run when the instance asks for
+another variant than the netlist was built for. Builds and logs go to
+``build/gate/<variant>/``.
+
+Reset from X
+^^^^^^^^^^^^
+
+``dv/gate/tb_gate_reset.sv`` holds the slice netlist alone. Icarus
+(``iverilog -g2012``) reads it with the PDK's own cell models, RVT at the
+typical corner (the AO, OA, INVBUF and SIMPLE files and
+``asap7sc7p5t_SEQ_RVT_TT_220101.v``), whose flops are UDPs, and with the RAM
+macro models of ``dv/gate/slc_gate_macros.sv``. Every flop and every macro
+word starts at X, and only the reset can make a flop known.
+
+- The clock runs from the start and ``rst_ni`` is low for 5 cycles. Every
+  other input stays idle for the whole run: no read request, write beat,
+  fill beat or write-back acknowledge, no flush start, every ready high,
+  slice index 0, WALK_CFG at its reset value of 0, and the partition tables
+  as ``slc_part`` leaves them after reset (every way, no decay, EPOCH_LOG2 12,
+  epochs, armed flags and version 0).
+- The control outputs below are sampled at the falling clock edge. None may
+  be X or Z at 4, 16, 64, 256 and 512 cycles after the release of reset, in
+  the cycle in which ``init_done_o`` rises, and 4, 64, 1,024 and 4,200 cycles
+  after it, nor in any cycle from the fourth after the release to the end.
+  The tag array initialization (Maintenance) runs in between, and the last
+  check falls in the walker's second pass.
+- ``init_done_o`` must rise within 3,000 cycles of the release.
+- While nothing is asked of the slice, no credit, valid, error event, loss
+  pulse or ``flush_busy_o`` may be high.
+
+A payload output may be X beside a low valid and is not checked. The slice
+has no interrupt output, because the interrupts are raised in ``slc_csr``.
+
+=====================================================  ==========================================
+Output                                                 Checked as
+=====================================================  ==========================================
+``rd_credit_o``, ``wr_credit_o``                       control, credit pulses
+``rd_rsp_valid_o``, ``wr_ack_valid_o``                 control, valids
+``fill_req_valid_o``, ``wb_valid_o``                   control, valids
+``occ_evt_o``: ``install``, ``remove``, ``rd_hit``,    control, event pulses
+``rd_miss``, ``inexact``
+``err_evt_o.valid``                                    control, error event valid
+``flush_busy_o``, ``init_done_o``                      control, flags
+``walk_late_o``, ``pass_start_o``, ``err_lost_o``      control, pulses
+``rd_rsp_o``, ``wr_ack_o``, ``fill_req_o``, ``wb_o``   payload
+``occ_evt_o``: the four partition fields               payload
+``err_evt_o``: kind, set, way, line, syndrome          payload
+=====================================================  ==========================================
+
+The set-up has three workarounds:
+
+- The cell models have no delay. The script gives every flop output 10 ps in
+  its Icarus copy of the netlist, because behind a clock tree of zero-delay
+  buffers a flop on a longer branch would otherwise take the new value of a
+  flop clocked before it.
+- Icarus cannot read the named assignment pattern of ``PART_ENTRY_RESET``,
+  so the bench is compiled with a copy of ``slc_pkg`` without that line and
+  builds the reset table entry itself.
+- Icarus reports ``sorry: ifnone with an edge-sensitive path is not
+  supported`` for ``DFFASRHQNx1`` and ignores the timing checks of every
+  cell, so the run checks logic values only.
+
+To see that the check finds X, we ran a copy of the bench once with
+``rst_ni`` held high from the start on the synthesized netlist. Every
+control output except ``pass_start_o``, which is tied low in slc2, was X at
+every check point, and ``init_done_o`` never rose.
+
+Top-level tests
+^^^^^^^^^^^^^^^
 
 - Verilator builds the bench as ``make test`` does, with
   ``--x-initial unique`` and ``--x-assign unique``, and every run starts with
   ``+verilator+rand+reset+2``, so every flop of the netlist starts from a
   random value and only reset brings it to a known one.
-- The combinational cells are the ASAP7 models in the flow's
-  ``platforms/asap7/verilog/stdcell``. Their files also hold the sequential
-  primitives, which Verilator cannot read, so the script defines their
-  include guards. The flops come from the flow's ``dff.v`` and from
-  ``dv/gate/slc_gate_flops.v`` for ``DFFHQx4`` and ``DFFASRHQNx1``.
+- The combinational cells are the same ASAP7 models. Their files also hold
+  the sequential primitives, which Verilator cannot read, so the script
+  defines their include guards. The flops come from the flow's ``dff.v`` and
+  from ``dv/gate/slc_gate_flops.v`` for ``DFFHQx4`` and ``DFFASRHQNx1``.
 - ``dv/gate/slc_gate_macros.sv`` models the nine RAM macros with the pins of
   their Liberty views. A fakeram macro gives the word only in the cycle
   after a read and X in every other cycle, and a fakeregfile macro writes
   under its mask and gives the old word when a read meets a write to the
   same address.
-- The netlist has no parameters, so the script adds the slice's three
-  parameters to it, with a check that stops the run when the instance asks
-  for another variant than the netlist was built for.
+- The bench's model learns every commit from a monitor bound into the RTL tag
+  pipeline, which the netlist does not have. ``dv/gate/slc_gate_slice.sv``
+  therefore runs the RTL slice (renamed ``slc_slice_rtl`` in a copy) beside
+  the netlist on the same inputs. The netlist's outputs drive the design and
+  the RTL slice's outputs are compared with them at every rising edge out of
+  reset, the control outputs always and a payload when both valids are high.
+  A difference is a test error that names the slice, the output and both
+  values, and the model checks the RTL slice's commits.
 - The bench's back doors into the slice RAMs (``tb_maint_tasks.svh``) name
   RTL instances that the netlist does not have. The script builds from a
   copy of that file without them, in which a back-door access stops the run.
   The smoke and random tests do not use them.
+
+Results
+^^^^^^^
+
+The runs below are on the slc2 slice netlist that the layout flow
+synthesized from the current slice RTL (65,903 cells with the 217 macros),
+with seed 11 and ``TEST_JOBS=2``. The MD5 sum identifies the netlist file.
+
+==========================  ============  ===================================================
+Netlist                     Test          Result
+==========================  ============  ===================================================
+``1_2_yosys.v``             ``reset_x``   passed, 13 of 13 checks in 5,232 cycles,
+(``6fe750f4434b``)                        ``init_done_o`` 1,032 cycles after the release,
+                                          186 s
+\                           ``smoke``     passed, 1,611 cycles, 3,152 commit records, 1 s
+\                           ``random_mix``  passed, 6,735 cycles, 8,474 commit records, 2 s
+==========================  ============  ===================================================
+
+The Verilator bench took 1,352 s to build, and the whole ``make gate`` run
+took 26 minutes with a peak of 4.0 GB. The netlists of both slices matched
+the RTL slice in every compare of both tests (27,117 and 27,107 compares in
+``smoke``, 116,915 and 116,761 in ``random_mix``).
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -652,10 +753,12 @@ These have not been run:
   routing, which take the most memory, so how much the top levels need was
   not measured.
 - The 200 ps port latency against a routed slice.
-- The gate-level run on a routed netlist, and on the slc8 slice. The run on
-  the slc2 slice netlist from the layout flow's synthesis passed before the
-  third area pass (``make gate VARIANT=slc2``: ``smoke`` in 1,618 cycles and
-  ``random_mix`` in 6,558 cycles, seed 11).
+- The gate-level run on a clock tree or routed netlist, and on the slc8
+  slice. On the slc2 slice netlist from the layout flow's synthesis,
+  ``make gate VARIANT=slc2`` passed the reset check from X in Icarus (13 of
+  13 checks, ``init_done_o`` 1,032 cycles after the release) and ``smoke``
+  (1,611 cycles) and ``random_mix`` (6,735 cycles) with seed 11, with no
+  difference from the RTL slice (Gate-level run).
 - A finished run of any block, so ``syn/pnr_report.py`` and
   ``syn/pnr/corners.tcl`` have only been tried on reports written by hand
   and on the memory port after clock tree synthesis. The memory port run
