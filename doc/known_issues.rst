@@ -29,9 +29,10 @@ Features not yet built
 - ``make pnr`` has not laid out any block to the end. The slc2 slice run
   stops in detailed placement, where two repeaters land in a 4 um channel
   between two data bank macros that has no rows (``DPL-0036``). The slc8
-  slice and both top levels have not been run, and the gate-level run has
-  been made on the synthesized slc2 slice netlist only, not on a clock tree
-  or routed netlist (Synthesis, Gate-level run).
+  slice and both top levels have not been run. The gate-level run has been
+  made on the synthesized slc2 slice netlist and, with the reset check from
+  X only, on two placed ones, but not on a clock tree or routed netlist
+  (Synthesis, Gate-level run).
 - Coverage (``make coverage``) runs outside CI, because one run of both
   variants takes about an hour. Its last run covered every test of both
   variants, and the gap tests ``slice_err_bursts``, ``tagpipe_rcw`` and

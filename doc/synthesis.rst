@@ -678,19 +678,37 @@ Top-level tests
 Results
 ^^^^^^^
 
-The runs below are on the slc2 slice netlist that the layout flow
-synthesized from the current slice RTL (65,903 cells with the 217 macros),
-with seed 11 and ``TEST_JOBS=2``. The MD5 sum identifies the netlist file.
+The runs below are on slc2 slice netlists of one layout run of the current
+slice RTL, with seed 11 and ``TEST_JOBS=2``. The MD5 sum identifies the
+netlist file. ``1_2_yosys.v`` is the flow's synthesis netlist (65,903 cells
+with the 217 macros and 6,352 buffers). The two placed netlists were written
+from ``3_3_place_gp.odb`` (after global placement, 97,045 cells besides
+56,621 tap cells, 31,372 of them buffers, and the ties split per pin) and
+``3_4_place_resized.odb`` (after the repair that follows placement, 103,167
+cells besides the tap cells, 37,494 of them buffers) with
+``dv/gate/write_netlist.tcl``. In both the clock net is still ideal and the
+reset net is buffered. Detailed placement of that run had not finished, so
+there was no ``3_place.odb`` and no clock tree netlist.
 
-==========================  ============  ===================================================
-Netlist                     Test          Result
-==========================  ============  ===================================================
-``1_2_yosys.v``             ``reset_x``   passed, 13 of 13 checks in 5,232 cycles,
-(``6fe750f4434b``)                        ``init_done_o`` 1,032 cycles after the release,
-                                          186 s
-\                           ``smoke``     passed, 1,611 cycles, 3,152 commit records, 1 s
+==========================  ==============  ===================================================
+Netlist                     Test            Result
+==========================  ==============  ===================================================
+``1_2_yosys.v``             ``reset_x``     passed, 13 of 13 checks in 5,232 cycles,
+(``6fe750f4434b``)                          ``init_done_o`` 1,032 cycles after the release,
+                                            186 s
+\                           ``smoke``       passed, 1,611 cycles, 3,152 commit records, 1 s
 \                           ``random_mix``  passed, 6,735 cycles, 8,474 commit records, 2 s
-==========================  ============  ===================================================
+``3_3_place_gp.v``          ``reset_x``     passed, 13 of 13 checks in 5,232 cycles,
+(``3d1a462638a7``)                          ``init_done_o`` 1,032 cycles after the release,
+                                            235 s
+``3_4_place_resized.v``     ``reset_x``     passed, 13 of 13 checks in 5,232 cycles,
+(``c926ed0bb1e7``)                          ``init_done_o`` 1,032 cycles after the release,
+                                            249 s
+==========================  ==============  ===================================================
+
+The placed netlists ran with ``GATE_TESTS=reset_x``. ``smoke`` and
+``random_mix`` were not run on them, because a Verilator build of the bench
+takes about 23 minutes and the placed netlists came too late for it.
 
 The Verilator bench took 1,352 s to build, and the whole ``make gate`` run
 took 26 minutes with a peak of 4.0 GB. The netlists of both slices matched
@@ -758,7 +776,9 @@ These have not been run:
   ``make gate VARIANT=slc2`` passed the reset check from X in Icarus (13 of
   13 checks, ``init_done_o`` 1,032 cycles after the release) and ``smoke``
   (1,611 cycles) and ``random_mix`` (6,735 cycles) with seed 11, with no
-  difference from the RTL slice (Gate-level run).
+  difference from the RTL slice. The netlists after global placement and
+  after the repair that follows it were given the reset check only
+  (Gate-level run).
 - A finished run of any block, so ``syn/pnr_report.py`` and
   ``syn/pnr/corners.tcl`` have only been tried on reports written by hand
   and on the memory port after clock tree synthesis. The memory port run
