@@ -581,7 +581,9 @@ sum, and one ``PASS`` or ``FAIL`` line per check and test.
 The netlist has no parameters, so the script adds the slice's three
 parameters to it, with a check that stops the run when the instance asks for
 another variant than the netlist was built for. Builds and logs go to
-``build/gate/<variant>/``.
+``build/gate/<variant>/<netlist>/``, named after the netlist file.
+``GATE_TESTS`` selects among ``reset_x``, ``smoke`` and ``random_mix``, and
+the script prints a line for each one it does not run.
 
 Reset from X
 ^^^^^^^^^^^^
