@@ -46,7 +46,7 @@ module slc_slice
   input  walk_cfg_t                     walk_cfg_i,
   output logic                          walk_late_o,
   output logic                          pass_start_o,
-  output logic                          err_lost_o,
+  output logic    [ERR_LOST_W-1:0]      err_lost_o,
   output logic                          init_done_o
 );
 
@@ -75,7 +75,7 @@ module slc_slice
   logic                    rtl_flush_busy;
   logic                    rtl_walk_late;
   logic                    rtl_pass_start;
-  logic                    rtl_err_lost;
+  logic    [ERR_LOST_W-1:0] rtl_err_lost;
   logic                    rtl_init_done;
 
   slc_slice_rtl #(
@@ -161,27 +161,33 @@ module slc_slice
           compare($sformatf("wr_ack_o[%0d]", port), 512'(wr_ack_o[port]), 512'(rtl_wr_ack[port]));
         end
       end
-      if (fill_req_valid_o && rtl_fill_req_valid) compare("fill_req_o", 512'(fill_req_o), 512'(rtl_fill_req));
+      if (fill_req_valid_o && rtl_fill_req_valid)
+        compare("fill_req_o", 512'(fill_req_o), 512'(rtl_fill_req));
       if (wb_valid_o && rtl_wb_valid) compare("wb_o", 512'(wb_o), 512'(rtl_wb));
       if (occ_evt_o.install && rtl_occ_evt.install) begin
-        compare("occ_evt_o.install_part", 512'(occ_evt_o.install_part), 512'(rtl_occ_evt.install_part));
+        compare("occ_evt_o.install_part", 512'(occ_evt_o.install_part),
+                512'(rtl_occ_evt.install_part));
       end
       if (occ_evt_o.remove && rtl_occ_evt.remove) begin
-        compare("occ_evt_o.remove_part", 512'(occ_evt_o.remove_part), 512'(rtl_occ_evt.remove_part));
+        compare("occ_evt_o.remove_part", 512'(occ_evt_o.remove_part),
+                512'(rtl_occ_evt.remove_part));
       end
       if (occ_evt_o.rd_hit && rtl_occ_evt.rd_hit) begin
-        compare("occ_evt_o.rd_hit_part", 512'(occ_evt_o.rd_hit_part), 512'(rtl_occ_evt.rd_hit_part));
+        compare("occ_evt_o.rd_hit_part", 512'(occ_evt_o.rd_hit_part),
+                512'(rtl_occ_evt.rd_hit_part));
       end
       if (occ_evt_o.rd_miss && rtl_occ_evt.rd_miss) begin
-        compare("occ_evt_o.rd_miss_part", 512'(occ_evt_o.rd_miss_part), 512'(rtl_occ_evt.rd_miss_part));
+        compare("occ_evt_o.rd_miss_part", 512'(occ_evt_o.rd_miss_part),
+                512'(rtl_occ_evt.rd_miss_part));
       end
-      if (err_evt_o.valid && rtl_err_evt.valid) compare("err_evt_o", 512'(err_evt_o), 512'(rtl_err_evt));
+      if (err_evt_o.valid && rtl_err_evt.valid)
+        compare("err_evt_o", 512'(err_evt_o), 512'(rtl_err_evt));
     end
   end
 
   final begin
-    $display("gate slice %0d: %0d of %0d output compares with the RTL slice differ", slice_index_i, mismatches,
-             compared);
+    $display("gate slice %0d: %0d of %0d output compares with the RTL slice differ", slice_index_i,
+             mismatches, compared);
   end
 
 endmodule

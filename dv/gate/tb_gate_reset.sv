@@ -37,7 +37,9 @@ module tb_gate_reset;
   flush_cmd_t                     flush = '0;
   walk_cfg_t                      walk_cfg = '0;
 
-  assign tables = {{PARTS{EntryReset}}, {(PARTS * EPOCH_W) {1'b0}}, {PARTS{1'b0}}, {TBL_VER_W{1'b0}}};
+  assign tables = {
+    {PARTS{EntryReset}}, {(PARTS * EPOCH_W) {1'b0}}, {PARTS{1'b0}}, {TBL_VER_W{1'b0}}
+  };
 
   // OUTPUTS
   logic         [NUM_PORTS-1:0]   rd_credit;
@@ -55,7 +57,7 @@ module tb_gate_reset;
   logic                           flush_busy;
   logic                           walk_late;
   logic                           pass_start;
-  logic                           err_lost;
+  logic [ERR_LOST_W-1:0]          err_lost;
   logic                           init_done;
 
   slc_slice_netlist #(
@@ -132,7 +134,7 @@ module tb_gate_reset;
     if (fill_req_valid !== 1'b0) list = {list, $sformatf(" fill_req_valid_o=%b", fill_req_valid)};
     if (wb_valid !== 1'b0) list = {list, $sformatf(" wb_valid_o=%b", wb_valid)};
     if (err_evt.valid !== 1'b0) list = {list, $sformatf(" err_evt_o.valid=%b", err_evt.valid)};
-    if (err_lost !== 1'b0) list = {list, $sformatf(" err_lost_o=%b", err_lost)};
+    if (err_lost !== '0) list = {list, $sformatf(" err_lost_o=%b", err_lost)};
     if (flush_busy !== 1'b0) list = {list, $sformatf(" flush_busy_o=%b", flush_busy)};
     return list;
   endfunction
@@ -204,8 +206,8 @@ module tb_gate_reset;
   // SEQUENCE
   initial begin
     string problem;
-    $display("reset_x: slice with NUM_PORTS %0d, SLICE_BITS %0d, HAS_STAMP %0d", NUM_PORTS, SLICE_BITS,
-             HAS_STAMP);
+    $display("reset_x: slice with NUM_PORTS %0d, SLICE_BITS %0d, HAS_STAMP %0d", NUM_PORTS,
+             SLICE_BITS, HAS_STAMP);
     repeat (RESET_CYCLES) @(negedge clk);
     rst_n = 1'b1;
 
@@ -223,7 +225,8 @@ module tb_gate_reset;
 
     while (init_done !== 1'b1 && cycle < INIT_LIMIT) @(negedge clk);
     problem = "";
-    if (init_done !== 1'b1) problem = $sformatf("init_done_o=%b after %0d cycles", init_done, INIT_LIMIT);
+    if (init_done !== 1'b1)
+      problem = $sformatf("init_done_o=%b after %0d cycles", init_done, INIT_LIMIT);
     report("init_done", problem);
     if (init_done === 1'b1) begin
       check_point("init_done+0");
@@ -240,18 +243,26 @@ module tb_gate_reset;
 
     problem = "";
     if (first_unknown_cycle >= 0) begin
-      problem = $sformatf("unknown in %0d cycles, first at cycle %0d:%s", unknown_cycles, first_unknown_cycle,
-                          first_unknown);
+      problem = $sformatf(
+        "unknown in %0d cycles, first at cycle %0d:%s",
+        unknown_cycles,
+        first_unknown_cycle,
+        first_unknown
+      );
     end
     report("every_cycle", problem);
     problem = "";
     if (first_busy_cycle >= 0) begin
-      problem = $sformatf("not idle in %0d cycles, first at cycle %0d:%s", busy_cycles, first_busy_cycle, first_busy);
+      problem = $sformatf("not idle in %0d cycles, first at cycle %0d:%s", busy_cycles,
+                          first_busy_cycle, first_busy);
     end
     report("idle_outputs", problem);
     $display("reset_x: init_done_o at cycle %0d, %0d pass_start_o pulses", init_cycle, passes);
     if (failures == 0) $display("RESULT: PASS reset_x, %0d checks, %0d cycles", checks, cycle);
-    else $display("RESULT: FAIL reset_x, %0d of %0d checks failed, %0d cycles", failures, checks, cycle);
+    else
+      $display(
+        "RESULT: FAIL reset_x, %0d of %0d checks failed, %0d cycles", failures, checks, cycle
+      );
     $finish;
   end
 
