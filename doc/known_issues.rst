@@ -20,13 +20,6 @@ Failing tests
 Features not yet built
 ----------------------
 
-- ``make pnr`` has not laid out any block to the end. The slc2 slice run
-  stops in detailed placement, where two repeaters land in a 4 um channel
-  between two data bank macros that has no rows (``DPL-0036``). The slc8
-  slice and both top levels have not been run. The gate-level run has been
-  made on the synthesized slc2 slice netlist and, with the reset check from
-  X only, on two placed ones, but not on a clock tree or routed netlist
-  (Synthesis, Gate-level run).
 - Coverage (``make coverage``) runs outside CI, because one run of both
   variants takes about an hour. Its last run covered every test of both
   variants, and the gap tests ``slice_err_bursts``, ``tagpipe_rcw`` and
@@ -53,6 +46,15 @@ Missed targets
   Worst paths). ``make synth-slice VARIANT=slc8`` meets 1667 ps with +52 ps.
   This is the best figure after three passes (-753 ps before them, -43 ps
   after the first, -29 ps after the second, all in slc8).
+- Layout: ``make pnr VARIANT=slc2 PNR_BLOCKS=slice`` has not laid the
+  slice out to the end. Both runs stop in detailed placement
+  (``DPL-0036``), the better one with two repeaters left in a rowless
+  channel between data bank macros, so there is no clock tree, routed slice,
+  DRC count or abstract. The slc8 slice and both top levels have not been
+  run. The gate-level run has been made on the synthesized slc2 slice
+  netlist and, with the reset check from X only, on two placed ones, but
+  not on a clock tree or routed netlist (Synthesis, Layout results and
+  Gate-level run).
 - Timing in layout: after placement the slc2 slice misses 1667 ps by
   2,467 ps at the slow corner (total -7,727,563 ps). The worst path is the
   data array's read word mux and decoder over the 128 bank macros, spread

@@ -720,9 +720,10 @@ the RTL slice in every compare of both tests (27,117 and 27,107 compares in
 Layout results
 ~~~~~~~~~~~~~~
 
-No block has been laid out to the end. The slc2 slice was run once through
-``make pnr VARIANT=slc2 PNR_BLOCKS=slice`` on the current slice RTL and
-stopped in detailed placement. Cell counts include the macros.
+No block has been laid out to the end. The slc2 slice was run twice through
+``make pnr VARIANT=slc2 PNR_BLOCKS=slice`` on the slice RTL of commit
+b175b41, and both runs stopped in detailed placement. The table gives the
+first run. Cell counts include the macros.
 
 ==========================================  ============================================================
 Step                                        Result
@@ -762,6 +763,18 @@ meet 600 MHz in layout:
 A second try of detailed placement with a reach of 100 um across and 60 um
 up or down (``DETAIL_PLACEMENT_ARGS``) took 23 minutes and left 62 cells
 unplaced, so the setting was not kept.
+
+The second run moved every cell left off the rows to the nearest free row
+segment before detailed placement, in a Tcl step run ahead of the flow's
+detailed placement. Synthesis, the power grid, global placement (5.8 GB
+peak) and the repair gave the same figures as in the first run, with macro
+placement taking 49 minutes and global placement 40 minutes while other
+builds shared the machine. The step moved 14,133 cells, the farthest by
+213 um, which crowded the row ends next to the macros, and detailed
+placement then failed on 268 repeaters (``DPL-0036``). The step was not
+kept. The repeaters that repair puts on nets over the macros need rows or
+blockages over the macro channels, or a macro placement that keeps the
+data banks in groups with the logic beside them.
 
 These have not been run:
 
