@@ -49,6 +49,17 @@ are built from one RTL.
   an error log with counters per kind, and interrupts. A walk step that is
   behind its schedule goes ahead of flush steps.
 
+## Release 1.0
+
+This is release 1.0. Every feature of the specification is built, and no
+data corruption or hang is known. The release does not meet every target:
+the slice logic is above its 60,000-cell budget, the design misses 600 MHz
+by a few picoseconds before placement and by about 2.5 ns in the slice's
+layout, and `make pnr` has not laid any block out to the end, so the layout
+condition of a release is not met. The table under Measured results gives
+each figure against its target, and `doc/known_issues.rst` lists every miss
+with its best figure.
+
 The specification is in `doc/` (reStructuredText), starting at
 `doc/interface.rst`. The register header is `sw/slc_regs.h`. What is not yet
 built or not yet passing is listed in `doc/known_issues.rst`.
@@ -67,8 +78,8 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make mutants` | runs the drawn one-line mutants (deliberate test bugs, applied to copies, 30 rows) against their tests |
 | `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
-| `make pnr VARIANT=slc2` | OpenROAD flow layout of the slice and then the top level; no block has been laid out to the end yet |
-| `make gate VARIANT=slc2` | the slice netlist in the top-level testbench, smoke and one random test, from random flop values |
+| `make pnr VARIANT=slc2` | OpenROAD flow layout of the slice at full size and then the top level; no block has been laid out to the end (see the known issues) |
+| `make gate VARIANT=slc2` | the slice netlist of the layout flow started from X in Icarus, checked for known control outputs after reset, then in the top-level testbench beside the RTL slice for the smoke test and one random test, from random flop values |
 
 `make test` builds each testbench once per variant (the top-level testbench
 holds every top-level test, and the ECC and MSHR unit benches, which do not
@@ -103,9 +114,13 @@ them in `build/<variant>/figures.txt`.
 | timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 -8 ps over 88 endpoints and slc2 -9 ps over 22, all on one unbuffered data array net, missed; slice alone +52 ps | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8` |
 | RTL line and branch coverage | | 90% of lines and of branches | 98.3% of lines (3,102 of 3,155) and 99.6% of branches (958 of 962), over every test of both variants and three unit tests added after them, on commit 43e4e49, before the crossbar read queue and the loss count change; every line not hit is an exclusion with its reason in the test plan | `make coverage` |
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
+| mutants | | 30 rows, each killed or proved equivalent, at most two waived | 25 killed, 5 proved equivalent with eqy (m04, m18, m19, m40, m42), none waived | `make mutants`, `dv/mutants/eqy/prove.sh` |
+| slc2 slice layout at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | not laid out to the end: both runs stop in detailed placement; after placement the worst setup slack is -2,467 ps (total -7,727,563 ps) at the slow corner and the worst hold slack -1 ps at the fast corner with ideal clocks, missed | `make pnr VARIANT=slc2 PNR_BLOCKS=slice` |
 
-The test figures come from one `make test` per variant with seed 11, and the
-synthesis figures from one run of each make target, all on the same RTL.
+The test figures come from one `make test` per variant with seed 11 on the
+current RTL. The synthesis and layout figures come from one run of each make
+target on the RTL before the crossbar read queue and the change of the
+slices' lost-error report to a count, which were not synthesized again.
 
 `.ci/run` on a clean clone with 8 cores, with an empty HOME and while other
 builds shared the machine, spent 81 s in lint, 153 s in elab, 111 s in the
