@@ -56,6 +56,10 @@ variant is chosen with ``+define+SLC_VARIANT_SLC2``, which sets the
    * - Stress tests
      - ``tb_tests_stress.svh``
      - the ``top_stress_*`` tests on the slice's queues and tables
+   * - Read queue tests
+     - ``tb_tests_queue.svh``
+     - the ``top_read_queue_*`` tests on the crossbar read queue and the
+       port's return order
 
 The reference model and the data image are the only source of expected
 values. No test keeps its own copy of memory or its own scoreboard, and the
@@ -551,6 +555,90 @@ bursts of this size, and LOST is exact either way.
 The RAM models drive X wherever a read has no valid word (Synthesis, Read
 contract), so every test also checks that no reader uses a stale RAM output.
 At seed 11 all eight stress tests pass in both variants.
+
+Read queue tests
+----------------
+
+Each request port reaches the slice arbiters through a read queue of four
+entries, which offers its oldest entry and, when that one addresses another
+slice, the entry behind it (Crossbar and memory ports, Request channels). A
+read can therefore reach its slice ahead of an older read of the same port,
+and the port must still return R in AR order per ID. The tests make one slice
+slow, either with misses at long memory latency or held fills, or with hit
+reads from the other ports that keep it busy, and send reads of another slice
+between the slow ones.
+
+Besides the model's checks, these tests check the following:
+
+- Every read returns all its beats once, and the reads of one port and ID
+  return one burst after the other in AR order.
+- Reads of one port to one line commit in AR order. When a write of another
+  port lands between them, no read returns the old line after an older read
+  returned the written one.
+- A read that races a write of its own port to the same line returns the
+  whole line either as it was before the write or after it, and every read
+  after B returns the written bytes where the write had strobes and the old
+  bytes elsewhere.
+
+The old and the written line are worked out by the test from the data image
+and the write's strobes. Each test fails when its stimulus did not reach the
+case it is about, as noted in the table.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Variants
+     - What it checks
+   * - ``top_read_queue_id_order``
+     - both
+     - port 0 reads on one ID alternate between misses of the last slice at
+       memory latency 200 to 400 and hits of slice 0, and the last port does
+       the same with 32 B reads of the upper half. Then port 0 alternates
+       hits of the last slice, which the other ports keep busy with hit
+       reads, and hits of slice 0, and then spreads 96 reads over four IDs
+       and all three kinds. A younger read of one ID must have its data
+       first at least once, and a read must finish ahead of an older read
+       of another ID at least once
+   * - ``top_read_queue_same_slice``
+     - both
+     - 16 rounds in which port 0 reads one resident line of slice 1 on IDs
+       1, 2, 1 and 3, each followed by a read of the next slice on ID 9, while the
+       other ports keep slice 1 busy and the last port writes the line with
+       sparse strobes at a random moment. Then four such rounds are sent
+       while slice 1 takes no request, because its 24 MSHRs wait for held
+       fills and 16 replay entries are parked, and after port 0 has used its
+       read credits into the slice. No read of slice 1 may finish before the
+       fills are released, and a read of the next slice must pass the blocked head.
+       The write must land between two reads of a line in at least one round
+   * - ``top_read_queue_full``
+     - both
+     - every port sends 44 line reads that miss in one slice (2 in slc8, 0
+       in slc2), with the fills held. Each port has fewer reads open than return slots, so only the
+       read queue can hold ARREADY low, and every port must see it low
+       against a waiting AR for 200 cycles. After the release every line is
+       read from memory once and every op commits once. Then 48 reads per
+       port at memory latency 400 to 600, a third of them hits of the next slice,
+       with 30% RREADY gaps, where every port must see ARREADY low and a hit
+       must pass an older miss of another ID
+   * - ``top_read_queue_rw_line``
+     - both
+     - 40 rounds in which port 0 sends up to six hit reads of slice 1, then
+       a read of a resident line (64 B, 32 B or 8 B) and a sparse full-line
+       write of that line a few cycles apart, while the other ports keep
+       the slice busy. Then port 0 and the last port read the line after B.
+       At least one racing read must return the old line and at least one
+       with its AR ahead of the AW must return the written line
+   * - ``top_read_queue_random``
+     - both
+     - 250 bursts per port over 3,072 lines: INCR reads of 65 to 320 B from
+       an unaligned start, WRAP reads of 4 to 16 bus beats, line and narrow
+       reads on four IDs, and one burst in ten a short write. For spells of
+       300 to 1,500 cycles, 60% of the bursts of every port go to one slice.
+       Gaps of 30% on AR, AW and W, RREADY gaps of 20% with stall runs of up
+       to 40 cycles, memory latency 20 to 300 with 10% gaps. At least one
+       read must span two slices
 
 Cover points
 ------------
