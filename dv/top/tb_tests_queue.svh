@@ -9,6 +9,10 @@
     axi_txn q[$];
   endclass
 
+  task automatic wait_list(txn_list list);
+    foreach (list.q[i]) wait_txn(list.q[i]);
+  endtask
+
   // LINES
   // One line per set, so that no two of them meet in the same-set hold
   function automatic void spread_lines(int slice, int first_set, int count, int tag,
@@ -428,11 +432,11 @@
           submit(write);
         end
       join
-      wait_all(run.q);
+      wait_list(run);
       wait_txn(write);
       if (check_line_run(run.q, write, old_value, $sformatf("busy round %0d", round)) == 3) split++;
     end
-    wait_all(others.q);
+    wait_list(others);
     stop_floods();
     check_complete(others.q, "busy rounds");
 
@@ -484,9 +488,9 @@
     end
     mem_hold_r = 0;
     wait_all(blockers);
-    wait_all(others.q);
+    wait_list(others);
     for (int round = 0; round < 4; round++) begin
-      wait_all(runs[round].q);
+      wait_list(runs[round]);
       wait_txn(writes[round]);
       if (check_line_run(
           runs[round].q, writes[round], old_values[round], $sformatf("blocked round %0d", round)
