@@ -632,7 +632,7 @@ case it is about, as noted in the table.
        with its AR ahead of the AW must return the written line
    * - ``top_read_queue_random``
      - both
-     - 250 bursts per port over 3,072 lines: INCR reads of 65 to 320 B from
+     - 600 bursts per port (``+count``) over 3,072 lines: INCR reads of 65 to 320 B from
        an unaligned start, WRAP reads of 4 to 16 bus beats, line and narrow
        reads on four IDs, and one burst in ten a short write. For spells of
        300 to 1,500 cycles, 60% of the bursts of every port go to one slice.
