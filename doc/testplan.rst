@@ -640,6 +640,11 @@ case it is about, as noted in the table.
        to 40 cycles, memory latency 20 to 300 with 10% gaps. At least one
        read must span two slices
 
+We ran the five tests at seed 11 in both variants with
+``make test VARIANT=slc8 TESTS='@(top_read_queue*)'`` and the same for
+slc2, and ``top_read_queue_random`` over seeds 1 to 5 in both variants.
+RESULTS_PLACEHOLDER
+
 Cover points
 ------------
 
@@ -814,6 +819,11 @@ Not yet covered
 
 - Functional coverage from the coverage database; the cover points above are
   checked by the tests themselves.
+- A reset while the read queues are full. ``top_reset`` resets in
+  mid-traffic, but no test fills the queues first.
+- The priority of queue heads over second candidates at a slice arbiter, and
+  the wait bound of a head, cannot be seen at the ports. The crossbar unit
+  test checks both (Crossbar and memory ports, Verification notes).
 
 Formal proofs
 -------------

@@ -619,12 +619,19 @@
     la_t targets[$];
     la_t filler[$];
     la_t flood[$];
+    axi_txn blockers[$];
+    axi_txn held_reads[2];
+    axi_txn held_writes[2];
+    line_val_t held_old[2];
+    longint start;
     int olds;
     int news;
     int news_behind;
     int slice;
+    int blocked;
     wait_init();
     slice = 1 % NSLICES;
+    blocked = (slice + 1) % NSLICES;
     spread_lines(slice, 100, 40, 71, targets);
     spread_lines(slice, 200, 16, 71, filler);
     spread_lines(slice, 300, 24, 71, flood);
@@ -707,6 +714,61 @@
       end
     end
     stop_floods();
+
+    // Reads of two lines wait in port 0's queue behind two reads of a slice
+    // that takes no request, while the writes of those lines go ahead and
+    // are answered. The reads can reach their slice only after the release,
+    // so they commit after the writes and must return the written lines.
+    mem_hold_r = 1;
+    for (int i = 0; i < 44; i++) begin
+      blockers.push_back(line_read(1 + i % (NPORTS - 1), 12, make_line(blocked, 400 + i, 72), 0));
+      submit(blockers[$]);
+    end
+    wait_parked(blocked, 12);
+    wait_cycles(200);
+    for (int i = 0; i < 10; i++) begin
+      blockers.push_back(line_read(0, 13, make_line(blocked, 450 + i, 72), 0));
+      submit(blockers[$]);
+    end
+    for (int i = 0; i < 2; i++) begin
+      held_old[i] = image_get(targets[i]);
+      held_reads[i] = line_read(0, 1, targets[i], 0);
+      submit(held_reads[i]);
+    end
+    start = cycle;
+    while (held_reads[1].t_addr < 0 && cycle - start < 1000) @(posedge clk);
+    if (held_reads[1].t_addr < 0)
+      tb_error("cover point not reached: the reads behind the blocked slice were never accepted");
+    for (int i = 0; i < 2; i++) begin
+      held_writes[i] = make_write(0, 2, {targets[i], 6'd0}, MEM_BEATS - 1, BUS_SIZE, 1, 0, 0, 0, 1);
+      submit(held_writes[i]);
+    end
+    for (int i = 0; i < 2; i++) wait_txn(held_writes[i]);
+    wait_cycles(100);
+    for (int i = 0; i < 2; i++) begin
+      if (held_reads[i].done)
+        tb_error($sformatf(
+                 "read of line %09h finished before the release, it was queued behind a blocked slice",
+                 targets[i]
+                 ));
+    end
+    mem_hold_r = 0;
+    wait_all(blockers);
+    for (int i = 0; i < 2; i++) begin
+      int value;
+      wait_txn(held_reads[i]);
+      value = which_value(held_reads[i], targets[i], held_old[i],
+                          apply_write(held_old[i], held_writes[i]));
+      if (value != SAW_NEW)
+        tb_error($sformatf(
+                 "line %09h: read held in the queue until after B returned %s",
+                 targets[i],
+                 (value == SAW_OLD) ? "the old line" : "neither the old nor the written line"
+                 ));
+      else news_behind++;
+    end
+    check_complete(blockers, "blocked slice");
+
     tb_note($sformatf(
             "%0d racing reads saw the old line, %0d the written one, %0d of them with AR ahead of AW",
             olds,
