@@ -628,8 +628,11 @@ case it is about, as noted in the table.
        a read of a resident line (64 B, 32 B or 8 B) and a sparse full-line
        write of that line a few cycles apart, while the other ports keep
        the slice busy. Then port 0 and the last port read the line after B.
-       At least one racing read must return the old line and at least one
-       with its AR ahead of the AW must return the written line
+       At least one racing read must return the old line. Then two reads of
+       two of the lines wait in port 0's queue behind two reads of the next
+       slice, which takes no request while its fills are held, and the
+       writes of both lines are sent and answered. Neither read may finish
+       before the release, and both must then return the written line
    * - ``top_read_queue_random``
      - both
      - 600 bursts per port (``+count``) over 3,072 lines: INCR reads of 65 to 320 B from
