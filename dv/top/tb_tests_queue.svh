@@ -1,5 +1,5 @@
   // READ QUEUE TESTS
-  localparam string QUEUE_TEST_NAMES = "read_queue_id_order read_queue_same_slice read_queue_full read_queue_rw_line read_queue_random";
+  localparam string QUEUE_TEST_NAMES = "read_queue_id_order read_queue_same_slice read_queue_full read_queue_rw_line read_queue_reset read_queue_random";
 
   bit queue_stop;
   int hot_slice = -1;
@@ -782,6 +782,58 @@
     check_counters();
   endtask
 
+  // RESET WITH FULL QUEUES
+  // Queue counts are reset but the entries are not, so nothing that was
+  // queued before the reset may reach a slice after it.
+  task automatic test_read_queue_reset();
+    axi_txn reads[$];
+    longint start;
+    int slice;
+    wait_init();
+    slice = 2 % NSLICES;
+    mem_hold_r = 1;
+    ar_watch_start();
+    for (int i = 0; i < 44; i++) begin
+      for (int port = 0; port < NPORTS; port++) begin
+        reads.push_back(line_read(port, i % 4, make_line(slice, 100 + port * 44 + i, 81), 0));
+        submit(reads[$]);
+      end
+    end
+    start = cycle;
+    while (!all_ports_held(100) && cycle - start < 6000) @(posedge clk);
+    if (!all_ports_held(100))
+      tb_error("cover point not reached: the read queues were not all full before the reset");
+    ar_watch = 0;
+    mem_hold_r = 0;
+    do_reset();
+    foreach (reads[i]) begin
+      if (!reads[i].aborted)
+        tb_error($sformatf(
+                 "read of %010h on port %0d completed while its fill was held",
+                 reads[i].addr,
+                 reads[i].port
+                 ));
+    end
+    wait_init();
+
+    // The same lines on the same IDs, each after a line of another slice
+    reads.delete();
+    for (int i = 0; i < 24; i++) begin
+      for (int port = 0; port < NPORTS; port++) begin
+        la_t line;
+        if (i % 2 == 0) line = make_line((slice + 1) % NSLICES, 600 + port * 24 + i, 81);
+        else line = make_line(slice, 100 + port * 44 + i, 81);
+        reads.push_back(line_read(port, i % 4, line, 0));
+        submit(reads[$]);
+      end
+    end
+    wait_all(reads);
+    check_complete(reads, "after the reset");
+    check_id_order(reads, "after the reset");
+    wait_quiet();
+    check_counters();
+  endtask
+
   // RANDOM
   function automatic la_t pick_line(la_t base, int span);
     la_t line;
@@ -910,4 +962,5 @@
   `TB_TEST(read_queue_same_slice)
   `TB_TEST(read_queue_full)
   `TB_TEST(read_queue_rw_line)
+  `TB_TEST(read_queue_reset)
   `TB_TEST(read_queue_random)
