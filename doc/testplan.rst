@@ -633,6 +633,14 @@ case it is about, as noted in the table.
        slice, which takes no request while its fills are held, and the
        writes of both lines are sent and answered. Neither read may finish
        before the release, and both must then return the written line
+   * - ``top_read_queue_reset``
+     - both
+     - as the held phase of ``top_read_queue_full``, until every port has
+       seen ARREADY low for 100 cycles, then a reset. Every read open at the
+       reset must be aborted, and after initialization every port reads the
+       same lines on the same IDs between lines of another slice. Nothing
+       queued before the reset may reach a slice after it, which the model
+       sees as a commit of an op that was never issued
    * - ``top_read_queue_random``
      - both
      - 600 bursts per port (``+count``) over 3,072 lines: INCR reads of 65 to 320 B from
@@ -822,8 +830,6 @@ Not yet covered
 
 - Functional coverage from the coverage database; the cover points above are
   checked by the tests themselves.
-- A reset while the read queues are full. ``top_reset`` resets in
-  mid-traffic, but no test fills the queues first.
 - The priority of queue heads over second candidates at a slice arbiter, and
   the wait bound of a head, cannot be seen at the ports. The crossbar unit
   test checks both (Crossbar and memory ports, Verification notes).
