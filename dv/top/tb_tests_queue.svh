@@ -785,6 +785,23 @@
   // RESET WITH FULL QUEUES
   // Queue counts are reset but the entries are not, so nothing that was
   // queued before the reset may reach a slice after it.
+  // Requesters, memory and block together, in the order of top_reset. The
+  // model is cleared only once the block is in reset, because records of the
+  // cycle in which the reset is asserted still reach it.
+  task automatic reset_block();
+    rst_n <= 0;
+    in_reset = 1;
+    wait_cycles(4);
+    reset_model();
+    mem_rd_busy.delete();
+    mem_wr_busy.delete();
+    wait_cycles(8);
+    @(negedge clk);
+    rst_n <= 1;
+    in_reset = 0;
+    last_progress = cycle;
+  endtask
+
   task automatic test_read_queue_reset();
     axi_txn reads[$];
     longint start;
@@ -805,7 +822,7 @@
       tb_error("cover point not reached: the read queues were not all full before the reset");
     ar_watch = 0;
     mem_hold_r = 0;
-    do_reset();
+    reset_block();
     foreach (reads[i]) begin
       if (!reads[i].aborted)
         tb_error($sformatf(
