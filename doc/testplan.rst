@@ -651,10 +651,59 @@ case it is about, as noted in the table.
        to 40 cycles, memory latency 20 to 300 with 10% gaps. At least one
        read must span two slices
 
-We ran the five tests at seed 11 in both variants with
+The tests were run at seed 11 with
 ``make test VARIANT=slc8 TESTS='@(top_read_queue*)'`` and the same for
-slc2, and ``top_read_queue_random`` over seeds 1 to 5 in both variants.
-RESULTS_PLACEHOLDER
+slc2. The directed tests were also run over seeds 1 to 5 and
+``top_read_queue_random`` over seeds 1 to 5 in both variants, by starting
+the built testbench with the runner's plusargs. In slc8 the random test
+also passed seeds 6 to 30 and one run of 3,000 bursts per port at seed 77,
+on a build before ``top_read_queue_reset`` and the held reads of
+``top_read_queue_rw_line`` were added. No run found a fault in the design.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - slc8, seed 11
+     - slc2, seed 11
+     - seeds 1 to 5
+   * - ``top_read_queue_id_order``
+     - pass
+     - pass
+     - pass in both
+   * - ``top_read_queue_same_slice``
+     - pass
+     - pass
+     - pass in both
+   * - ``top_read_queue_full``
+     - pass
+     - pass
+     - pass in both
+   * - ``top_read_queue_rw_line``
+     - pass
+     - pass
+     - pass in both
+   * - ``top_read_queue_reset``
+     - pass
+     - not run since the fix below
+     - pass in slc8
+   * - ``top_read_queue_random``
+     - pass
+     - pass
+     - pass in both
+
+The first slc2 run of ``top_read_queue_reset`` failed because the test
+cleared the model in the cycle the reset was asserted, while walk records of
+that cycle still reached it. It now clears the model four cycles into the
+reset, as ``top_reset`` does, and that version has been run only in slc8.
+
+In the held phase of ``top_read_queue_full`` every port had ARREADY low
+against a waiting AR for 200 cycles in every run. In the blocked rounds of
+``top_read_queue_same_slice`` exactly one read of the next slice passed the
+blocked head in every run, which is what the queue allows, because only the
+entry right behind the head can pass it. Of the 40 racing reads of
+``top_read_queue_rw_line``, 1 to 7 returned the old line in slc8 and 35 to
+38 in slc2.
 
 Cover points
 ------------
