@@ -9,12 +9,6 @@ failures.
 Failing tests
 -------------
 
-- ``perf_read_bw_offset``: slc8 64 B reads that start 32 B into a line reach
-  114.3 of the 115 B per cycle target. Each such read is two one-beat line
-  ops. A port offers one read request per cycle, and its head loses the
-  arbiter of its slice to another port in about 11% of cycles, which the port
-  never makes up (Crossbar and memory ports, Head-of-line blocking). The
-  ``xbar_sweep`` unit bench measures 114.1 B per cycle from that loss alone.
 - ``top_epoch_hold``: its stimulus makes slice 4's walker pass late with a
   CLEAN flush while every B response is held. Urgent walk steps now go ahead
   of flush steps, so no pass runs late and its three checks of the hold
@@ -26,11 +20,6 @@ Failing tests
 Features not yet built
 ----------------------
 
-- ``make pnr`` has not laid out any block to the end. The slc2 slice run
-  stops in detailed placement, where two repeaters land in a 4 um channel
-  between two data bank macros that has no rows (``DPL-0036``). The slc8
-  slice and both top levels have not been run, and the gate-level run on a
-  routed netlist has not been done (Synthesis, Layout results).
 - Coverage (``make coverage``) runs outside CI, because one run of both
   variants takes about an hour. Its last run covered every test of both
   variants, and the gap tests ``slice_err_bursts``, ``tagpipe_rcw`` and
@@ -57,13 +46,21 @@ Missed targets
   Worst paths). ``make synth-slice VARIANT=slc8`` meets 1667 ps with +52 ps.
   This is the best figure after three passes (-753 ps before them, -43 ps
   after the first, -29 ps after the second, all in slc8).
+- Layout: ``make pnr VARIANT=slc2 PNR_BLOCKS=slice`` has not laid the
+  slice out to the end. Both runs stop in detailed placement
+  (``DPL-0036``), the better one with two repeaters left in a rowless
+  channel between data bank macros, so there is no clock tree, routed slice,
+  DRC count or abstract. The slc8 slice and both top levels have not been
+  run. The gate-level run has been made on the synthesized slc2 slice
+  netlist and, with the reset check from X only, on two placed ones, but
+  not on a clock tree or routed netlist (Synthesis, Layout results and
+  Gate-level run).
 - Timing in layout: after placement the slc2 slice misses 1667 ps by
   2,467 ps at the slow corner (total -7,727,563 ps). The worst path is the
   data array's read word mux and decoder over the 128 bank macros, spread
   across a 979 um die, and the reset input fails its recovery check by
   592 ps. Registers next to each group of bank macros and a staged reset
   inside the slice would be needed (Synthesis, Layout results).
-- Read-hit bandwidth at a 32 B offset, see ``perf_read_bw_offset`` above.
 
 Weaknesses found
 ----------------
@@ -74,16 +71,16 @@ Weaknesses found
   requests, for as long as the write-back entries stay busy. In
   ``top_flush_walker`` the longest read into the flushed slice waited 4,071
   cycles (45,640 before urgent walk steps went ahead of flush steps). A
-  revisit that waits for a write-back release would remove it.
+  revisit that waits for a write-back release was tried and not kept: it
+  cut that wait to 65 cycles, but misses reached T4 ahead of the waiting
+  revisit after each release, so a CLEAN_INV under misses in a quarter of
+  the cycles had not finished after 600,000 cycles in the maintenance unit
+  bench. The tag pipeline would have to keep a released entry for the
+  waiting revisit.
 - In a trial stimulus for ``top_epoch_hold`` (misses at memory latency 60 to
   80 cycles with a scrub on every walk step, not kept) the reference model
   reported a walker pass of slice 4 starting 3,978 cycles after the previous
   one. It was not investigated.
-- ``slc_slice_err`` counts the loss pulses it still owes in 5 bits, which
-  saturate at 31. In the four-source burst of ``slice_err_bursts``, 160 of
-  286 dropped events gave no pulse on ``err_lost_o``, so ``ERR_LOG_LOST``
-  undercounts such a burst. Only the unit bench reaches it, because a burst
-  from the slice's own sources does not drop events that fast.
 - ``slc_data_info`` keeps 8 x 46 bits on a 32 x 46 regfile macro, which
   costs more silicon than its flops would (design review A6), and the replay
   payload (16 x 13 bits since this pass) sits on a macro for the same size.
