@@ -680,10 +680,14 @@ Top-level tests
 Results
 ^^^^^^^
 
-The runs below are on slc2 slice netlists of one layout run of the current
-slice RTL, with seed 11 and ``TEST_JOBS=2``. The MD5 sum identifies the
-netlist file. ``1_2_yosys.v`` is the flow's synthesis netlist (65,903 cells
-with the 217 macros and 6,352 buffers). The two placed netlists were written
+The runs below are on slc2 slice netlists, with seed 11 and
+``TEST_JOBS=2``. The MD5 sum identifies the netlist file. The first block of
+rows is the layout flow's synthesis netlist of the current slice RTL
+(``make pnr VARIANT=slc2 PNR_BLOCKS=slice PNR_STEP=synth``, 65,923 cells
+with the 217 macros), run with ``TEST_JOBS=3``. The other rows are netlists
+of the second layout run, on the slice RTL of commit b175b41, before the
+slices reported their lost errors as a count. Its ``1_2_yosys.v`` has
+65,903 cells with the 217 macros and 6,352 buffers. The two placed netlists were written
 from ``3_3_place_gp.odb`` (after global placement, 97,045 cells besides
 56,621 tap cells, 31,372 of them buffers, and the ties split per pin) and
 ``3_4_place_resized.odb`` (after the repair that follows placement, 103,167
@@ -695,6 +699,11 @@ there was no ``3_place.odb`` and no clock tree netlist.
 ==========================  ==============  ===================================================
 Netlist                     Test            Result
 ==========================  ==============  ===================================================
+``1_2_yosys.v``             ``reset_x``     passed, 13 of 13 checks in 5,232 cycles,
+(``429f22320546``,                          ``init_done_o`` 1,032 cycles after the release,
+current RTL)                                214 s
+\                           ``smoke``       passed, 1,611 cycles, 3,152 commit records, 1 s
+\                           ``random_mix``  passed, 6,735 cycles, 8,474 commit records, 4 s
 ``1_2_yosys.v``             ``reset_x``     passed, 13 of 13 checks in 5,232 cycles,
 (``6fe750f4434b``)                          ``init_done_o`` 1,032 cycles after the release,
                                             186 s
@@ -712,10 +721,11 @@ The placed netlists ran with ``GATE_TESTS=reset_x``. ``smoke`` and
 ``random_mix`` were not run on them, because a Verilator build of the bench
 takes about 23 minutes and the placed netlists came too late for it.
 
-The Verilator bench took 1,352 s to build, and the whole ``make gate`` run
-took 26 minutes with a peak of 4.0 GB. The netlists of both slices matched
-the RTL slice in every compare of both tests (27,117 and 27,107 compares in
-``smoke``, 116,915 and 116,761 in ``random_mix``).
+The Verilator bench took 1,352 s to build on the older netlist and 1,031 s
+on the current one, and a whole ``make gate`` run about 26 minutes with a
+peak of 4.0 GB. On both synthesis netlists the netlists of both slices
+matched the RTL slice in every compare of both tests (116,915 and 116,761
+compares per slice in ``random_mix``).
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -787,8 +797,9 @@ These have not been run:
   not measured.
 - The 200 ps port latency against a routed slice.
 - The gate-level run on a clock tree or routed netlist, and on the slc8
-  slice. On the slc2 slice netlist from the layout flow's synthesis,
-  ``make gate VARIANT=slc2`` passed the reset check from X in Icarus (13 of
+  slice. On the slc2 slice netlist from the layout flow's synthesis, of the
+  current RTL and of the RTL of the layout runs, ``make gate VARIANT=slc2``
+  passed the reset check from X in Icarus (13 of
   13 checks, ``init_done_o`` 1,032 cycles after the release) and ``smoke``
   (1,611 cycles) and ``random_mix`` (6,735 cycles) with seed 11, with no
   difference from the RTL slice. The netlists after global placement and

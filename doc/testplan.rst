@@ -685,7 +685,7 @@ on a build before ``top_read_queue_reset`` and the held reads of
      - pass in both
    * - ``top_read_queue_reset``
      - pass
-     - not run since the fix below
+     - pass
      - pass in slc8
    * - ``top_read_queue_random``
      - pass
@@ -695,7 +695,8 @@ on a build before ``top_read_queue_reset`` and the held reads of
 The first slc2 run of ``top_read_queue_reset`` failed because the test
 cleared the model in the cycle the reset was asserted, while walk records of
 that cycle still reached it. It now clears the model four cycles into the
-reset, as ``top_reset`` does, and that version has been run only in slc8.
+reset, as ``top_reset`` does. That version passed at seed 11 in both
+variants and over seeds 1 to 5 in slc8 only.
 
 In the held phase of ``top_read_queue_full`` every port had ARREADY low
 against a waiting AR for 200 cycles in every run. In the blocked rounds of

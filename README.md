@@ -115,6 +115,7 @@ them in `build/<variant>/figures.txt`.
 | RTL line and branch coverage | | 90% of lines and of branches | 98.3% of lines (3,102 of 3,155) and 99.6% of branches (958 of 962), over every test of both variants and three unit tests added after them, on commit 43e4e49, before the crossbar read queue and the loss count change; every line not hit is an exclusion with its reason in the test plan | `make coverage` |
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 rows, each killed or proved equivalent, at most two waived | 25 killed, 5 proved equivalent with eqy (m04, m18, m19, m40, m42), none waived | `make mutants`, `dv/mutants/eqy/prove.sh` |
+| gate-level slc2 slice | | one top-level test passes on the netlist; from X, every control output known after reset | layout flow's synthesis netlist of the current RTL: 13 of 13 reset checks from X in Icarus, `smoke` and `random_mix` passed with no output differing from the RTL slice; not run on a clock tree or routed netlist | `make gate VARIANT=slc2 GATE_NETLIST=...` |
 | slc2 slice layout at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | not laid out to the end: both runs stop in detailed placement; after placement the worst setup slack is -2,467 ps (total -7,727,563 ps) at the slow corner and the worst hold slack -1 ps at the fast corner with ideal clocks, missed | `make pnr VARIANT=slc2 PNR_BLOCKS=slice` |
 
 The test figures come from one `make test` per variant with seed 11 on the
