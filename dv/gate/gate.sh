@@ -95,6 +95,10 @@ update "$build/tb_top.sv"
 
 status=0
 
+# The combinational cell models, read by both simulators
+logic_cells="$cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v
+  $cells/asap7sc7p5t_OA_RVT_TT_201020.v $cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v"
+
 # RESET FROM X
 # Icarus keeps X, and the PDK's flops are UDPs that start at X, so only the
 # reset brings them to a known value. The package copy drops
@@ -102,9 +106,7 @@ status=0
 icarus=$build/icarus
 if selected reset_x; then
   sed '/PART_ENTRY_RESET/d' rtl/pkg/slc_pkg.sv >"$icarus/slc_pkg.sv"
-  icarus_cells="$cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v
-    $cells/asap7sc7p5t_OA_RVT_TT_201020.v $cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
-    $cells/asap7sc7p5t_SEQ_RVT_TT_220101.v $cells/empty.v"
+  icarus_cells="$logic_cells $cells/asap7sc7p5t_SEQ_RVT_TT_220101.v $cells/empty.v"
 
   # The cell models have no delay. Every flop output gets 10 ps in the Icarus
   # copy, because a flop on a later branch of a clock tree would otherwise take
@@ -150,9 +152,7 @@ udp_guards=""
 for udp in $(sed -n 's/^`define \(_udp_def_altos_[a-z0-9_]*\)$/\1/p' "$cells"/asap7sc7p5t_SIMPLE_RVT_*.v | sort -u); do
   udp_guards="$udp_guards +define+$udp"
 done
-cell_files="$cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v
-  $cells/asap7sc7p5t_OA_RVT_TT_201020.v $cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v
-  $cells/dff.v $cells/empty.v dv/gate/slc_gate_flops.v"
+cell_files="$logic_cells $cells/dff.v $cells/empty.v dv/gate/slc_gate_flops.v"
 
 # BUILD
 if ! selected smoke && ! selected random_mix; then
