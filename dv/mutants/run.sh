@@ -183,23 +183,53 @@ for entry in "${runnable[@]}"; do
   [ -f "$out/$id/result" ] && cat "$out/$id/result" >>"$results"
 done
 
+# PROOFS
+# A survivor whose note claims equivalence counts only when its eqy job proves
+# it in this run. A failed, undecided or timed-out proof leaves it a survivor.
+claimed=()
+while IFS=$'\t' read -r id verdict; do
+  case $verdict in survived*) ;; *) continue ;; esac
+  case $(field "$id" note) in equivalent:*) claimed+=("$id") ;; esac
+done <"$results"
+if [ ${#claimed[@]} -gt 0 ]; then
+  echo "prove ${claimed[*]} equivalent with eqy"
+  EQY_JOBS=${EQY_JOBS:-$cores} EQY_TIMEOUT=$limit bash "$root/dv/mutants/eqy/prove.sh" "${claimed[@]}" \
+    >"$out/proofs.log" 2>&1
+  cat "$out/proofs.log"
+  while IFS=$'\t' read -r id verdict; do
+    if [[ " ${claimed[*]} " == *" $id "* ]]; then
+      if grep -qx "$id: equivalent" "$out/proofs.log"; then
+        verdict="$verdict, proved equivalent by eqy"
+      else
+        verdict="$verdict, eqy proof failed"
+      fi
+    fi
+    printf '%s\t%s\n' "$id" "$verdict"
+  done <"$results" >"$results.new"
+  mv "$results.new" "$results"
+fi
+
 # RECORD
 measured="make mutants VARIANT=$variant SEED=$seed${units:+ UNITS=\"$units\"}"
 python3 "$root/dv/mutants/draw.py" --record "$results" --measured "$measured" || exit 1
 sort "$results" | sed 's/\t/ /'
 
-# Survivors count against the run unless the row notes a proof of
-# equivalence or a waiver.
-bad=0
+# A survivor counts against the run unless this run proved it equivalent or
+# its row notes a waiver. At most two rows of the table may be waived.
+killed=0 proved=0 waived=0 bad=0
 while IFS=$'\t' read -r id verdict; do
   note=$(field "$id" note)
   case $verdict in
-    killed*) ;;
-    survived*) case $note in equivalent:* | waived:*) ;; *) bad=$((bad + 1)) ;; esac ;;
+    killed*) killed=$((killed + 1)) ;;
+    *"proved equivalent by eqy"*) proved=$((proved + 1)) ;;
+    survived*) case $note in waived:*) waived=$((waived + 1)) ;; *) bad=$((bad + 1)) ;; esac ;;
     *) bad=$((bad + 1)) ;;
   esac
 done <"$results"
 total=$(wc -l <"$results")
+rows_waived=$(awk -F'\t' '!/^#/ && $1 != "id" && $NF ~ /^waived:/' "$table" | wc -l)
+echo "$total rows run: $killed killed, $proved proved equivalent, $waived waived, $bad neither"
 echo "$((total - bad)) of $total mutants killed or accounted for"
 [ "$total" -gt 0 ] || { echo "no mutant selected"; exit 1; }
+[ "$rows_waived" -le 2 ] || { echo "$rows_waived rows waived, at most two may be"; exit 1; }
 [ $bad -eq 0 ]

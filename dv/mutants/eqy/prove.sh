@@ -51,8 +51,9 @@ for id in "$@"; do
     echo "$id: mutant not applied"; status=1; continue
   fi
 
-  (cd "$dest" && eqy -j "${EQY_JOBS:-4}" -f "$config" -d work) >"$dest/eqy.log" 2>&1
-  if [ -f "$dest/work/PASS" ]; then
+  # A proof still running at the time limit is undecided, which is no proof.
+  (cd "$dest" && timeout "${EQY_TIMEOUT:-3600}" eqy -j "${EQY_JOBS:-4}" -f "$config" -d work) >"$dest/eqy.log" 2>&1
+  if [ $? -eq 0 ] && [ -f "$dest/work/PASS" ]; then
     echo "$id: equivalent"
   else
     echo "$id: not proved, see $dest/eqy.log"
