@@ -8,31 +8,62 @@ operator. It is applied only to a copy of the design under
 Mutants are never applied to ``rtl/`` and are not switches, options or modes
 of the product.
 
-The set was drawn as 30 mutants, 15 in control logic and 15 in datapath
-logic, on lines drawn once across every unit. The table in
+The set was drawn as 30 mutants (m01 to m30), 15 in control logic and 15 in
+datapath logic, on lines drawn once across every unit. The table in
 ``dv/mutants/mutants.tsv`` holds each mutant's line, old text, new text and
-test. It was committed before any mutant was run. Row m12 (a control line of
-the tag pipeline's issue logic) has left the table, because its line is gone
-after the issue logic was rewritten for walk and flush steps. Rows m01 (the
-tag pipeline's set-write condition) and m07 (the replay queue's busy bit at
-park) left it for the same reason, when the set write moved into a continuous
-assignment and the replay queue's state into next-state logic. Row m08 (the
-data unit's op queue count at reset) left when the op queue moved into a
-module of its own. A later draw (``draw.py --refill 30``) then added m31 to
-m34 from the lines of every unit that no row names yet, all four in control
-logic, so that the table again holds 30 rows, 15 of each kind. When the MSHR,
-the data unit and the tag pipeline were split into modules and the exclusive
-monitor was rewritten, eight lines left the files their rows name (m06, m09,
-m11, m15, m21, m24, m26 and m32), and a second refill draw added m35 to m42,
-five in control and three in datapath logic. In the first run after that
-draw, m30, m37, m40 and m42 survived. The tag pipeline testbench now checks
-that an op parked on an MSHR replays only after that MSHR's release, and the
-MSHR testbench commits parks on open entries and checks that a named entry's
-release is held. Each kills its mutant, and the table records those runs of
-the row's test on a mutated copy. m40 and m42 change the reset value of a
-register that is loaded before it is read, and both are proved equivalent.
-m28 is killed by ``tagpipe_init``, which checks that initialization clears
-every PLRU word.
+test. It was committed before any mutant was run. It now holds 31 rows, 16
+in control and 15 in datapath logic, and ``make mutants`` runs all of them
+in CI.
+
+Table history
+-------------
+
+No row's fault (operator, old text and new text) has been rewritten, except
+that m01 came back on a new line, as told below. Rows were changed as
+follows.
+
+- Left, killed in their last run, because their line left its file: m12
+  (the tag pipeline's issue logic, rewritten for walk and flush steps), m07
+  (the replay queue's busy bit at park, when the replay queue's state moved
+  into next-state logic), m08 (the data unit's op queue count at reset,
+  when the op queue moved into a module of its own), and m06, m09, m11,
+  m15, m21, m24, m26 and m32, when the MSHR, the data unit and the tag
+  pipeline were split into modules and the exclusive monitor was rewritten.
+  These rows were not put back.
+- Left as a survivor and came back: m01 survived the first run and was
+  waived on an argument, with an ``eqy`` proof that did not finish. It left
+  as line gone when the set write moved into a continuous assignment,
+  although its logic was still in the design. It is back with its first
+  operator and kind, on the line that now holds the same condition,
+  ``assign set_write = commit_fire && decision.set_write;`` in
+  ``rtl/slice/slc_tagpipe.sv``. It was first drawn on
+  ``if (commit_fire && decision.set_write) begin``, the load enable of the
+  set-write address and entries. Those registers now load in every cycle,
+  and the condition is the tag array's write enable and address select, so
+  the fault is stronger here than on its first line: the first line's fault
+  only added loads, which the design now makes anyway. A draw would call the
+  new line datapath, because it has no branch; the row keeps its first kind.
+- Redrawn: two refill draws (``draw.py --refill 30``) added rows on lines
+  that no row named yet, m31 to m34 (four in control logic) after m01, m07,
+  m08 and m12 left, and m35 to m42 (five in control and three in datapath
+  logic) after the eight lines of the split left.
+- Test column narrowed: in the run on the decay and flush design, 24
+  killed rows had their test pattern narrowed from their unit's tests (for
+  example ``slice_*``) to the tests that had killed them (``slice_smoke``),
+  to shorten the run. Of the rows in the table, m02, m03, m05, m10, m13,
+  m14, m16, m17, m20, m22, m23, m25, m27, m29 and m30 carry a narrowed
+  pattern. Every other row names the tests chosen by the rule below.
+- Survivors: the first run left m01, m04, m10, m13, m15, m18, m19, m27 and
+  m28. New checks killed m10, m13, m15 and m27, ``eqy`` proved m04, m18 and
+  m19 equivalent, and m01 and m28 were waived. m28 is now killed by
+  ``tagpipe_init``, which checks that initialization clears every PLRU word.
+  In the first run after the second refill, m30, m37, m40 and m42 survived.
+  The tag pipeline testbench now checks that an op parked on an MSHR replays
+  only after that MSHR's release, and the MSHR testbench commits parks on
+  open entries and checks that a named entry's release is held; each kills
+  its mutant. m40 and m42 change the reset value of a register that is
+  loaded before it is read; they were waived and are now proved equivalent.
+  No row is waived.
 
 Drawing the lines
 -----------------
@@ -143,8 +174,10 @@ Rules of the table
 ------------------
 
 - The table is committed before any mutant is run.
-- A row leaves the table only when its mutant does not build or its line is
-  gone.
+- A row leaves the table only when its mutant does not build or its logic
+  is gone from the design. When its line is rewritten but the logic stays,
+  the row's fault moves to the line that now holds that logic, and the
+  history above says so.
 - A line that has moved is found again by its exact old text. The table
   records the line's place among the lines of the same text in its file
   (``2/2`` is the second of two), and the run takes that place as long as
@@ -164,12 +197,16 @@ For each row, ``dv/mutants/run.sh`` copies ``rtl/`` and ``dv/`` to
 ``build/mutants/<id>/``, finds the old text on the recorded line or at its
 recorded place, replaces it with the new text and runs the named tests there with the test
 runner, at the same variant, seed and flags as ``make test``. The same tests
-must first pass on an unchanged copy (``build/mutants/base/``).
+must first pass on the unchanged design, in one run of the test runner in the
+work tree itself, before any row counts.
 
 A mutant is killed only when a test fails with a verdict of its own: a
 failed check, a failed assertion, ``$fatal`` or the testbench's cycle
 watchdog. A build error, a wall-clock time-out or a simulator crash is no
-kill. The run fails unless every selected row is killed or accounted for.
+kill. The run then proves every survivor whose note claims equivalence (see
+below), prints its counts (rows run, killed, proved equivalent, waived, and
+neither) and fails unless every selected row is killed or accounted for, or
+if more than two rows of the table are waived.
 
 .. list-table::
    :header-rows: 1
@@ -187,7 +224,8 @@ kill. The run fails unless every selected row is killed or accounted for.
    * - build-error
      - The mutant does not build, so the row leaves the table
    * - line-gone
-     - The old text is no longer in the file, so the row leaves the table
+     - The old text is no longer in the file. The fault goes on the line that
+       now holds its logic, or the row leaves if the logic is gone
    * - no-verdict
      - Time-out or crash, which is no kill
    * - no-baseline
@@ -197,10 +235,14 @@ Survivors
 ---------
 
 A survivor gets a new test, or it is proved equivalent to the design with
-``eqy`` or ``mcy``. At most two survivors are waived. A proof or a waiver is
+``eqy``. At most two rows of the table are waived. A proof or a waiver is
 written in the row's note column, starting with ``equivalent:`` or
-``waived:`` and giving the reason. Five rows are proved equivalent (m04,
-m18, m19, m40 and m42), and no row is waived.
+``waived:`` and giving the reason. A survivor whose note starts with
+``equivalent:`` counts as accounted for only when ``make mutants`` has run
+its ``eqy`` job in the same run and the job proved it; the run writes
+``proved equivalent by eqy`` or ``eqy proof failed`` into the row's result.
+Five rows are proved equivalent (m04, m18, m19, m40 and m42), and no row is
+waived.
 
 Equivalence proofs
 ------------------
@@ -247,19 +289,22 @@ The jobs of m40 and m42 are set up alike:
      - ``slc_wb``
      - Every output in every cycle
      - 1,882
-     - 56 s
+     - 51 s
      - Equivalent
    * - m42
      - ``slc_port_wr``
      - Every output in every cycle, except ``wr_o``, which is compared while
        ``wr_valid_o`` is asserted
      - 2,634
-     - 85 s
+     - 105 s
      - Equivalent
 
-The run times are wall-clock times of ``bash dv/mutants/eqy/prove.sh m40``
-and ``bash dv/mutants/eqy/prove.sh m42``, with four ``eqy`` jobs on a shared
-8-core machine. No make target runs the proofs.
+``make mutants`` runs the job of every survivor whose note claims
+equivalence, with as many ``eqy`` jobs as the machine has cores and the
+mutant time limit (``MUTANT_TIMEOUT``, 3,600 s) on each proof. The run times
+above are the wall-clock times that ``eqy`` gave in the proof step of
+``make mutants VARIANT=slc8 SEED=11``, with eight jobs on an 8-core machine.
+In the same step m04 took 151 s, m18 126 s and m19 1 s, 434 s for the five.
 
 In m42, ``wr_o.beat`` is ``send_beat_q`` itself, so it shows the mutated
 reset value from reset to the first send, while ``wr_valid_o`` is low. The
@@ -292,6 +337,16 @@ The table below is rewritten from the mutant table after every run.
      - Test
      - Result
      - Measured by
+   * - m01
+     - tagpipe
+     - control
+     - ``rtl/slice/slc_tagpipe.sv:548``
+     - and-to-or
+     - ``assign set_write = commit_fire && decision.set_write;``
+     - ``assign set_write = commit_fire || decision.set_write;``
+     - ``tagpipe_*``
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_ecc_multi tagpipe_ecc_shared tagpipe_bandwidth tagpipe_held_t2 tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full tagpipe_decay_victim tagpipe_decay_off tagpipe_decay_alias tagpipe_decay_stale_hit tagpipe_decay_random tagpipe_walk_scrub tagpipe_walk_priority tagpipe_flush_clean tagpipe_flush_inv tagpipe_flush_clean_inv tagpipe_flush_range tagpipe_flush_nowb tagpipe_rcw (back in the table: first drawn on rtl/slice/slc_tagpipe.sv:554 as if (commit_fire && decision.set_write) begin, the load enable of the set-write registers, and dropped as line gone when that condition moved into this assignment)
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m02
      - slice
      - control
@@ -320,7 +375,7 @@ The table below is rewritten from the mutant table after every run.
      - ``end else if (entry.epoch_log2 < EPOCH_LOG2_W'(EPOCH_LOG2_MIN)) begin``
      - ``end else if (entry.epoch_log2 <= EPOCH_LOG2_W'(EPOCH_LOG2_MIN)) begin``
      - ``csr_*``
-     - survived, line moved to 41 (equivalent: an epoch at the minimum is legal and keeps the same value on either branch, proved by dv/mutants/eqy/m04.eqy)
+     - survived, line moved to 41, proved equivalent by eqy (equivalent: an epoch at the minimum is legal and keeps the same value on either branch, proved by dv/mutants/eqy/m04.eqy)
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m05
      - port
@@ -390,7 +445,7 @@ The table below is rewritten from the mutant table after every run.
      - ``prdata_q <= '0;``
      - ``prdata_q <= '1;``
      - ``csr_*``
-     - survived, line moved to 510 (equivalent: every APB access follows a setup phase that loads PRDATA, so the reset value is never sampled, proved by dv/mutants/eqy/m18.eqy)
+     - survived, line moved to 510, proved equivalent by eqy (equivalent: every APB access follows a setup phase that loads PRDATA, so the reset value is never sampled, proved by dv/mutants/eqy/m18.eqy)
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m19
      - common
@@ -400,7 +455,7 @@ The table below is rewritten from the mutant table after every run.
      - ``mask_q <= '1;``
      - ``mask_q <= '0;``
      - ``@(mshr_random|mshr_fill_errors)``
-     - survived (equivalent: an all-zero and an all-one mask both grant the lowest request, and the first advance rebuilds the mask from the grant, proved by dv/mutants/eqy/m19.eqy)
+     - survived, proved equivalent by eqy (equivalent: an all-zero and an all-one mask both grant the lowest request, and the first advance rebuilds the mask from the grant, proved by dv/mutants/eqy/m19.eqy)
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m20
      - tagpipe
@@ -480,7 +535,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
      - ``tagpipe_ord_o3``
-     - killed by tagpipe_ord_o3, line moved to 129
+     - killed by tagpipe_ord_o3, line moved to 130
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m31
      - port
@@ -570,7 +625,7 @@ The table below is rewritten from the mutant table after every run.
      - ``around_q[entry]   <= 1'b0;``
      - ``around_q[entry]   <= 1'b1;``
      - ``mshr_wb_*``
-     - survived (equivalent: around_q is read only in the full-line flag of forwarding, which also needs busy_q, and busy_q is set only by the allocation that loads around_q, so the reset value is never read. Every output compared from reset with free inputs, proved by dv/mutants/eqy/m40.eqy (bash dv/mutants/eqy/prove.sh m40))
+     - survived, proved equivalent by eqy (equivalent: around_q is read only in the full-line flag of forwarding, which also needs busy_q, and busy_q is set only by the allocation that loads around_q, so the reset value is never read. Every output compared from reset with free inputs, proved by dv/mutants/eqy/m40.eqy (bash dv/mutants/eqy/prove.sh m40))
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m41
      - mshr
@@ -590,7 +645,7 @@ The table below is rewritten from the mutant table after every run.
      - ``send_beat_q  <= 1'b0;``
      - ``send_beat_q  <= 1'b1;``
      - ``port_*``
-     - survived (equivalent: send_beat_q is loaded with the first beat in the cycle a line op starts sending and reaches the buffer read address and wr_o only while a send is valid, so the reset value is never read. Every output compared from reset with free inputs, wr_o while wr_valid_o is asserted, proved by dv/mutants/eqy/m42.eqy (bash dv/mutants/eqy/prove.sh m42))
+     - survived, proved equivalent by eqy (equivalent: send_beat_q is loaded with the first beat in the cycle a line op starts sending and reaches the buffer read address and wr_o only while a send is valid, so the reset value is never read. Every output compared from reset with free inputs, wr_o while wr_valid_o is asserted, proved by dv/mutants/eqy/m42.eqy (bash dv/mutants/eqy/prove.sh m42))
      - ``make mutants VARIANT=slc8 SEED=11``
 
 .. mutant rows end

@@ -75,7 +75,7 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make model` | Murphi models of the slice ordering rules (needs Debian's `rumur`) |
 | `make prove` | SymbiYosys full proofs of MSHR uniqueness, MSHR retirement, replay age order and mask compliance at small sizes |
 | `make coverage` | Verilator line, branch and cover property coverage of both variants, with a per-file table of `rtl/`, outside CI |
-| `make mutants` | runs the drawn one-line mutants (deliberate test bugs, applied to copies, 30 rows) against their tests |
+| `make mutants` | runs the drawn one-line mutants (deliberate test bugs, applied to copies, 31 rows) against their tests, then proves the survivors that the table calls equivalent with eqy, and prints the counts |
 | `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
 | `make pnr VARIANT=slc2` | OpenROAD flow layout of the slice at full size and then the top level; no block has been laid out to the end (see the known issues) |
@@ -91,7 +91,7 @@ parallel, one per core. `TESTS='top_*'` selects tests by name. Logs go to
 CI runs `bash .ci/run`, which runs lint, elab, the proofs, the tests of both
 variants and the mutants, and prints the time of each phase.
 The tools come with the rtl-flow machine image (Verilator 5.052, slang,
-Verible, Yosys with `read_slang`, SymbiYosys with ABC and Yices); a missing
+Verible, Yosys with `read_slang`, SymbiYosys with ABC and Yices, and eqy); a missing
 tool fails the run.
 
 ## Measured results
@@ -114,7 +114,7 @@ them in `build/<variant>/figures.txt`.
 | timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 -8 ps over 88 endpoints and slc2 -9 ps over 22, all on one unbuffered data array net, missed; slice alone +52 ps | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8` |
 | RTL line and branch coverage | | 90% of lines and of branches | 98.3% of lines (3,102 of 3,155) and 99.6% of branches (958 of 962), over every test of both variants and three unit tests added after them, on commit 43e4e49, before the crossbar read queue and the loss count change; every line not hit is an exclusion with its reason in the test plan | `make coverage` |
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
-| mutants | | 30 rows, each killed or proved equivalent, at most two waived | 25 killed, 5 proved equivalent with eqy (m04, m18, m19, m40, m42), none waived | `make mutants`, `dv/mutants/eqy/prove.sh` |
+| mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
 | gate-level slc2 slice | | one top-level test passes on the netlist; from X, every control output known after reset | layout flow's synthesis netlist of the current RTL: 13 of 13 reset checks from X in Icarus, `smoke` and `random_mix` passed with no output differing from the RTL slice; not run on a clock tree or routed netlist | `make gate VARIANT=slc2 GATE_NETLIST=...` |
 | slc2 slice layout at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | not laid out to the end: both runs stop in detailed placement; after placement the worst setup slack is -2,467 ps (total -7,727,563 ps) at the slow corner and the worst hold slack -1 ps at the fast corner with ideal clocks, missed | `make pnr VARIANT=slc2 PNR_BLOCKS=slice` |
 
