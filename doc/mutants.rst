@@ -47,12 +47,15 @@ follows.
   that no row named yet, m31 to m34 (four in control logic) after m01, m07,
   m08 and m12 left, and m35 to m42 (five in control and three in datapath
   logic) after the eight lines of the split left.
-- Test column narrowed: in the run on the decay and flush design, 24
-  killed rows had their test pattern narrowed from their unit's tests (for
-  example ``slice_*``) to the tests that had killed them (``slice_smoke``),
-  to shorten the run. Of the rows in the table, m02, m03, m05, m10, m13,
-  m14, m16, m17, m20, m22, m23, m25, m27, m29 and m30 carry a narrowed
-  pattern. Every other row names the tests chosen by the rule below.
+- Test column narrowed: in the run on the decay and flush design, 24 rows,
+  all killed in the run before, had their test pattern narrowed from the
+  tests chosen by the rule below (for example ``slice_*``) to one or a few
+  of the tests that had killed them (``slice_smoke``), to shorten the run.
+  Of the rows in the table, m02, m03, m05, m10, m13, m14, m16, m17, m20,
+  m22, m23, m25, m27, m29 and m30 carry a narrowed pattern. A narrowed
+  pattern is part of the wider one, so a kill on it is also a kill on the
+  wider one. Every other row names the tests that the rule chose when the
+  row was drawn.
 - Survivors: the first run left m01, m04, m10, m13, m15, m18, m19, m27 and
   m28. New checks killed m10, m13, m15 and m27, ``eqy`` proved m04, m18 and
   m19 equivalent, and m01 and m28 were waived. m28 is now killed by
