@@ -92,7 +92,7 @@ Flow
 - ``dv/top/tb_model_pkg.sv`` is not checked by the formatter, because
   Verible cannot parse a select on a function result in it. ``make lint``
   prints it as not checked.
-- CI misses its half-hour aim: ``.ci/run`` on 8 cores took about 56 minutes
-  while other builds shared the machine, most of it the C++ compilation of
-  the top-level testbench once per variant and the unit bench builds of the
-  mutant copies.
+- CI misses its half-hour aim: ``.ci/run`` on 8 cores took about 69 minutes
+  (4,133 s), most of it the C++ compilation of the top-level testbench once
+  per variant, the unit bench builds of the mutant copies and, since the
+  mutant run proves its equivalent survivors, about 7 minutes of ``eqy``.

@@ -123,11 +123,11 @@ current RTL. The synthesis and layout figures come from one run of each make
 target on the RTL before the crossbar read queue and the change of the
 slices' lost-error report to a count, which were not synthesized again.
 
-`.ci/run` on a clean clone with 8 cores and an empty HOME, while other
-builds shared the machine, spent 85 s in lint, 92 s in elab, 84 s in the
-proofs, 1,131 s in the slc8 tests (133 passed, 0 failed, with
-`top_epoch_hold` listed), 727 s in the slc2 tests (112 passed, 0 failed) and
-1,214 s in the mutants (30 of 30 killed or accounted for), 3,333 s in all
-against the half-hour aim. Most of the test time is the C++ compilation of
-the top-level testbench, once per variant. Five mutants survive their tests
-and are proved equivalent with eqy (Mutation testing).
+`.ci/run` on a clean clone with 8 cores and an empty HOME spent 95 s in
+lint, 110 s in elab, 127 s in the proofs, 1,240 s in the slc8 tests (133
+passed, 0 failed, with `top_epoch_hold` listed), 697 s in the slc2 tests (112
+passed, 0 failed) and 1,864 s in the mutants (31 rows run: 26 killed, 5
+proved equivalent, 0 waived), 4,133 s in all against the half-hour aim. Most
+of the test time is the C++ compilation of the top-level testbench, once per
+variant. Five mutants survive their tests, and the mutant run proves each of
+them equivalent with eqy (Mutation testing).
