@@ -95,4 +95,4 @@ Flow
 - CI misses its half-hour aim: ``.ci/run`` on 8 cores took about 69 minutes
   (4,133 s), most of it the C++ compilation of the top-level testbench once
   per variant, the unit bench builds of the mutant copies and, since the
-  mutant run proves its equivalent survivors, about 7 minutes of ``eqy``.
+  mutant run proves its equivalent survivors, 469 s of ``eqy``.
