@@ -227,7 +227,11 @@ while IFS=$'\t' read -r id verdict; do
   esac
 done <"$results"
 total=$(wc -l <"$results")
-rows_waived=$(awk -F'\t' '!/^#/ && $1 != "id" && $NF ~ /^waived:/' "$table" | wc -l)
+rows_waived=$(awk -F'\t' '
+  /^#/ || NF == 0 { next }
+  $1 == "id" { for (i = 1; i <= NF; i++) index_of[$i] = i; next }
+  $(index_of["note"]) ~ /^waived:/ { count++ }
+  END { print count + 0 }' "$table")
 echo "$total rows run: $killed killed, $proved proved equivalent, $waived waived, $bad neither"
 echo "$((total - bad)) of $total mutants killed or accounted for"
 [ "$total" -gt 0 ] || { echo "no mutant selected"; exit 1; }
