@@ -488,6 +488,16 @@ package slc_pkg;
     logic                  scrub;      // walk step queued a scrub of way
   } commit_t;
 
+  // SLICE INTERNAL: first beat of an unloaded read hit, launched at T4 from the registered
+  // T3 hit. The data unit takes it only when its queue and S0 are idle, and keeps the beat
+  // only if the commit of the next cycle is that read hit.
+  typedef struct packed {
+    logic                  valid;
+    logic [SET_W-1:0]      set;
+    logic [WAY_W-1:0]      way;
+    logic                  beat;       // critical beat
+  } data_launch_t;
+
   // MSHR CAM answer for the line and set looked up by the tag pipeline (the op in T2)
   typedef struct packed {
     logic                  hit;          // open entry on the line
