@@ -49,16 +49,16 @@ are built from one RTL.
   an error log with counters per kind, and interrupts. A walk step that is
   behind its schedule goes ahead of flush steps.
 
-## Release 1.0
+## Release
 
-This is release 1.0. Every feature of the specification is built, and no
-data corruption or hang is known. The release does not meet every target:
-the slice logic is above its 60,000-cell budget, the design misses 600 MHz
-by a few picoseconds before placement and by about 2.5 ns in the slice's
-layout, and `make pnr` has not laid any block out to the end, so the layout
-condition of a release is not met. The table under Measured results gives
-each figure against its target, and `doc/known_issues.rst` lists every miss
-with its best figure.
+Release 1.0 is not made. Every feature of the specification is built, and no
+data corruption or hang is known, but a release also passes `make pnr`, and
+no block has been laid out to the end with every net routed, no router DRC
+violation and no negative slack at both corners. The design also misses
+600 MHz in the slice's placement, the slice logic is above its 60,000-cell
+budget, and the design misses 600 MHz by a few picoseconds before placement.
+The table under Measured results gives each figure against its target, and
+`doc/known_issues.rst` lists every miss with its best figure.
 
 The specification is in `doc/` (reStructuredText), starting at
 `doc/interface.rst`. The register header is `sw/slc_regs.h`. What is not yet
