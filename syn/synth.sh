@@ -42,8 +42,8 @@ case $top in
     SLC_KEEP_MODULES="slc_slice_req slc_maint slc_tagpipe slc_tagpipe_store slc_tagpipe_lookup slc_repl
       slc_tagpipe_decide slc_tagpipe_commit slc_tagpipe_setwr slc_tagpipe_fields slc_replay slc_excl slc_mshr slc_mshr_buf
       slc_mshr_mark slc_mshr_fill_queue slc_mshr_cam slc_mshr_state slc_mshr_serve slc_mshr_install slc_wb slc_data
-      slc_data_array slc_data_opq slc_data_err slc_data_write slc_data_info slc_data_seq slc_slice_rsp slc_slice_ack
-      slc_slice_err" ;;
+      slc_data_array slc_data_group slc_data_opq slc_data_err slc_data_write slc_data_info slc_data_seq slc_slice_rsp
+      slc_slice_ack slc_slice_err" ;;
 esac
 export SLC_KEEP_MODULES
 export SLC_SHARED_MODULES

@@ -197,42 +197,42 @@
           BD_TAG_WRITE: case (bd_index >> 8) 0: dut.g_slice[gs].u_slice.u_tagpipe.u_store.g_row[0].u_ram.memory_q[bd_index & 255] = bd_tag; 1: dut.g_slice[gs].u_slice.u_tagpipe.u_store.g_row[1].u_ram.memory_q[bd_index & 255] = bd_tag; 2: dut.g_slice[gs].u_slice.u_tagpipe.u_store.g_row[2].u_ram.memory_q[bd_index & 255] = bd_tag; default: dut.g_slice[gs].u_slice.u_tagpipe.u_store.g_row[3].u_ram.memory_q[bd_index & 255] = bd_tag; endcase
           BD_DATA_READ: begin
             case (bd_bank * 4 + (bd_index >> 11))
-              0: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].g_part[0].u_ram.memory_q[bd_index & 2047];
-              1: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].g_part[1].u_ram.memory_q[bd_index & 2047];
-              2: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].g_part[2].u_ram.memory_q[bd_index & 2047];
-              3: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].g_part[3].u_ram.memory_q[bd_index & 2047];
-              4: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].g_part[0].u_ram.memory_q[bd_index & 2047];
-              5: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].g_part[1].u_ram.memory_q[bd_index & 2047];
-              6: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].g_part[2].u_ram.memory_q[bd_index & 2047];
-              7: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].g_part[3].u_ram.memory_q[bd_index & 2047];
-              8: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].g_part[0].u_ram.memory_q[bd_index & 2047];
-              9: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].g_part[1].u_ram.memory_q[bd_index & 2047];
-              10: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].g_part[2].u_ram.memory_q[bd_index & 2047];
-              11: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].g_part[3].u_ram.memory_q[bd_index & 2047];
-              12: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].g_part[0].u_ram.memory_q[bd_index & 2047];
-              13: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].g_part[1].u_ram.memory_q[bd_index & 2047];
-              14: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].g_part[2].u_ram.memory_q[bd_index & 2047];
-              default: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].g_part[3].u_ram.memory_q[bd_index & 2047];
+              0: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].u_group.g_part[0].u_ram.memory_q[bd_index & 2047];
+              1: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].u_group.g_part[1].u_ram.memory_q[bd_index & 2047];
+              2: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].u_group.g_part[2].u_ram.memory_q[bd_index & 2047];
+              3: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].u_group.g_part[3].u_ram.memory_q[bd_index & 2047];
+              4: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].u_group.g_part[0].u_ram.memory_q[bd_index & 2047];
+              5: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].u_group.g_part[1].u_ram.memory_q[bd_index & 2047];
+              6: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].u_group.g_part[2].u_ram.memory_q[bd_index & 2047];
+              7: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].u_group.g_part[3].u_ram.memory_q[bd_index & 2047];
+              8: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].u_group.g_part[0].u_ram.memory_q[bd_index & 2047];
+              9: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].u_group.g_part[1].u_ram.memory_q[bd_index & 2047];
+              10: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].u_group.g_part[2].u_ram.memory_q[bd_index & 2047];
+              11: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].u_group.g_part[3].u_ram.memory_q[bd_index & 2047];
+              12: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].u_group.g_part[0].u_ram.memory_q[bd_index & 2047];
+              13: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].u_group.g_part[1].u_ram.memory_q[bd_index & 2047];
+              14: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].u_group.g_part[2].u_ram.memory_q[bd_index & 2047];
+              default: bd_data = dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].u_group.g_part[3].u_ram.memory_q[bd_index & 2047];
             endcase
           end
           default: begin
             case (bd_bank * 4 + (bd_index >> 11))
-              0: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].g_part[0].u_ram.memory_q[bd_index & 2047] = bd_data;
-              1: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].g_part[1].u_ram.memory_q[bd_index & 2047] = bd_data;
-              2: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].g_part[2].u_ram.memory_q[bd_index & 2047] = bd_data;
-              3: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].g_part[3].u_ram.memory_q[bd_index & 2047] = bd_data;
-              4: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].g_part[0].u_ram.memory_q[bd_index & 2047] = bd_data;
-              5: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].g_part[1].u_ram.memory_q[bd_index & 2047] = bd_data;
-              6: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].g_part[2].u_ram.memory_q[bd_index & 2047] = bd_data;
-              7: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].g_part[3].u_ram.memory_q[bd_index & 2047] = bd_data;
-              8: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].g_part[0].u_ram.memory_q[bd_index & 2047] = bd_data;
-              9: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].g_part[1].u_ram.memory_q[bd_index & 2047] = bd_data;
-              10: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].g_part[2].u_ram.memory_q[bd_index & 2047] = bd_data;
-              11: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].g_part[3].u_ram.memory_q[bd_index & 2047] = bd_data;
-              12: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].g_part[0].u_ram.memory_q[bd_index & 2047] = bd_data;
-              13: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].g_part[1].u_ram.memory_q[bd_index & 2047] = bd_data;
-              14: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].g_part[2].u_ram.memory_q[bd_index & 2047] = bd_data;
-              default: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].g_part[3].u_ram.memory_q[bd_index & 2047] = bd_data;
+              0: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].u_group.g_part[0].u_ram.memory_q[bd_index & 2047] = bd_data;
+              1: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].u_group.g_part[1].u_ram.memory_q[bd_index & 2047] = bd_data;
+              2: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].u_group.g_part[2].u_ram.memory_q[bd_index & 2047] = bd_data;
+              3: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[0].u_group.g_part[3].u_ram.memory_q[bd_index & 2047] = bd_data;
+              4: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].u_group.g_part[0].u_ram.memory_q[bd_index & 2047] = bd_data;
+              5: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].u_group.g_part[1].u_ram.memory_q[bd_index & 2047] = bd_data;
+              6: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].u_group.g_part[2].u_ram.memory_q[bd_index & 2047] = bd_data;
+              7: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[1].u_group.g_part[3].u_ram.memory_q[bd_index & 2047] = bd_data;
+              8: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].u_group.g_part[0].u_ram.memory_q[bd_index & 2047] = bd_data;
+              9: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].u_group.g_part[1].u_ram.memory_q[bd_index & 2047] = bd_data;
+              10: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].u_group.g_part[2].u_ram.memory_q[bd_index & 2047] = bd_data;
+              11: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[2].u_group.g_part[3].u_ram.memory_q[bd_index & 2047] = bd_data;
+              12: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].u_group.g_part[0].u_ram.memory_q[bd_index & 2047] = bd_data;
+              13: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].u_group.g_part[1].u_ram.memory_q[bd_index & 2047] = bd_data;
+              14: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].u_group.g_part[2].u_ram.memory_q[bd_index & 2047] = bd_data;
+              default: dut.g_slice[gs].u_slice.u_data.u_array.g_bank[3].u_group.g_part[3].u_ram.memory_q[bd_index & 2047] = bd_data;
             endcase
           end
         endcase

@@ -9,9 +9,11 @@ module slc_data
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
+  input  logic [(1 << DATA_BANK_W)-1:0] rst_group_ni,  // one reset leaf per bank group
 
   // COMMITS
   input  commit_t                commit_i,
+  input  data_launch_t           launch_i,
   output logic                   data_ready_o,
 
   // WRITE DATA BUFFER
@@ -77,7 +79,6 @@ module slc_data
   logic [DATA_BANK_W-1:0] read_bank;
   logic [DATA_ROW_W-1:0]  read_row;
   logic                   freeze;
-  logic                   a_valid;
   logic                   wdb_re;
   logic [WDB_W-1:0]       wdb_rslot;
   logic                   wdb_rbeat;
@@ -107,6 +108,7 @@ module slc_data
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
     .commit_i             (commit_i),
+    .launch_i             (launch_i),
     .data_ready_o         (data_ready_o),
     .alloc_o              (alloc),
     .alloc_victim_o       (alloc_victim),
@@ -134,7 +136,6 @@ module slc_data
     .write_valid_i        (write_valid),
     .write_bank_i         (write_bank),
     .freeze_i             (freeze),
-    .a_valid_o            (a_valid),
     .wdb_re_o             (wdb_re),
     .wdb_rslot_o          (wdb_rslot),
     .wdb_rbeat_o          (wdb_rbeat),
@@ -162,7 +163,8 @@ module slc_data
   );
 
   // OP FIELDS FOR S1
-  // Read like the write data buffer, so the fields are good in every S1 cycle. An op
+  // Read in G like the write data buffer, so the fields are good in every S1 cycle, and a
+  // launched op's fields, written as its beat passes A, are found in time. An op
   // holds its entry until its last beat leaves S1, or until it is done when it has no
   // beat left to issue (an install).
   op_info_t incoming_info;
@@ -290,6 +292,7 @@ module slc_data
   slc_data_array u_array (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
+    .rst_group_ni   (rst_group_ni),
     .read_i         (bank_read),
     .read_bank_i    (read_bank),
     .read_row_i     (read_row),
@@ -328,7 +331,7 @@ module slc_data
     .err_evt_o    (err_evt_o)
   );
 
-  assign idle_o = !seq_busy && !a_valid && !s1_valid && !write_valid;
+  assign idle_o = !seq_busy && !s1_valid && !write_valid;
 
   // ASSERTIONS
   // verilog_format: off

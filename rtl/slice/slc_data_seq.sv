@@ -12,6 +12,7 @@ module slc_data_seq
 
   // COMMITS
   input  commit_t                commit_i,
+  input  data_launch_t           launch_i,        // read hit in T4, for the cycle before its commit
   output logic                   data_ready_o,
   output logic                   alloc_o,         // the commit takes an op field entry
   output logic                   alloc_victim_o,
@@ -51,10 +52,9 @@ module slc_data_seq
   input  logic [DATA_BANK_W-1:0] write_bank_i,
 
   // STAGES
-  // The write data buffer and the op fields are read in A for S1, and read again for S1
+  // The write data buffer and the op fields are read in G for S1, and read again for S1
   // while it stands still, because a read word is good for one cycle only.
   input  logic                   freeze_i,
-  output logic                   a_valid_o,
   output logic                   wdb_re_o,
   output logic [WDB_W-1:0]       wdb_rslot_o,
   output logic                   wdb_rbeat_o,
@@ -62,7 +62,7 @@ module slc_data_seq
   output logic [DATA_TAG_W-1:0]  info_rtag_o,
   output logic                   s1_valid_o,
   output stage_t                 s1_o,
-  output logic                   busy_o
+  output logic                   busy_o           // an op or a beat ahead of S1
 );
 
   `include "slc_assert.svh"
@@ -159,16 +159,26 @@ module slc_data_seq
   );
 
   // PIPELINE STATE
-  // S0 picks a beat and loads the bank access flops, A is the macro access, S1 takes
-  // the word, and W hands the merged beat to the array, which writes it in the cycle
-  // after.
+  // S0 picks a beat and sends its access to the group registers, A is the macro access,
+  // G loads the group read register, S1 takes the corrected word, and W hands the merged
+  // beat to the array, which writes it in the cycle after.
   logic   a_valid_q;
+  logic   a_launch_q;    // the beat in A was launched and meets its commit now
   stage_t a_q;
+  logic   g_valid_q;
+  stage_t g_q;
   logic   s1_valid_q;
   stage_t s1_q;
   stage_t s0_stage;
+  stage_t launch_stage;
+  logic   a_beat_valid;
+  stage_t a_beat;
   logic   a_writes;
+  logic   g_writes;
   logic   s1_writes;
+  logic   beat_go;       // S0 issues a beat
+  logic   launch_keep;
+  logic   launch_take;
 
   // UOP SELECTION
   logic                   in_victim;
@@ -270,37 +280,83 @@ module slc_data_seq
     end
   end
 
-  assign read_row_o  = {head.set[SET_W-1:DATA_BANK_W], head.way, uop_beat};
-  assign read_bank_o = head_bank;
-
   // Full-beat flags pick a plain write over a read-modify-write before the data is read.
   always_ff @(posedge clk_i) begin
     if (wdb_we_i) wdb_full_q[WdbLineW'(wdb_slot_i)][wdb_beat_i] <= wdb_full_i;
   end
 
   // BANK HAZARDS
-  // A read waits for a write to its row that has not reached the macros. It also stays
-  // off the bank of a write in S1 or W, because a read held in A by a stalled S1 must
-  // keep its bank.
+  // A read waits for a write to its row that is still in A or G, because that write
+  // reaches the macros after the read. It also stays off the bank of a write in S1 or W:
+  // that write loads the group registers while the read is in A, where a stalled S1
+  // would have the read repeat.
+  localparam int unsigned Banks = 1 << DATA_BANK_W;
+  localparam int unsigned TargetW = SET_W + WAY_W + BEAT_IDX_W;
+
+  logic [TargetW-1:0] head_target;
+  logic [TargetW-1:0] launch_target;
+  logic [TargetW-1:0] a_target;
+  logic [TargetW-1:0] g_target;
+  logic [Banks-1:0]   bank_busy;
+  logic               launch_clear;
+
   assign a_writes  = a_valid_q && (a_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
+  assign g_writes  = g_valid_q && (g_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   assign s1_writes = s1_valid_q && (s1_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
-  assign bank_free = !(write_valid_i && (write_bank_i == head_bank)) &&
-                     !(s1_writes && (s1_q.set[DATA_BANK_W-1:0] == head_bank)) &&
-                     !(a_writes && (a_q.set == head.set) && (a_q.way == head.way) &&
-                       (a_q.beat == uop_beat));
+
+  assign head_target   = {head.set, head.way, uop_beat};
+  assign launch_target = {launch_i.set, launch_i.way, launch_i.beat};
+  assign a_target      = {a_q.set, a_q.way, a_q.beat};
+  assign g_target      = {g_q.set, g_q.way, g_q.beat};
+
+  always_comb begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      bank_busy[bank] = (write_valid_i && (write_bank_i == DATA_BANK_W'(bank))) ||
+                        (s1_writes && (s1_q.set[DATA_BANK_W-1:0] == DATA_BANK_W'(bank)));
+    end
+  end
+
+  assign bank_free    = !bank_busy[head_bank] &&
+                        !(a_writes && (a_target == head_target)) &&
+                        !(g_writes && (g_target == head_target));
+  assign launch_clear = !bank_busy[launch_i.set[DATA_BANK_W-1:0]] &&
+                        !(a_writes && (a_target == launch_target)) &&
+                        !(g_writes && (g_target == launch_target));
 
   assign port_room = use_second ? second_room : front_room;
 
+  // T4 LAUNCH
+  // The launch is taken only in a cycle in which S0 has nothing to issue, so no other
+  // read meets it in A, G or at the central select. Its commit arrives while the beat is
+  // in A. The beat becomes the op's first beat if the commit is that read hit with that
+  // beat first and its port has room, and is dropped otherwise. A kept beat takes this
+  // cycle's reservation, so S0 issues nothing in that cycle.
+  logic s0_work;
+
+  assign launch_keep = a_launch_q && (incoming.kind == DOP_READ) &&
+                       (incoming.set == a_q.set) && (incoming.way == a_q.way) &&
+                       (incoming.crit_beat == a_q.beat) && incoming.beat_mask[a_q.beat] &&
+                       front_room && !rsp_hold_i;
+  assign s0_work     = head_valid && !(launch_keep && uop_done);
+  assign launch_take = launch_i.valid && (opq_count == '0) && !s0_work && !freeze_i &&
+                       launch_clear;
+
   always_comb begin
-    uop_go = head_valid && !freeze_i && (head.kind != DOP_INSTALL || in_victim);
+    uop_go = head_valid && !freeze_i && (head.kind != DOP_INSTALL || in_victim) && !launch_keep;
     if (uop_valid) begin
       if (uop_bank_read && !bank_free) uop_go = 1'b0;
       if (uop == UOP_READ && (!port_room || rsp_hold_i)) uop_go = 1'b0;
     end
   end
 
-  assign read_o             = uop_go && uop_bank_read;
-  assign rsp_reserve_o      = uop_go && uop_valid && (uop == UOP_READ);
+  assign beat_go = uop_go && uop_valid;
+
+  assign read_o      = (uop_go && uop_bank_read) || launch_take;
+  assign read_bank_o = launch_take ? launch_i.set[DATA_BANK_W-1:0] : head_bank;
+  assign read_row_o  = launch_take ? {launch_i.set[SET_W-1:DATA_BANK_W], launch_i.way, launch_i.beat} :
+                                     {head.set[SET_W-1:DATA_BANK_W], head.way, uop_beat};
+
+  assign rsp_reserve_o      = (beat_go && (uop == UOP_READ)) || launch_keep;
   assign rsp_reserve_port_o = head.port;
 
   // INSTALL
@@ -310,7 +366,8 @@ module slc_data_seq
   // registered the close.
   assign inst_rd_valid_o = (opq_count != '0) && (head.kind == DOP_INSTALL) && !in_victim &&
                            (inst_sent_q < 2'd2) &&
-                           ((inst_sent_q != '0) || (!a_valid_q && !s1_valid_q && !write_valid_i));
+                           ((inst_sent_q != '0) ||
+                            (!a_valid_q && !g_valid_q && !s1_valid_q && !write_valid_i));
   assign inst_rd_mshr_o  = head.mshr;
   assign inst_rd_beat_o  = inst_sent_q[0];
   assign inst_done       = inst_rd_data_valid_i && (inst_got_q == 2'd1);
@@ -322,11 +379,11 @@ module slc_data_seq
     if (head.kind == DOP_INSTALL && !in_victim) begin
       op_done = head_valid && inst_done;
     end else begin
-      op_done = uop_go && uop_done;
+      op_done = (uop_go || launch_keep) && uop_done;
     end
   end
 
-  assign free_o     = op_done && !(uop_go && uop_valid);
+  assign free_o     = op_done && !(beat_go || launch_keep);
   assign free_tag_o = head.tag;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -341,7 +398,7 @@ module slc_data_seq
       inst_sent_q   <= '0;
       inst_got_q    <= '0;
     end else begin
-      if (uop_go) begin
+      if (uop_go || launch_keep) begin
         if (in_victim && step_q) begin
           victim_done_q <= 1'b1;
           step_q        <= 1'b0;
@@ -372,39 +429,84 @@ module slc_data_seq
     s0_stage.tag        = head.tag;
   end
 
-  // STAGES A AND S1
+  always_comb begin
+    launch_stage      = '0;
+    launch_stage.uop  = UOP_READ;
+    launch_stage.beat = launch_i.beat;
+    launch_stage.set  = launch_i.set;
+    launch_stage.way  = launch_i.way;
+  end
+
+  // STAGES A, G AND S1
+  // A launched beat gets the fields of its op from S0 in the cycle its commit arrives,
+  // also while the stages stand still.
+  assign a_beat_valid = a_launch_q ? launch_keep : a_valid_q;
+  assign a_beat       = a_launch_q ? s0_stage : a_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       a_valid_q  <= 1'b0;
+      a_launch_q <= 1'b0;
+      g_valid_q  <= 1'b0;
       s1_valid_q <= 1'b0;
-    end else if (!freeze_i) begin
-      a_valid_q  <= uop_go && uop_valid;
-      s1_valid_q <= a_valid_q;
+    end else begin
+      a_launch_q <= launch_take;
+      if (!freeze_i) begin
+        a_valid_q  <= beat_go || launch_take;
+        g_valid_q  <= a_beat_valid;
+        s1_valid_q <= g_valid_q;
+      end else begin
+        a_valid_q <= a_beat_valid;
+      end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!freeze_i && uop_go && uop_valid) a_q <= s0_stage;
-    if (!freeze_i && a_valid_q) s1_q <= a_q;
+    if (!freeze_i) begin
+      if (beat_go) begin
+        a_q <= s0_stage;
+      end else if (launch_take) begin
+        a_q <= launch_stage;
+      end
+      if (a_beat_valid) g_q <= a_beat;
+      if (g_valid_q) s1_q <= g_q;
+    end else if (a_launch_q) begin
+      a_q <= s0_stage;
+    end
   end
 
-  assign a_valid_o   = a_valid_q;
-  assign wdb_re_o    = freeze_i ? s1_q.wdb_read : (a_valid_q && a_q.wdb_read);
-  assign wdb_rslot_o = freeze_i ? s1_q.wdb_slot : a_q.wdb_slot;
-  assign wdb_rbeat_o = freeze_i ? s1_q.beat : a_q.beat;
-  assign info_re_o   = freeze_i ? s1_valid_q : a_valid_q;
-  assign info_rtag_o = freeze_i ? s1_q.tag : a_q.tag;
-  assign s1_valid_o = s1_valid_q;
-  assign s1_o       = s1_q;
-  assign busy_o     = head_valid;
+  assign wdb_re_o    = freeze_i ? s1_q.wdb_read : (g_valid_q && g_q.wdb_read);
+  assign wdb_rslot_o = freeze_i ? s1_q.wdb_slot : g_q.wdb_slot;
+  assign wdb_rbeat_o = freeze_i ? s1_q.beat : g_q.beat;
+  assign info_re_o   = freeze_i ? s1_valid_q : g_valid_q;
+  assign info_rtag_o = freeze_i ? s1_q.tag : g_q.tag;
+  assign s1_valid_o  = s1_valid_q;
+  assign s1_o        = s1_q;
+  assign busy_o      = head_valid || a_valid_q || g_valid_q;
 
   // ASSERTIONS
+  logic [TargetW-1:0] read_target;
+
+  assign read_target = {
+    read_row_o[DATA_ROW_W-1-:SET_W-DATA_BANK_W], read_bank_o, read_row_o[WAY_W+BEAT_IDX_W-1:0]
+  };
+
   // verilog_format: off
   `SLC_ASSERT(inst_data_expected_a,
               inst_rd_data_valid_i |-> head_valid && (head.kind == DOP_INSTALL) &&
                                        (inst_got_q < inst_sent_q))
-  `SLC_ASSERT(inst_write_alone_a, inst_rd_data_valid_i |-> !a_valid_q && !s1_valid_q)
-  `SLC_ASSERT(read_has_room_a, uop_go && uop_valid && (uop == UOP_READ) |-> port_room)
+  `SLC_ASSERT(inst_write_alone_a, inst_rd_data_valid_i |-> !a_valid_q && !g_valid_q && !s1_valid_q)
+  `SLC_ASSERT(read_has_room_a, rsp_reserve_o |-> port_room && !rsp_hold_i)
+  `SLC_ASSERT(read_not_frozen_a, read_o |-> !freeze_i)
+  `SLC_ASSERT(read_after_write_a,
+              read_o |-> !(a_writes && (a_target == read_target)) &&
+                         !(g_writes && (g_target == read_target)))
+  `SLC_ASSERT(read_bank_free_a, read_o |-> !bank_busy[read_bank_o])
+  `SLC_ASSERT(launch_alone_a, launch_take |-> !beat_go && (opq_count == '0))
+  `SLC_ASSERT(launch_queue_empty_a, a_launch_q |-> (opq_count == '0))
+  `SLC_ASSERT(launch_first_beat_a,
+              launch_keep |-> (uop == UOP_READ) && (uop_beat == a_q.beat) && !step_q && !use_second)
+  `SLC_ASSERT(one_reservation_a, launch_keep |-> !beat_go)
   `SLC_ASSERT(pass_reads_only_a, use_second |-> (front.kind == DOP_READ) && (second.kind == DOP_READ))
   `SLC_ASSERT(read_mask_set_a, head_valid && (head.kind == DOP_READ) |-> head.beat_mask != '0)
   // verilog_format: on

@@ -305,7 +305,9 @@ module slc_slice
   ) u_data (
     .clk_i                (clk_i),
     .rst_ni               (rst_ni),
+    .rst_group_ni         ({(1 << slc_data_pkg::DATA_BANK_W){rst_ni}}),
     .commit_i             (commit),
+    .launch_i             ('0),
     .data_ready_o         (data_ready),
     .wdb_we_i             (wdb_we),
     .wdb_slot_i           (wdb_slot),

@@ -20,6 +20,7 @@ slc_mshr_mark.sv
 slc_mshr.sv
 slc_wb_queue.sv
 slc_wb.sv
+slc_data_group.sv
 slc_data_array.sv
 slc_data_opq.sv
 slc_data_err.sv

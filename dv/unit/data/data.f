@@ -2,6 +2,7 @@
 rtl/pkg/slc_pkg.sv
 rtl/pkg/slc_ecc_pkg.sv
 -F rtl/common/common.f
+rtl/slice/slc_data_group.sv
 rtl/slice/slc_data_array.sv
 rtl/slice/slc_data_opq.sv
 rtl/slice/slc_data_err.sv

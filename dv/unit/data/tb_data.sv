@@ -1,6 +1,7 @@
 // Random commit streams through slc_data, checked against a word-level model of the array.
 module tb_data;
   import slc_pkg::*;
+  import slc_data_pkg::*;
 
 `ifdef SLC_VARIANT_SLC2
   localparam int unsigned NumPorts = 2;
@@ -46,10 +47,26 @@ module tb_data;
     line_addr_t       line;
   } err_exp_t;
 
+  // First beat of a hit read: whether the launch returns it, and when it was committed
+  class read_timing;
+    bit          kept;
+    int unsigned commit_cycle;
+    int unsigned stalls_at_commit;
+  endclass
+
+  typedef enum int {
+    LAUNCH_NONE,
+    LAUNCH_MATCH,      // launch and the commit of that read hit
+    LAUNCH_HOLD,       // T4 holds the op for a cycle or more before its commit
+    LAUNCH_OTHER_WAY,  // T3 hit way corrected at T4
+    LAUNCH_OTHER_BEAT  // launch of a beat that is not the op's first
+  } launch_mode_e;
+
   // DUT SIGNALS
   logic                  clk;
   logic                  rst_n;
   commit_t               commit;
+  data_launch_t          launch;
   logic                  data_ready;
   logic                  wdb_we;
   logic [WDB_W-1:0]      wdb_slot;
@@ -92,7 +109,9 @@ module tb_data;
   ) dut (
     .clk_i                (clk),
     .rst_ni               (rst_n),
+    .rst_group_ni         ({(1 << DATA_BANK_W){rst_n}}),
     .commit_i             (commit),
+    .launch_i             (launch),
     .data_ready_o         (data_ready),
     .wdb_we_i             (wdb_we),
     .wdb_slot_i           (wdb_slot),
@@ -135,6 +154,7 @@ module tb_data;
   word_state_e       model_state [UsedSets][UsedWays][BEATS][WORDS_PER_BEAT];
   beat_t             mshr_line   [MSHRS][BEATS];
   rd_rsp_t           exp_rsp     [NumPorts][$];
+  read_timing        exp_timing  [NumPorts][$];  // null for a beat that is not the first
   wb_beat_exp_t      exp_wb      [$];
   merge_exp_t        exp_merge   [$];
   release_exp_t      exp_release [$];
@@ -155,7 +175,17 @@ module tb_data;
   int unsigned scrub_count;
   int unsigned install_count;
   int unsigned busy_percent;
-  bit          ready_prev;
+  int unsigned launch_percent;
+  int unsigned stall_percent;      // S1 outputs not ready
+  int          relaunch;           // launch again while T4 holds: -1 random
+  bit          force_partial;      // write hits as read-modify-writes
+  int unsigned block_room_cycle;   // no response room, or a hold, in this cycle
+  int unsigned stalls;             // cycles in which S1 stood still
+  int unsigned launches_taken;
+  int unsigned launches_kept;
+  int unsigned launches_dropped;
+  bit          launch_taken_prev;
+  data_launch_t launch_prev;
   bit          stop_random;
   int unsigned first_rsp_cycle;
   int unsigned commit_cycle;
@@ -185,43 +215,43 @@ module tb_data;
   // Each bank is four RAMs of 2048 rows, selected by row[12:11].
   function automatic logic [287:0] bank_row(int bank, int row);
     case (bank * 4 + (row >> 11))
-      0: return dut.u_array.g_bank[0].g_part[0].u_ram.memory_q[row & 2047];
-      1: return dut.u_array.g_bank[0].g_part[1].u_ram.memory_q[row & 2047];
-      2: return dut.u_array.g_bank[0].g_part[2].u_ram.memory_q[row & 2047];
-      3: return dut.u_array.g_bank[0].g_part[3].u_ram.memory_q[row & 2047];
-      4: return dut.u_array.g_bank[1].g_part[0].u_ram.memory_q[row & 2047];
-      5: return dut.u_array.g_bank[1].g_part[1].u_ram.memory_q[row & 2047];
-      6: return dut.u_array.g_bank[1].g_part[2].u_ram.memory_q[row & 2047];
-      7: return dut.u_array.g_bank[1].g_part[3].u_ram.memory_q[row & 2047];
-      8: return dut.u_array.g_bank[2].g_part[0].u_ram.memory_q[row & 2047];
-      9: return dut.u_array.g_bank[2].g_part[1].u_ram.memory_q[row & 2047];
-      10: return dut.u_array.g_bank[2].g_part[2].u_ram.memory_q[row & 2047];
-      11: return dut.u_array.g_bank[2].g_part[3].u_ram.memory_q[row & 2047];
-      12: return dut.u_array.g_bank[3].g_part[0].u_ram.memory_q[row & 2047];
-      13: return dut.u_array.g_bank[3].g_part[1].u_ram.memory_q[row & 2047];
-      14: return dut.u_array.g_bank[3].g_part[2].u_ram.memory_q[row & 2047];
-      default: return dut.u_array.g_bank[3].g_part[3].u_ram.memory_q[row & 2047];
+      0: return dut.u_array.g_bank[0].u_group.g_part[0].u_ram.memory_q[row & 2047];
+      1: return dut.u_array.g_bank[0].u_group.g_part[1].u_ram.memory_q[row & 2047];
+      2: return dut.u_array.g_bank[0].u_group.g_part[2].u_ram.memory_q[row & 2047];
+      3: return dut.u_array.g_bank[0].u_group.g_part[3].u_ram.memory_q[row & 2047];
+      4: return dut.u_array.g_bank[1].u_group.g_part[0].u_ram.memory_q[row & 2047];
+      5: return dut.u_array.g_bank[1].u_group.g_part[1].u_ram.memory_q[row & 2047];
+      6: return dut.u_array.g_bank[1].u_group.g_part[2].u_ram.memory_q[row & 2047];
+      7: return dut.u_array.g_bank[1].u_group.g_part[3].u_ram.memory_q[row & 2047];
+      8: return dut.u_array.g_bank[2].u_group.g_part[0].u_ram.memory_q[row & 2047];
+      9: return dut.u_array.g_bank[2].u_group.g_part[1].u_ram.memory_q[row & 2047];
+      10: return dut.u_array.g_bank[2].u_group.g_part[2].u_ram.memory_q[row & 2047];
+      11: return dut.u_array.g_bank[2].u_group.g_part[3].u_ram.memory_q[row & 2047];
+      12: return dut.u_array.g_bank[3].u_group.g_part[0].u_ram.memory_q[row & 2047];
+      13: return dut.u_array.g_bank[3].u_group.g_part[1].u_ram.memory_q[row & 2047];
+      14: return dut.u_array.g_bank[3].u_group.g_part[2].u_ram.memory_q[row & 2047];
+      default: return dut.u_array.g_bank[3].u_group.g_part[3].u_ram.memory_q[row & 2047];
     endcase
   endfunction
 
   task automatic set_bank_row(int bank, int row, logic [287:0] value);
     case (bank * 4 + (row >> 11))
-      0: dut.u_array.g_bank[0].g_part[0].u_ram.memory_q[row & 2047] = value;
-      1: dut.u_array.g_bank[0].g_part[1].u_ram.memory_q[row & 2047] = value;
-      2: dut.u_array.g_bank[0].g_part[2].u_ram.memory_q[row & 2047] = value;
-      3: dut.u_array.g_bank[0].g_part[3].u_ram.memory_q[row & 2047] = value;
-      4: dut.u_array.g_bank[1].g_part[0].u_ram.memory_q[row & 2047] = value;
-      5: dut.u_array.g_bank[1].g_part[1].u_ram.memory_q[row & 2047] = value;
-      6: dut.u_array.g_bank[1].g_part[2].u_ram.memory_q[row & 2047] = value;
-      7: dut.u_array.g_bank[1].g_part[3].u_ram.memory_q[row & 2047] = value;
-      8: dut.u_array.g_bank[2].g_part[0].u_ram.memory_q[row & 2047] = value;
-      9: dut.u_array.g_bank[2].g_part[1].u_ram.memory_q[row & 2047] = value;
-      10: dut.u_array.g_bank[2].g_part[2].u_ram.memory_q[row & 2047] = value;
-      11: dut.u_array.g_bank[2].g_part[3].u_ram.memory_q[row & 2047] = value;
-      12: dut.u_array.g_bank[3].g_part[0].u_ram.memory_q[row & 2047] = value;
-      13: dut.u_array.g_bank[3].g_part[1].u_ram.memory_q[row & 2047] = value;
-      14: dut.u_array.g_bank[3].g_part[2].u_ram.memory_q[row & 2047] = value;
-      default: dut.u_array.g_bank[3].g_part[3].u_ram.memory_q[row & 2047] = value;
+      0: dut.u_array.g_bank[0].u_group.g_part[0].u_ram.memory_q[row & 2047] = value;
+      1: dut.u_array.g_bank[0].u_group.g_part[1].u_ram.memory_q[row & 2047] = value;
+      2: dut.u_array.g_bank[0].u_group.g_part[2].u_ram.memory_q[row & 2047] = value;
+      3: dut.u_array.g_bank[0].u_group.g_part[3].u_ram.memory_q[row & 2047] = value;
+      4: dut.u_array.g_bank[1].u_group.g_part[0].u_ram.memory_q[row & 2047] = value;
+      5: dut.u_array.g_bank[1].u_group.g_part[1].u_ram.memory_q[row & 2047] = value;
+      6: dut.u_array.g_bank[1].u_group.g_part[2].u_ram.memory_q[row & 2047] = value;
+      7: dut.u_array.g_bank[1].u_group.g_part[3].u_ram.memory_q[row & 2047] = value;
+      8: dut.u_array.g_bank[2].u_group.g_part[0].u_ram.memory_q[row & 2047] = value;
+      9: dut.u_array.g_bank[2].u_group.g_part[1].u_ram.memory_q[row & 2047] = value;
+      10: dut.u_array.g_bank[2].u_group.g_part[2].u_ram.memory_q[row & 2047] = value;
+      11: dut.u_array.g_bank[2].u_group.g_part[3].u_ram.memory_q[row & 2047] = value;
+      12: dut.u_array.g_bank[3].u_group.g_part[0].u_ram.memory_q[row & 2047] = value;
+      13: dut.u_array.g_bank[3].u_group.g_part[1].u_ram.memory_q[row & 2047] = value;
+      14: dut.u_array.g_bank[3].u_group.g_part[2].u_ram.memory_q[row & 2047] = value;
+      default: dut.u_array.g_bank[3].u_group.g_part[3].u_ram.memory_q[row & 2047] = value;
     endcase
   endtask
 
@@ -345,32 +375,62 @@ module tb_data;
   endfunction
 
   // DRIVER
-  commit_t next_commit;
-  bit      next_commit_valid;
+  // The driver stands in for T4 of the tag pipeline. An op waits in T4 until the data
+  // unit is ready, its launch (if any) is presented in its T4 cycles, and its commit
+  // record follows in the cycle after T4 lets it go, together with the next op's T4.
+  data_launch_t t4_launch;       // launch of the next op sent
+  int unsigned  t4_hold;         // cycles that op stays in T4 although the data unit is ready
+  int unsigned  last_t4_hold;
+  bit           t4_relaunch;     // the launch is presented again in those cycles
+  commit_t      pending_commit;
+  bit           pending_valid;
+  read_timing   pending_timing;
+  read_timing   presented_timing;
 
   task automatic wait_cycle();
     @(negedge clk);
+    commit           = pending_valid ? pending_commit : '0;
+    launch           = '0;
+    presented_timing = pending_valid ? pending_timing : null;
+    if (pending_valid) begin
+      commit_cycle = cycles;
+      if ($test$plusargs("trace")) begin
+        $display("%0d commit %s set %0d way %0d mask %b crit %0d port %0d victim %0d slot %0d",
+                 cycles, pending_commit.outcome.name(), pending_commit.set, pending_commit.way,
+                 pending_commit.beat_mask, pending_commit.crit_beat, pending_commit.port,
+                 pending_commit.victim, pending_commit.wdb_slot);
+      end
+    end
+    pending_valid = 1'b0;
   endtask
 
-  task automatic send_commit(commit_t value);
-    do begin
+  task automatic send_commit(commit_t value, read_timing timing = null);
+    int unsigned held;
+    held = 0;
+    wait_cycle();
+    launch = t4_launch;
+    while (!data_ready || held < t4_hold) begin
+      held++;
       wait_cycle();
-      commit = '0;
-    end while (!ready_prev);
-    commit = value;
-    commit_cycle = cycles;
-    if ($test$plusargs("trace")) begin
-      $display("%0d commit %s set %0d way %0d mask %b crit %0d port %0d victim %0d slot %0d",
-               cycles, value.outcome.name(), value.set, value.way, value.beat_mask,
-               value.crit_beat, value.port, value.victim, value.wdb_slot);
+      if (t4_relaunch) launch = t4_launch;
     end
+    pending_commit = value;
+    pending_timing = timing;
+    pending_valid  = 1'b1;
+    last_t4_hold   = t4_hold;
+    t4_launch      = '0;
+    t4_hold        = 0;
+    t4_relaunch    = 1'b0;
     op_count++;
+  endtask
+
+  task automatic idle_cycles(int count);
+    repeat (count) wait_cycle();
   endtask
 
   task automatic take_slot(output logic [WDB_W-1:0] slot);
     while (free_slots.size() == 0) begin
       wait_cycle();
-      commit = '0;
       wdb_we = 1'b0;
     end
     slot = free_slots.pop_front();
@@ -380,7 +440,6 @@ module tb_data;
     for (int beat = 0; beat < BEATS; beat++) begin
       if (mask[beat]) begin
         wait_cycle();
-        commit   = '0;
         wdb_we   = 1'b1;
         wdb_slot = slot;
         wdb_beat = beat[0];
@@ -430,30 +489,72 @@ module tb_data;
     send_commit(value);
   endtask
 
-  task automatic do_read(int set, int way);
+  // The launch of a read hit, presented by send_commit in the op's T4 cycles
+  function automatic void set_launch(commit_t value, launch_mode_e mode);
+    logic first;
+    if (mode == LAUNCH_NONE) return;
+    first       = (value.beat_mask == 2'b11) ? value.crit_beat : value.beat_mask[1];
+    t4_relaunch = 1'b1;
+    t4_launch.valid = 1'b1;
+    t4_launch.set   = value.set;
+    t4_launch.way   = value.way;
+    t4_launch.beat  = value.crit_beat;
+    case (mode)
+      LAUNCH_HOLD: begin
+        t4_hold     = $urandom_range(1, 3);
+        t4_relaunch = (relaunch < 0) ? 1'($urandom) : 1'(relaunch);
+      end
+      LAUNCH_OTHER_WAY: t4_launch.way = WAY_W'((int'(value.way) + $urandom_range(1, UsedWays - 1)) % UsedWays);
+      LAUNCH_OTHER_BEAT: t4_launch.beat = !first;
+      default: ;
+    endcase
+  endfunction
+
+  function automatic launch_mode_e pick_launch();
+    int choice;
+    if ($urandom_range(0, 99) >= launch_percent) return LAUNCH_NONE;
+    choice = $urandom_range(0, 9);
+    if (choice < 7) return LAUNCH_MATCH;
+    if (choice < 8) return LAUNCH_HOLD;
+    if (choice < 9) return LAUNCH_OTHER_WAY;
+    return LAUNCH_OTHER_BEAT;
+  endfunction
+
+  // beats: 0 any mask, 1 one beat, 2 both beats. A launched read of one beat asks for its
+  // critical beat, as the port would.
+  task automatic do_read(int set, int way, launch_mode_e mode = LAUNCH_NONE, int beats = 0,
+                         int crit = -1);
     commit_t value;
-    int beats [$];
+    int order [$];
+    read_timing timing;
     value = base_commit(OUT_RD_HIT, set, way);
     value.excl = ($urandom_range(0, 7) == 0);
+    if (beats == 1) value.beat_mask = 2'b01 << value.crit_beat;
+    if (beats == 2) value.beat_mask = 2'b11;
+    if (crit >= 0) value.crit_beat = crit[0];
+    if (mode != LAUNCH_NONE && value.beat_mask != 2'b11) value.beat_mask = 2'b01 << value.crit_beat;
     if (value.beat_mask == 2'b11) begin
-      beats = '{int'(value.crit_beat), int'(!value.crit_beat)};
+      order = '{int'(value.crit_beat), int'(!value.crit_beat)};
     end else begin
-      beats = '{int'(value.beat_mask[1])};
+      order = '{int'(value.beat_mask[1])};
     end
-    foreach (beats[index]) begin
+    timing = new();
+    foreach (order[index]) begin
       rd_rsp_t entry;
       bit any_ce;
       entry.port   = value.port;
       entry.slot   = value.rb_slot;
-      entry.beat   = beats[index][0];
-      entry.last   = (index == beats.size() - 1);
-      entry.poison = read_beat(set, way, beats[index], 0, value.line, any_ce);
-      entry.data   = model_data[set][way][beats[index]];
+      entry.beat   = order[index][0];
+      entry.last   = (index == order.size() - 1);
+      entry.poison = read_beat(set, way, order[index], 0, value.line, any_ce);
+      entry.data   = model_data[set][way][order[index]];
       entry.resp   = (entry.poison != '0) ? RESP_SLVERR : (value.excl ? RESP_EXOKAY : RESP_OKAY);
       exp_rsp[value.port].push_back(entry);
+      exp_timing[value.port].push_back((index == 0) ? timing : null);
       if (any_ce) exp_rcw.push_back('{SET_W'(set), WAY_W'(way), value.line});
     end
-    send_commit(value);
+    set_launch(value, mode);
+    send_commit(value, timing);
   endtask
 
   task automatic do_write(outcome_e outcome, int set, int way);
@@ -464,7 +565,7 @@ module tb_data;
     bit any_ce;
     value = base_commit(outcome, set, way);
     value.op = OP_WRITE;
-    full = (outcome == OUT_WR_MISS_FULL) || ($urandom_range(0, 3) == 0);
+    full = (outcome == OUT_WR_MISS_FULL) || (!force_partial && $urandom_range(0, 3) == 0);
     if (outcome == OUT_WR_MISS_FULL) value.beat_mask = 2'b11;
     for (int beat = 0; beat < BEATS; beat++) line_data[beat] = random_beat(full, 1);
     take_slot(slot);
@@ -571,7 +672,6 @@ module tb_data;
     quiet = 0;
     while (quiet < 12) begin
       wait_cycle();
-      commit = '0;
       if (idle && !release_valid && !rcw_valid && !inst_data_valid) quiet++;
       else quiet = 0;
     end
@@ -611,8 +711,12 @@ module tb_data;
         rsp_room[port] <= ($urandom_range(0, 99) >= busy_percent);
       end
       rsp_hold      <= ($urandom_range(0, 99) < busy_percent / 4);
-      merge_ready   <= ($urandom_range(0, 99) >= busy_percent);
-      wr_ready      <= ($urandom_range(0, 99) >= busy_percent);
+      merge_ready   <= ($urandom_range(0, 99) >= stall_percent);
+      wr_ready      <= ($urandom_range(0, 99) >= stall_percent);
+      if (cycles == block_room_cycle) begin
+        if ($urandom_range(0, 1) == 0) rsp_room <= '0;
+        else rsp_hold <= 1'b1;
+      end
       inst_rd_ready <= ($urandom_range(0, 99) >= busy_percent);
       rcw_ready     <= 1'b1;
     end
@@ -627,11 +731,137 @@ module tb_data;
     inst_data          <= inst_pipe_data[inst_latency];
 
     #1;
-    ready_prev = data_ready;
     if (rst_n) check_outputs();
+    else launch_taken_prev = 1'b0;
   end
 
+  // LAUNCH RULE
+  // The testbench decides from the rule whether a launch is taken, looking at the queue
+  // count and the stage registers only, and whether the commit of the next cycle keeps it.
+  typedef enum int {
+    TAKE,
+    NO_LAUNCH,
+    REFUSE_QUEUE,
+    REFUSE_WORK,
+    REFUSE_STALL,
+    REFUSE_ROW,
+    REFUSE_BANK
+  } launch_verdict_e;
+
+  int unsigned verdicts [7];
+  int unsigned held_same_group;    // stalls with the read in A and the word in G in one group
+  int unsigned held_launch;        // stalls meeting a launched beat at its commit
+
+  function automatic bit data_work(commit_t value);
+    if (!value.valid) return 0;
+    case (value.outcome)
+      OUT_RD_HIT, OUT_WR_HIT, OUT_WR_MISS_FULL, OUT_WR_MISS_PARTIAL, OUT_WR_MERGE, OUT_WR_AROUND,
+      OUT_EXCL_FAIL, OUT_INSTALL, OUT_RCW:
+      return 1;
+      OUT_RD_MISS, OUT_FLUSH_CLEAN, OUT_FLUSH_INV: return value.victim;
+      OUT_WALK: return value.scrub;
+      default: return 0;
+    endcase
+  endfunction
+
+  function automatic bit writes(logic valid, stage_t stage);
+    return valid && (stage.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
+  endfunction
+
+  function automatic bit reads(logic valid, stage_t stage);
+    return valid && (stage.uop inside {UOP_READ, UOP_VICTIM, UOP_RMW, UOP_RCW});
+  endfunction
+
+  function automatic bit same_row(stage_t stage, data_launch_t request);
+    return stage.set == request.set && stage.way == request.way && stage.beat == request.beat;
+  endfunction
+
+  function automatic launch_verdict_e launch_verdict(bit keep, bit frozen);
+    stage_t a_stage;
+    stage_t g_stage;
+    stage_t s1_stage;
+    bit     row_written;
+    bit     bank_written;
+    a_stage      = dut.u_seq.a_q;
+    g_stage      = dut.u_seq.g_q;
+    s1_stage     = dut.u_seq.s1_q;
+    row_written  = (writes(dut.u_seq.a_valid_q, a_stage) && same_row(a_stage, launch)) ||
+                   (writes(dut.u_seq.g_valid_q, g_stage) && same_row(g_stage, launch));
+    bank_written = (writes(dut.u_seq.s1_valid_q, s1_stage) &&
+                    s1_stage.set[DATA_BANK_W-1:0] == launch.set[DATA_BANK_W-1:0]) ||
+                   (dut.write_valid && dut.write_bank == launch.set[DATA_BANK_W-1:0]);
+    if (!launch.valid) return NO_LAUNCH;
+    if (dut.u_seq.opq_count != 0) return REFUSE_QUEUE;
+    if (data_work(commit) && !(keep && commit.beat_mask != 2'b11)) return REFUSE_WORK;
+    if (frozen) return REFUSE_STALL;
+    if (row_written) return REFUSE_ROW;
+    if (bank_written) return REFUSE_BANK;
+    return TAKE;
+  endfunction
+
+  task automatic check_launch(bit frozen);
+    bit keep;
+    launch_verdict_e verdict;
+    stage_t a_stage;
+    stage_t g_stage;
+    bit read_in_a;
+    bit read_in_g;
+    keep = 0;
+    if (launch_taken_prev) begin
+      keep = commit.valid && commit.outcome == OUT_RD_HIT && commit.set == launch_prev.set &&
+             commit.way == launch_prev.way && commit.crit_beat == launch_prev.beat &&
+             commit.beat_mask[launch_prev.beat] && rsp_room[commit.port] && !rsp_hold;
+      if (keep) begin
+        launches_kept++;
+        if (presented_timing == null)
+          fail("launch kept by a commit that is no read of the testbench");
+        else presented_timing.kept = 1;
+      end else begin
+        launches_dropped++;
+        exp_bank_reads++;
+      end
+    end
+    if (presented_timing != null) begin
+      presented_timing.commit_cycle     = commit_cycle;
+      presented_timing.stalls_at_commit = stalls;
+    end
+
+    verdict = launch_verdict(keep, frozen);
+    verdicts[int'(verdict)]++;
+    if ((verdict == TAKE) != dut.u_seq.launch_take) begin
+      fail($sformatf(
+           "launch of set %0d way %0d beat %0d: rule says %s, the data unit %s",
+           launch.set,
+           launch.way,
+           launch.beat,
+           verdict.name(),
+           dut.u_seq.launch_take ? "took it" : "did not take it"
+           ));
+    end
+    if (verdict == TAKE) launches_taken++;
+    if ($test$plusargs("trace") && (launch.valid || launch_taken_prev)) begin
+      $display("%0d launch set %0d way %0d beat %0d %s, last launch %s", cycles, launch.set,
+               launch.way, launch.beat, verdict.name(),
+               !launch_taken_prev ? "none" : keep ? "kept" : "dropped");
+    end
+    launch_taken_prev = (verdict == TAKE);
+    launch_prev       = launch;
+
+    a_stage = dut.u_seq.a_q;
+    g_stage = dut.u_seq.g_q;
+    read_in_a = reads(dut.u_seq.a_valid_q, a_stage);
+    read_in_g = reads(dut.u_seq.g_valid_q, g_stage);
+    if (frozen && read_in_a && read_in_g &&
+        a_stage.set[DATA_BANK_W-1:0] == g_stage.set[DATA_BANK_W-1:0]) begin
+      held_same_group++;
+    end
+    if (frozen && dut.u_seq.a_launch_q) held_launch++;
+  endtask
+
   task automatic check_outputs();
+    bit frozen;
+    frozen = (wr_valid && !wr_ready) || (merge_valid && !merge_ready);
+    check_launch(frozen);
     if (dut.bank_read) bank_reads++;
     if (dut.u_seq.skip_now && dut.u_seq.uop_go) passes++;
     if (rsp_reserve) begin
@@ -647,7 +877,26 @@ module tb_data;
         fail($sformatf("unexpected response on port %0d", rsp.port));
       end else begin
         rd_rsp_t expected;
+        read_timing timing;
         expected = exp_rsp[rsp.port].pop_front();
+        timing   = exp_timing[rsp.port].pop_front();
+        if (timing != null) begin
+          int unsigned delay;
+          delay = cycles - timing.commit_cycle - (stalls - timing.stalls_at_commit);
+          if (timing.kept && delay != 2) begin
+            fail($sformatf(
+                 "launched first beat on port %0d %0d cycles after its commit, expected 2",
+                 rsp.port,
+                 delay
+                 ));
+          end
+          if (!timing.kept && delay < 3) begin
+            fail(
+              $sformatf(
+              "first beat on port %0d %0d cycles after its commit without a launch", rsp.port, delay
+              ));
+          end
+        end
         if (rsp.slot != expected.slot || rsp.beat != expected.beat || rsp.last != expected.last ||
             rsp.resp != expected.resp || rsp.poison != expected.poison) begin
           fail($sformatf(
@@ -764,6 +1013,250 @@ module tb_data;
         exp_err.delete(found);
       end
     end
+
+    if (frozen) stalls++;
+  endtask
+
+  // LAUNCH TESTS
+  function automatic void expect_count(string what, int unsigned count, int unsigned expected);
+    if (count != expected) fail($sformatf("%s: %0d, expected %0d", what, count, expected));
+  endfunction
+
+  function automatic void expect_seen(string what, int unsigned count);
+    $display("%s: %0d", what, count);
+    if (count == 0) fail($sformatf("no %s", what));
+  endfunction
+
+  // Hit reads at one commit per cycle. Every read of one beat is launched, because its own
+  // commit leaves S0 nothing to do when the next read is in T4.
+  task automatic test_launch_stream();
+    int unsigned kept;
+    busy_percent  = 0;
+    stall_percent = 0;
+    for (int run = 0; run < 2; run++) begin
+      drain();
+      kept = launches_kept;
+      for (int index = 0; index < 200; index++) begin
+        int set;
+        set = (run == 0) ? 1 + 4 * (index % 2) : $urandom_range(0, UsedSets - 1);
+        do_read(set, $urandom_range(0, UsedWays - 1), LAUNCH_MATCH, 1);
+      end
+      drain();
+      expect_count(
+        (run == 0) ? "one-beat reads to one bank launched" : "reads across banks launched",
+        launches_kept - kept, 200);
+    end
+
+    // Reads of one and two beats, then with writes of the same banks in between
+    for (int run = 0; run < 4; run++) begin
+      busy_percent  = (run % 2) * 30;
+      stall_percent = busy_percent;
+      for (int index = 0; index < 400; index++) begin
+        int set;
+        int way;
+        set = (run < 2) ? $urandom_range(0, UsedSets - 1) : 2 + 4 * $urandom_range(0, 1);
+        way = $urandom_range(0, UsedWays - 1);
+        if (run >= 2 && $urandom_range(0, 3) == 0) begin
+          force_partial = $urandom_range(0, 1);
+          do_write(OUT_WR_HIT, set, way);
+          force_partial = 0;
+        end else begin
+          do_read(set, way, LAUNCH_MATCH, $urandom_range(1, 2));
+        end
+      end
+      drain();
+    end
+    busy_percent  = 0;
+    stall_percent = 0;
+  endtask
+
+  // Victim, merge and write-around beats that stall in S1, with launched and issued reads
+  // of the same and of other banks behind them.
+  task automatic test_launch_stall();
+    busy_percent  = 0;
+    stall_percent = 60;
+    for (int index = 0; index < 400; index++) begin
+      int set;
+      int way;
+      int kind;
+      int reads;
+      set   = $urandom_range(0, UsedSets - 1);
+      way   = $urandom_range(0, UsedWays - 1);
+      kind  = $urandom_range(0, 3);
+      reads = $urandom_range(1, 3);
+      if ($urandom_range(0, 3) == 0) drain();
+      case (kind)
+        0: do_write(OUT_WR_MERGE, set, way);
+        1: do_write(OUT_WR_AROUND, set, way);
+        default: do_victim_only(OUT_RD_MISS, set, way);
+      endcase
+      idle_cycles($urandom_range(0, 4));
+      for (int read = 0; read < reads; read++) begin
+        int read_set;
+        launch_mode_e mode;
+        read_set = ($urandom_range(0, 1) == 0) ? set : $urandom_range(0, UsedSets - 1);
+        mode     = ($urandom_range(0, 3) == 0) ? LAUNCH_NONE : LAUNCH_MATCH;
+        do_read(read_set, $urandom_range(0, UsedWays - 1), mode);
+      end
+    end
+    drain();
+    stall_percent = 0;
+    expect_seen("launches refused under a stall", verdicts[REFUSE_STALL]);
+    expect_seen("stalls with the held read and the word in G in one group", held_same_group);
+    expect_seen("stalls at the commit of a launched beat", held_launch);
+  endtask
+
+  // Launches that their commit does not keep
+  task automatic test_launch_drop();
+    busy_percent  = 0;
+    stall_percent = 0;
+    for (int index = 0; index < 120; index++) begin
+      int unsigned dropped;
+      int unsigned kept;
+      int unsigned held;
+      int set;
+      int way;
+      int beat;
+      int kind;
+      set = $urandom_range(0, UsedSets - 1);
+      way = $urandom_range(0, UsedWays - 1);
+      beat = $urandom_range(0, 1);
+      drain();
+      dropped = launches_dropped;
+      kept    = launches_kept;
+      case (index % 6)
+        0, 1: begin
+          // T4 holds the op, then commits it
+          relaunch = index % 2;
+          do_read(set, way, LAUNCH_HOLD);
+          held     = last_t4_hold;
+          relaunch = -1;
+          drain();
+          expect_count("launches dropped on a T4 hold", launches_dropped - dropped,
+                       (index % 2) ? held : 1);
+          expect_count("launches kept after a T4 hold", launches_kept - kept, index % 2);
+        end
+        2: begin
+          // The hit way is corrected at T4. The launched row holds an uncorrectable word,
+          // which must never be logged or returned.
+          int other;
+          other = (way + $urandom_range(1, UsedWays - 1)) % UsedWays;
+          if (model_state[set][other][beat][0] == W_CLEAN) begin
+            inject(set, other, beat, 0, 2);
+            inject_count++;
+          end
+          t4_launch   = '{valid: 1'b1, set: SET_W'(set), way: WAY_W'(other), beat: beat[0]};
+          t4_relaunch = 1'b1;
+          do_read(set, way, LAUNCH_NONE, 0, beat);
+          drain();
+          expect_count("launches dropped on a corrected way", launches_dropped - dropped, 1);
+        end
+        3: begin
+          // The op commits with another outcome: exclusive failure, hazard or write
+          kind        = $urandom_range(0, 3);
+          t4_launch   = '{valid: 1'b1, set: SET_W'(set), way: WAY_W'(way), beat: beat[0]};
+          t4_relaunch = 1'b1;
+          case (kind)
+            0: do_excl_fail();
+            1: do_nothing();
+            2: do_write(OUT_WR_HIT, set, way);
+            default: do_victim_only(OUT_RD_MISS, set, way);
+          endcase
+          drain();
+          expect_count("launches dropped on another outcome", launches_dropped - dropped, 1);
+        end
+        4: begin
+          do_read(set, way, LAUNCH_OTHER_BEAT);
+          drain();
+          expect_count("launches of a beat that is not first", launches_dropped - dropped, 1);
+        end
+        default: begin
+          // No response room, or a hold, in the commit cycle
+          do_read(set, way, LAUNCH_MATCH);
+          block_room_cycle = cycles + 1;
+          drain();
+          expect_count("launches dropped without room", launches_dropped - dropped, 1);
+        end
+      endcase
+    end
+  endtask
+
+  // A launched read right behind an install, a read-modify-write or a read-correct-write
+  // of its own row, at every distance
+  task automatic test_launch_behind();
+    busy_percent  = 0;
+    stall_percent = 0;
+    for (int index = 0; index < 360; index++) begin
+      int set;
+      int way;
+      int beat;
+      set  = $urandom_range(0, UsedSets - 1);
+      way  = $urandom_range(0, UsedWays - 1);
+      beat = $urandom_range(0, 1);
+      drain();
+      case (index % 3)
+        0: do_install(set, way, 1);
+        1: begin
+          force_partial = 1;
+          do_write(OUT_WR_HIT, set, way);
+          force_partial = 0;
+        end
+        default: begin
+          if (model_state[set][way][beat][1] == W_CLEAN) begin
+            inject(set, way, beat, 1, 1);
+            inject_count++;
+          end
+          do_rcw(set, way, line_of_op(set));
+        end
+      endcase
+      idle_cycles((index / 3) % 12);
+      do_read(set, way, LAUNCH_MATCH, $urandom_range(1, 2), beat);
+    end
+    drain();
+    expect_seen("launches refused behind a queued op", verdicts[REFUSE_QUEUE]);
+    expect_seen("launches refused on a row written in A or G", verdicts[REFUSE_ROW]);
+    expect_seen("launches refused on a bank written in S1 or W", verdicts[REFUSE_BANK]);
+  endtask
+
+  // Correctable and uncorrectable words read through the launch
+  task automatic test_launch_errors();
+    int unsigned corrected;
+    int unsigned poisoned;
+    busy_percent  = 0;
+    stall_percent = 0;
+    corrected     = 0;
+    poisoned      = 0;
+    for (int index = 0; index < 120; index++) begin
+      int unsigned kept;
+      int set;
+      int way;
+      int beat;
+      int word;
+      int flips;
+      set   = $urandom_range(0, UsedSets - 1);
+      way   = $urandom_range(0, UsedWays - 1);
+      beat  = $urandom_range(0, 1);
+      word  = $urandom_range(0, 3);
+      flips = $urandom_range(1, 2);
+      drain();
+      if (model_state[set][way][beat][word] != W_CLEAN) continue;
+      inject(set, way, beat, word, flips);
+      inject_count++;
+      kept = launches_kept;
+      do_read(set, way, LAUNCH_MATCH, $urandom_range(1, 2), beat);
+      drain();
+      expect_count("launches kept on a planted error", launches_kept - kept, 1);
+      if (flips == 1) corrected++;
+      else poisoned++;
+      while (rcw_todo.size() != 0) begin
+        rcw_req_t request;
+        request = rcw_todo.pop_front();
+        do_rcw(int'(request.set), int'(request.way), request.line);
+        drain();
+      end
+    end
+    expect_seen("launched reads of a correctable word", corrected);
+    expect_seen("launched reads of an uncorrectable word", poisoned);
   endtask
 
   // STIMULUS
@@ -772,6 +1265,7 @@ module tb_data;
     int unsigned ops;
     int unsigned injections;
     int latency;
+    string test_name;
 
     errors         = 0;
     cycles         = 0;
@@ -783,8 +1277,28 @@ module tb_data;
     scrub_count    = 0;
     install_count  = 0;
     first_rsp_cycle = 0;
+    stalls         = 0;
+    launches_taken = 0;
+    launches_kept  = 0;
+    launches_dropped = 0;
+    launch_taken_prev = 1'b0;
+    launch_prev    = '0;
+    held_same_group = 0;
+    held_launch    = 0;
+    relaunch       = -1;
+    force_partial  = 1'b0;
+    block_room_cycle = 0;
+    t4_launch      = '0;
+    t4_hold        = 0;
+    t4_relaunch    = 1'b0;
+    pending_valid  = 1'b0;
+    pending_timing = null;
+    presented_timing = null;
+    foreach (verdicts[index]) verdicts[index] = 0;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("ops=%d", ops)) ops = 6000;
+    if (!$value$plusargs("ops=%d", ops)) ops = (test_name == "") ? 6000 : 0;
+    if (!$value$plusargs("launch=%d", launch_percent)) launch_percent = 0;
     if (!$value$plusargs("inject=%d", injections)) injections = 0;
     if (!$value$plusargs("inst_latency=%d", inst_latency)) inst_latency = 1;
     void'($urandom(seed));
@@ -792,12 +1306,13 @@ module tb_data;
     for (int slot = 0; slot < WdbLines; slot++) free_slots.push_back(WDB_W'(slot));
 
     busy_percent = 0;
+    stall_percent = 0;
     commit       = '0;
+    launch       = '0;
     wdb_we       = 1'b0;
     wdb_slot     = '0;
     wdb_beat     = 1'b0;
     wdb_data     = '0;
-    ready_prev   = 1'b0;
     rst_n        = 1'b0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
@@ -808,13 +1323,20 @@ module tb_data;
     end
     drain();
 
-    // unloaded hit latency: commit and access flops, macro read, response two cycles after the commit
+    // Unloaded hit latency: the response follows the commit after S0, A, G and S1, or
+    // one cycle sooner when the read was launched at T4.
     first_rsp_cycle = 0;
     do_read(1, 2);
     drain();
     latency = first_rsp_cycle - commit_cycle;
     $display("hit read: response %0d cycle(s) after the commit", latency);
-    if (latency != 2) fail($sformatf("hit response latency %0d, expected 2", latency));
+    if (latency != 3) fail($sformatf("hit response latency %0d, expected 3", latency));
+    first_rsp_cycle = 0;
+    do_read(1, 2, LAUNCH_MATCH);
+    drain();
+    latency = first_rsp_cycle - commit_cycle;
+    $display("launched hit read: response %0d cycle(s) after the commit", latency);
+    if (latency != 2) fail($sformatf("launched hit response latency %0d, expected 2", latency));
 
     // poison plus one flip must never read as clean data
     do_install(0, 0, 0, 4'b0101);
@@ -830,12 +1352,25 @@ module tb_data;
     do_read(0, 0);
     drain();
 
+    case (test_name)
+      "": ;
+      "launch_stream": test_launch_stream();
+      "launch_stall": test_launch_stall();
+      "launch_drop": test_launch_drop();
+      "launch_behind": test_launch_behind();
+      "launch_errors": test_launch_errors();
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+
     // random stream
     for (int index = 0; index < ops; index++) begin
       int set;
       int way;
       int choice;
-      if (index % 500 == 0) busy_percent = $urandom_range(0, 3) * 15;
+      if (index % 500 == 0) begin
+        busy_percent  = $urandom_range(0, 3) * 15;
+        stall_percent = busy_percent;
+      end
       if (injections != 0 && $urandom_range(0, ops / injections) == 0) random_injection();
       if (rcw_todo.size() != 0 && $urandom_range(0, 3) == 0) begin
         rcw_req_t request;
@@ -846,7 +1381,12 @@ module tb_data;
       set    = $urandom_range(0, UsedSets - 1);
       way    = $urandom_range(0, UsedWays - 1);
       choice = $urandom_range(0, 99);
-      if (choice < 35) do_read(set, way);
+      // A launch that the next op's commit does not keep
+      if (choice >= 35 && $urandom_range(0, 99) < launch_percent / 4) begin
+        t4_launch   = '{valid: 1'b1, set: SET_W'(set), way: WAY_W'(way), beat: 1'($urandom)};
+        t4_relaunch = 1'b1;
+      end
+      if (choice < 35) do_read(set, way, pick_launch());
       else if (choice < 50) do_write(OUT_WR_HIT, set, way);
       else if (choice < 55) do_write(OUT_WR_MISS_FULL, set, way);
       else if (choice < 60) do_write(OUT_WR_MISS_PARTIAL, set, way);
@@ -867,7 +1407,8 @@ module tb_data;
       request = rcw_todo.pop_front();
       do_rcw(int'(request.set), int'(request.way), request.line);
     end
-    busy_percent = 0;
+    busy_percent  = 0;
+    stall_percent = 0;
     drain();
 
     // RESET BETWEEN OPS
@@ -896,10 +1437,16 @@ module tb_data;
       fail($sformatf("%0d bank reads, the model needs %0d", bank_reads, exp_bank_reads));
     end
 
-    if (scrub_count == 0) fail("no scrub was committed");
+    if (test_name == "" && scrub_count == 0) fail("no scrub was committed");
+    if (launch_percent != 0 && launches_kept == 0) fail("no launch was kept");
     $display(
       "%0d commits, %0d injected errors, %0d scrubs, %0d bank reads, %0d reads passed, %0d cycles, %0d errors",
       op_count, inject_count, scrub_count, bank_reads, passes, cycles, errors);
+    $display("launches: %0d taken, %0d kept, %0d dropped", launches_taken, launches_kept,
+             launches_dropped);
+    $display("refused: %0d queue, %0d S0 work, %0d stall, %0d row, %0d bank",
+             verdicts[REFUSE_QUEUE], verdicts[REFUSE_WORK], verdicts[REFUSE_STALL],
+             verdicts[REFUSE_ROW], verdicts[REFUSE_BANK]);
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL");
     $finish;
