@@ -68,7 +68,8 @@ T3        SECDED syndromes of the 16 ways; one correction cycle per bad way. Tag
           epoch view, dead and restamp test, flush match, victim choice, partition tables,
           youngest parked op (``slc_tagpipe_lookup``)
 T4        Focus way, stale test, decision, exclusive check, replay queue and exclusive
-          monitor update, field table read, PLRU write and set write scheduled
+          monitor update, field table read, PLRU write and set write scheduled, launch
+          of a read hit (``launch_o``)
 ========  ====================================================================
 
 Each stage holds one op and moves when the next stage is free. T4 commits
@@ -480,6 +481,47 @@ the port and ID at T4: an exclusive op therefore commits no earlier than its
 second T4 cycle, one cycle later than before. No figure moves, because no
 figure is measured with exclusive accesses; the exclusive tests cover it.
 
+The launch of a read hit (below) needs the critical beat in the first T4
+cycle, a cycle before the table gives it. Each read slot therefore keeps its
+critical beat in a flop as well (16 flops), written when the read issues and
+selected with the slot of the op in T3. The selected bit moves into a T4 flop
+with the op. A parked read keeps its slot, so its replay finds the beat there.
+The table still supplies the critical beat of the commit record.
+
+Read hit launch
+---------------
+
+``launch_o`` (``data_launch_t``) lets the data unit start the first bank
+access of a read hit at T4, one cycle before the commit record reaches it.
+
+=========  ================================================================
+Field      Value
+=========  ================================================================
+``valid``  an op is in T4, it is a read (not a replayed write, a maintenance step
+           or an install), it is not exclusive, and its T3 lookup hit a valid way
+``set``    set of that op
+``way``    hit way of its lookup record
+``beat``   its critical beat
+=========  ================================================================
+
+Every term is a T4 stage flop (the T4 op register, the lookup record and the
+critical beat flop), and no decision logic of T4 lies in the path, because
+the launch reaches the bank group registers of the data unit in the same
+cycle.
+
+``valid`` is high in every cycle that such an op stays in T4, including the
+cycles in which it does not commit. It is also high for a read whose tag hit
+but which commits as a merge, a forward or a park. The data unit decides
+alone whether to take a launch, and it keeps the beat only when the commit
+record of the next cycle is ``OUT_RD_HIT`` with the same set, way and
+``crit_beat``. A commit record always belongs to the op that was in T4 in the
+cycle before, so the match is exact and the tag pipeline takes no answer
+back. The commit record of a launched read is the same as without a launch.
+
+Exclusive reads are not launched. They spend their first T4 cycle waiting
+for the port and ID from the field table, so a launch in that cycle could
+never be kept.
+
 Exclusive monitor
 -----------------
 
@@ -603,7 +645,11 @@ restamp rules and the flush table above to every commit. It rebuilds the
 epoch view from the walk commits and the tables it drove, and checks
 outcome, way, MSHR and write-back index, victim, events, acks, stamps,
 ``again``, ``scrub`` and per-line commit order. The CAM models see a commit
-one cycle late, as the real units do. Every test ends by comparing the
+one cycle late, as the real units do. At every commit it also checks the
+launch of the commit cycle and of every earlier T4 cycle of the same op
+against its own view: a launch with the set, the model's way and the
+request's critical beat for a non-exclusive read whose line is in the
+model's tags, and no launch for any other op. Every test ends by comparing the
 whole tag array with the model and by checking that every stored word is a
 clean codeword, with check bits from the package encoder function
 (``tag_check``). In every cycle after which a RAM carries no
@@ -645,6 +691,9 @@ flush_inv           INV by partition, range and way over four mixed sets
 flush_clean_inv     CLEAN_INV by partition, range and way over four mixed sets
 flush_range         range edges, size 0 and a range past the top of the address space
 flush_nowb          no free write-back entry: steps skip with ``again`` until one frees
+launch              read hits, misses, writes, exclusive reads and walk steps under 30% data
+                    stalls; at least 500 launched hits, both beats, launches in stalled
+                    T4 cycles and launched reads that did not hit
 ==================  ============================================================
 
 The ``ord_*`` tests replay, at the unit level, the counterexamples of the

@@ -190,7 +190,8 @@ module slc_slice
     .occ_evt_o         (occ_evt_o),
     .err_evt_o         (err_evt[0]),
     .data_ready_i      (data_ready),
-    .init_done_i       (init_done)
+    .init_done_i       (init_done),
+    .launch_o          ()
   );
   // verilator lint_on PINCONNECTEMPTY
 

@@ -58,7 +58,10 @@ module slc_tagpipe
   output occ_evt_t            occ_evt_o,
   output err_evt_t            err_evt_o,
   input  logic                data_ready_i,
-  input  logic                init_done_i
+  input  logic                init_done_i,
+
+  // First beat of a read hit, to the data unit's bank groups
+  output data_launch_t        launch_o
 );
 
   `include "slc_assert.svh"
@@ -88,6 +91,8 @@ module slc_tagpipe
   lookup_t         t4_lookup;     // lookup record of the op in T4, held by the lookup unit
   tag_err_t        t4_err;
   logic            t4_first_q;    // first cycle of the op in T4
+  logic            t4_crit_beat_q;
+  logic            t3_crit_beat;
   req_fields_t     t4_fields;     // request fields of the op in T4, from its second cycle on
 
   logic            mshr_alloc_valid_q;
@@ -438,8 +443,9 @@ module slc_tagpipe
   always_ff @(posedge clk_i) begin
     t4_first_q <= t3_move;
     if (t3_move) begin
-      t4_op_q      <= t3_op_q;
-      t4_hazard_q  <= track(t3_hazard_q);
+      t4_op_q        <= t3_op_q;
+      t4_crit_beat_q <= t3_crit_beat;
+      t4_hazard_q    <= track(t3_hazard_q);
     end else begin
       t4_hazard_q <= track(t4_hazard_q);
     end
@@ -612,6 +618,8 @@ module slc_tagpipe
     .read_i         (t4_valid_q),
     .read_slot_i    (t4_op_q.req.slot),
     .fields_o       (t4_fields),
+    .crit_slot_i    (t3_op_q.req.slot[SLOT_W-2:0]),
+    .crit_beat_o    (t3_crit_beat),
     .release_i      (commit_fire && (t4_op_q.op == OP_READ) && !decision.park),
     .release_slot_i (t4_op_q.req.slot)
   );
@@ -632,6 +640,18 @@ module slc_tagpipe
     .set_valid_i   (commit_fire && decision.excl_set),
     .clear_valid_i (commit_fire && decision.excl_clear)
   );
+
+  // T4 LAUNCH
+  // Every term is a T4 stage flop, because the launch reaches the bank group registers of
+  // the data unit in this cycle. It is offered in every T4 cycle of a non-exclusive read that
+  // hit at T3, also one that will merge, forward or park, and the data unit keeps the beat
+  // only when the commit record of the next cycle is that read hit.
+  assign launch_o = '{
+      valid: t4_valid_q && (t4_op_q.op == OP_READ) && !t4_op_q.req.excl && t4_lookup.hit,
+      set: t4_set,
+      way: t4_lookup.hit_way,
+      beat: t4_crit_beat_q
+    };
 
   // COMMIT OUTPUTS
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -18,6 +18,10 @@ module slc_tagpipe_fields
   input  logic [SLOT_W-1:0]  read_slot_i,
   output req_fields_t        fields_o,       // valid in the cycle after a read
 
+  // Critical beat of the read in T3, from flops
+  input  logic [SLOT_W-2:0]  crit_slot_i,    // read slot without its top bit
+  output logic               crit_beat_o,
+
   // A read committed without parking gives its slot back.
   input  logic               release_i,
   input  logic [SLOT_W-1:0]  release_slot_i
@@ -54,6 +58,18 @@ module slc_tagpipe_fields
       if (release_i) free_q[ReadW'(release_slot_i)] <= 1'b1;
     end
   end
+
+  // CRITICAL BEATS
+  // The T4 launch of a read hit needs the critical beat in the first T4 cycle, a cycle before
+  // the table can give it. Each read slot therefore keeps its beat in a flop as well, written
+  // at issue and selected for the op in T3.
+  logic [ReadSlots-1:0] crit_q;
+
+  always_ff @(posedge clk_i) begin
+    if (take_read_i) crit_q[first_free] <= store_fields_i.crit_beat;
+  end
+
+  assign crit_beat_o = crit_q[crit_slot_i];
 
   // TABLE
   // Read in every cycle that T4 holds an op, from the T4 slot register, so the fields of a

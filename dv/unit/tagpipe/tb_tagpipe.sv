@@ -71,6 +71,7 @@ module tb_tagpipe;
   logic               init_done;
   flush_cmd_t         flush_sel;
   logic               pass_start;
+  data_launch_t       launch;
 
   slc_tagpipe #(
     .NUM_PORTS   (NumPorts),
@@ -113,7 +114,8 @@ module tb_tagpipe;
     .occ_evt_o         (occ_evt),
     .err_evt_o         (err_evt),
     .data_ready_i      (data_ready),
-    .init_done_i       (init_done)
+    .init_done_i       (init_done),
+    .launch_o          (launch)
   );
 
   assign trace = dut.u_commit_mon.record;
@@ -264,6 +266,16 @@ module tb_tagpipe;
   } err_expect_t;
   err_expect_t expect_errs [$];   // when not empty, the events expected in order
   int          err_seen;
+
+  // T4 launch: the launch seen in the cycle before, the launches of earlier cycles that
+  // committed nothing, and the launch the model wants for the commit being checked
+  data_launch_t launch_last;
+  data_launch_t launch_held [$];
+  data_launch_t launch_want;
+  int          launch_commits;    // commit cycles with a launch
+  int          launch_hits;       // of them, read hits
+  int          launch_stalled;    // launches in T4 cycles that did not commit
+  int          launch_beats [BEATS];
 
   // Directed-test observations
   int          hit_commits_window;
@@ -651,6 +663,16 @@ module tb_tagpipe;
     want = expected(op, version);
     set = set_index(op.req.line);
 
+    // A non-exclusive read whose line is in the tags is launched, whatever it then decides.
+    if (!op.req.write && !op.req.excl && hit_way(op.req.line) >= 0) begin
+      launch_want = '{
+        valid: 1'b1,
+        set: SET_W'(set),
+        way: WAY_W'(hit_way(op.req.line)),
+        beat: op.req.crit_beat
+      };
+    end
+
     // A write-back released or completed after the lookup still parks the op.
     if (observed.outcome == OUT_PARK && want.outcome != OUT_PARK && wb_freed_at.exists(
         op.req.line
@@ -836,13 +858,57 @@ module tb_tagpipe;
     model_mshr[index].retire_at = cycle_count + rand_range(retire_min, retire_max);
   endfunction
 
+  // T4 LAUNCH CHECK
+  // Every T4 cycle of an op belongs to the op that commits next, so the launch of the commit
+  // cycle must be exactly the model's, and every launch of an earlier cycle must match it.
+  function automatic bit same_launch(data_launch_t seen, data_launch_t want);
+    return (seen.valid === want.valid) && (!want.valid || seen === want);
+  endfunction
+
+  function automatic void check_launch(commit_t observed);
+    string name;
+    name = (observed.op inside {OP_READ, OP_WRITE}) ? observed.outcome.name() : observed.op.name();
+    if (!same_launch(launch_last, launch_want)) begin
+      fail($sformatf(
+           "launch %b set %0d way %0d beat %0d at the commit of %s line %h, model %b set %0d way %0d beat %0d",
+           launch_last.valid,
+           launch_last.set,
+           launch_last.way,
+           launch_last.beat,
+           name,
+           observed.line,
+           launch_want.valid,
+           launch_want.set,
+           launch_want.way,
+           launch_want.beat
+           ));
+    end
+    foreach (launch_held[index]) begin
+      if (!same_launch(launch_held[index], launch_want)) begin
+        fail(
+          $sformatf(
+          "launch in a stalled T4 cycle of %s line %h differs from the model", name, observed.line
+          ));
+      end
+    end
+    launch_stalled += launch_held.size();
+    launch_held.delete();
+    if (launch_want.valid) launch_commits++;
+    if (launch_want.valid && observed.outcome == OUT_RD_HIT) begin
+      launch_hits++;
+      launch_beats[launch_want.beat]++;
+    end
+  endfunction
+
   // COMMIT CHECK
   function automatic void check_commit();
     if (trace.valid !== commit.valid) fail("trace and commit disagree");
     if (!commit.valid) begin
       if (ack_valid) fail("ack without commit");
+      if (launch_last.valid) launch_held.push_back(launch_last);
       return;
     end
+    launch_want = '0;
     commits++;
     outcome_count[commit.outcome]++;
     if (trace.outcome != commit.outcome || trace.line != commit.line || trace.way != commit.way ||
@@ -887,6 +953,7 @@ module tb_tagpipe;
       OP_RCW: check_rcw(commit);
       default: fail($sformatf("unexpected op %s", commit.op.name()));
     endcase
+    check_launch(commit);
   endfunction
 
   function automatic void check_tables_read();
@@ -1314,6 +1381,7 @@ module tb_tagpipe;
       scramble_outputs();
       drive_cams();
       if (rst_n) check_commit();
+      launch_last = launch;
       if (pass_start) pass_starts++;
       if (dut.tag_reread_q) rereads++;
       if (init_done_at != 0 && cycle_count >= init_done_at) init_done = 1'b1;
@@ -1525,8 +1593,11 @@ module tb_tagpipe;
       fail($sformatf(
            "%0d pass start pulses for %0d walk steps of set 0", pass_starts, walk_zero_commits));
     end
+    if (launch_held.size() != 0) fail($sformatf("%0d launches with no commit", launch_held.size()));
     foreach (outcome_count[outcome])
       $display("  %-22s %0d", outcome.name(), outcome_count[outcome]);
+    $display("launches %0d at commit (%0d read hits), %0d in stalled T4 cycles", launch_commits,
+             launch_hits, launch_stalled);
     $display("commits %0d, parks %0d, cycles %0d, dead victims %0d", commits, parks, cycle_count,
              dead_victims);
     if (errors == 0) $display("RESULT: PASS %s", test_name);
@@ -1579,6 +1650,7 @@ module tb_tagpipe;
     mshr_cam = '0;
     wb_cam = '0;
     data_ready = 1'b1;
+    launch_last = '0;
     maint_valid = 1'b0;
     maint = '0;
     init_done = 1'b0;

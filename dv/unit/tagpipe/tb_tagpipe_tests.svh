@@ -1128,6 +1128,30 @@ task automatic test_rcw();
   $display("rewrites: %0d committed OUT_RCW, %0d skipped", outcome_count[OUT_RCW], rcw_skips);
 endtask
 
+// Read hits on lines in place, mixed with misses, writes, exclusive reads and walk steps,
+// under data stalls that hold ops in T4. The launch of every commit is checked by the model.
+task automatic test_launch();
+  line_addr_t lines[$];
+  for (int set = 0; set < 8; set++) lines_in_set(lines, 500 + set * 3, 6, 20);
+  foreach (lines[index]) push(lines[index], 0, 0, HINT_NORMAL, 0);
+  wait_idle();
+  drain_resources();
+  for (int set = 0; set < 8; set++) lines_in_set(lines, 500 + set * 3, 2, 40);
+  stall_percent = 30;
+  gap_percent = 20;
+  for (int count = 0; count < 3000; count++) begin
+    push_random(lines, 2);
+    if (count % 200 == 0) push_walk(500 + (count / 200) % 24);
+    if (pending.size() > 8) wait_idle_some(8);
+  end
+  wait_idle();
+  drain_resources();
+  if (launch_hits < 500) fail($sformatf("only %0d read hits launched", launch_hits));
+  if (launch_beats[0] == 0 || launch_beats[1] == 0) fail("launches did not use both beats");
+  if (launch_stalled == 0) fail("no launch in a stalled T4 cycle");
+  if (launch_commits == launch_hits) fail("no launched read went another way than a hit");
+endtask
+
 task automatic run_test();
   case (test_name)
     "random_set":  test_random_set();
@@ -1162,6 +1186,7 @@ task automatic run_test();
     "flush_range":  test_flush_range();
     "flush_nowb":   test_flush_nowb();
     "rcw":          test_rcw();
+    "launch":       test_launch();
     default:       fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
