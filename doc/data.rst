@@ -2,7 +2,9 @@ Data array and slice assembly
 =============================
 
 Each slice keeps its 1 MiB of line data in four single-port banks
-(``slc_data_array``) behind one in-order data op queue. The tag pipeline
+(``slc_data_array``) behind one in-order data op queue. Each bank is placed as
+a compact group of macros (``slc_data_group``) with its own access and read
+registers, and the four groups sit around the slice logic. The tag pipeline
 decides every operation at T4 and hands the data work over as the registered
 commit record. The data unit (``slc_data``) performs it one 32 B beat at a
 time, so a slice reads at most one beat and writes at most one beat per
@@ -16,7 +18,8 @@ Module               Work
 ``slc_data_seq``     commit decode, op queue (``slc_data_opq``), beat selection, bank hazards, installs, stage flops of A and S1
 ``slc_data_info``    S1 fields of the ops in flight
 ``slc_data_write``   byte merge and write stage W
-``slc_data_array``   bank access flops, macros, read mux, SECDED encode and decode
+``slc_data_array``   SECDED encode, the four bank groups, central read select, SECDED decode
+``slc_data_group``   access registers, macros, part select and read register of one bank
 ``slc_data_err``     error events and rewrite requests
 ===================  ==========================================================
 
@@ -43,7 +46,7 @@ Field       Value
 ==========  ======================================================
 bank        ``set[1:0]``
 row         ``{set[9:2], way, beat}``, 13 bits
-part        ``row[12:11]``, RAM instance ``g_bank[bank].g_part[part].u_ram``
+part        ``row[12:11]``, RAM instance ``g_bank[bank].u_group.g_part[part].u_ram``
 part row    ``row[10:0]``
 row word    four 72-bit codewords, word *i* in bits ``72i`` to ``72i+71``
 codeword    ``{check[7:0], data[63:0]}`` from ``slc_ecc_data_enc``
@@ -53,14 +56,51 @@ word *i*    bytes ``8i`` to ``8i+7`` of the beat
 The macros have no write mask, so every partial beat is written as a
 read-modify-write of the whole row.
 
-The RAMs are driven from flops in ``slc_data_array`` that nothing else
-loads: a request per part, a write enable and a part row address per bank,
-and one encoded write word shared by all parts. A bank access is therefore
-decided one cycle before it reaches the macros. The read word is taken from
-the part that was read with one AND-OR over all 16 parts, because a part
-that was not read drives undefined data. The four decoders and the four
-encoders, one per 72-bit word, are shared by all banks, since at most one
-beat is read and one is written per cycle.
+Bank groups
+-----------
+
+A wire across the slice costs about 1 ns, so nothing between the central
+logic and the macros is left without a register at the group. The
+sequencer decodes every access to a request bit per part and sends it with
+the part row address over plain wire to the group, which registers it in the
+same cycle. A bank access is therefore decided one cycle before it reaches
+the macros, as it was with central access flops, and the move to the groups
+adds no cycle. The write word is encoded once, centrally, by four shared
+encoders and registered at the group that it writes.
+
+Each group selects the word of the part it read into its own read register,
+masking the parts that were not read because they drive undefined data. In
+the next cycle the four group read registers meet at a central 4:1 select,
+which follows the last group register loaded, and the four decoders, one per
+72-bit word. At most one read enters the groups per cycle, so at most one
+group register loads at an edge. The select and the decoders are kept apart
+from the stage logic, so that a decode stage could be placed behind the
+select without changing the groups.
+
+Every part has its own control registers, so that no access flop drives more
+than the eight macros of one part. The flops of one group are:
+
+=========================  ====================  ======
+Register                   Width                 Flops
+=========================  ====================  ======
+request                    1 per part            4
+write enable               1 per part            4
+part row address           11 per part           44
+write word                 288                   288
+group read register        288                   288
+part read, repeat flags    4 + 1                 5
+total                                            633
+=========================  ====================  ======
+
+The four groups hold 2,532 flops. They replace 368 central flops (16
+requests, 4 write enables, 4 row addresses of 11 bits, the 288-bit write word
+and 16 read flags), and the central select adds 4, so the data array grows
+by 2,168 flops.
+
+Each group has its own reset leaf (``rst_group_ni[bank]``), which resets its
+request, write enable and flag registers. The central select, the sequencer
+and the rest of the data unit use ``rst_ni``. Until the reset tree provides
+the leaves, ``slc_slice`` connects every leaf to ``rst_ni``.
 
 Write data buffer
 -----------------
@@ -147,16 +187,18 @@ Fields that only S1 uses (``excl``, the scrub flag, ``rb_slot``, ``wb`` and
 the line, 46 bits) are not kept in the queue and stage flops. At the commit
 they are written into an eight-entry ``slc_ram_1r1w`` on a register file
 macro (``slc_data_info``), and the op record carries the 3-bit entry number
-instead. The entry is read
-in A, and again while S1 stalls, like the write data buffer.
+instead. The entry is read in G, and again while S1 stalls, like the write
+data buffer. A launched beat is in A when its commit writes the entry, and
+the RAM returns the old word for a read in the cycle of the write, so a read
+in A would miss it.
 
 - Entries are taken from a free vector, lowest first.
 - An op gives its entry back when its last beat leaves S1, or when it
   completes without a beat (an install).
 - Entries are not freed in commit order, because hit reads can pass a
   waiting hit read for as long as its port stays full.
-- At most six ops hold an entry at once (four queued, one each in A and S1),
-  so an entry is always free.
+- At most seven ops hold an entry at once (four queued, one each in A, G and
+  S1), so an entry is always free.
 
 Pipeline
 --------
@@ -164,42 +206,102 @@ Pipeline
 ==========  ================================================================
 Stage       Work
 ==========  ================================================================
-S0          pick the next beat of the oldest op, reserve response room for a hit read, load the bank access flops
-A           macro read, write data buffer and op RAM reads
-S1          bank data out, SECDED correction, push to the response queue, ``slc_wb`` or ``slc_mshr``, byte merge
-W           merged beat (``slc_data_write``) to ``slc_data_array``, which encodes it into the access flops
+S0          pick the next beat of the oldest op, reserve response room for a hit read, send the access to the group registers
+A           macro access from the group registers
+G           part select into the group read register, write data buffer and op RAM reads
+S1          central select, SECDED correction, push to the response queue, ``slc_wb`` or ``slc_mshr``, byte merge
+W           merged beat (``slc_data_write``) encoded and registered at its group
 (W+1)       macro write
 ==========  ================================================================
 
-A commit that arrives with the queue empty is issued at S0 in its own cycle.
-A hit read therefore reaches its port queue two cycles after the commit and
-leaves the slice three cycles after it. From a request at the slice input, an
-unloaded read hit returns its first beat after 9 cycles: output stage 1,
-T0 to T4 in cycles 1 to 5, commit and access flops 6, macro read 7, ECC and
-queue push 8, response 9. The access flops added the macro read cycle, so
-the unloaded read-hit latency at the AXI port grows by one cycle, to 15
-cycles against the limit of 16 (``top_hit_latency``, ``perf_latency`` and
-``smoke_latency`` in slc2, seed 11).
+The access registers moved from the centre to the groups without adding a
+cycle. The group read register (G) adds one cycle to every bank read, and
+the T4 launch wins it back for the first beat of an unloaded read hit.
+
+A commit that arrives with the queue empty is issued at S0 in its own cycle,
+so an issued hit read reaches its port queue three cycles after the commit.
+A launched beat is in A when its commit arrives and reaches the queue two
+cycles after it. From a request at the slice input, a launched read hit
+returns its first beat after 9 cycles, as before the groups: output stage 1,
+T0 to T4 in cycles 1 to 5 with the launch in cycle 5, macro read 6, group
+read register 7, ECC and queue push 8, response 9. That is 15 cycles at the
+AXI port against the limit of 16. A hit that finds the queue busy is not
+launched and returns its first beat one cycle later, after 10 cycles at the
+slice and 16 at the AXI port. The tag pipeline does not drive ``launch_i``
+yet, and ``slc_slice`` ties it low, so for now every hit takes the longer
+count.
 
 We hold S0 in these cases:
 
-- The next beat reads a row that a beat in A will write, or the bank of a
-  beat in S1 that will write, or the bank that W writes next.
+- The next beat reads a row that a beat in A or G will write. That write
+  reaches the macros three or four cycles later, after the read.
+- The next beat reads the bank of a beat in S1 that will write, or the bank
+  that W writes next. Both writes load the group registers while the read
+  is in A, where a stall in S1 would make the read repeat.
 - The next beat is a hit read and its port has no response credit, or the
   response side asks for a free cycle (``rsp_hold_i``).
 - S1 holds a beat for ``slc_wb`` or ``slc_mshr`` that is not taken.
+- A launched beat is kept in this cycle, because it takes this cycle's
+  reservation.
 
-A RAM read word is good only in the cycle after the read, so a stall in S1
+A macro read word is good only in the cycle after the read, so a stall in S1
 needs care:
 
-- S0 and A stand still with S1, and the bank access flops repeat the read of
-  the beat in A every cycle. This is why a read stays off the bank of a beat
-  in S1 that will write.
+- S0, A and G stand still with S1. The group registers of the beat in A
+  repeat its read every cycle, and no write reaches that group, because W
+  holds a beat only in the first stall cycle and that beat was in S1 when
+  the read was issued.
+- A group read register loads only for a read that was not a repeat. The
+  word of the beat in G is therefore taken in the first stall cycle and held
+  until the beat moves on, even when the repeated read of the beat in A is
+  in the same group.
 - A victim beat that stalls is copied into the write stage flops in its
   first S1 cycle, which are idle because nothing leaves S1. Its error event
-  is also taken in that cycle.
-- The write data buffer reads the beat of S1 again while S1 stalls. A beat in
-  A reads it in the cycle it moves on.
+  is also taken in that cycle. Its group read register may take the word of
+  the beat in G at the same edge.
+- The write data buffer and the op RAM read the beat of S1 again while S1
+  stalls. A beat in G reads them in the cycle it moves on.
+
+T4 launch
+---------
+
+A read hit in T4 presents its set, way and critical beat on ``launch_i``,
+from the tag pipeline's registers, one cycle before its commit reaches the
+data unit. The data unit takes the launch in that cycle when all of these
+hold:
+
+- the op queue is empty;
+- S0 has nothing to issue, that is no commit with data work arrives, other
+  than one whose only beat is the launched beat kept from the cycle before;
+- S1 is not stalled;
+- the checks of S0 pass for bank ``set[1:0]`` and row
+  ``{set[9:2], way, beat}``.
+
+A taken launch loads the group registers exactly as S0 would, in S0's slot.
+In the next cycle the beat is in A and its commit arrives. The beat is kept
+as the op's first beat when the commit is valid with ``OUT_RD_HIT``, the
+same set and way, ``crit_beat`` equal to the launched beat and that beat in
+``beat_mask``, and when the port has a response credit and ``rsp_hold_i`` is
+low. A kept beat takes the op's fields, entry and response reservation in
+that cycle and is not issued again. A second beat follows from S0 in the
+next cycle. Any other launch is dropped: its read completes in the macros,
+but no stage carries it, so it never reaches a response queue, the error log
+or a rewrite request, and the commit goes the normal way.
+
+Because a launch is taken only in a cycle in which S0 issues nothing, at most
+one beat enters A per cycle and a launch never meets an S0 read beat at the
+central select. The sequencer asserts this (``launch_alone_a``), and the
+array asserts that at most one group register loads per cycle
+(``one_group_load_a``).
+
+Two inputs serve the groups and the launch:
+
+==================  =========  =============================  ===================================
+Port                Direction  Type                           Use
+==================  =========  =============================  ===================================
+``rst_group_ni``    input      ``[(1 << DATA_BANK_W)-1:0]``   reset leaf of each bank group, active low
+``launch_i``        input      ``slc_pkg::data_launch_t``     valid, set, way and critical beat of the read hit in T4
+==================  =========  =============================  ===================================
 
 ``data_ready_o`` is low while three or more ops are queued. It depends only
 on registered state, so the tag pipeline's hold is not timed through this
@@ -210,7 +312,7 @@ Installs
 
 An install reads the MSHR line buffer through ``inst_rd_*`` and writes both
 beats. The first read is issued from the cycle after the install commit, when
-the MSHR has registered the close, and only with A, S1 and W empty. Nothing
+the MSHR has registered the close, and only with A, G, S1 and W empty. Nothing
 else issues until both beats are written. A returned beat goes through W like
 any other write, so the data never waits and never meets another bank
 access. The MSHR's fixed read latency is two cycles, and an install then
@@ -278,8 +380,9 @@ in a cycle in which no array word reaches it, and a beat pushed in that cycle
 must still find a slot.
 Three sources feed the queues, at most one beat per cycle in total.
 
-- Hit read beats take a response credit of their port when S0 issues them
-  (``rsp_reserve_o``), so they are always taken two cycles later.
+- Hit read beats take a response credit of their port when S0 issues them,
+  or when the commit keeps a launched beat (``rsp_reserve_o``), so they are
+  always taken, three or two cycles later unless S1 stalls.
 - MSHR target beats and write-back forwards take the cycles without a hit
   beat and alternate between themselves. They take a credit at their push.
 - When one of them waits while its port has a credit, it has lost to hit
@@ -290,7 +393,7 @@ one. The credits are registered, so ``data_room_o`` (at least one credit) is a
 flop. The other sources need two credits, because a hit read can take the
 last one in the same cycle. The room seen by S0 lags a pop by one cycle, and a
 port still takes a beat every cycle from one slice because eight credits
-cover the four-cycle loop from issue to pop.
+cover the five-cycle loop from issue to pop.
 
 A beat is written straight into an empty or leaving head when its queue has
 nothing stored, so an unloaded beat leaves in the cycle after its push.
@@ -346,13 +449,32 @@ Verification
 Test                       What it checks
 =========================  =========================================================================
 ``ecc_data_secded``        every single flip corrected and every double flip detected over corner, random and near-mask values, poison recognized, and poison plus any single flip never clean or correctable
-``data_random``            40,000 random commits against a word-level model of the array with backpressure on every output, bank reads counted against the beats the model needs, every hit beat matched to an earlier reservation of its port, and an unloaded hit beat two cycles after its commit
+``data_random``            40,000 random commits against a word-level model of the array with backpressure on every output, bank reads counted against the beats the model needs, every hit beat matched to an earlier reservation of its port, and an unloaded hit beat three cycles after its commit, or two when launched
 ``data_install_latency2``  the same with a two-cycle install read
 ``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests, scrubs (3 percent of commits in every ``data_*`` test) that repair and log what they find
+``data_random_launch``     ``data_random`` with 60 percent of hit reads launched (most of them matching, the others held in T4, on a corrected way or on a later beat) and launches ahead of other ops, checked as described below
+``data_errors_launch``     ``data_errors`` with the same launches
+``data_launch_stream``     hit reads at one commit per cycle: 200 one-beat reads to one bank and 200 across banks, every one of them launched and kept, then 1,600 reads of one and two beats with and without backpressure, half of them among full and partial write hits of the same bank
+``data_launch_stall``      400 victim, merge and write-around beats that stall in S1 in 60 percent of cycles, with launched and issued reads of the same and other banks behind them
+``data_launch_drop``       120 unloaded launches with an exact count of launches dropped and kept: T4 holds of one to three cycles with and without a repeated launch, a corrected way whose launched row holds an uncorrectable word, commits with another outcome (exclusive failure, no data work, write hit, victim read), a beat that is not first, and no room or a hold at the commit
+``data_launch_behind``     360 launched reads of the row of an install, a read-modify-write or a read-correct-write of a planted correctable error, 0 to 11 cycles behind it
+``data_launch_errors``     120 launched reads of a beat with one or two flips planted in one word, each kept, corrected and logged with a rewrite request, or poisoned with ``SLVERR``
 ``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
 ``slice_req_random``       ``slc_slice_req`` alone: 4,000 reads and 4,000 line writes from random ports while the tag pipeline is ready in 10 to 100 percent of cycles, every request against a per-port queue of what was sent, buffer data, line reuse and the return of every credit
 ``slice_err_bursts``       ``slc_slice_err`` alone: bursts from one to four sources against a model of the four-entry queues, every event kept or dropped as the queue rule gives, kept events in source order two cycles after their grant, the loss count of each cycle equal to the drops of the cycle before
 =========================  =========================================================================
+
+In every ``data_*`` test the testbench decides each cycle from the launch
+rule, looking only at the op queue count and the stage registers, whether a
+presented launch is taken, and from the commit it sends whether the launch is
+kept. A choice of the data unit that differs is an error. A kept first beat
+must arrive two cycles after its commit and any other first beat at least
+three, stall cycles not counted, and every dropped launch must show as one
+more bank read. ``data_launch_stall`` fails unless launches were refused
+under a stall, a read was held in A while the word of the beat in G waited
+in the same group, and a launched beat met its commit during a stall.
+``data_launch_behind`` fails unless launches were refused behind a queued
+op, on a row written in A or G and on a bank written in S1 or W.
 
 These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds
 11, 1 and 2 before scrubs were added, and ``data_errors`` and ``slice_smoke``
@@ -377,3 +499,16 @@ known-issues list, among them ``top_scrub`` and ``top_err_log``, which plant
 data errors through the top-level back door, and a read-hit latency of 15
 cycles (``top_hit_latency``). slc2 was not run at the top level, because
 nothing in these changes depends on the variant.
+
+With the bank groups and the T4 launch, every ``data_*`` test passed in slc8
+and slc2 on seeds 11 and 1 to 5 (``make seeds VARIANT=slc8 SEEDS="11 1 2 3 4
+5" TESTS='data_*'``, and the same for slc2). Nine faults placed by hand in
+copies of the RTL were each caught by at least one of them: no capture of
+the word in G, no row check against G for a launch, no bank check against
+S1, a kept launch under ``rsp_hold_i``, S0 not held while a launch is kept,
+no fields for a launched beat that stalls in A, no repeat of a held read,
+the wrong launched row, and the op RAM read in A. ``make lint`` and
+``make elab`` pass in both variants. Of the ``slice_*`` tests in slc8 on
+seed 11, all but ``slice_smoke`` passed. ``slice_smoke`` finds the unloaded
+hit 10 cycles after its request against its limit of 9, because
+``launch_i`` is tied low, and its random part passed.
