@@ -15,7 +15,7 @@ cycle.
 ===================  ==========================================================
 Module               Work
 ===================  ==========================================================
-``slc_data_seq``     commit decode, op queue (``slc_data_opq``), beat selection, bank hazards, installs, stage flops of A and S1
+``slc_data_seq``     commit decode, op queue (``slc_data_opq``), beat selection, T4 launch, bank hazards, installs, stage flops of A, G and S1
 ``slc_data_info``    S1 fields of the ops in flight
 ``slc_data_write``   byte merge and write stage W
 ``slc_data_array``   SECDED encode, the four bank groups, central read select, SECDED decode
@@ -59,13 +59,13 @@ read-modify-write of the whole row.
 Bank groups
 -----------
 
-A wire across the slice costs about 1 ns, so nothing between the central
-logic and the macros is left without a register at the group. The
-sequencer decodes every access to a request bit per part and sends it with
-the part row address over plain wire to the group, which registers it in the
-same cycle. A bank access is therefore decided one cycle before it reaches
-the macros, as it was with central access flops, and the move to the groups
-adds no cycle. The write word is encoded once, centrally, by four shared
+A wire across the slice costs about 1 ns, so every group registers its own
+accesses next to its macros and the wire from the centre gets a cycle to
+itself. Each access is decoded centrally to a request bit per part and sent
+with the part row address over plain wire to the group, which registers it
+at the end of the cycle. A bank access is therefore decided one cycle before
+it reaches the macros, as it was with central access flops, and the move to
+the groups adds no cycle. The write word is encoded once, centrally, by four shared
 encoders and registered at the group that it writes.
 
 Each group selects the word of the part it read into its own read register,
@@ -262,6 +262,10 @@ needs care:
 - The write data buffer and the op RAM read the beat of S1 again while S1
   stalls. A beat in G reads them in the cycle it moves on.
 
+``data_ready_o`` is low while three or more ops are queued. It depends only
+on registered state, so the tag pipeline's hold is not timed through this
+cycle's commit.
+
 T4 launch
 ---------
 
@@ -302,10 +306,6 @@ Port                Direction  Type                           Use
 ``rst_group_ni``    input      ``[(1 << DATA_BANK_W)-1:0]``   reset leaf of each bank group, active low
 ``launch_i``        input      ``slc_pkg::data_launch_t``     valid, set, way and critical beat of the read hit in T4
 ==================  =========  =============================  ===================================
-
-``data_ready_o`` is low while three or more ops are queued. It depends only
-on registered state, so the tag pipeline's hold is not timed through this
-cycle's commit.
 
 Installs
 --------
