@@ -13,23 +13,26 @@ request ports stay not-ready until every slice has finished.
 Ports
 -----
 
-=================  ======  ==========================================================
-Port               Dir     Meaning
-=================  ======  ==========================================================
-``maint_valid_o``  out     a step is offered
-``maint_ready_i``  in      the tag pipeline takes the step in this cycle
-``maint_o``        out     op, set, ``urgent``, ``scrub`` and ``scrub_way``
-``init_done_o``    out     initialization finished, from a flop
-``commit_i``       in      registered commit record of the tag pipeline
-``walk_cfg_i``     in      WALK_CFG.SCRUB_EN and SCRUB_SHIFT
-``walk_late_o``    out     one-cycle pulse when a pass reaches 2^12 cycles unfinished
-``flush_i``        in      flush command, ``start`` is a one-cycle pulse
-``flush_sel_o``    out     selector of the running flush, held from start to done
-``flush_mark_o``   out     one-cycle pulse in the first busy cycle, marks MSHRs
-``flush_busy_o``   out     high from the cycle after ``start`` until done
-``mshr_marked_i``  in      MSHRs marked by this flush and not yet retired
-``wb_busy_i``      in      write-back entries allocated and without their B response
-=================  ======  ==========================================================
+==================  ======  ==========================================================
+Port                Dir     Meaning
+==================  ======  ==========================================================
+``maint_valid_o``   out     a step is offered
+``maint_ready_i``   in      the tag pipeline takes the step in this cycle
+``maint_o``         out     op, set, ``urgent``, ``scrub`` and ``scrub_way``
+``init_done_o``     out     initialization finished, from a flop
+``commit_i``        in      registered commit record of the tag pipeline
+``walk_cfg_i``      in      WALK_CFG.SCRUB_EN and SCRUB_SHIFT
+``walk_late_o``     out     one-cycle pulse when a pass reaches 2^12 cycles unfinished
+``flush_i``         in      flush command, ``start`` is a one-cycle pulse
+``flush_sel_o``     out     selector of the running flush, held from start to done
+``flush_mark_o``    out     one-cycle pulse in the first busy cycle, marks MSHRs
+``flush_busy_o``    out     high from the cycle after ``start`` until done
+``mshr_marked_i``   in      MSHRs marked by this flush and not yet retired
+``wb_busy_i``       in      write-back entries allocated and without their B response
+``flush_wait_o``    out     a flush step waits for a write-back release, from a flop
+``flush_grant_i``   in      one-cycle pulse, a released write-back entry is kept for it
+``maint_keeper_o``  out     the flush step on ``maint_o`` is the one the entry is kept for
+==================  ======  ==========================================================
 
 Initialization steps are offered first. After that the channel carries, in
 this order of priority:
@@ -41,17 +44,19 @@ this order of priority:
 An initialization step stays on the channel until it is taken. A walk step
 that is not urgent and not taken may be replaced by a flush step in the next
 cycle, and a flush step that is not taken may be replaced by an urgent walk
-step. The tag pipeline decides from the step on the channel in the same cycle
+step or withdrawn when a flush step starts to wait for a write-back entry.
+The tag pipeline decides from the step on the channel in the same cycle
 and keeps nothing of a step it has not taken, so a step can be withdrawn at
 any time before it is taken.
 
 The urgent walk step goes first because a flush can offer steps for far
-longer than a pass. A CLEAN of dirty lines under memory backpressure revisits
-its sets while no write-back entry is free, one line per step. Without the
-rule the walker would miss its deadline, and the epoch hold would then stop
-the epochs of every partition in every slice until the flush ended. With it
-the walker takes about the slots of its schedule (1,024 in 3,840 cycles),
-and the flush keeps the rest.
+longer than a pass. A range flush over many sets visits each set once per
+matching line, and a flush under memory backpressure sends a step again for
+every write-back entry it is given. Without the rule the walker would miss
+its deadline, and the epoch hold would then stop the epochs of every
+partition in every slice until the flush ended. With it the walker takes
+about the slots of its schedule (1,024 in 3,840 cycles), and the flush keeps
+the rest.
 
 Walker
 ------
@@ -132,8 +137,10 @@ CLEAN_INV  Written back and dropped          Dropped
 
 A write-back takes a write-back entry and a victim read in the data queue,
 like the eviction of a dirty victim. A step that needs a write-back entry
-when none is free does nothing and visits the set again. Each step writes the
-set once and removes at most one line, so the occupancy counters stay exact.
+when none is free does nothing and waits, off the maintenance channel, until
+a released entry is kept for it (Waiting for a write-back entry, below).
+Each step writes the set once and removes at most one line, so the occupancy
+counters stay exact.
 
 MSHRs that match the selector when the flush starts are marked. For an MSHR
 the partition is the requester's, the line is the MSHR's line and the way is
@@ -203,11 +210,41 @@ open it is reloaded each cycle with every busy entry, including one that this
 cycle's commit allocates. Once the sweep is closed, entries only leave the set
 when their B response arrives. The sweep is open while any of the following
 holds: the pointer has not reached 1024, a step is in the offer register or in
-flight, the revisit list is not empty, or ``mshr_marked_i`` is not zero.
+flight, the revisit list is not empty, ``mshr_marked_i`` is not zero, or a step
+waits for a write-back entry or has not yet been sent again.
 
 The flush is done in the first cycle in which the sweep is closed and no
 tracked entry is busy. ``flush_busy_o`` falls in the next cycle, and a new
 command can be taken from then on.
+
+Waiting for a write-back entry
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A step that finds no free write-back entry commits ``OUT_SKIP`` with
+``again``. If no step waits yet, this one starts a wait: its set is kept in a
+register, ``flush_wait_o`` rises in the next cycle, and no flush step is
+offered while it waits. The offer of the commit cycle itself is withdrawn. A
+step that finds no entry while another waits, or before the waiting one has
+been sent again, is pushed onto the revisit list as before. The flush thus
+holds no tag slot while the entries stay busy, and new requests, replays and
+walk steps pass it. Hits and ops that need no write-back entry never wait on
+it.
+
+``slc_wb`` keeps released entries for the waiting step and for the oldest
+parked miss that needs one, in turns when both wait (MSHRs and write-back
+entries, Kept entry). When it keeps one for the flush, ``flush_grant_i``
+pulses, the wait ends, and in the next cycle the waiting set is offered
+ahead of the offer register, with ``maint_keeper_o`` high. The tag pipeline
+marks that step as the owner of the kept entry, and only the owner can take
+it at T4, so the ops already in T1-T3 cannot. An urgent walk step still goes
+ahead of it. Once it is taken the flush goes on from the offer register, and
+its next step that finds no entry waits again.
+
+Under slow B responses the flush therefore cleans one line per kept entry,
+and it shares the releases evenly with parked misses. We had first tried a
+revisit that waited for a release without keeping it. Its entries were taken
+by misses that reached T4 first, and a CLEAN_INV under misses in a quarter of
+the cycles did not finish.
 
 Refusal
 ~~~~~~~
@@ -220,28 +257,39 @@ way.
 Verification
 ------------
 
-``tb_maint`` runs ``slc_maint`` against a behavioural tag pipeline with its
-own tag array, MSHRs and write-back entries. The bench decides every flush
-step from the selector and operation tables above and the walker steps from
-the schedule in the decay notes, so the expected results do not come from the
-RTL. It issues installs, replayed misses, maintenance and new misses in that
-order, with the same-set hold of the tag pipeline.
+``tb_maint`` runs ``slc_maint`` and ``slc_wb`` against a behavioural tag
+pipeline with its own tag array, MSHRs and parked misses. The bench decides
+every flush step from the selector and operation tables above and the walker
+steps from the schedule in the decay notes, so the expected results do not
+come from the RTL. It issues installs, replays of parked misses, maintenance
+and new ops in that order, with the same-set hold of the tag pipeline and
+its park credit, and it plays the data queue and the memory for ``slc_wb``.
+Its own reference of the write-back wait and of the keep rule is checked in
+every cycle: ``flush_wait_o``, no flush step on offer while one waits, the
+waiting set sent again first and marked as the owner after its keep, and
+which release is kept for whom. At T4 only the owner may take a kept
+entry.
 
 ================================  ==============================================================
 Test                              What it checks
 ================================  ==============================================================
-``slice_maint_walk``              pass starts, set order, one late pass with its pulse, urgency, scrub sets and ways for SCRUB_SHIFT 0, 2 and 15, traffic from 0 to 100 percent
+``slice_maint_walk``              pass starts, set order, one late pass with its pulse (no step taken in the first 3,500 cycles of a pass), urgency, scrub sets and ways for SCRUB_SHIFT 0, 2 and 15, traffic from 0 to 100 percent
 ``slice_maint_flush_way``         CLEAN_INV, CLEAN and INV by way mask with 80 percent dirty lines and slow B responses, so steps run out of write-back entries and revisit
 ``slice_maint_flush_speed``       a flush that finds nothing finishes within 1,456 cycles when started with a walker pass, and within 1,084 cycles after the walker has finished its pass
 ``slice_maint_flush_marked``      CLEAN_INV by partition with MSHRs open at the start, in each of three rounds one of them in sets 1 to 3 held back for 2,000 cycles, so at least three install after the sweep passed their set
 ``slice_maint_flush_r1``          a selected dirty line evicted by a replayed miss, and write-arounds to selected addresses, while the sweep is on its way, with B responses after 2,500 to 3,500 cycles
 ``slice_maint_flush_random``      eight random selectors and operations under 25 percent miss traffic
-``slice_maint_walk_flush``        CLEAN_INV of 96 sets of dirty lines with B responses after 200 to 400 cycles, so the flush offers steps for several passes; no pass is late, and a flush step withdrawn for an urgent walk step comes back on the same set
+``slice_maint_flush_pressure``    CLEAN_INV of 768 dirty lines under misses with dirty victims in a quarter of the cycles and B responses after 200 to 600 cycles; the flush finishes, every parked miss replays, and keeps went to the flush, to parked misses and in turns
+``slice_maint_walk_flush``        CLEAN_INV of 96 sets of dirty lines with B responses after 200 to 400 cycles, under read hits in every cycle, so the flush runs for several passes; no pass is late, and a flush step withdrawn for an urgent walk step comes back on the same set
 ``slice_maint_init_stall``        no initialization step taken for 300 cycles after reset and then 30 percent refused; every set initialized once, a refused step offered again unchanged, ``init_done_o`` eight cycles after the last step
 ================================  ==============================================================
 
-The bench does not depend on the variant. Its seven tests were run on seeds
-1 to 20 in slc8, and all 140 runs passed.
+The bench does not depend on the variant. Its nine tests were run on seeds 1
+to 20 (``make seeds VARIANT=slc8 TESTS='slice_maint_*' SEEDS="1 2 ... 20"``),
+and all 180 runs passed. In ``slice_maint_flush_pressure`` the flush took
+33,447 to 36,370 cycles over those seeds, and no miss stayed parked longer
+than 993 cycles. A copy of ``slc_maint`` that kept offering flush steps while
+one waited was caught there in its first wait.
 
 At done every test checks that no line present or pending at the start still
 matches, that no marked MSHR is uninstalled, and that every write-back entry

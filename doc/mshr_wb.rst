@@ -315,7 +315,8 @@ buffer is a 32 x 292 bit RAM with data, strobes and poison per beat.
    because the only copy of the line is lost.
 #. **Free.** The entry frees six cycles after its B response at the
    earliest, and only when no forward is left for it. ``freed_o`` pulses in
-   the last valid cycle.
+   the last valid cycle. The freed entry may then be kept for one op (Kept
+   entry, below) before it returns to the free list.
 
 ``wb_busy_o[i]`` is high from the cycle after the allocating commit until the
 cycle of the B response, for victims, flush write-backs and write-arounds
@@ -399,6 +400,50 @@ latency, so a forward decided on a lookup before the B response still finds
 the line in the buffer. A forward counts against its entry until its last
 beat is taken.
 
+Kept entry
+~~~~~~~~~~
+
+A freed entry is kept for one owner when one waits: the flush step that
+found no entry (``keep_flush_i``, from ``slc_maint``) or the oldest parked
+miss that found none (``keep_replay_*_i``, from the tag pipeline). When both
+wait they take turns, so the flush cannot starve a parked miss behind a
+stream of stash writes with dirty victims, nor the misses the flush. The
+entry leaves the free list until its owner commits, so an op already in
+T1-T3 cannot take it at T4.
+
+==========================  =========  ==========================================================
+Port                        Direction  Meaning
+==========================  =========  ==========================================================
+``keep_flush_i``            in         a flush step waits for a release
+``keep_replay_valid_i``     in         a parked miss waits for an entry
+``keep_replay_entry_i``     in         its replay entry
+``keep_end_i``              in         the owner's commit is on ``commit_i``
+``spare_o``                 out        releases and returned entries that are not kept
+``kept_valid_o``            out        an entry is kept, from a flop
+``kept_index_o``            out        the kept entry
+``kept_flush_o``            out        kept for the flush, else for ``kept_entry_o``
+``kept_entry_o``            out        replay entry of the parked owner
+``grant_flush_o``           out        first cycle of a keep for the flush
+``grant_replay_o``          out        first cycle of a keep for a parked op
+==========================  =========  ==========================================================
+
+The rule is applied in every cycle in which no entry is kept, or in which the
+owner's commit ends the keep:
+
+- The entries offered are those that ``freed_o`` releases, and the kept entry
+  if its owner committed without taking it.
+- If an owner waits, the lowest offered entry is kept for it, from the next
+  cycle. With both waiting, it goes to the one that did not get the last
+  keep.
+- Every other offered entry is spare (``spare_o``). Spare entries wake the
+  parked misses, and a kept entry wakes only its parked owner.
+
+An entry given back is offered again because parked ops may sleep on it.
+``kept_taken_by_owner_a`` checks that only the owner's commit allocates the
+kept entry, and ``keep_window_a`` that no keep lasts 4,096 cycles. The owner is
+issued at T0 behind installs, older woken replays, rewrites and urgent walk
+steps only, and it waits at T4 for the data queue, all far inside that window.
+
 Verification notes
 ------------------
 
@@ -418,6 +463,12 @@ Verification notes
   checks that committed forwards always fit the forward queue. Both runs fail
   unless a send beat was dropped at the memory beat register and a forwarded
   beat was read again.
+- The write-back testbench also drives random waiters and plays the owner,
+  which commits 2 to 30 cycles after its keep and takes the entry or not. Its
+  model of the keep rule is compared every cycle with ``kept_*_o``,
+  ``grant_*_o`` and ``spare_o``, and the free list must leave the kept entry
+  out. Both runs fail unless keeps went to the flush and to parked ops, one
+  was made with both waiting, and an entry was taken and one given back.
 - The MSHR asserts that no two open entries hold one line, that merges owed
   never underflow or overflow, and the retirement bound. The rules that it
   checks on its inputs (an allocation takes a free entry and a line that no

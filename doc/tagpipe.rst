@@ -215,7 +215,9 @@ through the pipe are tracked from T2 to T4:
   the op is then decided as if the CAM had missed;
 - a write-back match whose entry is released (``wb_freed_i``) parks the op
   already woken;
-- free MSHRs and free write-back entries are taken live at T4.
+- free MSHRs and free write-back entries are taken live at T4, except that
+  a write-back entry kept for one op is seen by that op alone (Kept
+  write-back entry, below).
 
 The free lists may learn an allocation one cycle after the commit that made
 it. A request in T4 waits a cycle when the offered MSHR or write-back entry
@@ -234,7 +236,9 @@ accepted only after ``init_done_i`` and only while the park credit allows:
 the allocated replay entries plus the new requests in T1-T4 must be fewer
 than 16. A full replay queue therefore stops only new requests, while
 installs, replays and maintenance continue. If the oldest woken replay is
-held by its set, no younger replay passes it.
+held by its set, no younger replay passes it. A flush step issued with
+``maint_keeper_i`` high is marked as the owner of the kept write-back entry,
+and the mark rides with it to T4.
 
 Commit decisions
 ----------------
@@ -269,18 +273,20 @@ An allocating miss takes all its resources in one commit or parks:
 Condition, checked in this order                         Wait                Woken by
 =======================================================  ==================  ============================
 No way in the mask that is not fill-pending              ``WAIT_SET``        any MSHR freed
-No free MSHR (rows 8, 9, 11)                             ``WAIT_ANY_MSHR``   any MSHR or write-back entry freed
-Dirty victim and no free write-back entry                ``WAIT_ANY_MSHR``   as above
-No free write-back entry (row 12)                        ``WAIT_ANY_MSHR``   as above
+No free MSHR (rows 8, 9, 11)                             ``WAIT_ANY_MSHR``   any MSHR or spare write-back release
+Dirty victim and no free write-back entry                ``WAIT_ANY_MSHR``   as above, or an entry kept for it
+No free write-back entry (row 12)                        ``WAIT_ANY_MSHR``   as above, or an entry kept for it
 =======================================================  ==================  ============================
 
 The ordering rules name a narrower event for the last three rows (the lowest
 open MSHR on a way of the mask, or the lowest busy write-back entry). We wake
 on any release instead, because the CAMs do not name those entries. Every
 event the rules name is among ours, and a wake-up that comes too early costs
-one replay and never an error. An op that parks on ``WAIT_ANY_MSHR`` is woken at once if an entry
-was freed in the cycle before, which covers a free list that lags by one
-cycle.
+one replay and never an error. An op that parks on ``WAIT_ANY_MSHR`` is woken at once if an MSHR
+or a spare write-back entry was freed in the cycle before, which covers a free
+list that lags by one cycle. A spare release (``wb_spare_i``) is one that no
+owner keeps. The last two rows also mark the entry as waiting for a
+write-back entry, which makes it a candidate for a kept one.
 
 Exclusive writes are checked where they would write. An exclusive write
 that reaches rows 3, 7 or 10-12 without a live reservation for its port, ID
@@ -324,6 +330,10 @@ CLEAN or CLEAN_INV  dirty, no free write-back entry   ``OUT_SKIP``         nothi
 any                 none                              ``OUT_SKIP``         nothing
 ==================  ================================  ===================  ========================
 
+``slc_maint`` makes a step that skipped for want of an entry wait for a kept
+one, and it sends the step again as the owner (Maintenance, Waiting for a
+write-back entry).
+
 A write-back takes a write-back entry and sets ``victim``, so ``slc_wb`` and
 ``slc_data`` treat it as the eviction of a dirty victim. ``again`` is also
 set when more than one way matched. The commit carries the processed way,
@@ -331,6 +341,49 @@ its line in both ``line`` and ``victim_line``, and its owner in ``part``.
 The write-back entry is taken live at T4 and waits a cycle for a lagging
 free list as a request does. Flush and walk steps never change the PLRU
 bits.
+
+Kept write-back entry
+---------------------
+
+``slc_wb`` can keep a released write-back entry for one op until that op
+commits: the flush step that waits for one, or the oldest parked miss that
+found none (MSHRs and write-back entries, Kept entry). The tag pipeline names
+the parked candidate and enforces the owner at T4.
+
+=========================  =========  ==============================================================
+Port                       Direction  Meaning
+=========================  =========  ==============================================================
+``kept_valid_i``           in         an entry is kept
+``kept_index_i``           in         its index
+``kept_flush_i``           in         kept for the marked flush step, else for a parked op
+``kept_entry_i``           in         replay entry of that parked op
+``grant_replay_i``         in         one-cycle pulse in the first cycle of a keep for a parked op
+``wb_spare_i``             in         releases that no owner keeps
+``maint_keeper_i``         in         the step on ``maint_i`` is the flush step the entry is kept for
+``keep_replay_valid_o``    out        a parked miss waits for a write-back entry
+``keep_replay_entry_o``    out        its replay entry
+``keep_end_o``             out        the owner committed, in the cycle of its ``commit_o``
+=========================  =========  ==============================================================
+
+The op in T4 is the owner when an entry is kept and either it is a flush step
+marked at issue and the entry is kept for the flush, or it is the replay of
+the entry named by ``kept_entry_i``. The owner sees the kept index as its
+free write-back entry. Every other op sees only ``wb_free_*_i``, which leaves
+the kept entry out, so an op that was already in T1-T3 when the entry was
+kept cannot take it at T4 and parks if no other entry is free. The owner
+commits as it would with a free entry. It may take the kept entry or need
+none. ``keep_end_o`` is registered with the commit record in both cases.
+
+The candidate is the replay queue's oldest barrier when that entry is a
+parked miss whose last park found no write-back entry. Only it can replay
+next, so a kept entry never waits on a younger miss. An entry whose op is in
+T4 is not offered, because its commit would come before the keep. A keep for
+a parked op wakes it through ``grant_replay_i``. Releases kept for an owner do
+not wake other parked misses, since they could not take the entry.
+
+``kept_only_for_owner_a`` checks that a kept entry is allocated only by its
+owner, and ``owner_uses_kept_a`` that the owner allocates the kept entry and
+no other.
 
 Write acks and events
 ---------------------
@@ -393,7 +446,8 @@ WAIT_MSHR      that MSHR retires
 WAIT_WB        that write-back entry is released
 WAIT_LINE      that replay entry commits
 WAIT_SET       any MSHR retires
-WAIT_ANY_MSHR  any MSHR or write-back entry is released
+WAIT_ANY_MSHR  any MSHR retires or a write-back release is spare, or an
+               entry is kept for it
 =============  ========================================
 
 An entry parked on ``WAIT_ANY_MSHR`` or ``WAIT_SET`` is a parked miss. It
@@ -649,7 +703,13 @@ one cycle late, as the real units do. At every commit it also checks the
 launch of the commit cycle and of every earlier T4 cycle of the same op
 against its own view: a launch with the set, the model's way and the
 request's critical beat for a non-exclusive read whose line is in the
-model's tags, and no launch for any other op. Every test ends by comparing the
+model's tags, and no launch for any other op.
+
+In the ``keep_*`` tests the bench keeps releases as ``slc_wb`` does, for the
+flush step or for the parked op the test names after checking that the tag
+pipeline's candidate holds its line. Its model gives the kept entry to the
+owner alone, expects every other op to park, and checks ``keep_end_o`` at
+every commit. Every test ends by comparing the
 whole tag array with the model and by checking that every stored word is a
 clean codeword, with check bits from the package encoder function
 (``tag_check``). In every cycle after which a RAM carries no
@@ -694,6 +754,14 @@ flush_nowb          no free write-back entry: steps skip with ``again`` until on
 launch              read hits, misses, writes, exclusive reads and walk steps under 30% data
                     stalls; at least 500 launched hits, both beats, launches in stalled
                     T4 cycles and launched reads that did not hit
+keep_flush          a flush step that found no write-back entry gets the next release,
+                    stash writes with dirty victims already in T1-T3 park, and the marked
+                    step takes the entry
+keep_replay         the next release is kept for a read miss parked on a dirty victim,
+                    stash writes with dirty victims pass it and park, and it takes the
+                    entry on replay
+keep_alternate      with the flush step and the parked miss both waiting, the first
+                    release goes to the flush and the next to the miss
 ==================  ============================================================
 
 The ``ord_*`` tests replay, at the unit level, the counterexamples of the

@@ -47,6 +47,7 @@ module replay_age_harness
     .park_wait_i     (wait_e'(park_wait_i)),
     .park_index_i    (park_index_i),
     .park_woken_i    (park_woken_i),
+    .park_wb_i       (1'b0),
     .release_valid_i (release_valid_i),
     .release_entry_i (release_entry_i),
     .issue_valid_o   (issue_valid),
@@ -62,6 +63,11 @@ module replay_age_harness
     .older_o         (older_out),
     .mshr_freed_i    (mshr_freed_i),
     .wb_freed_i      (wb_freed_i),
+    .wb_spare_i      (wb_freed_i),
+    .keep_wake_i     (1'b0),
+    .keep_wake_entry_i ('0),
+    .keep_valid_o    (),
+    .keep_entry_o    (),
     .count_o         (count)
   );
 

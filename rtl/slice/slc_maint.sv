@@ -18,7 +18,10 @@ module slc_maint
   output logic             flush_mark_o,
   output logic             flush_busy_o,
   input  logic [MSHRS-1:0] mshr_marked_i,
-  input  logic [WBS-1:0]   wb_busy_i
+  input  logic [WBS-1:0]   wb_busy_i,
+  output logic             flush_wait_o,    // a flush step waits for a write-back release
+  input  logic             flush_grant_i,   // a released entry is kept for it
+  output logic             maint_keeper_o   // the flush step on offer is the one it is kept for
 );
 
   `include "slc_assert.svh"
@@ -249,8 +252,47 @@ module slc_maint
   logic                     sweep_room;
   logic                     sweep_load;
 
+  // WRITE-BACK WAIT
+  // A step that found no free write-back entry commits OUT_SKIP with again. The first such
+  // step waits off the channel, and no other flush step is offered, until a released entry is
+  // kept for it. It then goes again, marked as the owner of that entry. A step that finds no
+  // entry while one already waits is revisited as before.
+  logic             wait_q;
+  logic             resume_q;
+  logic [SET_W-1:0] wait_set_q;
+  logic             no_entry;
+  logic             wait_start;
+  logic             resume_step;
+
+  assign no_entry    = flush_busy_q && flush_commit && (commit_i.outcome == OUT_SKIP) &&
+                       commit_i.again;
+  assign wait_start  = no_entry && !wait_q && !resume_q;
+  assign resume_step = flush_step && resume_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wait_q     <= 1'b0;
+      resume_q   <= 1'b0;
+      wait_set_q <= '0;
+    end else begin
+      if (wait_start) begin
+        wait_q     <= 1'b1;
+        wait_set_q <= commit_i.set;
+      end else if (flush_grant_i) begin
+        wait_q <= 1'b0;
+      end
+      if (flush_grant_i) begin
+        resume_q <= 1'b1;
+      end else if (resume_step) begin
+        resume_q <= 1'b0;
+      end
+    end
+  end
+
+  assign flush_wait_o = wait_q;
+
   assign revisit_push     = flush_busy_q &&
-                            ((flush_commit && commit_i.again) ||
+                            ((flush_commit && commit_i.again && !wait_start) ||
                              (commit_i.valid && commit_i.op == OP_INSTALL &&
                               mshr_marked_i[commit_i.mshr]));
   assign revisit_push_set = commit_i.set;
@@ -272,7 +314,7 @@ module slc_maint
     .count_o      (revisit_count)
   );
 
-  assign offer_load = flush_busy_q && !flush_mark_q && (!offer_valid_q || flush_step);
+  assign offer_load = flush_busy_q && !flush_mark_q && (!offer_valid_q || (flush_step && !resume_q));
   assign sweep_room = (RevisitCountW + 1)'(revisit_count) + (RevisitCountW + 1)'(inflight_q) <
                       (RevisitCountW + 1)'(StepLimit - 1);
   assign revisit_pop = offer_load && revisit_valid;
@@ -300,7 +342,7 @@ module slc_maint
     end
   end
 
-  assign flush_offer = offer_valid_q;
+  assign flush_offer = resume_q || (offer_valid_q && !wait_q && !wait_start);
 
   // FLUSH COMPLETION
   // Write-back entries busy while the sweep or a marked MSHR is unfinished are tracked to their
@@ -320,7 +362,7 @@ module slc_maint
 
   assign wb_busy_now = wb_busy_i | wb_alloc;
   assign sweep_open  = flush_mark_q || !sweep_q[SET_W] || offer_valid_q || revisit_valid ||
-                       inflight_q != '0 || mshr_marked_i != '0;
+                       inflight_q != '0 || mshr_marked_i != '0 || wait_q || resume_q;
   assign flush_done  = flush_busy_q && !sweep_open && (tracked_q & wb_busy_i) == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -349,7 +391,7 @@ module slc_maint
     end else if (flush_offer && !walk_first) begin
       maint_valid_o = 1'b1;
       maint_o.op    = OP_FLUSH;
-      maint_o.set   = offer_set_q;
+      maint_o.set   = resume_q ? wait_set_q : offer_set_q;
     end else if (walk_offer) begin
       maint_valid_o     = 1'b1;
       maint_o.op        = OP_WALK;
@@ -360,16 +402,22 @@ module slc_maint
     end
   end
 
+  assign maint_keeper_o = resume_q && (maint_o.op == OP_FLUSH);
+
   // ASSERTIONS
   // A walk step on schedule gives way to a flush step, and a flush step to an urgent walk step.
   // verilog_format: off
   `SLC_ASSERT(init_stable_a, maint_valid_o && !maint_ready_i && maint_o.op == OP_INIT |=>
                              maint_valid_o && $stable(maint_o))
   `SLC_ASSERT(flush_stable_a, maint_valid_o && !maint_ready_i && maint_o.op == OP_FLUSH |=>
-                              maint_valid_o &&
-                              ($stable(maint_o) || (maint_o.op == OP_WALK && maint_o.urgent)))
-  `SLC_ASSERT(offer_kept_a, offer_valid_q && !flush_step |=>
+                              (maint_valid_o &&
+                               ($stable(maint_o) || (maint_o.op == OP_WALK && maint_o.urgent))) ||
+                              wait_q || wait_start)
+  `SLC_ASSERT(offer_kept_a, offer_valid_q && !(flush_step && !resume_q) |=>
                             offer_valid_q && $stable(offer_set_q))
+  `SLC_ASSERT(grant_while_waiting_a, flush_grant_i |-> wait_q && !resume_q)
+  `SLC_ASSERT(no_flush_step_while_waiting_a, flush_step |-> !wait_q)
+  `SLC_ASSERT(resume_same_set_a, resume_step |-> maint_o.set == wait_set_q)
   `SLC_ASSERT(urgent_walk_first_a, walk_first && state_q != INIT_WALK |->
                                    maint_valid_o && maint_o.op == OP_WALK)
   `SLC_ASSERT(no_start_while_busy_a, flush_i.start |-> !flush_busy_q)
@@ -384,6 +432,9 @@ module slc_maint
   `SLC_COVER(flush_withdrawn_c, maint_valid_o && !maint_ready_i && maint_o.op == OP_FLUSH ##1
                                 maint_o.op == OP_WALK)
   `SLC_COVER(walk_ahead_of_flush_c, flush_offer && walk_step)
+  `SLC_COVER(flush_wb_wait_c, wait_start)
+  `SLC_COVER(flush_resume_c, resume_step)
+  `SLC_COVER(flush_no_entry_while_waiting_c, no_entry && (wait_q || resume_q))
   `SLC_COVER(flush_tracked_wait_c, flush_busy_q && !sweep_open && (tracked_q & wb_busy_i) != '0)
   // verilog_format: on
 

@@ -18,6 +18,7 @@ module slc_replay
   input  wait_e                              park_wait_i,
   input  logic [WAIT_INDEX_W-1:0]            park_index_i,
   input  logic                               park_woken_i,
+  input  logic                               park_wb_i,      // found no write-back entry
   input  logic                               release_valid_i,
   input  logic [EntryW-1:0]                  release_entry_i,
 
@@ -41,6 +42,13 @@ module slc_replay
   // Wake events
   input  logic [MSHRS-1:0]                   mshr_freed_i,
   input  logic [WBS-1:0]                     wb_freed_i,
+  input  logic [WBS-1:0]                     wb_spare_i,      // releases not kept for an owner
+  input  logic                               keep_wake_i,     // an entry is kept for this op
+  input  logic [EntryW-1:0]                  keep_wake_entry_i,
+
+  // Oldest parked miss that waits for a write-back entry
+  output logic                               keep_valid_o,
+  output logic [EntryW-1:0]                  keep_entry_o,
 
   output logic [EntryW:0]                    count_o
 );
@@ -59,10 +67,12 @@ module slc_replay
     return low * (2 * ENTRIES - low - 1) / 2 + (high - low - 1);
   endfunction
 
+  // A parked miss wakes only on a release that no owner keeps. A kept release wakes its owner
+  // through keep_wake_i instead.
   function automatic logic wait_met(wait_t waiting, logic [MSHRS-1:0] freed_mshrs,
-                                    logic [WBS-1:0] freed_wbs);
+                                    logic [WBS-1:0] freed_wbs, logic [WBS-1:0] spare_wbs);
     case (waiting.kind)
-      WAIT_ANY_MSHR: return (|freed_mshrs) || (|freed_wbs);
+      WAIT_ANY_MSHR: return (|freed_mshrs) || (|spare_wbs);
       WAIT_SET:      return |freed_mshrs;
       WAIT_MSHR:     return freed_mshrs[MSHR_W'(waiting.index)];
       WAIT_WB:       return freed_wbs[WB_W'(waiting.index)];
@@ -88,6 +98,7 @@ module slc_replay
   logic [ENTRIES-1:0]              valid_q;
   logic [ENTRIES-1:0]              busy_q;          // replaying, between issue and commit
   logic [ENTRIES-1:0]              woken_q;
+  logic [ENTRIES-1:0]              wb_need_q;       // parked miss found no write-back entry
   wait_t [ENTRIES-1:0]             wait_q;
   line_addr_t [ENTRIES-1:0]        line_q;
   logic [Pairs-1:0]                first_q;         // low entry of the pair parked first
@@ -133,14 +144,16 @@ module slc_replay
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       miss[entry]      = parked_miss(wait_q[entry].kind);
-      event_now[entry] = wait_met(wait_q[entry], mshr_freed_i, wb_freed_i) ||
+      event_now[entry] = wait_met(wait_q[entry], mshr_freed_i, wb_freed_i, wb_spare_i) ||
                          (late_release_q && (wait_q[entry].kind == WAIT_LINE) &&
                           (EntryW'(wait_q[entry].index) == late_entry_q)) ||
-                         (late_woken_q && (EntryW'(entry) == late_entry_q));
+                         (late_woken_q && (EntryW'(entry) == late_entry_q)) ||
+                         (keep_wake_i && (EntryW'(entry) == keep_wake_entry_i));
     end
   end
 
-  assign park_event = wait_met('{kind: park_wait_i, index: park_index_i}, mshr_freed_i, wb_freed_i);
+  assign park_event = wait_met('{kind: park_wait_i, index: park_index_i}, mshr_freed_i, wb_freed_i,
+                               wb_spare_i);
   assign live       = valid_q & ~busy_q;
 
   // FREE ENTRY FOR A NEW PARK
@@ -186,6 +199,15 @@ module slc_replay
   end
 
   assign offer_next = (candidate & ~candidate_older) & {ENTRIES{!issue}};
+
+  // KEEP CANDIDATE
+  // Only the oldest barrier can replay next, so a write-back entry is kept for it alone, and
+  // only when it is a parked miss that found no entry.
+  logic [ENTRIES-1:0] keep_candidate;
+
+  assign keep_candidate = valid_q & miss & wb_need_q & ~blocked;
+  assign keep_valid_o   = |keep_candidate;
+  assign keep_entry_o   = encode(keep_candidate);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -299,7 +321,8 @@ module slc_replay
   // Lines, waits and age are not reset, they are read only for valid entries.
   always_ff @(posedge clk_i) begin
     if (park_valid_i) begin
-      wait_q[park_index] <= '{kind: park_wait_i, index: park_index_i};
+      wait_q[park_index]    <= '{kind: park_wait_i, index: park_index_i};
+      wb_need_q[park_index] <= park_wb_i;
     end
     if (park_valid_i && park_new_i) begin
       line_q[park_index] <= park_req_i.line;
@@ -369,6 +392,8 @@ module slc_replay
   `SLC_ASSERT(miss_release_order_a,
               release_valid_i && miss[release_entry_i] |-> (valid_q & miss & release_older) == '0)
   `SLC_ASSERT(one_miss_replaying_a, $onehot0(busy_q & miss))
+  `SLC_ASSERT(one_keep_candidate_a, $onehot0(keep_candidate))
+  `SLC_ASSERT(wb_need_is_miss_a, park_valid_i && park_wb_i |-> parked_miss(park_wait_i))
   // verilog_format: on
 
 endmodule

@@ -125,6 +125,18 @@ module slc_slice
   logic [MSHRS-1:0]   mshr_marked;
   logic [WBS-1:0]     wb_busy;
   logic               pass_start;
+  logic               maint_keeper;
+  logic               flush_wait;
+  logic               grant_flush;
+  logic               grant_replay;
+  logic [WBS-1:0]     wb_spare;
+  logic               kept_valid;
+  logic [WB_W-1:0]    kept_index;
+  logic               kept_flush;
+  logic [REPLAY_W-1:0] kept_entry;
+  logic               keep_replay_valid;
+  logic [REPLAY_W-1:0] keep_replay_entry;
+  logic               keep_end;
 
   slc_maint u_maint (
     .clk_i         (clk_i),
@@ -141,7 +153,10 @@ module slc_slice
     .flush_mark_o  (flush_mark),
     .flush_busy_o  (flush_busy_o),
     .mshr_marked_i (mshr_marked),
-    .wb_busy_i     (wb_busy)
+    .wb_busy_i     (wb_busy),
+    .flush_wait_o  (flush_wait),
+    .flush_grant_i (grant_flush),
+    .maint_keeper_o (maint_keeper)
   );
 
   assign init_done_o  = init_done;
@@ -170,6 +185,7 @@ module slc_slice
     .maint_valid_i     (maint_valid),
     .maint_ready_o     (maint_ready),
     .maint_i           (maint),
+    .maint_keeper_i    (maint_keeper),
     .flush_sel_i       (flush_sel),
     .pass_start_o      (pass_start),
     .lookup_line_o     (lookup_line),
@@ -183,6 +199,15 @@ module slc_slice
     .wb_free_index_i   (wb_free_index),
     .mshr_freed_i      (mshr_freed),
     .wb_freed_i        (wb_freed),
+    .wb_spare_i        (wb_spare),
+    .kept_valid_i      (kept_valid),
+    .kept_index_i      (kept_index),
+    .kept_flush_i      (kept_flush),
+    .kept_entry_i      (kept_entry),
+    .grant_replay_i    (grant_replay),
+    .keep_replay_valid_o (keep_replay_valid),
+    .keep_replay_entry_o (keep_replay_entry),
+    .keep_end_o        (keep_end),
     .commit_o          (commit),
     .ack_valid_o       (ack_valid),
     .ack_o             (ack),
@@ -273,6 +298,17 @@ module slc_slice
     .free_index_o   (wb_free_index),
     .commit_i       (commit),
     .freed_o        (wb_freed),
+    .keep_flush_i   (flush_wait),
+    .keep_replay_valid_i (keep_replay_valid),
+    .keep_replay_entry_i (keep_replay_entry),
+    .keep_end_i     (keep_end),
+    .spare_o        (wb_spare),
+    .kept_valid_o   (kept_valid),
+    .kept_index_o   (kept_index),
+    .kept_flush_o   (kept_flush),
+    .kept_entry_o   (kept_entry),
+    .grant_flush_o  (grant_flush),
+    .grant_replay_o (grant_replay),
     .wr_valid_i     (wr_valid),
     .wr_ready_o     (wr_ready),
     .wr_wb_i        (wr_wb),

@@ -26,6 +26,7 @@ module slc_tagpipe
   input  logic                maint_valid_i,
   output logic                maint_ready_o,
   input  maint_op_t           maint_i,
+  input  logic                maint_keeper_i,  // flush step the kept write-back entry is for
   // The start pulse is slc_maint's business, the selector is held for the whole flush.
   /* verilator lint_off UNUSEDSIGNAL */
   input  flush_cmd_t          flush_sel_i,
@@ -46,6 +47,17 @@ module slc_tagpipe
   input  logic [WB_W-1:0]     wb_free_index_i,
   input  logic [MSHRS-1:0]    mshr_freed_i,
   input  logic [WBS-1:0]      wb_freed_i,
+  input  logic [WBS-1:0]      wb_spare_i,      // releases not kept for an owner
+
+  // Write-back entry kept for one op
+  input  logic                kept_valid_i,
+  input  logic [WB_W-1:0]     kept_index_i,
+  input  logic                kept_flush_i,
+  input  logic [REPLAY_W-1:0] kept_entry_i,
+  input  logic                grant_replay_i,  // first cycle of a keep for a parked op
+  output logic                keep_replay_valid_o,
+  output logic [REPLAY_W-1:0] keep_replay_entry_o,
+  output logic                keep_end_o,      // the owner's commit is on commit_o
 
   // Commit
   output commit_t             commit_o,
@@ -244,8 +256,9 @@ module slc_tagpipe
     end else if (maint_ready_o) begin
       issue_op.op    = maint_i.op;
       issue_op.req.line = set_line(maint_i.set, SLICE_BITS);
-      issue_op.way   = maint_i.scrub_way;
-      issue_op.scrub = maint_i.scrub && (maint_i.op == OP_WALK);
+      issue_op.way    = maint_i.scrub_way;
+      issue_op.scrub  = maint_i.scrub && (maint_i.op == OP_WALK);
+      issue_op.keeper = maint_keeper_i && (maint_i.op == OP_FLUSH);
     end else begin
       issue_op.op  = req_i.write ? OP_WRITE : OP_READ;
       issue_op.req = req_i;
@@ -463,6 +476,18 @@ module slc_tagpipe
   assign t4_hazard  = track(t4_hazard_q);
   assign t4_request = op_is_request(t4_op_q.op) || (t4_op_q.op == OP_FLUSH);
 
+  // Kept write-back entry
+  // Only its owner sees it, the flush step marked at issue or the replay of the parked op it
+  // was kept for. Every other op sees the free list, which leaves it out.
+  logic            keep_owner;
+  logic            wb_valid;
+  logic [WB_W-1:0] wb_index;
+
+  assign keep_owner = kept_valid_i && (kept_flush_i ? t4_op_q.keeper :
+                                       (t4_op_q.replay && (t4_op_q.entry == kept_entry_i)));
+  assign wb_valid   = keep_owner || wb_free_valid_i;
+  assign wb_index   = keep_owner ? kept_index_i : wb_free_index_i;
+
   // Focus way
   // A walk step reads its scrub way, a flush step its lowest matching way, a request its hit
   // way or on a miss its victim, and every other op its hit way. Wherever the decision or the
@@ -505,8 +530,8 @@ module slc_tagpipe
     .flush_sel_i         (flush_sel_i),
     .mshr_free_valid_i   (mshr_free_valid_i),
     .mshr_free_index_i   (mshr_free_index_i),
-    .wb_free_valid_i     (wb_free_valid_i),
-    .wb_free_index_i     (wb_free_index_i),
+    .wb_free_valid_i     (wb_valid),
+    .wb_free_index_i     (wb_index),
     .excl_live_i         (excl_live),
     .mshr_freed_recent_i (mshr_freed_recent_q),
     .any_freed_recent_i  (any_freed_recent_q),
@@ -517,7 +542,7 @@ module slc_tagpipe
   // waits a cycle when the offered entry is the one just taken.
   assign mshr_conflict = mshr_alloc_valid_q && mshr_free_valid_i &&
                          (mshr_free_index_i == mshr_alloc_q);
-  assign wb_conflict   = wb_alloc_valid_q && wb_free_valid_i && (wb_free_index_i == wb_alloc_q);
+  assign wb_conflict   = wb_alloc_valid_q && wb_valid && (wb_index == wb_alloc_q);
   assign t4_stall      = (t4_request && (mshr_conflict || wb_conflict)) || excl_wait;
   assign commit_fire   = t4_valid_q && data_ready_i && !t4_stall;
 
@@ -573,6 +598,9 @@ module slc_tagpipe
   );
 
   // REPLAY QUEUE
+  logic                keep_candidate_valid;
+  logic [REPLAY_W-1:0] keep_candidate_entry;
+
   slc_replay #(
     .SLICE_BITS(SLICE_BITS)
   ) u_replay (
@@ -585,6 +613,7 @@ module slc_tagpipe
     .park_wait_i     (decision.wait_kind),
     .park_index_i    (decision.wait_index),
     .park_woken_i    (decision.woken),
+    .park_wb_i       (decision.wait_wb),
     .release_valid_i (commit_fire && t4_op_q.replay && !decision.park),
     .release_entry_i (t4_op_q.entry),
     .issue_valid_o   (replay_valid),
@@ -600,8 +629,18 @@ module slc_tagpipe
     .older_o         (replay_older),
     .mshr_freed_i    (mshr_freed_i),
     .wb_freed_i      (wb_freed_i),
+    .wb_spare_i      (wb_spare_i),
+    .keep_wake_i     (grant_replay_i),
+    .keep_wake_entry_i (kept_entry_i),
+    .keep_valid_o    (keep_candidate_valid),
+    .keep_entry_o    (keep_candidate_entry),
     .count_o         (replay_count)
   );
+
+  // A parked op in T4 gets no new keep, so that a keep never outlives its owner's commit.
+  assign keep_replay_valid_o = keep_candidate_valid &&
+                               !(t4_valid_q && t4_op_q.replay && (t4_op_q.entry == keep_candidate_entry));
+  assign keep_replay_entry_o = keep_candidate_entry;
 
   // REQUEST FIELDS
   // The table is read for the op in T4 in every cycle, so its fields arrive from the second
@@ -654,17 +693,23 @@ module slc_tagpipe
     };
 
   // COMMIT OUTPUTS
+  logic keep_end_q;
+
+  assign keep_end_o = keep_end_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mshr_alloc_valid_q  <= 1'b0;
       wb_alloc_valid_q    <= 1'b0;
       mshr_freed_recent_q <= 1'b0;
       any_freed_recent_q  <= 1'b0;
+      keep_end_q          <= 1'b0;
     end else begin
       mshr_alloc_valid_q  <= commit_fire && decision.alloc_mshr;
       wb_alloc_valid_q    <= commit_fire && decision.alloc_wb;
       mshr_freed_recent_q <= |mshr_freed_i;
-      any_freed_recent_q  <= (|mshr_freed_i) || (|wb_freed_i);
+      any_freed_recent_q  <= (|mshr_freed_i) || (|wb_spare_i);
+      keep_end_q          <= commit_fire && keep_owner;
     end
   end
 
@@ -744,6 +789,12 @@ module slc_tagpipe
               pass_start_o |-> t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == '0))
   `SLC_ASSERT(walk_on_schedule_idle_a,
               maint_ready_o && (maint_i.op == OP_WALK) && !maint_i.urgent |-> !new_go)
+  `SLC_ASSERT(kept_only_for_owner_a,
+              commit_fire && decision.alloc_wb && kept_valid_i && (decision.wb == kept_index_i) |->
+              keep_owner)
+  `SLC_ASSERT(owner_uses_kept_a, commit_fire && decision.alloc_wb && keep_owner |->
+                                 decision.wb == kept_index_i)
+  `SLC_ASSERT(keeper_is_flush_a, t4_valid_q && t4_op_q.keeper |-> t4_op_q.op == OP_FLUSH)
   `SLC_ASSERT(flush_removes_one_a,
               commit_fire && (t4_op_q.op == OP_FLUSH) |-> $onehot0(t4_valid_ways & ~new_valid_ways))
   // verilog_format: on

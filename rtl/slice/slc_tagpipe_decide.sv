@@ -86,7 +86,8 @@ module slc_tagpipe_decide
     end else if (fetch && !mshr_free_valid_i) begin
       result = park(base, WAIT_ANY_MSHR, '0, any_freed_recent_i);
     end else if (victim_valid && victim_dirty && !wb_free_valid_i) begin
-      result = park(base, WAIT_ANY_MSHR, '0, any_freed_recent_i);
+      result         = park(base, WAIT_ANY_MSHR, '0, any_freed_recent_i);
+      result.wait_wb = 1'b1;
     end else begin
       result.outcome     = outcome;
       result.way         = lookup_i.victim_way;
@@ -173,7 +174,8 @@ module slc_tagpipe_decide
       end else if (lookup_i.can_alloc) begin
         result = allocate(result, OUT_WR_MISS_PARTIAL, 1'b1);
       end else if (!wb_free_valid_i) begin
-        result = park(result, WAIT_ANY_MSHR, '0, any_freed_recent_i);
+        result         = park(result, WAIT_ANY_MSHR, '0, any_freed_recent_i);
+        result.wait_wb = 1'b1;
       end else begin
         result.outcome  = OUT_WR_AROUND;
         result.alloc_wb = 1'b1;

@@ -27,6 +27,7 @@ package slc_tagpipe_pkg;
     logic [REPLAY_W-1:0]  entry;       // its replay entry
     logic [WAY_W-1:0]     way;         // install, rewrite or scrub way
     logic                 scrub;       // walk step with a scrub due
+    logic                 keeper;      // flush step a kept write-back entry waits for
     logic [MSHR_W-1:0]    mshr;        // installing entry
     logic                 fill_dirty;
     logic                 fill_error;
@@ -97,6 +98,7 @@ package slc_tagpipe_pkg;
     wait_e                wait_kind;
     logic [WAIT_INDEX_W-1:0] wait_index;
     logic                 woken;
+    logic                 wait_wb;       // parked for want of a write-back entry
     logic                 excl_set;
     logic                 excl_clear;
     logic                 ack;

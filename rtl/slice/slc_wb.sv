@@ -21,6 +21,19 @@ module slc_wb
   // verilator lint_on UNUSEDSIGNAL
   output logic [WBS-1:0]  freed_o,
 
+  // KEPT ENTRY
+  input  logic                keep_flush_i,         // a flush step waits for a release
+  input  logic                keep_replay_valid_i,  // oldest parked miss that waits for an entry
+  input  logic [REPLAY_W-1:0] keep_replay_entry_i,
+  input  logic                keep_end_i,           // the owner's commit is on commit_i
+  output logic [WBS-1:0]      spare_o,              // releases left to any op
+  output logic                kept_valid_o,
+  output logic [WB_W-1:0]     kept_index_o,
+  output logic                kept_flush_o,         // kept for the waiting flush step
+  output logic [REPLAY_W-1:0] kept_entry_o,         // or for the parked op in this entry
+  output logic                grant_flush_o,        // first cycle of a keep, for the flush
+  output logic                grant_replay_o,       // first cycle of a keep, for a parked op
+
   // LINE DATA FROM THE DATA ARRAY QUEUE
   input  logic            wr_valid_i,
   output logic            wr_ready_o,
@@ -118,10 +131,13 @@ module slc_wb
   end
 
   // FREE ENTRY
-  logic [WBS-1:0] free_vector;
+  logic [WBS-1:0]  free_vector;
+  logic            kept_valid_q;
+  logic [WB_W-1:0] kept_index_q;
 
   always_comb begin
     free_vector = ~valid_q;
+    if (kept_valid_q) free_vector[kept_index_q] = 1'b0;
     if (commit_alloc) free_vector[commit_i.wb] = 1'b0;
     free_valid_o = |free_vector;
     free_index_o = '0;
@@ -519,6 +535,73 @@ module slc_wb
 
   assign freed_o = release_entry;
 
+  // KEEP
+  // A released entry is kept for a flush step that waits for one or for the oldest parked
+  // miss that waits for one, in turns when both wait. It stays out of the free list until its
+  // owner commits, so an op already in T1-T3 cannot take it at T4. An entry the owner did not
+  // take comes back as if it had just been released, because parked ops may sleep on it.
+  logic                kept_flush_q;
+  logic [REPLAY_W-1:0] kept_entry_q;
+  logic                last_flush_q;    // the last keep went to the flush
+  logic                grant_flush_q;
+  logic                grant_replay_q;
+  logic                returned;
+  logic [WBS-1:0]      offered;
+  logic                keep_open;
+  logic                to_flush;
+  logic                grant;
+  logic [WB_W-1:0]     grant_index;
+
+  assign returned  = kept_valid_q && keep_end_i && !(commit_alloc && commit_i.wb == kept_index_q);
+  assign keep_open = !kept_valid_q || keep_end_i;
+  assign to_flush  = keep_flush_i && (!keep_replay_valid_i || !last_flush_q);
+  assign grant     = keep_open && (offered != '0) && (keep_flush_i || keep_replay_valid_i);
+
+  always_comb begin
+    offered = release_entry;
+    if (returned) offered[kept_index_q] = 1'b1;
+    grant_index = '0;
+    for (int entry = WBS - 1; entry >= 0; entry--) begin
+      if (offered[entry]) grant_index = WB_W'(entry);
+    end
+  end
+
+  always_comb begin
+    spare_o = offered;
+    if (grant) spare_o[grant_index] = 1'b0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_valid_q   <= 1'b0;
+      kept_index_q   <= '0;
+      kept_flush_q   <= 1'b0;
+      kept_entry_q   <= '0;
+      last_flush_q   <= 1'b0;
+      grant_flush_q  <= 1'b0;
+      grant_replay_q <= 1'b0;
+    end else begin
+      grant_flush_q  <= grant && to_flush;
+      grant_replay_q <= grant && !to_flush;
+      if (grant) begin
+        kept_valid_q <= 1'b1;
+        kept_index_q <= grant_index;
+        kept_flush_q <= to_flush;
+        kept_entry_q <= keep_replay_entry_i;
+        last_flush_q <= to_flush;
+      end else if (keep_end_i) begin
+        kept_valid_q <= 1'b0;
+      end
+    end
+  end
+
+  assign kept_valid_o   = kept_valid_q;
+  assign kept_index_o   = kept_index_q;
+  assign kept_flush_o   = kept_flush_q;
+  assign kept_entry_o   = kept_entry_q;
+  assign grant_flush_o  = grant_flush_q;
+  assign grant_replay_o = grant_replay_q;
+
   // WRITE-BACK ERROR EVENT
   logic error_valid_q;
 
@@ -539,6 +622,23 @@ module slc_wb
 
   // ASSERTIONS
 `ifndef SYNTHESIS
+  // The owner is issued at T0 behind installs, older woken replays, rewrites and urgent walk
+  // steps only, and waits at T4 for the data queue, which together stay far below this window.
+  localparam int unsigned KeepWindow = 4096;
+  localparam int unsigned KeepAgeW = $clog2(KeepWindow + 1);
+
+  logic [KeepAgeW-1:0] keep_age_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      keep_age_q <= '0;
+    end else if (grant || !kept_valid_q) begin
+      keep_age_q <= '0;
+    end else if (keep_age_q != KeepAgeW'(KeepWindow)) begin
+      keep_age_q <= keep_age_q + 1'b1;
+    end
+  end
+
   function automatic logic line_shared();
     for (int unsigned first = 0; first < WBS; first++) begin
       for (int unsigned second = first + 1; second < WBS; second++) begin
@@ -568,6 +668,18 @@ module slc_wb
   `SLC_ASSERT(drop_alone_a, drop |-> !send_go)
   `SLC_ASSERT(shown_held_a, shown_q |-> held_q)
   `SLC_ASSERT(busy_valid_a, (busy_q & ~valid_q) == '0)
+  `SLC_ASSERT(kept_free_a, kept_valid_q |-> !valid_q[kept_index_q])
+  `SLC_ASSERT(kept_taken_by_owner_a,
+              commit_alloc && kept_valid_q && commit_i.wb == kept_index_q |-> keep_end_i)
+  `SLC_ASSERT(owner_takes_kept_a,
+              keep_end_i && commit_alloc |-> commit_i.wb == kept_index_q)
+  `SLC_ASSERT(keep_end_kept_a, keep_end_i |-> kept_valid_q)
+  `SLC_ASSERT(keep_window_a, kept_valid_q |-> keep_age_q < KeepAgeW'(KeepWindow))
+  `SLC_ASSERT(grant_has_waiter_a, grant_flush_q |-> $past(keep_flush_i))
+  `SLC_COVER(keep_flush_c, grant_flush_q)
+  `SLC_COVER(keep_replay_c, grant_replay_q)
+  `SLC_COVER(keep_returned_c, returned)
+  `SLC_COVER(keep_alternate_c, grant && keep_flush_i && keep_replay_valid_i)
   // verilog_format: on
 
   // Beat 1 of an entry lands right after its beat 0

@@ -37,6 +37,18 @@ module tb_wb;
 
   logic [WBS-1:0] wb_busy;
 
+  logic                keep_flush;
+  logic                keep_replay_valid;
+  logic [REPLAY_W-1:0] keep_replay_entry;
+  logic                keep_end;
+  logic [WBS-1:0]      spare;
+  logic                kept_valid;
+  logic [WB_W-1:0]     kept_index;
+  logic                kept_flush;
+  logic [REPLAY_W-1:0] kept_entry;
+  logic                grant_flush;
+  logic                grant_replay;
+
   slc_wb #(
     .SLICE_BITS(SliceBits)
   ) u_dut (
@@ -48,6 +60,17 @@ module tb_wb;
     .free_index_o  (free_index),
     .commit_i      (commit),
     .freed_o       (freed),
+    .keep_flush_i  (keep_flush),
+    .keep_replay_valid_i (keep_replay_valid),
+    .keep_replay_entry_i (keep_replay_entry),
+    .keep_end_i    (keep_end),
+    .spare_o       (spare),
+    .kept_valid_o  (kept_valid),
+    .kept_index_o  (kept_index),
+    .kept_flush_o  (kept_flush),
+    .kept_entry_o  (kept_entry),
+    .grant_flush_o (grant_flush),
+    .grant_replay_o (grant_replay),
     .wr_valid_i    (wr_valid),
     .wr_ready_o    (wr_ready),
     .wr_wb_i       (wr_wb),
@@ -119,6 +142,20 @@ module tb_wb;
   int committed;
   int cov_victim, cov_around_single, cov_forward, cov_forward_after_ack, cov_b_error, cov_poison;
   int cov_send_drop, cov_forward_again;
+  int cov_keep_flush, cov_keep_replay, cov_keep_taken, cov_keep_returned, cov_keep_turn;
+
+  // KEEP MODEL
+  // A release, or a kept entry its owner did not take, is kept for a waiter when no keep is
+  // active: the lowest such entry, for the flush step or the parked op, in turns when both
+  // wait. The bench plays the owner and commits it a few cycles later, taking the entry or not.
+  bit          m_kept;
+  int          m_kept_index;
+  bit          m_kept_flush;
+  int          m_kept_entry;
+  bit          m_last_flush;
+  bit          m_grant_flush;
+  bit          m_grant_replay;
+  int          owner_due;
 
   function automatic void fail(string msg);
     errors++;
@@ -132,7 +169,7 @@ module tb_wb;
   endfunction
 
   function automatic int lowest_free();
-    foreach (entries[i]) if (entries[i] == null) return i;
+    foreach (entries[i]) if (entries[i] == null && !(m_kept && m_kept_index == i)) return i;
     return -1;
   endfunction
 
@@ -180,6 +217,79 @@ module tb_wb;
     if (!entry.around) cov_victim++;
   endfunction
 
+  // Outputs of this cycle against the model, then the model's next state
+  bit keep_took;
+
+  task automatic check_keep();
+    bit             returned;
+    bit [WBS-1:0]   offered;
+    bit [WBS-1:0]   want_spare;
+    bit             grant;
+    bit             to_flush;
+    int             index;
+    if (kept_valid !== m_kept) fail($sformatf("kept_valid %b, model %b", kept_valid, m_kept));
+    if (m_kept && (int'(kept_index) != m_kept_index || kept_flush !== m_kept_flush ||
+                   (!m_kept_flush && int'(kept_entry) != m_kept_entry))) begin
+      fail($sformatf(
+           "kept entry %0d for %s %0d, model %0d for %s %0d",
+           kept_index,
+           kept_flush ? "flush" : "entry",
+           kept_entry,
+           m_kept_index,
+           m_kept_flush ? "flush" : "entry",
+           m_kept_entry
+           ));
+    end
+    if (grant_flush !== m_grant_flush || grant_replay !== m_grant_replay) begin
+      fail($sformatf(
+           "grants %b%b, model %b%b", grant_flush, grant_replay, m_grant_flush, m_grant_replay));
+    end
+    returned = m_kept && keep_end && !keep_took;
+    offered = freed;
+    if (returned) offered[m_kept_index] = 1'b1;
+    grant = (!m_kept || keep_end) && offered != '0 && (keep_flush || keep_replay_valid);
+    to_flush = keep_flush && (!keep_replay_valid || !m_last_flush);
+    index = -1;
+    for (int entry = WBS - 1; entry >= 0; entry--) if (offered[entry]) index = entry;
+    want_spare = offered;
+    if (grant) want_spare[index] = 1'b0;
+    if (spare !== want_spare) fail($sformatf("spare %h, model %h", spare, want_spare));
+
+    next_grant    = grant;
+    next_to_flush = to_flush;
+    next_index    = index;
+  endtask
+
+  // The kept entry leaves the free list from the cycle after its grant and until the cycle
+  // after its owner's commit, so the model moves on after the free list check.
+  bit next_grant;
+  bit next_to_flush;
+  int next_index;
+
+  task automatic advance_keep();
+    bit grant;
+    bit to_flush;
+    int index;
+    grant    = next_grant;
+    to_flush = next_to_flush;
+    index    = next_index;
+    m_grant_flush  = grant && to_flush;
+    m_grant_replay = grant && !to_flush;
+    if (grant) begin
+      if (keep_flush && keep_replay_valid) cov_keep_turn++;
+      if (to_flush) cov_keep_flush++;
+      else cov_keep_replay++;
+      m_kept       = 1'b1;
+      m_kept_index = index;
+      m_kept_flush = to_flush;
+      m_kept_entry = int'(keep_replay_entry);
+      m_last_flush = to_flush;
+      owner_due    = cycle + $urandom_range(2, 30);
+    end else if (keep_end) begin
+      m_kept = 1'b0;
+    end
+  endtask
+
   // MAIN LOOP
   commit_t    c;
   line_addr_t candidate;
@@ -206,6 +316,14 @@ module tb_wb;
     wb_ready     = 1'b0;
     wb_ack_valid = 1'b0;
     wb_ack       = '0;
+    keep_flush   = 1'b0;
+    keep_replay_valid = 1'b0;
+    keep_replay_entry = '0;
+    keep_end     = 1'b0;
+    m_kept       = 1'b0;
+    m_last_flush = 1'b0;
+    m_grant_flush  = 1'b0;
+    m_grant_replay = 1'b0;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
 
@@ -214,6 +332,39 @@ module tb_wb;
       @(negedge clk_i);
 
       commit    = '0;
+      keep_end  = 1'b0;
+      keep_took = 1'b0;
+      keep_flush = !draining && $urandom_range(0, 99) < 40;
+      keep_replay_valid = !draining && $urandom_range(0, 99) < 40;
+      keep_replay_entry = REPLAY_W'($urandom);
+
+      // The owner commits when due, unless a forward is due, and takes the entry or not.
+      if (m_kept && cycle >= owner_due && !(lookups.size() != 0 && lookups[0].due <= cycle)) begin
+        automatic line_addr_t line = pool[$urandom_range(0, Lines-1)];
+        keep_end = 1'b1;
+        c = '0;
+        c.valid = 1'b1;
+        if ($urandom_range(0, 1) == 0 && entry_of(line) == null) begin
+          c.wb = WB_W'(m_kept_index);
+          if ($urandom_range(0, 1) == 0) begin
+            c.op        = OP_WRITE;
+            c.outcome   = OUT_WR_AROUND;
+            c.line      = line;
+            c.beat_mask = 2'($urandom_range(1, 3));
+          end else begin
+            c.op          = OP_READ;
+            c.outcome     = OUT_RD_MISS;
+            c.line        = pool[0] ^ 34'h1_0000_0000;
+            c.victim      = 1'b1;
+            c.victim_line = line;
+          end
+          keep_took = 1'b1;
+        end else begin
+          c.op      = OP_READ;
+          c.outcome = OUT_RD_HIT;
+        end
+        commit = c;
+      end
       candidate = pool[$urandom_range(0, Lines - 1)];
       lookup_line = candidate;
       rsp_ready = draining || $urandom_range(0, 99) < rsp_pct;
@@ -238,6 +389,8 @@ module tb_wb;
       end
 
       #1;
+      check_keep();
+
       // busy flags: allocated, victims and write-arounds alike, until the B response
       for (int i = 0; i < WBS; i++) begin
         if (wb_busy[i] != (entries[i] != null && !entries[i].acked)) begin
@@ -264,9 +417,18 @@ module tb_wb;
         if (free_valid != (lowest_free() >= 0)) fail("free_valid");
         if (free_valid && int'(free_index) != lowest_free()) fail("free_index not the lowest free");
       end
+      advance_keep();
 
-      // commit of this cycle: a forward looked up earlier, else a new write-back
-      if (lookups.size() != 0 && lookups[0].due <= cycle) begin
+      // commit of this cycle: the owner's, a forward looked up earlier, else a new write-back
+      if (keep_end) begin
+        if (keep_took) begin
+          allocate(commit);
+          committed++;
+          cov_keep_taken++;
+        end else begin
+          cov_keep_returned++;
+        end
+      end else if (lookups.size() != 0 && lookups[0].due <= cycle) begin
         automatic lookup_item_t item = lookups.pop_front();
         automatic forward_m     f = new();
         automatic int           key = free_key();
@@ -407,7 +569,8 @@ module tb_wb;
         end
       end
 
-      if (draining && busy_entries() == 0 && forwards.num() == 0 && lookups.size() == 0) break;
+      if (draining && busy_entries() == 0 && forwards.num() == 0 && lookups.size() == 0 && !m_kept)
+        break;
     end
 
     if (cycle >= Watchdog) fail("watchdog: entries still busy");
@@ -417,8 +580,13 @@ module tb_wb;
       "coverage: victim %0d around_single %0d forward %0d forward_after_ack %0d b_error %0d poison %0d",
       cov_victim, cov_around_single, cov_forward, cov_forward_after_ack, cov_b_error, cov_poison);
     $display("coverage: send_drop %0d forward_again %0d", cov_send_drop, cov_forward_again);
+    $display(
+      "coverage: keep_flush %0d keep_replay %0d keep_taken %0d keep_returned %0d keep_turn %0d",
+      cov_keep_flush, cov_keep_replay, cov_keep_taken, cov_keep_returned, cov_keep_turn);
     if (cov_victim == 0 || cov_around_single == 0 || cov_forward == 0 || cov_forward_after_ack == 0 ||
-        cov_b_error == 0 || cov_poison == 0 || cov_send_drop == 0 || cov_forward_again == 0) begin
+        cov_b_error == 0 || cov_poison == 0 || cov_send_drop == 0 || cov_forward_again == 0 ||
+        cov_keep_flush == 0 || cov_keep_replay == 0 || cov_keep_taken == 0 ||
+        cov_keep_returned == 0 || cov_keep_turn == 0) begin
       fail("a required case was not reached");
     end
     if (errors == 0) $display("RESULT: PASS");

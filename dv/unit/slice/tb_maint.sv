@@ -1,8 +1,8 @@
-// slc_maint against a behavioural tag pipeline, MSHR set and write-back buffer: walker schedule and flushes.
+// slc_maint and slc_wb against a behavioural tag pipeline and MSHR set: walker schedule and flushes.
 module tb_maint;
   import slc_pkg::*;
 
-  localparam int unsigned WatchdogCycles = 200_000;
+  localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned PassCycles = 4096;
   localparam int unsigned Schedule = PassCycles - 256;  // the linear schedule ends this early
   localparam int unsigned Depth = 4;  // T1 to T4
@@ -14,7 +14,8 @@ module tb_maint;
     K_MAINT,
     K_INSTALL,
     K_MISS,
-    K_AROUND
+    K_AROUND,
+    K_HIT
   } kind_e;
 
   typedef struct {
@@ -25,7 +26,21 @@ module tb_maint;
     int          set;
     int          part;
     int          victim_way;  // forced victim of a miss, -1 for any
+    bit          keeper;      // flush step the kept write-back entry is for
+    int          parked_id;   // replay of a parked op, -1 for a new one
+    int unsigned wanted_at;   // a new op asked for a slot
+    int unsigned issued_at;
   } bop_t;
+
+  // Parked miss, in age order, waiting for a write-back entry (wb_need) or for an MSHR
+  typedef struct {
+    int          id;
+    bop_t        op;
+    bit          wb_need;
+    bit          woken;
+    bit          inflight;
+    int unsigned parked_at;   // first park
+  } parked_t;
 
   typedef struct {
     bit          valid;
@@ -51,10 +66,10 @@ module tb_maint;
   typedef struct {
     bit          valid;
     bit          acked;
+    bit          sent;
     line_addr_t  line;
     int unsigned alloc_at;
     int unsigned ack_at;
-    int unsigned free_at;
     bit          selected;   // line chosen by the running flush's selector
     bit          by_flush;
   } wb_t;
@@ -75,6 +90,9 @@ module tb_maint;
   logic             flush_busy;
   logic [MSHRS-1:0] mshr_marked;
   logic [WBS-1:0]   wb_busy;
+  logic             flush_wait;
+  logic             grant_flush;
+  logic             maint_keeper;
 
   slc_maint dut (
     .clk_i         (clk),
@@ -91,8 +109,75 @@ module tb_maint;
     .flush_mark_o  (flush_mark),
     .flush_busy_o  (flush_busy),
     .mshr_marked_i (mshr_marked),
-    .wb_busy_i     (wb_busy)
+    .wb_busy_i     (wb_busy),
+    .flush_wait_o  (flush_wait),
+    .flush_grant_i (grant_flush),
+    .maint_keeper_o (maint_keeper)
   );
+
+  // WRITE-BACK UNIT
+  // The bench plays the data queue, which writes both beats of every allocated entry, and the
+  // memory, which answers each write-back after its latency.
+  logic                wb_free_valid;
+  logic [WB_W-1:0]     wb_free_index;
+  logic [WBS-1:0]      wb_freed;
+  logic                wr_valid;
+  logic [WB_W-1:0]     wr_wb;
+  logic                wr_beat;
+  logic                wb_valid;
+  wb_beat_t            wb_beat;
+  logic                wb_ack_valid;
+  wb_ack_t             wb_ack;
+  logic                keep_replay_valid;
+  logic [REPLAY_W-1:0] keep_replay_entry;
+  logic                keep_end;
+  logic [WBS-1:0]      wb_spare;
+  logic                kept_valid;
+  logic [WB_W-1:0]     kept_index;
+  logic                kept_flush;
+  logic [REPLAY_W-1:0] kept_entry;
+  logic                grant_replay;
+
+  // verilator lint_off PINCONNECTEMPTY
+  slc_wb #(
+    .SLICE_BITS(0)
+  ) u_wb (
+    .clk_i               (clk),
+    .rst_ni              (rst_n),
+    .lookup_line_i       ('0),
+    .cam_o               (),
+    .free_valid_o        (wb_free_valid),
+    .free_index_o        (wb_free_index),
+    .commit_i            (commit),
+    .freed_o             (wb_freed),
+    .keep_flush_i        (flush_wait),
+    .keep_replay_valid_i (keep_replay_valid),
+    .keep_replay_entry_i (keep_replay_entry),
+    .keep_end_i          (keep_end),
+    .spare_o             (wb_spare),
+    .kept_valid_o        (kept_valid),
+    .kept_index_o        (kept_index),
+    .kept_flush_o        (kept_flush),
+    .kept_entry_o        (kept_entry),
+    .grant_flush_o       (grant_flush),
+    .grant_replay_o      (grant_replay),
+    .wr_valid_i          (wr_valid),
+    .wr_ready_o          (),
+    .wr_wb_i             (wr_wb),
+    .wr_beat_i           (wr_beat),
+    .wr_i                ('{data: '0, strb: '1, poison: '0}),
+    .rsp_valid_o         (),
+    .rsp_ready_i         (1'b1),
+    .rsp_o               (),
+    .wb_valid_o          (wb_valid),
+    .wb_ready_i          (1'b1),
+    .wb_o                (wb_beat),
+    .wb_ack_valid_i      (wb_ack_valid),
+    .wb_ack_i            (wb_ack),
+    .err_evt_o           (),
+    .wb_busy_o           (wb_busy)
+  );
+  // verilator lint_on PINCONNECTEMPTY
 
   // STATE
   tag_t        tags [SETS][WAYS];
@@ -115,6 +200,9 @@ module tb_maint;
   int unsigned r1_evictions;
   int unsigned r1_arounds;
   int unsigned late_installs;
+  int unsigned flush_timeout;
+  int unsigned hit_pct;            // traffic ops that hit
+  int unsigned hit_wait_longest;   // cycles a hit waited for its slot
 
   // bench requests for the next slot
   bit          install_want;
@@ -163,9 +251,16 @@ module tb_maint;
     return cmd.op != FLUSH_CLEAN || entry.dirty;
   endfunction
 
-  function automatic int free_wb();
-    for (int entry = 0; entry < WBS; entry++) if (!wbs[entry].valid) return entry;
-    return -1;
+  // Write-back entry an op in T4 may take: the kept one for its owner, else the free list
+  function automatic bit keep_owner(bop_t op);
+    if (!kept_valid) return 1'b0;
+    if (kept_flush) return op.kind == K_MAINT && op.keeper;
+    return op.parked_id >= 0 && op.parked_id == int'(kept_entry);
+  endfunction
+
+  function automatic int free_wb(bop_t op);
+    if (keep_owner(op)) return int'(kept_index);
+    return wb_free_valid ? int'(wb_free_index) : -1;
   endfunction
 
   function automatic int free_mshr();
@@ -173,15 +268,22 @@ module tb_maint;
     return -1;
   endfunction
 
+  // An allocation is written into the entry by two data beats, and the memory answers the
+  // write-back no earlier than its latency after the allocation.
+  int wr_queue[$];
+
   function automatic void alloc_wb(int entry, line_addr_t line, bit by_flush, int unsigned latency);
+    if (wbs[entry].valid) fail($sformatf("write-back entry %0d allocated while in use", entry));
     wbs[entry].valid    = 1'b1;
     wbs[entry].acked    = 1'b0;
+    wbs[entry].sent     = 1'b0;
     wbs[entry].line     = line;
     wbs[entry].alloc_at = cycles;
     wbs[entry].ack_at   = cycles + latency;
-    wbs[entry].free_at  = cycles + latency + 6;
     wbs[entry].by_flush = by_flush;
     wbs[entry].selected = snap_busy && running_valid && is_selected_line(line);
+    wr_queue.push_back(2 * entry);
+    wr_queue.push_back(2 * entry + 1);
   endfunction
 
   // The running flush, as the bench issued it
@@ -199,6 +301,59 @@ module tb_maint;
 
   bit selected_lines [line_addr_t];   // selected lines present or pending at the flush start
   bit swept [SETS];                    // sets the running flush has stepped on
+
+  // PARKED MISSES
+  // A miss or write-around that finds no MSHR or write-back entry parks and replays oldest
+  // first, one at a time, once woken: by a release no owner keeps, by an MSHR retiring, or by
+  // the keep of an entry for it. The oldest parked op that waits for an entry is offered to
+  // the write-back unit as the parked owner of the next release.
+  localparam int unsigned ParkedMax = 16;
+
+  parked_t     parked [$];
+  int unsigned parked_longest;
+  int unsigned parked_replays;
+
+  function automatic int parked_slot(int id);
+    foreach (parked[index]) if (parked[index].id == id) return index;
+    return -1;
+  endfunction
+
+  function automatic void park(bop_t op, bit wb_need);
+    int slot;
+    if (op.parked_id >= 0) begin
+      slot = parked_slot(op.parked_id);
+      // A wake-up seen while it was in flight counts, as a park in the cycle of a release
+      // or right after one is woken at once.
+      parked[slot].wb_need  = wb_need;
+      parked[slot].inflight = 1'b0;
+      return;
+    end
+    for (int id = 0; id < ParkedMax; id++) begin
+      if (parked_slot(id) < 0) begin
+        op.parked_id = id;
+        parked.push_back('{id: id, op: op, wb_need: wb_need, woken: 1'b0, inflight: 1'b0,
+                         parked_at: cycles});
+        return;
+      end
+    end
+    fail($sformatf(
+         "more parked ops than replay entries, %0d parked, op parked_id %0d kind %s",
+         parked.size(),
+         op.parked_id,
+         op.kind.name()
+         ));
+  endfunction
+
+  function automatic void unpark(bop_t op);
+    int slot;
+    if (op.parked_id < 0) return;
+    slot = parked_slot(op.parked_id);
+    if (cycles - parked[slot].parked_at > parked_longest) begin
+      parked_longest = cycles - parked[slot].parked_at;
+    end
+    parked_replays++;
+    parked.delete(slot);
+  endfunction
 
   // DECISION AT T4
   function automatic commit_t decide(bop_t op);
@@ -218,7 +373,7 @@ module tb_maint;
                              !pending[op.set][op.maint.scrub_way];
             if (record.scrub) record.line = tags[op.set][op.maint.scrub_way].line;
           end
-          default: record = decide_flush(op.set, record);
+          default: record = decide_flush(op, record);
         endcase
       end
       K_INSTALL: begin
@@ -236,13 +391,23 @@ module tb_maint;
         if (entry.marked && swept[entry.set]) late_installs++;
       end
       K_MISS: record = decide_miss(op, record);
+      K_HIT: begin
+        record.op      = OP_READ;
+        record.outcome = OUT_RD_HIT;
+        record.line    = op.line;
+        if (op.issued_at > op.wanted_at + hit_wait_longest) begin
+          hit_wait_longest = op.issued_at - op.wanted_at;
+        end
+      end
       K_AROUND: begin
         int entry;
-        entry = free_wb();
+        entry = free_wb(op);
         record.op = OP_WRITE;
         if (entry < 0) begin
           record.outcome = OUT_PARK;
+          park(op, 1'b1);
         end else begin
+          unpark(op);
           record.outcome   = OUT_WR_AROUND;
           record.line      = op.line;
           record.wb        = WB_W'(entry);
@@ -257,11 +422,13 @@ module tb_maint;
     return record;
   endfunction
 
-  function automatic commit_t decide_flush(int set, commit_t record);
+  function automatic commit_t decide_flush(bop_t op, commit_t record);
+    int        set;
     int        way;
     int        entry;
     bit        needs_wb;
     tag_t      line;
+    set = op.set;
     way = -1;
     for (int index = WAYS - 1; index >= 0; index--)
     if (line_matches(running, set, index)) way = index;
@@ -270,7 +437,7 @@ module tb_maint;
     if (way < 0) return record;
     line     = tags[set][way];
     needs_wb = line.dirty && running.op != FLUSH_INV;
-    entry    = free_wb();
+    entry    = free_wb(op);
     if (needs_wb && entry < 0) begin
       record.again = 1'b1;
       return record;
@@ -309,14 +476,16 @@ module tb_maint;
     end
     if (mshr < 0 || way < 0) begin
       record.outcome = OUT_PARK;
+      park(op, 1'b0);
       return record;
     end
     victim = tags[op.set][way];
     entry  = -1;
     if (victim.valid && victim.dirty) begin
-      entry = free_wb();
+      entry = free_wb(op);
       if (entry < 0) begin
         record.outcome = OUT_PARK;
+        park(op, 1'b1);
         return record;
       end
       record.victim      = 1'b1;
@@ -326,6 +495,7 @@ module tb_maint;
                ack_min, ack_max));
       if (wbs[entry].selected) r1_evictions++;
     end
+    unpark(op);
     record.outcome  = OUT_RD_MISS;
     record.line     = op.line;
     record.way      = WAY_W'(way);
@@ -362,6 +532,9 @@ module tb_maint;
   bit          snap_busy;
   flush_cmd_t  snap_sel;
   bit          snap_init_done;
+  bit          snap_wait;
+  bit          snap_keeper;
+  bit          parked_go;
 
   initial maint_ready = 1'b0;
 
@@ -373,21 +546,61 @@ module tb_maint;
     snap_busy      = flush_busy;
     snap_sel       = flush_sel;
     snap_init_done = init_done;
+    snap_wait      = flush_wait;
+    snap_keeper    = maint_keeper;
     install_go     = rst_n && install_want && !held(mshrs[install_mshr].set);
-    replay_go      = rst_n && !install_go && traffic_want && traffic_replay && !held(traffic_op.set);
-    maint_ready    = rst_n && !install_go && !replay_go && maint_valid && !held(int'(maint.set)) &&
+    parked_go      = rst_n && !install_go && parked.size() > 0 && parked[0].woken &&
+                     !parked[0].inflight && !held(parked[0].op.set);
+    replay_go      = rst_n && !install_go && !parked_go && traffic_want && traffic_replay &&
+                     !held(traffic_op.set);
+    maint_ready    = rst_n && !install_go && !parked_go && !replay_go && maint_valid &&
+                     !held(int'(maint.set)) &&
                      cycles >= stall_until && (maint.op != OP_WALK || maint.urgent || !traffic_want) &&
                      !(maint.op == OP_INIT && $urandom_range(0, 99) < init_refuse_pct);
-    traffic_go     = rst_n && !install_go && (replay_go || (!(maint_valid && maint_ready) &&
-                     traffic_want && !held(traffic_op.set) && init_done));
+    traffic_go     = rst_n && !install_go && !parked_go &&
+                     (replay_go || (!(maint_valid && maint_ready) && traffic_want &&
+                                    !held(traffic_op.set) && init_done));
   end
 
   // MODEL PIPELINE AND RESOURCES
   task automatic model_step();
     commit_t          record;
     bop_t             issued;
-    logic [WBS-1:0]   busy_next;
     logic [MSHRS-1:0] marked_next;
+    bit               owner;
+    bit               wake;
+
+    // data beats of earlier allocations, one a cycle
+    wr_valid <= wr_queue.size() > 0;
+    if (wr_queue.size() > 0) begin
+      wr_wb   <= WB_W'(wr_queue[0] / 2);
+      wr_beat <= 1'(wr_queue[0] % 2);
+      void'(wr_queue.pop_front());
+    end
+
+    // memory side: a B response at the earliest a cycle after the last beat, one a cycle
+    if (wb_valid && wb_beat.last) begin
+      wbs[wb_beat.wb].sent = 1'b1;
+      if (wbs[wb_beat.wb].ack_at <= cycles) wbs[wb_beat.wb].ack_at = cycles + 1;
+    end
+    wb_ack_valid <= 1'b0;
+    for (int entry = 0; entry < WBS; entry++) begin
+      if (wbs[entry].valid && wbs[entry].sent && !wbs[entry].acked &&
+          wbs[entry].ack_at <= cycles) begin
+        wbs[entry].acked = 1'b1;
+        wbs[entry].ack_at = cycles;
+        wb_ack_valid <= 1'b1;
+        wb_ack <= '{wb: WB_W'(entry), resp: RESP_OKAY};
+        break;
+      end
+    end
+    for (int entry = 0; entry < WBS; entry++) begin
+      if (!wb_freed[entry]) continue;
+      if (!wbs[entry].valid || !wbs[entry].acked) begin
+        fail($sformatf("write-back entry %0d released before its B response", entry));
+      end
+      wbs[entry].valid = 1'b0;
+    end
 
     // MSHR marks from the bench's own view of the open entries, including an allocation
     // committed in the mark cycle
@@ -401,19 +614,41 @@ module tb_maint;
       end
     end
 
+    // wake-ups of parked ops: a release nobody keeps, an MSHR retiring, a keep for the op
+    wake = wb_spare != '0;
+    for (int entry = 0; entry < MSHRS; entry++) begin
+      if (mshrs[entry].valid && mshrs[entry].installed && mshrs[entry].retire_at <= cycles)
+        wake = 1'b1;
+    end
+    foreach (parked[index]) begin
+      if (wake || (grant_replay && parked[index].id == int'(kept_entry)))
+        parked[index].woken = 1'b1;
+    end
+
     // commit of the op leaving T4
     record = '0;
+    owner  = keep_owner(pipe[Depth]);
     if (pipe[Depth].kind != K_NONE) record = decide(pipe[Depth]);
     if (record.valid && record.op == OP_FLUSH) last_step_commit = cycles;
-    commit <= record;
+    if (owner) begin
+      if (record.victim || record.outcome == OUT_WR_AROUND) keeps_taken++;
+      else keeps_returned++;
+      if (pipe[Depth].kind == K_MAINT) keeper_commits++;
+    end
+    commit   <= record;
+    keep_end <= record.valid && owner;
 
     // issue at T0
     issued.kind = K_NONE;
     if (install_go) begin
       issued = '{kind: K_INSTALL, maint: '0, mshr: install_mshr, line: mshrs[install_mshr].line,
-                 set: mshrs[install_mshr].set, part: 0, victim_way: -1};
+                 set: mshrs[install_mshr].set, part: 0, victim_way: -1, keeper: 1'b0, parked_id: -1, wanted_at: cycles, issued_at: 0};
       mshrs[install_mshr].sent = 1'b1;
       install_want = 1'b0;
+    end else if (parked_go) begin
+      issued = parked[0].op;
+      parked[0].inflight = 1'b1;
+      parked[0].woken    = 1'b0;
     end else if (snap_valid && maint_ready) begin
       issued = '{
         kind: K_MAINT,
@@ -422,15 +657,26 @@ module tb_maint;
         line: '0,
         set: int'(snap_maint.set),
         part: 0,
-        victim_way: -1
+        victim_way: -1,
+        keeper: snap_keeper,
+        parked_id: -1,
+        wanted_at: cycles,
+        issued_at: cycles
       };
     end else if (traffic_go) begin
       issued = traffic_op;
+      issued.issued_at = cycles;
       traffic_want = 1'b0;
       traffic_replay = 1'b0;
     end
     for (int stage = Depth; stage > 1; stage--) pipe[stage] = pipe[stage-1];
     pipe[1] = issued;
+
+    // The oldest parked op is offered as the owner of the next release when it waits for an
+    // entry, unless it is in T4, where its commit would come before the keep.
+    keep_replay_valid <= parked.size() > 0 && parked[0].wb_need &&
+                         !(pipe[Depth].kind != K_NONE && pipe[Depth].parked_id == parked[0].id);
+    keep_replay_entry <= (parked.size() > 0) ? REPLAY_W'(parked[0].id) : '0;
 
     // next install request
     if (!install_want) begin
@@ -452,31 +698,37 @@ module tb_maint;
     end
     mshr_marked <= marked_next;
 
-    // B responses and frees; an allocation shows as busy from the next cycle on
-    for (int entry = 0; entry < WBS; entry++) begin
-      if (wbs[entry].valid && !wbs[entry].acked && wbs[entry].ack_at <= cycles &&
-          wbs[entry].alloc_at != cycles) begin
-        wbs[entry].acked  = 1'b1;
-        wbs[entry].ack_at = cycles;
-      end
-      if (wbs[entry].valid && wbs[entry].acked && wbs[entry].free_at <= cycles) begin
-        wbs[entry].valid = 1'b0;
-      end
-      busy_next[entry] = wbs[entry].valid && !wbs[entry].acked && wbs[entry].alloc_at != cycles;
-    end
-    wb_busy <= busy_next;
   endtask
 
   // TRAFFIC
   int populated[PopulatedSets];
 
+  // Lines are never used twice, so no line is held by two write-back entries. Populated
+  // lines take tags below 1,000 that differ within a set.
+  int unsigned traffic_tag = 1000;
+
+  // New ops that may still park, as the park credit of the tag pipeline counts them
+  function automatic int unsigned may_park();
+    int unsigned count;
+    count = parked.size() + int'(traffic_want);
+    for (int stage = 1; stage <= Depth; stage++) begin
+      if (pipe[stage].kind inside {K_MISS, K_AROUND} && pipe[stage].parked_id < 0) count++;
+    end
+    return count;
+  endfunction
+
   task automatic traffic_step();
-    if (snap_init_done && !traffic_want && $urandom_range(0, 99) < traffic_pct) begin
-      int set;
+    if (snap_init_done && !traffic_want && may_park() < ParkedMax && $urandom_range(
+        0, 99
+      ) < traffic_pct) begin
+      int    set;
+      kind_e kind;
       set = populated[$urandom_range(0, PopulatedSets - 1)];
-      traffic_op = '{kind: ($urandom_range(0, 9) == 0) ? K_AROUND : K_MISS, maint: '0, mshr: 0,
-                     line: make_line(set, $urandom_range(1000, 1_000_000)), set: set,
-                     part: $urandom_range(0, 3), victim_way: -1};
+      kind = ($urandom_range(0, 9) == 0) ? K_AROUND : K_MISS;
+      if (hit_pct != 0 && $urandom_range(0, 99) < hit_pct) kind = K_HIT;
+      traffic_op = '{kind: kind, maint: '0, mshr: 0,
+                     line: make_line(set, traffic_tag++), set: set,
+                     part: $urandom_range(0, 3), victim_way: -1, keeper: 1'b0, parked_id: -1, wanted_at: cycles, issued_at: 0};
       traffic_want = 1'b1;
     end
   endtask
@@ -634,15 +886,23 @@ module tb_maint;
   bit          offer_owed;       // a withdrawn flush step must come back first
   int unsigned withdrawals;
 
+  // A flush step on offer and not taken stays on offer, gives way to an urgent walk step, or
+  // is withdrawn when a step starts to wait, and a step that gave way comes back first. A
+  // resumed step goes ahead of the step in the offer register, so it is followed apart.
+  bit          offer_resumed;    // the step on offer in the cycle before was a resumed one
+
   task automatic offer_check();
-    if (offer_waiting && snap_valid && snap_maint.op == OP_WALK) begin
+    if (offer_waiting && (m_wait || wait_start_now)) begin
+      offer_waiting = 1'b0;
+    end else if (offer_waiting && snap_valid && snap_maint.op == OP_WALK) begin
       if (!snap_maint.urgent) fail("flush step withdrawn for a walk step on schedule");
       withdrawals++;
-      offer_owed = 1'b1;
+      if (!offer_resumed) offer_owed = 1'b1;
     end else if (offer_waiting && !(snap_valid && snap_maint.op == OP_FLUSH)) begin
-      fail("flush step withdrawn without an urgent walk step");
+      fail("flush step withdrawn without an urgent walk step or a write-back wait");
     end
-    if (snap_valid && snap_maint.op == OP_FLUSH && (offer_waiting || offer_owed)) begin
+    if (snap_valid && snap_maint.op == OP_FLUSH && !m_resume &&
+        (offer_owed || (offer_waiting && !offer_resumed))) begin
       if (int'(snap_maint.set) != offer_set) begin
         fail($sformatf(
              "flush step on set %0d after a withdrawn step on set %0d", snap_maint.set, offer_set));
@@ -650,11 +910,132 @@ module tb_maint;
       offer_owed = 1'b0;
     end
     offer_waiting = snap_valid && snap_maint.op == OP_FLUSH && !maint_ready;
-    if (offer_waiting) offer_set = int'(snap_maint.set);
+    offer_resumed = m_resume;
+    if (offer_waiting && !m_resume) offer_set = int'(snap_maint.set);
+  endtask
+
+  // WRITE-BACK WAIT REFERENCE
+  // A flush step that finds no entry commits OUT_SKIP with again. If no step waits, it waits
+  // from the next cycle, no flush step is offered, and a keep for the flush sends it again as
+  // the owner of the kept entry.
+  bit          m_wait;
+  bit          m_resume;
+  int          m_wait_set;
+  bit          wait_start_now;
+  int unsigned waits;
+  int unsigned resumes;
+  int unsigned keeps_taken;
+  int unsigned keeps_returned;
+  int unsigned keeper_commits;
+
+  task automatic wait_check();
+    if (flush_wait !== m_wait) fail($sformatf("flush wait %b, model %b", flush_wait, m_wait));
+    if (snap_valid && snap_maint.op == OP_FLUSH && m_wait)
+      fail("flush step offered while one waits");
+    if (snap_valid && snap_maint.op == OP_FLUSH && wait_start_now)
+      fail("flush step offered while its set starts to wait");
+    if (snap_valid && snap_maint.op == OP_FLUSH && m_resume &&
+        (int'(snap_maint.set) != m_wait_set || !snap_keeper)) begin
+      fail($sformatf(
+           "flush step on set %0d keeper %b offered for the waiting step on set %0d",
+           snap_maint.set,
+           snap_keeper,
+           m_wait_set
+           ));
+    end
+    if (snap_keeper && !(snap_valid && snap_maint.op == OP_FLUSH && m_resume))
+      fail("keeper mark without a resumed flush step");
+    if (snap_valid && maint_ready && snap_maint.op == OP_FLUSH && m_resume) begin
+      m_resume = 1'b0;
+      resumes++;
+    end
+    if (wait_start_now) begin
+      m_wait     = 1'b1;
+      m_wait_set = int'(commit.set);
+      waits++;
+    end else if (grant_flush) begin
+      if (!m_wait) fail("write-back entry kept for a flush step that does not wait");
+      m_wait   = 1'b0;
+      m_resume = 1'b1;
+    end
+  endtask
+
+  // KEEP REFERENCE
+  // A release, or a kept entry its owner did not take, is kept when no keep is active and a
+  // step or parked op waits: the lowest such entry, for the flush or the parked op, in turns
+  // when both wait.
+  bit          k_kept;
+  int          k_index;
+  bit          k_flush;
+  int          k_entry;
+  bit          k_last_flush;
+  bit          k_grant_flush;
+  bit          k_grant_replay;
+  int unsigned keeps_flush;
+  int unsigned keeps_replay;
+  int unsigned keep_turns;
+  int unsigned keep_since;
+  int unsigned keep_longest;    // cycles from a keep to its owner's commit
+
+  task automatic keep_check();
+    bit           returned;
+    bit [WBS-1:0] offered;
+    bit [WBS-1:0] want_spare;
+    bit           grant;
+    bit           to_flush;
+    int           index;
+    if (kept_valid !== k_kept) fail($sformatf("kept_valid %b, model %b", kept_valid, k_kept));
+    if (k_kept && (int'(kept_index) != k_index || kept_flush !== k_flush ||
+                   (!k_flush && int'(kept_entry) != k_entry))) begin
+      fail($sformatf(
+           "entry %0d kept for %s %0d, model %0d for %s %0d",
+           kept_index,
+           kept_flush ? "the flush" : "parked op",
+           kept_entry,
+           k_index,
+           k_flush ? "the flush" : "parked op",
+           k_entry
+           ));
+    end
+    if (grant_flush !== k_grant_flush || grant_replay !== k_grant_replay)
+      fail($sformatf(
+           "grants %b%b, model %b%b", grant_flush, grant_replay, k_grant_flush, k_grant_replay));
+    returned = k_kept && keep_end && !((commit.victim || commit.outcome == OUT_WR_AROUND) &&
+                                       int'(commit.wb) == k_index);
+    offered = wb_freed;
+    if (returned) offered[k_index] = 1'b1;
+    grant = (!k_kept || keep_end) && offered != '0 && (flush_wait || keep_replay_valid);
+    to_flush = flush_wait && (!keep_replay_valid || !k_last_flush);
+    index = -1;
+    for (int entry = WBS - 1; entry >= 0; entry--) if (offered[entry]) index = entry;
+    want_spare = offered;
+    if (grant) want_spare[index] = 1'b0;
+    if (wb_spare !== want_spare) fail($sformatf("spare %h, model %h", wb_spare, want_spare));
+    k_grant_flush  = grant && to_flush;
+    k_grant_replay = grant && !to_flush;
+    if (k_kept && keep_end && cycles - keep_since > keep_longest)
+      keep_longest = cycles - keep_since;
+    if (grant) begin
+      keep_since = cycles;
+      if (flush_wait && keep_replay_valid) keep_turns++;
+      if (to_flush) keeps_flush++;
+      else keeps_replay++;
+      k_kept       = 1'b1;
+      k_index      = index;
+      k_flush      = to_flush;
+      k_entry      = int'(keep_replay_entry);
+      k_last_flush = to_flush;
+    end else if (keep_end) begin
+      k_kept = 1'b0;
+    end
   endtask
 
   task automatic flush_check();
+    wait_start_now = commit.valid && commit.op == OP_FLUSH && commit.outcome == OUT_SKIP &&
+                     commit.again && !m_wait && !m_resume;
     offer_check();
+    wait_check();
+    keep_check();
     if (!running_valid) return;
     if (snap_mark) begin
       if (!snap_busy) fail("flush busy low in the mark cycle");
@@ -670,7 +1051,10 @@ module tb_maint;
   always @(posedge clk) begin
     if (!rst_n) begin
       commit       <= '0;
-      wb_busy      <= '0;
+      keep_end     <= 1'b0;
+      wr_valid     <= 1'b0;
+      wb_ack_valid <= 1'b0;
+      keep_replay_valid <= 1'b0;
       mshr_marked  <= '0;
       install_want = 1'b0;
       traffic_want = 1'b0;
@@ -720,6 +1104,11 @@ module tb_maint;
   endtask
 
   // POPULATION
+  function automatic bit line_in_wb(line_addr_t line);
+    foreach (wbs[entry]) if (wbs[entry].valid && wbs[entry].line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic populate(int dirty_pct, int fill_pct);
     for (int index = 0; index < PopulatedSets; index++) begin
       int set;
@@ -731,8 +1120,13 @@ module tb_maint;
             valid: 1'b1,
             dirty: ($urandom_range(0, 99) < dirty_pct),
             part: $urandom_range(0, 3),
-            line: make_line(set, $urandom_range(1, 999))
+            line: make_line(set, way + 16 * $urandom_range(0, 61))
           };
+          while (line_in_wb(
+            tags[set][way].line
+          )) begin
+            tags[set][way].line = make_line(set, way + 16 * $urandom_range(0, 61));
+          end
         end else begin
           tags[set][way].valid = 1'b0;
         end
@@ -773,7 +1167,7 @@ module tb_maint;
     while (flush_busy) begin
       @(negedge clk);
       timeout++;
-      if (timeout > 60_000) begin
+      if (timeout > flush_timeout) begin
         fail("flush never finished");
         break;
       end
@@ -787,18 +1181,30 @@ module tb_maint;
 
   // A miss in an early set of the sweep whose install is held back, so a marked MSHR installs
   // long after the sweep has passed its set
+  // A directed op waits for the traffic slot and for park credit
+  task automatic wait_shot_slot();
+    while (traffic_want || may_park() >= ParkedMax) @(negedge clk);
+  endtask
+
+  // A directed miss that parked replays by itself, so it is not sent again meanwhile.
+  function automatic bit line_parked(line_addr_t line);
+    foreach (parked[index]) if (parked[index].op.line == line) return 1'b1;
+    return 1'b0;
+  endfunction
+
   task automatic open_slow_miss(int set, int part, int tag);
     line_addr_t line;
     int         mshr;
     line = make_line(set, tag);
     mshr = -1;
     for (int attempt = 0; attempt < 200 && mshr < 0; attempt++) begin
-      wait (!traffic_want);
+      wait_shot_slot();
       traffic_op = '{kind: K_MISS, maint: '0, mshr: 0, line: line, set: set, part: part,
-                     victim_way: -1};
+                     victim_way: -1, keeper: 1'b0, parked_id: -1, wanted_at: cycles, issued_at: 0};
       traffic_replay = 1'b1;
       traffic_want = 1'b1;
       repeat (Depth + 2) @(negedge clk);
+      while (line_parked(line)) @(negedge clk);
       for (int entry = 0; entry < MSHRS; entry++) begin
         if (mshrs[entry].valid && mshrs[entry].line == line) mshr = entry;
       end
@@ -832,6 +1238,8 @@ module tb_maint;
     ack_min      = 10;
     ack_max      = 200;
     r1_mode      = 1'b0;
+    flush_timeout = 60_000;
+    hit_pct      = 0;
     running      = '0;
     running_valid = 1'b0;
     for (int set = 0; set < SETS; set++) begin
@@ -869,6 +1277,8 @@ module tb_maint;
         traffic_pct = 100;
         repeat (9000) @(negedge clk);
         walk_cfg = '{scrub_en: 1'b1, scrub_shift: 4'd15};
+        // The stall starts with a pass, so that pass is left far too few cycles.
+        while (!(walk_issued == 0 && cycles >= pass_start)) @(negedge clk);
         stall_until = cycles + 3500;
         repeat (12000) @(negedge clk);
         walk_cfg = '{scrub_en: 1'b0, scrub_shift: 4'd1};
@@ -973,22 +1383,26 @@ module tb_maint;
                   for (
                     int attempt = 0; attempt < 40 && tags[set][way].line == victim; attempt++
                   ) begin
-                    wait (!traffic_want);
+                    wait_shot_slot();
                     traffic_op = '{kind: K_MISS, maint: '0, mshr: 0,
                                    line: make_line(set, 5_000_000 + 16 * index + way), set: set, part: 0,
-                                   victim_way: way};
+                                   victim_way: way, keeper: 1'b0, parked_id: -1, wanted_at: cycles, issued_at: 0};
                     traffic_replay = 1'b1;
                     traffic_want = 1'b1;
                     repeat (8) @(negedge clk);
+                    while (line_parked(
+                      make_line(set, 5_000_000 + 16 * index + way)
+                    ))
+                    @(negedge clk);
                   end
                   break;
                 end
               end
               for (int shot = 0; shot < 2; shot++) begin
-                wait (!traffic_want);
+                wait_shot_slot();
                 traffic_replay = 1'b1;
                 traffic_op = '{kind: K_AROUND, maint: '0, mshr: 0, line: make_line(900, 10 + shot),
-                               set: 900, part: 0, victim_way: -1};
+                               set: 900, part: 0, victim_way: -1, keeper: 1'b0, parked_id: -1, wanted_at: cycles, issued_at: 0};
                 traffic_want = 1'b1;
                 @(negedge clk);
               end
@@ -1002,14 +1416,17 @@ module tb_maint;
                  r1_arounds);
       end
       "walk_flush": begin
-        // A CLEAN_INV of dirty lines under memory backpressure offers flush steps for several
-        // passes. The walker must keep its schedule, and a flush step withdrawn for an urgent
-        // walk step must come back on the same set.
+        // A CLEAN_INV of dirty lines under memory backpressure runs for several passes while
+        // read hits take every slot they can, so the walker moves on its schedule. The walker
+        // must keep it, and a flush step withdrawn for an urgent walk step must come back on
+        // the same set.
         int unsigned passes_before;
         int unsigned urgent_before;
         ack_min = 200;
         ack_max = 400;
         populate(100, 100);
+        hit_pct = 100;
+        traffic_pct = 100;
         passes_before = passes_done;
         urgent_before = urgent_steps;
         fork
@@ -1027,8 +1444,11 @@ module tb_maint;
           fail($sformatf("only %0d passes during the flush", passes_done - passes_before));
         if (urgent_steps == urgent_before) fail("no urgent walk step during the flush");
         if (withdrawals == 0) fail("no flush step was withdrawn for an urgent walk step");
-        $display("%0d passes and %0d urgent walk steps during the flush, %0d flush steps withdrawn",
-                 passes_done - passes_before, urgent_steps - urgent_before, withdrawals);
+        traffic_pct = 0;
+        hit_pct = 0;
+        $display(
+          "%0d passes and %0d urgent walk steps during the flush, %0d flush steps withdrawn, longest wait of a hit %0d cycles",
+          passes_done - passes_before, urgent_steps - urgent_before, withdrawals, hit_wait_longest);
       end
       "init_stall": begin
         // The walker must start on time after a slow initialization.
@@ -1038,6 +1458,39 @@ module tb_maint;
           fail($sformatf("only %0d initialization steps refused", init_refusals));
         if (passes_done < 2) fail($sformatf("only %0d passes after initialization", passes_done));
         $display("%0d initialization steps refused, %0d passes", init_refusals, passes_done);
+      end
+      "flush_pressure": begin
+        // CLEAN_INV of dirty lines under misses with dirty victims in a quarter of the cycles
+        // and slow B responses. Misses and flush steps share the releases, and both finish.
+        int unsigned begin_at;
+        ack_min = 200;
+        ack_max = 600;
+        flush_timeout = 300_000;
+        populate(100, 100);
+        traffic_pct = 25;
+        repeat (2000) @(negedge clk);
+        begin_at = cycles;
+        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
+                  lines: '0, ways: 16'h00FF});
+        traffic_pct = 0;
+        for (int count = 0; count < 20_000 && (parked.size() != 0 || traffic_want); count++) begin
+          @(negedge clk);
+        end
+        if (parked.size() != 0) fail($sformatf("%0d parked ops never replayed", parked.size()));
+        if (keeps_flush == 0 || keeps_replay == 0 || keep_turns == 0) begin
+          fail($sformatf(
+               "keeps: %0d for the flush, %0d for parked ops, %0d with both waiting",
+               keeps_flush,
+               keeps_replay,
+               keep_turns
+               ));
+        end
+        if (resumes != keeps_flush)
+          fail($sformatf("%0d flush steps resumed for %0d keeps", resumes, keeps_flush));
+        $display(
+          "flush under pressure took %0d cycles; %0d waits, %0d keeps for the flush, %0d for parked ops, %0d with both waiting; longest park %0d cycles, %0d replays",
+          cycles - begin_at, waits, keeps_flush, keeps_replay, keep_turns, parked_longest,
+          parked_replays);
       end
       "flush_random": begin
         traffic_pct = 25;
@@ -1051,6 +1504,10 @@ module tb_maint;
     endcase
 
     if (!init_checked) fail("initialization never finished");
+    $display(
+      "write-back waits %0d, resumed %0d; keeps %0d for the flush, %0d for parked ops, %0d with both waiting, %0d taken, %0d given back, longest keep %0d cycles",
+      waits, resumes, keeps_flush, keeps_replay, keep_turns, keeps_taken, keeps_returned,
+      keep_longest);
     $display("%0d cycles, %0d errors", cycles, errors);
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL");

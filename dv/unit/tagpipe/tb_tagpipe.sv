@@ -72,6 +72,16 @@ module tb_tagpipe;
   flush_cmd_t         flush_sel;
   logic               pass_start;
   data_launch_t       launch;
+  logic               maint_keeper;
+  logic [WBS-1:0]     wb_spare;
+  logic               kept_valid;
+  logic [WB_W-1:0]    kept_index;
+  logic               kept_flush;
+  logic [REPLAY_W-1:0] kept_entry;
+  logic               grant_replay;
+  logic               keep_replay_valid;
+  logic [REPLAY_W-1:0] keep_replay_entry;
+  logic               keep_end;
 
   slc_tagpipe #(
     .NUM_PORTS   (NumPorts),
@@ -94,6 +104,7 @@ module tb_tagpipe;
     .maint_valid_i     (maint_valid),
     .maint_ready_o     (maint_ready),
     .maint_i           (maint),
+    .maint_keeper_i    (maint_keeper),
     .flush_sel_i       (flush_sel),
     .pass_start_o      (pass_start),
     .lookup_line_o     (lookup_line),
@@ -107,6 +118,15 @@ module tb_tagpipe;
     .wb_free_index_i   (wb_free_index),
     .mshr_freed_i      (mshr_freed),
     .wb_freed_i        (wb_freed),
+    .wb_spare_i        (wb_spare),
+    .kept_valid_i      (kept_valid),
+    .kept_index_i      (kept_index),
+    .kept_flush_i      (kept_flush),
+    .kept_entry_i      (kept_entry),
+    .grant_replay_i    (grant_replay),
+    .keep_replay_valid_o (keep_replay_valid),
+    .keep_replay_entry_o (keep_replay_entry),
+    .keep_end_o        (keep_end),
     .commit_o          (commit),
     .ack_valid_o       (ack_valid),
     .ack_o             (ack),
@@ -276,6 +296,34 @@ module tb_tagpipe;
   int          launch_hits;       // of them, read hits
   int          launch_stalled;    // launches in T4 cycles that did not commit
   int          launch_beats [BEATS];
+
+  // KEPT WRITE-BACK ENTRY
+  // With keep_mode set the bench keeps a release as the write-back unit does: for a flush step
+  // that found no entry, else for the parked op the test named, in turns when both wait. Only
+  // the owner may take the entry at T4, the flush step marked at issue or the named op.
+  bit          keep_mode;
+  bit          keep_on;
+  int          keep_index;
+  bit          keep_flush;
+  int          keep_key;          // model key of the parked owner
+  int          keep_entry;        // its replay entry, as the tag pipeline names it
+  bit          keep_last_flush;
+  bit          keep_wake;         // first cycle of a keep for a parked op
+  bit          decide_keep_on;    // keep as seen by the op in T4 in the cycle checked
+  int          decide_keep_index;
+  bit          decide_keep_flush;
+  int          decide_keep_key;
+  bit          flush_waiting;     // a flush step found no entry and waits
+  int          flush_wait_set;
+  bit          keeper_queued;     // the waiting step is queued again, as owner
+  bit          keeper_inflight;
+  int          keep_waiter_key;   // parked op that waits for an entry, -1 for none
+  int          keep_waiter_entry;
+  bit          wb_release_now [WBS];  // released at the next cycle, also under wb_hold
+  int          keeps_flush;
+  int          keeps_replay;
+  int          keeps_taken;
+  int          keeps_returned;
 
   // Directed-test observations
   int          hit_commits_window;
@@ -640,6 +688,7 @@ module tb_tagpipe;
     bit        excl_ok;
     int        set;
     int        version;
+    bit        owner;
     key = int'({observed.rb_slot, observed.wr_slot});
     if (!model_ops.exists(key)) begin
       fail($sformatf("commit of unknown op key %0d", key));
@@ -660,8 +709,15 @@ module tb_tagpipe;
         "seq %0d replayed before MSHR %0d, which it parked on, was released", op.seq, op.wait_mshr
         ));
     end
+    // The owner of the kept entry sees it, every other op only the free list.
+    owner = decide_keep_on && !decide_keep_flush && decide_keep_key == key;
+    if (owner) begin
+      decide_wb_free_valid = 1'b1;
+      decide_wb_free_index = decide_keep_index;
+    end
     want = expected(op, version);
     set = set_index(op.req.line);
+    check_keep_end(owner, observed, want.wb);
 
     // A non-exclusive read whose line is in the tags is launched, whatever it then decides.
     if (!op.req.write && !op.req.excl && hit_way(op.req.line) >= 0) begin
@@ -858,6 +914,61 @@ module tb_tagpipe;
     model_mshr[index].retire_at = cycle_count + rand_range(retire_min, retire_max);
   endfunction
 
+  // KEEP END CHECK
+  // The owner's commit ends the keep, whether or not it took the entry. An entry it did not
+  // take comes back and is offered again like a release.
+  function automatic void check_keep_end(bit owner, commit_t observed, int want_wb);
+    bit taken;
+    if (keep_end !== owner) begin
+      fail($sformatf(
+           "keep end %b at the commit of %s line %h, model %b",
+           keep_end,
+           observed.outcome.name(),
+           observed.line,
+           owner
+           ));
+    end
+    taken = owner && (observed.victim || observed.outcome == OUT_WR_AROUND) &&
+            int'(observed.wb) == decide_keep_index;
+    if (!owner && decide_keep_on && (observed.victim || observed.outcome == OUT_WR_AROUND) &&
+        int'(observed.wb) == decide_keep_index) begin
+      fail($sformatf(
+           "%s line %h took write-back entry %0d kept for another op",
+           observed.outcome.name(),
+           observed.line,
+           observed.wb
+           ));
+    end
+    if (!owner) return;
+    if (taken) keeps_taken++;
+    else keeps_returned++;
+    keep_on = 1'b0;
+    if (!taken) offer_keep(keep_index);
+  endfunction
+
+  // A release, or a kept entry given back, goes to a waiter if there is one.
+  function automatic void offer_keep(int index);
+    bit to_flush;
+    if (!keep_mode || keep_on || !(flush_waiting || keep_waiter_key >= 0)) return;
+    to_flush = flush_waiting && (keep_waiter_key < 0 || !keep_last_flush);
+    keep_on = 1'b1;
+    keep_index = index;
+    keep_flush = to_flush;
+    keep_last_flush = to_flush;
+    if (to_flush) begin
+      keeps_flush++;
+      flush_waiting = 1'b0;
+      keeper_queued = 1'b1;
+      maint_queue.push_front('{op: OP_FLUSH, set: SET_W'(flush_wait_set), default: '0});
+    end else begin
+      keeps_replay++;
+      keep_key = keep_waiter_key;
+      keep_entry = keep_waiter_entry;
+      keep_wake = 1'b1;
+      keep_waiter_key = -1;
+    end
+  endfunction
+
   // T4 LAUNCH CHECK
   // Every T4 cycle of an op belongs to the op that commits next, so the launch of the commit
   // cycle must be exactly the model's, and every launch of an earlier cycle must match it.
@@ -906,9 +1017,13 @@ module tb_tagpipe;
     if (!commit.valid) begin
       if (ack_valid) fail("ack without commit");
       if (launch_last.valid) launch_held.push_back(launch_last);
+      if (keep_end) fail("keep end without a commit");
       return;
     end
     launch_want = '0;
+    if (!(commit.op inside {OP_READ, OP_WRITE, OP_FLUSH}) && keep_end) begin
+      fail($sformatf("keep end at the commit of %s", commit.op.name()));
+    end
     commits++;
     outcome_count[commit.outcome]++;
     if (trace.outcome != commit.outcome || trace.line != commit.line || trace.way != commit.way ||
@@ -1118,10 +1233,18 @@ module tb_tagpipe;
     bit [15:0] matching;
     bit        write_back;
     bit        again;
+    bit        owner;
     outcome_e  outcome;
     set = int'(observed.set);
     step = next_maint(OP_FLUSH, observed.set);
     flush_steps++;
+    owner = decide_keep_on && decide_keep_flush && keeper_inflight && set == flush_wait_set;
+    if (owner) begin
+      keeper_inflight = 1'b0;
+      decide_wb_free_valid = 1'b1;
+      decide_wb_free_index = decide_keep_index;
+    end
+    check_keep_end(owner, observed, decide_wb_free_index);
     matching = flush_matches(set);
     way = -1;
     for (int index = WAYS - 1; index >= 0; index--) if (matching[index]) way = index;
@@ -1185,7 +1308,13 @@ module tb_tagpipe;
       else model_tags[set][way].valid = 1'b0;
     end
     if (again) flush_again++;
-    if (again && flush_revisit) maint_queue.push_back(step);
+    if (keep_mode && outcome == OUT_SKIP && again && !flush_waiting && !keeper_queued &&
+        !keeper_inflight) begin
+      flush_waiting  = 1'b1;
+      flush_wait_set = set;
+    end else if (again && flush_revisit) begin
+      maint_queue.push_back(step);
+    end
   endfunction
 
   // AGENTS
@@ -1213,10 +1342,19 @@ module tb_tagpipe;
         model_wb[index].full = 1'b1;
         wb_full_cycle[index] = cycle_count;
       end
-      if (cycle_count >= model_wb[index].free_at && !wb_hold) begin
+      if ((cycle_count >= model_wb[index].free_at && !wb_hold) || wb_release_now[index]) begin
         model_wb[index].busy = 1'b0;
         wb_freed[index] = 1'b1;
         wb_freed_at[model_wb[index].line] = cycle_count;
+        wb_release_now[index] = 1'b0;
+      end
+    end
+    keep_wake = 1'b0;
+    wb_spare = wb_freed;
+    for (int index = 0; index < WBS; index++) begin
+      if (wb_freed[index] && !keep_on) begin
+        offer_keep(index);
+        if (keep_on) wb_spare[index] = 1'b0;
       end
     end
   endfunction
@@ -1233,7 +1371,8 @@ module tb_tagpipe;
       end
     end
     for (int index = wb_limit - 1; index >= 0; index--) begin
-      if (free_lag ? !lag_wb_busy[index] : !model_wb[index].busy) begin
+      if ((free_lag ? !lag_wb_busy[index] : !model_wb[index].busy) &&
+          !(keep_on && keep_index == index)) begin
         drive_wb_free_valid = 1'b1;
         drive_wb_free_index = index;
       end
@@ -1242,6 +1381,11 @@ module tb_tagpipe;
     mshr_free_index = MSHR_W'(drive_mshr_free_index);
     wb_free_valid = drive_wb_free_valid;
     wb_free_index = WB_W'(drive_wb_free_index);
+    kept_valid = keep_on;
+    kept_index = WB_W'(keep_index);
+    kept_flush = keep_flush;
+    kept_entry = REPLAY_W'(keep_entry);
+    grant_replay = keep_wake;
   endfunction
 
   // With a lagging free list an entry reads free for one more cycle after it is taken.
@@ -1291,6 +1435,8 @@ module tb_tagpipe;
   function automatic void drive_maint();
     maint_valid = maint_queue.size() > 0;
     maint = maint_valid ? maint_queue[0] : '0;
+    maint_keeper = maint_valid && keeper_queued && maint.op == OP_FLUSH &&
+                   int'(maint.set) == flush_wait_set;
   endfunction
 
   function automatic void drive_rcw();
@@ -1373,6 +1519,10 @@ module tb_tagpipe;
       decide_mshr_free_index = drive_mshr_free_index;
       decide_wb_free_valid = drive_wb_free_valid;
       decide_wb_free_index = drive_wb_free_index;
+      decide_keep_on = kept_valid;
+      decide_keep_index = int'(kept_index);
+      decide_keep_flush = kept_flush;
+      decide_keep_key = keep_key;
       // The CAMs see a commit one cycle after it is presented, as the MSHRs and write-back
       // entries register it.
       tag_read_last = tag_read_next;
@@ -1398,6 +1548,10 @@ module tb_tagpipe;
       tag_row_next = int'(dut.u_store.tag_addr_q >> 8);
       plru_read_next = dut.u_store.plru_re_q;
       if (maint_valid && maint_ready) begin
+        if (maint_keeper) begin
+          keeper_queued   = 1'b0;
+          keeper_inflight = 1'b1;
+        end
         maint_issued.push_back(maint_queue.pop_front());
       end
       if (rcw_valid && rcw_ready) rcw_issued.push_back(rcw_queue.pop_front());
@@ -1651,6 +1805,20 @@ module tb_tagpipe;
     wb_cam = '0;
     data_ready = 1'b1;
     launch_last = '0;
+    maint_keeper = 1'b0;
+    wb_spare = '0;
+    kept_valid = 1'b0;
+    kept_index = '0;
+    kept_flush = 1'b0;
+    kept_entry = '0;
+    grant_replay = 1'b0;
+    keep_mode = 1'b0;
+    keep_on = 1'b0;
+    keep_key = -1;
+    keep_entry = 0;
+    keep_index = 0;
+    keep_waiter_key = -1;
+    foreach (wb_release_now[index]) wb_release_now[index] = 1'b0;
     maint_valid = 1'b0;
     maint = '0;
     init_done = 1'b0;

@@ -1152,6 +1152,162 @@ task automatic test_launch();
   if (launch_commits == launch_hits) fail("no launched read went another way than a hit");
 endtask
 
+// KEPT WRITE-BACK ENTRY TESTS
+// Sets 600 to 607 are filled with dirty lines, so every allocating miss there evicts a dirty
+// victim. Both write-back entries the bench offers are then taken by write-arounds that the
+// bench does not release.
+task automatic keep_setup();
+  keep_mode = 1'b1;
+  flush_revisit = 1'b0;
+  stall_percent = 0;
+  error_percent = 0;
+  gap_percent = 0;
+  for (int set = 600; set < 608; set++) fill_set(set, 0, 1, 1);
+  wb_limit = 2;
+  wb_hold = 1'b1;
+  push(make_line(700, 1), 1, 0, HINT_NOALLOC, 0);
+  push(make_line(701, 1), 1, 0, HINT_NOALLOC, 0);
+  wait_idle();
+endtask
+
+// Stash writes with dirty victims, issued one per cycle, that reach T4 while the kept entry
+// waits for its owner
+function automatic void push_stash_stream(int count, int first_tag);
+  for (int index = 0; index < count; index++) begin
+    push(make_line(601 + index % 7, first_tag + index), 1, 1, HINT_STASH, 0);
+  end
+endfunction
+
+// Names the parked op that waits for an entry, after checking that the tag pipeline's
+// candidate holds its line
+task automatic name_waiter(line_addr_t line);
+  int start;
+  start = cycle_count;
+  while (!keep_replay_valid && cycle_count - start < 100) step();
+  if (!keep_replay_valid) begin
+    fail($sformatf("no keep candidate for the parked op on line %h", line));
+    return;
+  end
+  if (dut.u_replay.line_q[keep_replay_entry] != line) begin
+    fail($sformatf(
+         "keep candidate holds line %h, the parked op waits on %h",
+         dut.u_replay.line_q[keep_replay_entry],
+         line
+         ));
+  end
+  keep_waiter_entry = int'(keep_replay_entry);
+  keep_waiter_key = -1;
+  foreach (model_ops[key])
+    if (model_ops[key].parked && model_ops[key].req.line == line) keep_waiter_key = key;
+  if (keep_waiter_key < 0) fail($sformatf("the model has no parked op on line %h", line));
+endtask
+
+function automatic void release_one(int index);
+  wb_release_now[index] = 1'b1;
+endfunction
+
+// A flush step that found no entry gets the next release. Stash writes already in T1-T3
+// when it is kept must park, and the flush step marked as its owner takes it.
+task automatic test_keep_flush();
+  int set;
+  int parks_before;
+  keep_setup();
+  set = 600;
+  flush_sel = '{start: 1'b0, op: FLUSH_CLEAN, sel: SEL_PART, part: 0, base: '0, lines: '0,
+                ways: '0};
+  run_cycles(2);
+  push_flush(set);
+  run_cycles(20);
+  if (!flush_waiting) fail("the flush step did not wait for a write-back entry");
+  parks_before = parks;
+  push_stash_stream(12, 100);
+  run_cycles(3);
+  release_one(0);
+  run_cycles(60);
+  if (keeps_flush != 1 || keeps_taken != 1)
+    fail($sformatf("%0d keeps for the flush, %0d taken", keeps_flush, keeps_taken));
+  if (outcome_count[OUT_FLUSH_CLEAN] != 1)
+    fail($sformatf("%0d lines cleaned, expected 1", outcome_count[OUT_FLUSH_CLEAN]));
+  if (parks - parks_before < 4) fail("too few stash writes reached T4 while the entry was kept");
+  keep_mode = 1'b0;
+  wb_hold = 1'b0;
+  wait_idle();
+  flush_sel = '0;
+  drain_resources();
+endtask
+
+// A read miss with a dirty victim parks for want of an entry. The next release is kept for
+// it while a stream of stash writes with dirty victims passes, and it takes it on replay.
+task automatic test_keep_replay();
+  line_addr_t miss;
+  int         parks_before;
+  keep_setup();
+  miss = make_line(600, 50);
+  push(miss, 0, 0, HINT_NORMAL, 0);
+  run_cycles(20);
+  name_waiter(miss);
+  parks_before = parks;
+  push_stash_stream(12, 200);
+  run_cycles(3);
+  release_one(1);
+  run_cycles(80);
+  if (keeps_replay != 1 || keeps_taken != 1)
+    fail($sformatf("%0d keeps for the parked miss, %0d taken", keeps_replay, keeps_taken));
+  if (hit_way(miss) < 0) fail("the parked miss did not allocate");
+  if (parks - parks_before < 4) fail("too few stash writes reached T4 while the entry was kept");
+  keep_mode = 1'b0;
+  wb_hold = 1'b0;
+  wait_idle();
+  drain_resources();
+endtask
+
+// A waiting flush step and a parked miss take turns. With both waiting, the first release
+// goes to the flush and, with the flush waiting again, the next to the miss, under the stash
+// stream.
+task automatic test_keep_alternate();
+  line_addr_t miss;
+  keep_setup();
+  flush_sel = '{
+    start: 1'b0,
+    op: FLUSH_CLEAN,
+    sel: SEL_PART,
+    part: 0,
+    base: '0,
+    lines: '0,
+    ways: '0
+  };
+  run_cycles(2);
+  miss = make_line(604, 60);
+  push(miss, 0, 0, HINT_NORMAL, 0);
+  run_cycles(20);
+  name_waiter(miss);
+  push_flush(603);
+  run_cycles(20);
+  if (!flush_waiting) fail("the flush step did not wait for a write-back entry");
+  keep_last_flush = 1'b0;
+  push_stash_stream(12, 300);
+  run_cycles(3);
+  release_one(0);
+  run_cycles(60);
+  if (keeps_flush != 1 || keeps_replay != 0) fail("the first release did not go to the flush");
+  push_flush(603);
+  run_cycles(20);
+  if (!flush_waiting) fail("the second flush step did not wait for a write-back entry");
+  push_stash_stream(12, 400);
+  run_cycles(3);
+  release_one(1);
+  run_cycles(80);
+  if (keeps_replay != 1 || keeps_flush != 1)
+    fail("the second release did not go to the parked miss");
+  if (keeps_taken != 2) fail($sformatf("%0d kept entries taken, expected 2", keeps_taken));
+  if (hit_way(miss) < 0) fail("the parked miss did not allocate");
+  keep_mode = 1'b0;
+  wb_hold = 1'b0;
+  wait_idle();
+  flush_sel = '0;
+  drain_resources();
+endtask
+
 task automatic run_test();
   case (test_name)
     "random_set":  test_random_set();
@@ -1187,6 +1343,9 @@ task automatic run_test();
     "flush_nowb":   test_flush_nowb();
     "rcw":          test_rcw();
     "launch":       test_launch();
+    "keep_flush":   test_keep_flush();
+    "keep_replay":  test_keep_replay();
+    "keep_alternate": test_keep_alternate();
     default:       fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
