@@ -7,7 +7,7 @@ module slc_csr
   localparam int unsigned NumSlices = num_slices(VARIANT)
 ) (
   input  logic                            clk_i,
-  input  logic                            rst_ni,
+  input  logic                            rst_ni,  // first stage of the registers' reset tree
 
   // APB4 SLAVE
   input  logic                            psel_i,
@@ -50,6 +50,15 @@ module slc_csr
 
   localparam int unsigned StrbW = APB_DATA_W / 8;
   localparam int unsigned SizeW = ADDR_LO_BITS + SIZE_HI_BITS;  // range size in lines
+
+  // RESET
+  logic rst_n;
+
+  slc_rst_stage u_rst_stage (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
 
   // DECODE
   typedef enum logic [4:0] {
@@ -133,11 +142,25 @@ module slc_csr
     return word;
   endfunction
 
+  // PREADY is held low until the cycle after the block leaves reset. From
+  // then on every transfer completes in the cycle after its setup phase.
+  logic ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
   reg_sel_e              reg_sel;
   logic [PART_W-1:0]     part_index;
   logic [2:0]            counter_index;
   logic                  setup;
   logic                  access;
+  logic                  complete;
+  logic                  waiting;
   logic                  write_access;
   logic [APB_DATA_W-1:0] clear_bits;  // W1C mask of the written bytes
 
@@ -146,7 +169,9 @@ module slc_csr
   assign counter_index = paddr_i[4:2];
   assign setup         = psel_i && !penable_i;
   assign access        = psel_i && penable_i;
-  assign write_access  = access && pwrite_i;
+  assign complete      = access && ready_q;
+  assign waiting       = psel_i && !complete;
+  assign write_access  = complete && pwrite_i;
   assign clear_bits    = merge('0, pwdata_i, pstrb_i);
 
   function automatic logic written(reg_sel_e selected, reg_sel_e target, logic write);
@@ -168,8 +193,8 @@ module slc_csr
   assign shadow_o       = part_cfg_entry(part_cfg_new);
   assign commit_o       = written(reg_sel, SEL_COMMIT, write_access) && pstrb_i[0] && pwdata_i[0];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       commit_done_q <= 1'b1;
     end else if (commit_o) begin
       commit_done_q <= 1'b1;
@@ -210,8 +235,8 @@ module slc_csr
   assign size_lo_new   = merge(size_lo_word, pwdata_i, pstrb_i);
   assign size_hi_new   = merge(size_hi_word, pwdata_i, pstrb_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       flush_part_q <= '0;
       flush_ways_q <= '0;
       flush_base_q <= '0;
@@ -293,8 +318,8 @@ module slc_csr
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       flush_state_q <= FLUSH_IDLE;
       flush_q       <= '0;
       slices_busy_q <= 1'b0;
@@ -311,8 +336,8 @@ module slc_csr
   logic flush_done_q;
   logic refused_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       flush_done_q <= 1'b0;
       refused_q    <= 1'b0;
     end else begin
@@ -351,8 +376,8 @@ module slc_csr
   assign scrub_shift_new = walk_cfg_new[WALK_CFG_SCRUB_SHIFT+:4] > 4'(SCRUB_SHIFT_MAX) ?
                            4'(SCRUB_SHIFT_MAX) : walk_cfg_new[WALK_CFG_SCRUB_SHIFT+:4];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       walk_cfg_q  <= '0;
       walk_late_q <= '0;
       late_q      <= '0;
@@ -388,7 +413,7 @@ module slc_csr
     .NUM_SLICES(NumSlices)
   ) u_errors (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (rst_n),
     .err_evt_i      (err_evt_i),
     .err_lost_i     (err_lost_i),
     .clear_i        (log_clear),
@@ -417,8 +442,8 @@ module slc_csr
 
   assign irq_enable_new = merge(APB_DATA_W'(irq_enable_q), pwdata_i, pstrb_i);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= IRQ_ENABLE_RESET;
     end else begin
@@ -500,24 +525,25 @@ module slc_csr
   end
 
   // RESPONSE
-  // The read word and the error are taken in the setup phase, so PRDATA and
-  // PSLVERR come from flops and the slave still needs no wait state.
+  // The read word and the error are taken in the setup phase and again in
+  // every wait state, so PRDATA and PSLVERR come from flops and a transfer
+  // needs no wait state once the block is out of reset.
   logic [APB_DATA_W-1:0] prdata_q;
   logic                  error_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       prdata_q <= '0;
       error_q  <= 1'b0;
-    end else if (setup) begin
+    end else if (waiting) begin
       prdata_q <= read_word;
       error_q  <= (reg_sel == SEL_NONE);
     end
   end
 
   assign prdata_o  = prdata_q;
-  assign pready_o  = 1'b1;
-  assign pslverr_o = access && error_q;
+  assign pready_o  = ready_q;
+  assign pslverr_o = complete && error_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
@@ -529,6 +555,10 @@ module slc_csr
   // verilog_format: off
   `SLC_ASSERT(ApbEnableNeedsSelect, penable_i |-> psel_i)
   `SLC_ASSERT(ApbSetupThenAccess, setup |=> access)
+  `SLC_ASSERT(ApbHeldInWait, access && !ready_q |=> access)
+  // The check starts at the second clock edge, because until the first one
+  // the flops may still hold their power-up values.
+  `SLC_ASSERT_INIT(NoReadyInReset, 1'b1 ##1 !rst_n |-> !pready_o)
   `SLC_ASSERT(ApbStableInAccess,
               access |-> $stable(paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) &&
               $stable(pstrb_i))

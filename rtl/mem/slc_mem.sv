@@ -7,7 +7,7 @@ module slc_mem
   localparam int unsigned Lanes = DATA_W / 64
 ) (
   input  logic                            clk_i,
-  input  logic                            rst_ni,
+  input  logic                            rst_ni,  // first stage of the memory port's reset tree
 
   // SLICES
   input  logic       [NUM_SLICES-1:0]     fill_req_valid_i,
@@ -57,11 +57,20 @@ module slc_mem
 
   `include "slc_assert.svh"
 
+  // RESET
+  logic rst_n;
+
+  slc_rst_stage u_rst_stage (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
   // Nothing is taken from the slices and no R or B is accepted in the first cycle after reset.
   logic active_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       active_q <= 1'b0;
     end else begin
       active_q <= 1'b1;
@@ -74,7 +83,7 @@ module slc_mem
     .NUM_SLICES (NUM_SLICES)
   ) u_rd (
     .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
+    .rst_ni           (rst_n),
     .active_i         (active_q),
     .fill_req_valid_i (fill_req_valid_i),
     .fill_req_ready_o (fill_req_ready_o),
@@ -103,7 +112,7 @@ module slc_mem
     .NUM_SLICES (NUM_SLICES)
   ) u_wr (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (rst_n),
     .active_i       (active_q),
     .wb_valid_i     (wb_valid_i),
     .wb_ready_o     (wb_ready_o),
@@ -133,7 +142,7 @@ module slc_mem
 `ifndef SYNTHESIS
   slc_mem_order_check u_order_check (
     .clk_i     (clk_i),
-    .rst_ni    (rst_ni),
+    .rst_ni    (rst_n),
     .ar_fire_i (arvalid_o && arready_i),
     .arid_i    (arid_o),
     .ar_line_i (araddr_o[PA_W-1:6]),
@@ -151,6 +160,10 @@ module slc_mem
   // verilog_format: off
   `SLC_ASSERT(no_slice_transfer_before_active_a,
               !active_q |-> fill_req_ready_o == '0 && wb_ready_o == '0)
+  // The check starts at the second clock edge, because until the first one
+  // the flops may still hold their power-up values.
+  `SLC_ASSERT_INIT(no_transfer_in_reset_a,
+                   1'b1 ##1 !rst_n |-> !arvalid_o && !awvalid_o && !wvalid_o && !rready_o && !bready_o)
   // verilog_format: on
 
 endmodule

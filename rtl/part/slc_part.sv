@@ -6,7 +6,7 @@ module slc_part
   parameter bit          HAS_DECAY  = 1'b1
 ) (
   input  logic                            clk_i,
-  input  logic                            rst_ni,
+  input  logic                            rst_ni,  // first stage of the registers' reset tree
 
   // SHADOW TABLE
   input  logic                            shadow_we_i,
@@ -31,6 +31,15 @@ module slc_part
 
   `include "slc_assert.svh"
 
+  // RESET
+  logic rst_n;
+
+  slc_rst_stage u_rst_stage (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
   // Decay settings are kept at their reset values where the variant has no decay.
   function automatic part_entry_t legalize(part_entry_t entry);
     part_entry_t legal;
@@ -49,8 +58,8 @@ module slc_part
   // SHADOW TABLE
   part_entry_t [PARTS-1:0] shadow_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       shadow_q <= {PARTS{PART_ENTRY_RESET}};
     end else if (shadow_we_i) begin
       shadow_q[shadow_index_i] <= legalize(shadow_i);
@@ -63,8 +72,8 @@ module slc_part
   part_entry_t [PARTS-1:0] active_q;
   logic [TBL_VER_W-1:0]    version_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       active_q  <= {PARTS{PART_ENTRY_RESET}};
       version_q <= '0;
     end else if (commit_i) begin
@@ -82,7 +91,7 @@ module slc_part
       .NUM_SLICES(NUM_SLICES)
     ) u_epochs (
       .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
+      .rst_ni       (rst_n),
       .commit_i     (commit_i),
       .shadow_i     (shadow_q),
       .active_i     (active_q),
@@ -110,7 +119,7 @@ module slc_part
     .NUM_SLICES(NUM_SLICES)
   ) u_counters (
     .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
+    .rst_ni      (rst_n),
     .occ_evt_i   (occ_evt_i),
     .occupancy_o (occupancy_o),
     .rd_hits_o   (rd_hits_o),

@@ -9,7 +9,7 @@ module slc_port
   localparam int unsigned LaneW = DATA_W / 64
 ) (
   input  logic                  clk_i,
-  input  logic                  rst_ni,
+  input  logic                  rst_ni,          // first stage of the port's reset tree
   input  logic                  enable_i,        // low while the slices initialize
 
   // AW CHANNEL
@@ -82,6 +82,27 @@ module slc_port
 
   `include "slc_assert.svh"
 
+  // RESET AND ENABLE
+  // The enable is registered under the port's own leaf, so AWREADY, WREADY
+  // and ARREADY are low whenever the port logic is in reset, whatever the
+  // stage that resets the enable's source.
+  logic rst_n;
+  logic enable_q;
+
+  slc_rst_stage u_rst_stage (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      enable_q <= 1'b0;
+    end else begin
+      enable_q <= enable_i;
+    end
+  end
+
   // AxCACHE, AxPROT, AxQOS and AxREGION are accepted and ignored
   logic unused_attributes;
   assign unused_attributes = ^{awcache_i, awprot_i, awqos_i, awregion_i,
@@ -93,8 +114,8 @@ module slc_port
     .SLICE_BITS (SLICE_BITS)
   ) u_rd (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .enable_i       (enable_i),
+    .rst_ni         (rst_n),
+    .enable_i       (enable_q),
     .arvalid_i      (arvalid_i),
     .arready_o      (arready_o),
     .arid_i         (arid_i),
@@ -125,8 +146,8 @@ module slc_port
     .SLICE_BITS (SLICE_BITS)
   ) u_wr (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
-    .enable_i       (enable_i),
+    .rst_ni         (rst_n),
+    .enable_i       (enable_q),
     .awvalid_i      (awvalid_i),
     .awready_o      (awready_o),
     .awid_i         (awid_i),
@@ -185,7 +206,11 @@ module slc_port
               wvalid_i && !wready_o |=> wvalid_i && $stable({wdata_i, wstrb_i, wlast_i, wuser_i}))
 
   // PORT OUTPUT CHECKS
-  `SLC_ASSERT(no_handshake_disabled_a, !enable_i |-> !arready_o && !awready_o && !wready_o)
+  `SLC_ASSERT(no_handshake_disabled_a, !enable_q |-> !arready_o && !awready_o && !wready_o)
+  // The check starts at the second clock edge, because until the first one
+  // the flops may still hold their power-up values.
+  `SLC_ASSERT_INIT(no_handshake_in_reset_a,
+                   1'b1 ##1 !rst_n |-> !arready_o && !awready_o && !wready_o)
   `SLC_ASSERT(r_stable_a,
               rvalid_o && !rready_i |=> rvalid_o && $stable({rid_o, rdata_o, rresp_o, rlast_o, ruser_o}))
   `SLC_ASSERT(rd_req_stable_a,

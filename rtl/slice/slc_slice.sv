@@ -1,13 +1,14 @@
 // One 1 MiB cache slice: request queues, tag pipeline, MSHRs, write-backs and data array.
 module slc_slice
   import slc_pkg::*;
+  import slc_data_pkg::DATA_BANK_W;
 #(
   parameter int unsigned NUM_PORTS   = 4,
   parameter int unsigned SLICE_BITS  = 3,
   parameter bit          HAS_STAMP   = 1'b1
 ) (
   input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input  logic                          rst_ni,  // first stage of the slice's reset tree
   input  logic    [SLICE_W-1:0]         slice_index_i,
 
   // CROSSBAR
@@ -51,6 +52,32 @@ module slc_slice
 
   `include "slc_assert.svh"
 
+  // RESET TREE
+  // The slice logic and each data bank group have their own leaf, so that no
+  // reset net crosses the slice.
+  localparam int unsigned BankGroups = 1 << DATA_BANK_W;
+
+  logic rst_n;
+
+  slc_rst_stage u_rst_stage (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
+  // The group leaves are read by nothing until slc_data takes them at its
+  // rst_group_ni input.
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [BankGroups-1:0] rst_group_n;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  for (genvar group = 0; group < BankGroups; group++) begin : g_group
+    slc_rst_stage u_rst_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rst_no (rst_group_n[group])
+    );
+  end
 
   // REQUEST SIDE
   logic             req_valid;
@@ -69,7 +96,7 @@ module slc_slice
     .NUM_PORTS(NUM_PORTS)
   ) u_req (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .rd_req_valid_i  (rd_req_valid_i),
     .rd_req_i        (rd_req_i),
     .rd_credit_o     (rd_credit_o),
@@ -128,7 +155,7 @@ module slc_slice
 
   slc_maint u_maint (
     .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
+    .rst_ni        (rst_n),
     .maint_valid_o (maint_valid),
     .maint_ready_i (maint_ready),
     .maint_o       (maint),
@@ -155,7 +182,7 @@ module slc_slice
     .HAS_STAMP   (HAS_STAMP)
   ) u_tagpipe (
     .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
+    .rst_ni            (rst_n),
     .slice_index_i     (slice_index_i),
     .req_valid_i       (req_valid),
     .req_ready_o       (req_ready),
@@ -215,7 +242,7 @@ module slc_slice
     .SLICE_BITS (SLICE_BITS)
   ) u_mshr (
     .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
+    .rst_ni               (rst_n),
     .lookup_line_i        (lookup_line),
     .lookup_set_i         (lookup_set),
     .cam_o                (mshr_cam),
@@ -265,7 +292,7 @@ module slc_slice
     .SLICE_BITS(SLICE_BITS)
   ) u_wb (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (rst_n),
     .lookup_line_i  (lookup_line),
     .cam_o          (wb_cam),
     .free_valid_o   (wb_free_valid),
@@ -304,7 +331,7 @@ module slc_slice
     .WDB_LINES (NUM_PORTS * WR_CREDITS)
   ) u_data (
     .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
+    .rst_ni               (rst_n),
     .commit_i             (commit),
     .data_ready_o         (data_ready),
     .wdb_we_i             (wdb_we),
@@ -349,7 +376,7 @@ module slc_slice
     .NUM_PORTS(NUM_PORTS)
   ) u_rsp (
     .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
+    .rst_ni              (rst_n),
     .data_reserve_i      (data_reserve),
     .data_reserve_port_i (data_reserve_port),
     .data_room_o         (data_room),
@@ -371,7 +398,7 @@ module slc_slice
     .NUM_PORTS(NUM_PORTS)
   ) u_ack (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (rst_n),
     .ack_valid_i    (ack_valid),
     .ack_i          (ack),
     .wr_ack_valid_o (wr_ack_valid_o),
@@ -384,7 +411,7 @@ module slc_slice
     .SOURCES(ERR_SOURCES)
   ) u_err (
     .clk_i  (clk_i),
-    .rst_ni (rst_ni),
+    .rst_ni (rst_n),
     .evt_i  (err_evt),
     .evt_o  (err_evt_o),
     .lost_o (err_lost_o)

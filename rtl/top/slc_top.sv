@@ -111,19 +111,40 @@ module slc_top
   localparam int unsigned SlicesPerMem = NumSlices / NumMemPorts;
   localparam bit HasStamp = decay_present(VARIANT);
 
-  // RESET AND INITIALIZATION
-  logic                 rst_n;
-  logic [NumSlices-1:0] slice_init_done;
-  logic                 init_done_q;
+  // RESET TREE
+  // The synchronizer feeds one first stage per region, and every unit holds
+  // the second stage that drives its own flops.
+  logic                   rst_root_n;
+  logic [NumPorts-1:0]    port_rst_n;
+  logic                   xbar_rst_n;
+  logic [NumMemPorts-1:0] mem_rst_n;
+  logic                   regs_rst_n;
+  logic [NumSlices-1:0]   slice_rst_n;
 
   slc_rst_sync u_rst_sync (
     .clk_i  (clk_i),
     .rst_ni (rst_ni),
-    .rst_no (rst_n)
+    .rst_no (rst_root_n)
   );
 
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
+  slc_rst_stage u_rst_xbar (
+    .clk_i  (clk_i),
+    .rst_ni (rst_root_n),
+    .rst_no (xbar_rst_n)
+  );
+
+  slc_rst_stage u_rst_regs (
+    .clk_i  (clk_i),
+    .rst_ni (rst_root_n),
+    .rst_no (regs_rst_n)
+  );
+
+  // INITIALIZATION
+  logic [NumSlices-1:0] slice_init_done;
+  logic                 init_done_q;
+
+  always_ff @(posedge clk_i or negedge regs_rst_n) begin
+    if (!regs_rst_n) begin
       init_done_q <= 1'b0;
     end else begin
       init_done_q <= &slice_init_done;
@@ -145,13 +166,19 @@ module slc_top
   wr_ack_t [NumPorts-1:0]              port_ack;
 
   for (genvar port = 0; port < NumPorts; port++) begin : g_port
+    slc_rst_stage u_rst_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_root_n),
+      .rst_no (port_rst_n[port])
+    );
+
     slc_port #(
       .DATA_W     (DataW),
       .PORT_INDEX (port),
       .SLICE_BITS (SliceBits)
     ) u_port (
       .clk_i          (clk_i),
-      .rst_ni         (rst_n),
+      .rst_ni         (port_rst_n[port]),
       .enable_i       (init_done_q),
       .awvalid_i      (s_awvalid_i[port]),
       .awready_o      (s_awready_o[port]),
@@ -230,7 +257,7 @@ module slc_top
     .NUM_SLICES (NumSlices)
   ) u_xbar (
     .clk_i              (clk_i),
-    .rst_ni             (rst_n),
+    .rst_ni             (xbar_rst_n),
     .port_rd_valid_i    (port_rd_valid),
     .port_rd_ready_o    (port_rd_ready),
     .port_rd_i          (port_rd),
@@ -282,7 +309,7 @@ module slc_top
     .HAS_DECAY  (HasStamp)
   ) u_part (
     .clk_i          (clk_i),
-    .rst_ni         (rst_n),
+    .rst_ni         (regs_rst_n),
     .shadow_we_i    (shadow_we),
     .shadow_index_i (shadow_index),
     .shadow_i       (shadow_wdata),
@@ -301,7 +328,7 @@ module slc_top
     .VARIANT(VARIANT)
   ) u_csr (
     .clk_i          (clk_i),
-    .rst_ni         (rst_n),
+    .rst_ni         (regs_rst_n),
     .psel_i         (apb_psel_i),
     .penable_i      (apb_penable_i),
     .pwrite_i       (apb_pwrite_i),
@@ -345,13 +372,19 @@ module slc_top
   wb_ack_t    [NumSlices-1:0] wb_ack;
 
   for (genvar slice = 0; slice < NumSlices; slice++) begin : g_slice
+    slc_rst_stage u_rst_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_root_n),
+      .rst_no (slice_rst_n[slice])
+    );
+
     slc_slice #(
       .NUM_PORTS   (NumPorts),
       .SLICE_BITS  (SliceBits),
       .HAS_STAMP   (HasStamp)
     ) u_slice (
       .clk_i            (clk_i),
-      .rst_ni           (rst_n),
+      .rst_ni           (slice_rst_n[slice]),
       .slice_index_i    (SLICE_W'(slice)),
       .rd_req_valid_i   (slice_rd_valid[slice]),
       .rd_req_i         (slice_rd[slice]),
@@ -391,12 +424,18 @@ module slc_top
   for (genvar mem = 0; mem < NumMemPorts; mem++) begin : g_mem
     localparam int unsigned First = mem * SlicesPerMem;
 
+    slc_rst_stage u_rst_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_root_n),
+      .rst_no (mem_rst_n[mem])
+    );
+
     slc_mem #(
       .DATA_W     (DataW),
       .NUM_SLICES (SlicesPerMem)
     ) u_mem (
       .clk_i            (clk_i),
-      .rst_ni           (rst_n),
+      .rst_ni           (mem_rst_n[mem]),
       .fill_req_valid_i (fill_req_valid[First+:SlicesPerMem]),
       .fill_req_ready_o (fill_req_ready[First+:SlicesPerMem]),
       .fill_req_i       (fill_req[First+:SlicesPerMem]),

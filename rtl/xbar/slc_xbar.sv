@@ -6,7 +6,7 @@ module slc_xbar
   parameter int unsigned NUM_SLICES = 8
 ) (
   input  logic                                     clk_i,
-  input  logic                                     rst_ni,
+  input  logic                                     rst_ni,  // first stage of the crossbar's reset tree
 
   // PORT SIDE
   input  logic     [NUM_PORTS-1:0]                 port_rd_valid_i,
@@ -39,6 +39,15 @@ module slc_xbar
 
   `include "slc_assert.svh"
 
+  // RESET
+  logic rst_n;
+
+  slc_rst_stage u_rst_stage (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
   localparam int unsigned WireStages = 2;  // slices and ports sit about 2 mm apart
   localparam int unsigned PortIdxW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned ReadQueueDepth = 4;
@@ -46,8 +55,8 @@ module slc_xbar
   // Ready stays low in the first cycle after reset, so nothing is taken while the stages reset.
   logic active_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       active_q <= 1'b0;
     end else begin
       active_q <= 1'b1;
@@ -67,7 +76,7 @@ module slc_xbar
         .RETURN_STAGES (WireStages)
       ) u_rd_credit (
         .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
+        .rst_ni      (rst_n),
         .take_i      (rd_grant[slice][port]),
         .give_i      (slice_rd_credit_i[slice][port]),
         .available_o (rd_credit_ok[slice][port])
@@ -78,7 +87,7 @@ module slc_xbar
         .RETURN_STAGES (WireStages)
       ) u_wr_credit (
         .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
+        .rst_ni      (rst_n),
         .take_i      (wr_start[slice][port]),
         .give_i      (slice_wr_credit_i[slice][port]),
         .available_o (wr_credit_ok[slice][port])
@@ -101,7 +110,7 @@ module slc_xbar
       .DEPTH(ReadQueueDepth)
     ) u_queue (
       .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
+      .rst_ni         (rst_n),
       .enable_i       (active_q),
       .push_valid_i   (port_rd_valid_i[port]),
       .push_ready_o   (port_rd_ready_o[port]),
@@ -149,7 +158,7 @@ module slc_xbar
       .N(NUM_PORTS)
     ) u_arb (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .req_i       (request),
       .advance_i   (granted),
       .gnt_o       (rd_grant[slice]),
@@ -165,7 +174,7 @@ module slc_xbar
       .STAGES (WireStages)
     ) u_pipe (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (rst_n),
       .valid_i (granted),
       .data_i  (candidate[grant_index]),
       .valid_o (slice_rd_valid_o[slice]),
@@ -212,7 +221,7 @@ module slc_xbar
       .N(NUM_PORTS)
     ) u_arb (
       .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
+      .rst_ni      (rst_n),
       .req_i       (request),
       .advance_i   (granted),
       .gnt_o       (wr_start[slice]),
@@ -232,8 +241,8 @@ module slc_xbar
       end
     end
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         lock_q      <= 1'b0;
         lock_port_q <= '0;
       end else begin
@@ -247,7 +256,7 @@ module slc_xbar
       .STAGES (WireStages)
     ) u_pipe (
       .clk_i   (clk_i),
-      .rst_ni  (rst_ni),
+      .rst_ni  (rst_n),
       .valid_i (accepted),
       .data_i  (port_wr_i[source]),
       .valid_o (slice_wr_valid_o[slice]),
@@ -296,7 +305,7 @@ module slc_xbar
       .STAGES (WireStages)
     ) u_rsp (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .enable_i (active_q),
       .valid_i  (rsp_valid),
       .data_i   (rsp),
@@ -311,7 +320,7 @@ module slc_xbar
       .STAGES (WireStages)
     ) u_ack (
       .clk_i    (clk_i),
-      .rst_ni   (rst_ni),
+      .rst_ni   (rst_n),
       .enable_i (active_q),
       .valid_i  (ack_valid),
       .data_i   (ack),
@@ -330,8 +339,8 @@ module slc_xbar
 
     assign wr_fire = port_wr_valid_i[port] && port_wr_ready_o[port];
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         op_open_q <= 1'b0;
       end else if (wr_fire) begin
         op_open_q <= !port_wr_i[port].last;
