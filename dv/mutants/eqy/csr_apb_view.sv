@@ -1,4 +1,4 @@
-// APB view of the register block: PRDATA is only looked at in an access phase that follows its setup phase.
+// APB view of the register block: PRDATA is only looked at where a master samples it.
 module csr_apb_view
   import slc_pkg::*;
   import slc_csr_pkg::*;
@@ -36,7 +36,7 @@ module csr_apb_view
 );
 
   logic [APB_DATA_W-1:0] prdata;
-  logic                  view_setup_q;
+  logic                  view_open_q;  // setup phase or wait state in the cycle before
 
   slc_csr #(
     .VARIANT(VARIANT_SLC8)
@@ -47,12 +47,13 @@ module csr_apb_view
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      view_setup_q <= 1'b0;
+      view_open_q <= 1'b0;
     end else begin
-      view_setup_q <= psel_i && !penable_i;
+      view_open_q <= psel_i && !(penable_i && pready_o);
     end
   end
 
-  assign prdata_o = (psel_i && penable_i && view_setup_q) ? prdata : '0;
+  // An access phase with PREADY high that follows a setup phase or a wait state
+  assign prdata_o = (psel_i && penable_i && pready_o && view_open_q) ? prdata : '0;
 
 endmodule

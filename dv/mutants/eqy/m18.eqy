@@ -1,8 +1,9 @@
-# PRDATA is compared where an APB master samples it, in an access phase that
-# follows a setup phase, and both designs start from reset.
+# PRDATA is compared where an APB master samples it, in an access phase with
+# PREADY high that follows a setup phase or a wait state, and both designs
+# start from reset.
 [gold]
 plugin -i slang
-read_slang -Igold/rtl/include gold/rtl/pkg/slc_pkg.sv gold/rtl/csr/slc_csr_pkg.sv gold/rtl/csr/slc_csr_errors.sv gold/rtl/csr/slc_csr.sv csr_apb_view.sv --top csr_apb_view
+read_slang -Igold/rtl/include gold/rtl/pkg/slc_pkg.sv gold/rtl/common/slc_rst_stage.sv gold/rtl/csr/slc_csr_pkg.sv gold/rtl/csr/slc_csr_errors.sv gold/rtl/csr/slc_csr.sv csr_apb_view.sv --top csr_apb_view
 prep -top csr_apb_view
 flatten
 async2sync
@@ -10,7 +11,7 @@ sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -zinit -w
 
 [gate]
 plugin -i slang
-read_slang -Igate/rtl/include gate/rtl/pkg/slc_pkg.sv gate/rtl/csr/slc_csr_pkg.sv gate/rtl/csr/slc_csr_errors.sv gate/rtl/csr/slc_csr.sv csr_apb_view.sv --top csr_apb_view
+read_slang -Igate/rtl/include gate/rtl/pkg/slc_pkg.sv gate/rtl/common/slc_rst_stage.sv gate/rtl/csr/slc_csr_pkg.sv gate/rtl/csr/slc_csr_errors.sv gate/rtl/csr/slc_csr.sv csr_apb_view.sv --top csr_apb_view
 prep -top csr_apb_view
 flatten
 async2sync
@@ -20,7 +21,7 @@ sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -zinit -w
 gold-nomatch u_csr.prdata_q
 gold-nomatch u_csr.prdata_o
 gold-nomatch prdata
-gold-nomatch view_setup_q
+gold-nomatch view_open_q
 
 [strategy sat]
 use sat

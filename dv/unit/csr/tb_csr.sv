@@ -49,8 +49,10 @@ module tb_csr;
   localparam logic [31:0] PartCfgWritable = HasDecay ? 32'h1F01_FFFF : 32'h0000_FFFF;
 
   // CLOCK, RESET AND WATCHDOG
+  // Reset starts high and falls at time zero, so the reset stages see an edge
+  // and clear before the first clock edge.
   logic clk;
-  logic rst_n;
+  logic rst_n = 1'b1;
   int unsigned cycle;
   int unsigned errors;
   bit          quiet_irq;  // the test raises no interrupt cause
@@ -204,14 +206,42 @@ module tb_csr;
     reset_maint_models();
   endtask
 
+  // RESET WINDOW
+  // The blocks leave reset one cycle after rst_ni rises, behind their own
+  // reset stage, and PREADY rises one cycle later. The slices leave reset in
+  // the same cycle as the blocks, so their events start then.
+  localparam int unsigned LeafDelay = 1;
+  localparam int unsigned ReadyDelay = 2;
+
+  int unsigned active_cycle;  // first cycle out of reset
+  int unsigned ready_cycle;  // first cycle with PREADY high
+
+  always @(negedge rst_n) begin
+    active_cycle = '1;
+    ready_cycle  = '1;
+  end
+
+  always @(posedge rst_n) begin
+    active_cycle = cycle + LeafDelay;
+    ready_cycle  = cycle + ReadyDelay;
+  end
+
+  function automatic bit slices_active();
+    return rst_n && cycle >= active_cycle;
+  endfunction
+
   // APB DRIVER
-  // Inputs change on the falling edge, so every transfer has clean setup and hold.
+  // Inputs change on the falling edge, so every transfer has clean setup and
+  // hold. A transfer started at once begins its setup phase without waiting
+  // for the next falling edge.
   int unsigned last_access;
-  int unsigned last_setup;
+  int unsigned last_setup;  // cycle whose register state the read returns
+  int unsigned last_waits;
 
   task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                            input logic [3:0] strb, output logic [31:0] rdata, output logic error);
-    @(negedge clk);
+                            input logic [3:0] strb, output logic [31:0] rdata, output logic error,
+                            input bit at_once = 1'b0);
+    if (!at_once) @(negedge clk);
     last_setup = cycle;
     psel    = 1'b1;
     penable = 1'b0;
@@ -221,7 +251,17 @@ module tb_csr;
     pstrb   = write ? strb : 4'b0000;
     @(negedge clk);
     penable = 1'b1;
+    last_waits = 0;
     #1;
+    while (cycle < ready_cycle) begin
+      check(pready === 1'b0, $sformatf(
+            "PREADY high in cycle %0d, before cycle %0d", cycle, ready_cycle));
+      check(pslverr === 1'b0, "PSLVERR in a wait state");
+      last_setup = cycle;
+      last_waits++;
+      @(negedge clk);
+      #1;
+    end
     check(pready === 1'b1, "PREADY low in the access phase");
     rdata = prdata;
     error = pslverr;
@@ -319,7 +359,7 @@ module tb_csr;
   always @(negedge clk) begin
     occ_evt_t [NumSlices-1:0] events;
     events = '0;
-    if (rst_n) begin
+    if (slices_active()) begin
       unique case (event_mode)
         EVENTS_RANDOM: random_events(events);
         EVENTS_DRAIN: begin
@@ -708,6 +748,51 @@ module tb_csr;
     end
   endtask
 
+  // An access presented in the cycle in which rst_ni rises waits for the
+  // block to leave reset and then returns the reset state or takes its write.
+  task automatic test_reset_access();
+    for (int round = 0; round < 16; round++) begin
+      logic [31:0] rdata;
+      logic        error;
+      int          part;
+      logic [31:0] value;
+      part  = $urandom_range(PARTS - 1);
+      value = $urandom();
+      repeat (4) part_write($urandom_range(PARTS - 1), $urandom(), 4'hF);
+      part_write(part, ~value, 4'hF);
+      repeat ($urandom_range(0, 20)) @(negedge clk);
+      #($urandom_range(1, 4));
+      rst_n = 1'b0;
+      psel = 1'b0;
+      penable = 1'b0;
+      repeat ($urandom_range(1, 4)) @(negedge clk);
+      reset_models();
+      reset_counter_model();
+      rst_n = 1'b1;
+      if (round % 2 == 0) begin
+        apb_access(1'b0, AddrPartCfg + 12'(4 * part), 32'h0, 4'h0, rdata, error, 1'b1);
+        check(!error && rdata === PartCfgReset, $sformatf(
+              "first read after reset of PART_CFG %0d = 0x%08h, PSLVERR %b, expected 0x%08h",
+              part,
+              rdata,
+              error,
+              PartCfgReset
+              ));
+      end else begin
+        apb_access(1'b1, AddrPartCfg + 12'(4 * part), value, 4'hF, rdata, error, 1'b1);
+        check(!error, "PSLVERR on the first write after reset");
+        shadow_model[part] = legal_part_cfg(value);
+        commit_done_model = 1'b0;
+      end
+      check(last_waits == ReadyDelay - 1, $sformatf(
+            "first access after reset waited %0d cycles, expected %0d", last_waits, ReadyDelay - 1
+            ));
+      expect_read(AddrIrqEnable, IrqEnableReset);
+      expect_read(AddrStatus, status_model());
+      check_shadow_reads();
+    end
+  endtask
+
   task automatic check_reset_values_after_commit();
     expect_read(AddrId, IdReset);
     check_maint_reset_values();
@@ -745,7 +830,7 @@ module tb_csr;
     remove_rate = 50;
     table_changes = 0;
     quiet_irq = (test == "regs") || (test == "commit") || (test == "counters") ||
-                (test == "reset");
+                (test == "reset") || (test == "reset_access");
     pass_mode = PASSES_OFF;
     starved_slice = -1;
     err_on = 1'b0;
@@ -765,6 +850,7 @@ module tb_csr;
       "commit":   test_commit();
       "counters": test_counters();
       "reset":    test_reset();
+      "reset_access": test_reset_access();
       "epochs":   test_epochs();
       "flush":    test_flush();
       "walk":     test_walk();

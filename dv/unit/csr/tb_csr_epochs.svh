@@ -117,7 +117,7 @@
     for (int part = 0; part < PARTS; part++) begin
       if (model_steps_now(part) || model_last_step[part] == longint'(cycle) - 1) near_step = 1'b1;
     end
-    if (rst_n && pass_mode != PASSES_OFF) begin
+    if (slices_active() && pass_mode != PASSES_OFF) begin
       for (int slice = 0; slice < NumSlices; slice++) begin
         if (longint'(cycle) >= next_pass[slice]) begin
           starts[slice] = 1'b1;

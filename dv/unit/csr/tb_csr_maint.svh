@@ -451,7 +451,7 @@
     logic [NumSlices-1:0][ERR_LOST_W-1:0] dropped;
     events = '0;
     dropped = '0;
-    if (rst_n && err_on) begin
+    if (slices_active() && err_on) begin
       for (int slice = 0; slice < NumSlices; slice++) begin
         if ($urandom_range(99) < err_rate) begin
           events[slice].valid = 1'b1;

@@ -20,8 +20,10 @@ module tb_slc_port;
   localparam int unsigned Watchdog = 400000;
 
   // CLOCK AND RESET
+  // Reset starts high and falls at time zero, so the reset stages see an edge
+  // and clear before the first clock edge.
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;
   logic enable = 1'b0;
   always #5 clk = ~clk;
 
@@ -940,6 +942,85 @@ module tb_slc_port;
     end
   end
 
+  // FIRST CYCLE OUT OF RESET
+  // Requests presented together with the release of rst_ni must wait for the
+  // port's own leaf and then for the enable register behind it.
+  localparam int unsigned ResetHold = 2;  // edges that refuse a request presented at the release
+
+  bit watch_release;
+  int ar_refused;
+  int aw_refused;
+  int w_refused;
+  bit ar_taken;
+  bit aw_taken;
+  bit w_taken;
+
+  always @(posedge clk) begin
+    if (rst_n && watch_release) begin
+      if (!ar_taken) begin
+        if (!arvalid) fail("AR presented at the release was withdrawn");
+        else if (arready) ar_taken = 1;
+        else ar_refused++;
+      end
+      if (!aw_taken) begin
+        if (!awvalid) fail("AW presented at the release was withdrawn");
+        else if (awready) aw_taken = 1;
+        else aw_refused++;
+      end
+      if (!w_taken) begin
+        if (!wvalid) fail("W presented at the release was withdrawn");
+        else if (wready) w_taken = 1;
+        else w_refused++;
+      end
+      if (ar_taken && aw_taken && w_taken) watch_release = 0;
+    end
+  end
+
+  // Reset in mid-traffic, then AR, AW and the first W beat presented in the
+  // cycle in which rst_ni rises
+  task automatic reset_with_access();
+    repeat (300 + $urandom % 700) @(posedge clk);
+    rst_n <= 1'b0;
+    @(posedge clk);
+    clear_state();
+    for (int index = 0; index < 40; index++) begin
+      queue_read(random_burst(0));
+      queue_write(random_burst(1));
+    end
+    repeat (1 + $urandom % 4) @(posedge clk);
+    @(negedge clk);
+    rst_n <= 1'b1;
+    drive_ar(ar_queue[0]);
+    ar_hold = 1;
+    drive_aw(aw_queue[0]);
+    aw_hold = 1;
+    w_burst = w_queue[0];
+    w_index = 0;
+    wvalid <= 1'b1;
+    wdata  <= w_burst.data[0];
+    wstrb  <= w_burst.strb[0];
+    wuser  <= w_burst.poison[0];
+    wlast  <= (w_burst.len == 0);
+    w_hold = 1;
+    ar_refused = 0;
+    aw_refused = 0;
+    w_refused = 0;
+    ar_taken = 0;
+    aw_taken = 0;
+    w_taken = 0;
+    watch_release = 1;
+    wait (!watch_release);
+    if (ar_refused != ResetHold || aw_refused != ResetHold)
+      fail($sformatf(
+           "AR refused at %0d edges and AW at %0d after the release, expected %0d",
+           ar_refused,
+           aw_refused,
+           ResetHold
+           ));
+    if (w_refused < ResetHold)
+      fail($sformatf("W taken after %0d edges, before the port left reset", w_refused));
+  endtask
+
   // Everything in flight is dropped by a reset
   task automatic clear_state();
     ar_queue.delete();
@@ -1008,11 +1089,12 @@ module tb_slc_port;
   endtask
 
   initial begin
+    rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("mode=%s", mode)) mode = "random";
     if (!$value$plusargs("bursts=%d", bursts)) bursts = 2000;
     if (!$value$plusargs("ids=%d", ids)) ids = 6;
-    random_traffic = (mode == "random") || (mode == "reset");
+    random_traffic = (mode == "random") || (mode == "reset") || (mode == "reset_access");
     void'($urandom(seed));
     errors = 0;
     cycle  = 0;
@@ -1068,6 +1150,7 @@ module tb_slc_port;
     aw_hold = 0;
     w_hold = 0;
     w_index = 0;
+    watch_release = 0;
     foreach (rd_slot_busy[index]) rd_slot_busy[index] = 0;
     foreach (wr_slot_busy[index]) wr_slot_busy[index] = 0;
 
@@ -1169,6 +1252,10 @@ module tb_slc_port;
       end
       repeat (1 + $urandom % 4) @(posedge clk);
       rst_n <= 1'b1;
+    end
+
+    if (mode == "reset_access") begin
+      for (int round = 0; round < 8; round++) reset_with_access();
     end
 
     if (mode == "bw" || mode == "aw_rate") begin

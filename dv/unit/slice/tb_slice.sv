@@ -41,7 +41,7 @@ module tb_slice;
 
   // DUT SIGNALS
   logic                          clk;
-  logic                          rst_n;
+  logic                          rst_n = 1'b1;  // falls at time zero, so the reset stages see an edge
   logic                          rd_req_valid;
   rd_req_t                       rd_req;
   logic    [NumPorts-1:0]        rd_credit;
