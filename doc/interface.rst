@@ -316,17 +316,96 @@ contents are undefined from then on.
 Reset and initialization
 ------------------------
 
-``rst_ni`` resets the whole block, which is one clock domain. Its deassertion
-passes a two-stage synchronizer. After reset every slice writes all 1,024 tag
-sets invalid with valid check bits and clears its PLRU state, which takes about
-1,030 cycles. Until every slice has finished, AWREADY, WREADY and ARREADY stay
-low on every request port, and no B or R is sent. The registers answer from the
-first cycle after reset.
+``rst_ni`` is the only reset of the block, which is one clock domain, so a
+reset always covers the whole block. Its assertion is asynchronous and clears
+every flop at once. Its release passes a two-flop synchronizer in
+``slc_top`` and then a tree of reset stages. A stage is a flop that its parent
+reset clears and that loads 1, so it asserts with its parent and releases one
+cycle after it. We give each region of the layout its own leaves, so that no
+reset net spans more than one region, and every leaf sits two stages below
+the synchronizer, so that every unit leaves reset in the same cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - First stage (in ``slc_top``)
+     - Leaves
+   * - request port p
+     - ``g_port[p].u_rst_stage``
+     - ``u_rst_stage`` in ``slc_port``
+   * - crossbar
+     - ``u_rst_xbar``
+     - ``u_rst_stage`` in ``slc_xbar``
+   * - memory port m
+     - ``g_mem[m].u_rst_stage``
+     - ``u_rst_stage`` in ``slc_mem``
+   * - registers
+     - ``u_rst_regs``
+     - ``u_rst_stage`` in ``slc_csr`` and in ``slc_part``, ``u_rst_init`` for
+       the initialization flop in ``slc_top``
+   * - slice s
+     - ``g_slice[s].u_rst_stage``
+     - in ``slc_slice``: ``u_rst_stage`` for the slice logic and
+       ``g_group[g].u_rst_stage`` for each of the four data bank groups
+
+We number cycles from the release. Edge 1 is the first rising edge of
+``clk_i`` at which the synchronizer's first flop samples ``rst_ni`` high, and
+cycle n is the clock period that starts with edge n. A release close to a
+clock edge can be taken at either of two edges, because ``rst_ni`` is
+asynchronous, and the counts then start one edge later.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - State
+   * - 1
+     - first synchronizer flop released
+   * - 2
+     - synchronizer output released
+   * - 3
+     - first stages released
+   * - 4
+     - leaves released, so every unit is out of reset and takes its first
+       new state at edge 5
+   * - 5
+     - PREADY high, memory ports take R and B, slices initialize
+
+After reset every slice writes all 1,024 tag sets invalid with valid check
+bits and clears its PLRU state, which takes about 1,030 cycles.
+STATUS.INIT_DONE is set when every slice has finished.
+
+No port accepts a transfer while the logic behind it is in reset or
+initializing. From the assertion of ``rst_ni`` the ports behave as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Interface
+     - Behavior
+   * - AXI request ports
+     - AWREADY, WREADY and ARREADY are low until the cycle after the first
+       cycle in which STATUS.INIT_DONE reads 1. BVALID and RVALID are low.
+   * - AXI memory ports
+     - ARVALID, AWVALID and WVALID are low, and RREADY and BREADY are low
+       until cycle 5.
+   * - APB
+     - PREADY is low until cycle 5 and PSLVERR is low. A transfer whose access
+       phase starts earlier is held with wait states and completes in cycle 5.
+       A read returns the reset values and a write takes effect at edge 6.
+   * - ``irq_o``
+     - low
+
+A requester may therefore present AW, W or AR in the first cycle after
+``rst_ni`` rises, and an APB master may start a transfer then. The transfer
+waits and is served normally. Once out of reset, APB has no wait states.
 
 A reset loses the cache contents, dirty lines included, and every transaction
 in flight. The requesters and the memory must be reset together with the block,
 as AXI requires. After reset the partition tables hold their reset values
-(every mask 16'hFFFF, decay off).
+(every mask 16'hFFFF, decay off). A reset during initialization starts it
+again.
 
 Ordering
 --------

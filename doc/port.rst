@@ -176,9 +176,13 @@ latency at full rate.
 Reset and enable
 ----------------
 
-AWREADY, WREADY and ARREADY are low in reset and while ``enable_i`` is low.
-AWREADY is gated by ``enable_i`` in front of the register slice, so no AW is
-taken into the slice while the slices initialize.
+``rst_ni`` comes from the port's first reset stage, and the port holds its
+own leaf stage, which releases one cycle later. ``enable_i`` is registered
+under that leaf, and AWREADY, WREADY and ARREADY are gated by the register,
+so they are low while the leaf is low even if ``enable_i`` is already high.
+With ``enable_i`` high a request can therefore be taken two cycles after
+``rst_ni`` rises at the earliest. AWREADY is gated in front of the register
+slice, so no AW is taken into the slice while the slices initialize.
 Every control register is reset. The RAMs and payload registers are not.
 
 Checks
@@ -228,6 +232,12 @@ in the testbench. Results at seed 11:
    * - ``port_reset``
      - reset with several hundred bursts queued or in flight, then traffic
        from the first cycle out of reset
+     - pass
+     - pass
+   * - ``port_reset_access``
+     - eight resets in mid-traffic, each released with AR, AW and a first W
+       beat presented in the same cycle, which must be refused at exactly two
+       edges (W at two or more) and then served
      - pass
      - pass
    * - ``port_latency``

@@ -3,9 +3,13 @@ Registers
 
 Software reaches the cache through an APB4 slave on the block clock. The
 address is 12 bits wide and the data 32 bits. Every register is one aligned
-32-bit word, and PADDR[1:0] are ignored. The slave has no wait states
-(PREADY is always high) and answers from the first cycle after reset. A write
-updates only the bytes whose PSTRB bit is set. PPROT is accepted and ignored.
+32-bit word, and PADDR[1:0] are ignored. Out of reset the slave has no wait
+states. After reset PREADY stays low until the register block has left reset,
+as given in the interface specification under Reset and initialization.
+Inside the block ``slc_csr`` and ``slc_part`` each hold a leaf stage that
+releases one cycle after their ``rst_ni``, and PREADY rises one cycle after
+the leaf. A write updates only the bytes whose PSTRB bit is set. PPROT is
+accepted and ignored.
 
 An access to an address that holds no register, including the reserved
 ranges below, completes with PSLVERR asserted. Such a read returns 0 and such

@@ -140,11 +140,20 @@ module slc_top
   );
 
   // INITIALIZATION
+  // The flop sits between the slices and the ports for distance and belongs
+  // to the registers, so it has a leaf of its own under their first stage.
+  logic                 init_rst_n;
   logic [NumSlices-1:0] slice_init_done;
   logic                 init_done_q;
 
-  always_ff @(posedge clk_i or negedge regs_rst_n) begin
-    if (!regs_rst_n) begin
+  slc_rst_stage u_rst_init (
+    .clk_i  (clk_i),
+    .rst_ni (regs_rst_n),
+    .rst_no (init_rst_n)
+  );
+
+  always_ff @(posedge clk_i or negedge init_rst_n) begin
+    if (!init_rst_n) begin
       init_done_q <= 1'b0;
     end else begin
       init_done_q <= &slice_init_done;

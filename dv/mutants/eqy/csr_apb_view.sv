@@ -13,7 +13,6 @@ module csr_apb_view
   input  logic [APB_DATA_W/8-1:0]         pstrb_i,
   input  logic [2:0]                      pprot_i,
   output logic [APB_DATA_W-1:0]           prdata_o,
-  output logic                            pready_o,
   output logic                            pslverr_o,
   output logic                            shadow_we_o,
   output logic [PART_W-1:0]               shadow_index_o,
@@ -36,12 +35,14 @@ module csr_apb_view
 );
 
   logic [APB_DATA_W-1:0] prdata;
+  logic                  pready;
   logic                  view_open_q;  // setup phase or wait state in the cycle before
 
   slc_csr #(
     .VARIANT(VARIANT_SLC8)
   ) u_csr (
     .prdata_o (prdata),
+    .pready_o (pready),
     .*
   );
 
@@ -49,11 +50,11 @@ module csr_apb_view
     if (!rst_ni) begin
       view_open_q <= 1'b0;
     end else begin
-      view_open_q <= psel_i && !(penable_i && pready_o);
+      view_open_q <= psel_i && !(penable_i && pready);
     end
   end
 
   // An access phase with PREADY high that follows a setup phase or a wait state
-  assign prdata_o = (psel_i && penable_i && pready_o && view_open_q) ? prdata : '0;
+  assign prdata_o = (psel_i && penable_i && pready && view_open_q) ? prdata : '0;
 
 endmodule
