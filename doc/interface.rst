@@ -368,9 +368,9 @@ asynchronous, and the counts then start one edge later.
      - first stages released
    * - 4
      - leaves released, so every unit is out of reset and takes its first
-       new state at edge 5
+       new state at edge 5, and the slices start their initialization
    * - 5
-     - PREADY high, memory ports take R and B, slices initialize
+     - PREADY high, RREADY and BREADY high on the memory ports
 
 After reset every slice writes all 1,024 tag sets invalid with valid check
 bits and clears its PLRU state, which takes about 1,030 cycles.
@@ -385,11 +385,12 @@ initializing. From the assertion of ``rst_ni`` the ports behave as follows.
    * - Interface
      - Behavior
    * - AXI request ports
-     - AWREADY, WREADY and ARREADY are low until the cycle after the first
-       cycle in which STATUS.INIT_DONE reads 1. BVALID and RVALID are low.
+     - AWREADY, WREADY and ARREADY are low until the cycle after the one in
+       which STATUS.INIT_DONE is set. BVALID and RVALID are low.
    * - AXI memory ports
-     - ARVALID, AWVALID and WVALID are low, and RREADY and BREADY are low
-       until cycle 5.
+     - ARVALID, AWVALID and WVALID are low until a slice sends a fill
+       request or a write-back, which none does before its initialization
+       ends. RREADY and BREADY are low until cycle 5 and high from then on.
    * - APB
      - PREADY is low until cycle 5 and PSLVERR is low. A transfer whose access
        phase starts earlier is held with wait states and completes in cycle 5.
