@@ -258,6 +258,28 @@ at seed 35 had no dropped failed fill to cover, and ``smoke_random`` at seed
      - reset in mid-traffic, an AR presented in the first cycle after reset,
        registers readable and INIT_DONE clear right after reset, a second
        reset during initialization, then traffic and counters
+   * - ``top_reset_first_cycle``
+     - both
+     - two resets at a random clock edge during misses and writes of every
+       port, with memory latency 20 to 120. At the release AR, AW and W of
+       one port and an APB access (a read of ID or a write of a PART_CFGn)
+       are presented from the first cycle. PREADY must be low while rst_ni
+       is low and at the two rising edges of the reset synchronizer, and
+       request port ready, RVALID and BVALID low until every slice has
+       traced its initialization. ID, the reset value and the written value
+       of PART_CFGn are then read, the read returns memory contents because
+       its line was dirty in the cache, and the write reads back. The rising
+       edges from the release to the first PREADY and the first ARREADY are
+       printed
+   * - ``top_hit_write_alternate``
+     - both
+     - 3,000 unloaded read hits and writes in turn with 0 to 20 idle cycles
+       between them, on two lines of one set and a line of another set in
+       the same data bank. Writes are full-line, sparse-strobe or one-beat,
+       and reads and writes come from two ports. Then 300 rounds of two to
+       four back-to-back reads of one line, a write and a read accepted in
+       the cycle after the write's AW. Every op must hit, and at least one
+       read must commit within eight cycles after a write to its line
    * - ``top_paper_fig1``
      - both
      - the reference stream of the paper on a set confined to four ways
