@@ -341,6 +341,7 @@
     int epoch_log2;
     bit decay;
     int hold;
+    bit rising;
 
     // Traffic of every port over sets that evict, and two quiet lines
     for (int slice = 0; slice < NSLICES; slice++) set_lines(slice, 600 + round, 20, 1, pool);
@@ -372,7 +373,8 @@
 
     // The bench clock has no time step between its edges, so the reset falls
     // either just after a rising edge or at a falling edge.
-    if (chance(50)) @(posedge clk);
+    rising = chance(50);
+    if (rising) @(posedge clk);
     else @(negedge clk);
     rst_n <= 0;
     in_reset = 1;
@@ -460,8 +462,10 @@
     pready_edge = first_pready_edge;
     arready_edge = first_arready_edge;
     tb_note($sformatf(
-            "round %0d: first PREADY at rising edge %0d after the release, first ARREADY at %0d",
+            "round %0d: reset asserted at a %s edge and held %0d cycles, first PREADY at rising edge %0d after the release, first ARREADY at %0d",
             round,
+            rising ? "rising" : "falling",
+            hold,
             pready_edge,
             arready_edge
             ));
