@@ -89,6 +89,7 @@ package tb_model_pkg;
   int walk_p[NSLICES];
   longint passes[NSLICES];
   longint pass_start[NSLICES];
+  longint pass_start_log[NSLICES][$];  // commit cycles of the walk steps of set 0
   longint pass_late[NSLICES];
   longint pass_longest[NSLICES];
   int pass_after_late[NSLICES];
@@ -128,6 +129,7 @@ package tb_model_pkg;
   longint flush_steps;
   longint flush_removed;
   longint flush_cleaned;
+  longint flush_first_writeback;  // commit cycle of the running flush's first write-back
 
   // Errors planted through the back doors
   logic [15:0] tag_ue_plant[int];
@@ -274,6 +276,7 @@ package tb_model_pkg;
       walk_p[sl] = NSETS;
       passes[sl] = 0;
       pass_start[sl] = -1;
+      pass_start_log[sl].delete();
       pass_late[sl] = 0;
       pass_longest[sl] = 0;
       pass_after_late[sl] = 0;
@@ -1078,6 +1081,7 @@ package tb_model_pkg;
       walk_p[slice] = 1;
       passes[slice]++;
       pass_start[slice] = cycle;
+      pass_start_log[slice].push_back(cycle);
     end else if (set == walk_p[slice] && set != 0) begin
       walk_p[slice] = set + 1;
       if (walk_p[slice] == NSETS) begin
@@ -1245,6 +1249,7 @@ package tb_model_pkg;
     end
     flush_now = f;
     flush_running = 1;
+    flush_first_writeback = -1;
     flush_touched.delete();
   endfunction
 
@@ -1312,7 +1317,10 @@ package tb_model_pkg;
         if (t.victim_dirty != write_back) begin
           tb_error($sformatf("flush step write-back flag %0d, expected %0d: %s", t.victim_dirty, write_back, describe(t)));
         end
-        if (write_back) flush_writeback(slice, s.line[way]);
+        if (write_back) begin
+          flush_writeback(slice, s.line[way]);
+          if (flush_first_writeback < 0) flush_first_writeback = cycle;
+        end
         if (t.outcome == OUT_FLUSH_CLEAN) begin
           s.dirty[way] = 0;
           flush_cleaned++;

@@ -99,6 +99,8 @@
             slice,
             closure_wait_max
             ));
+    figure("flush_walker_flushed_slice_read_wait", $sformatf("%0d", closure_wait_max), "cycles",
+           "none");
     if (flush_cycles <= 8 * 4096)
       tb_error($sformatf(
                "flush took only %0d cycles, the test needs more than %0d", flush_cycles, 8 * 4096));

@@ -496,6 +496,7 @@ module tb_top;
   `include "tb_tests_stress.svh"
   `include "tb_tests_closure.svh"
   `include "tb_tests_queue.svh"
+  `include "tb_tests_flush.svh"
 
   `undef TB_TEST
 
@@ -504,6 +505,7 @@ module tb_top;
     string names;
     names = {TEST_NAMES, " ", DECAY_TEST_NAMES, " ", MAINT_TEST_NAMES, " ", STRESS_TEST_NAMES, " ", CLOSURE_TEST_NAMES, " ", QUEUE_TEST_NAMES};
     word = "";
+    names = {names, " ", FLUSH_TEST_NAMES};
     for (int i = 0; i <= names.len(); i++) begin
       if (i == names.len() || names[i] == " ") begin
         if (word != "" && word == name) return 1;

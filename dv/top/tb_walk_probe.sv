@@ -1,0 +1,163 @@
+// Walker probe: pass starts, late pulses and walk commits on the maintenance ports of every
+// slc_maint, so that a bench can check the pass timer from the ports the walker drives.
+
+// WALKER EVENTS
+package tb_walk_pkg;
+
+  localparam int MAX_SLICES = 8;
+
+  // Per slice, in order
+  longint offer_cycle[MAX_SLICES][$];  // first offer of the walk step of set 0
+  longint take_cycle[MAX_SLICES][$];  // cycle the tag pipeline took that step
+  longint late_cycle[MAX_SLICES][$];  // walk_late_o pulses
+  longint last_commit_cycle[MAX_SLICES][$];  // 1,024th walk commit of a pass, as counted
+
+  // Cycles that the walk step of set 0 spent waiting at the tag pipeline, per pass
+  typedef struct {
+    longint first_seen;  // first cycle the step reached the tag pipeline
+    longint first_urgent;  // first cycle the step was offered urgent, -1 if never
+    int     withheld;  // not offered to the tag pipeline while the walker offered it
+    int     urgent;  // offered urgent and not taken
+    int     data_held;  // data_ready_i low
+    int     install;  // an install was offered
+    int     request;  // a new request was offered
+  } set0_wait_t;
+
+  set0_wait_t set0_wait[MAX_SLICES][$];
+
+  function automatic void clear_walk_events();
+    for (int slice = 0; slice < MAX_SLICES; slice++) begin
+      offer_cycle[slice].delete();
+      take_cycle[slice].delete();
+      set0_wait[slice].delete();
+      late_cycle[slice].delete();
+      last_commit_cycle[slice].delete();
+    end
+  endfunction
+
+  // Slice index from the instance path, g_slice[N] in the top level
+  function automatic int path_slice(string path);
+    for (int i = 0; i + 8 < path.len(); i++) begin
+      if (path.substr(i, i + 7) == "g_slice[") begin
+        int value;
+        value = 0;
+        for (int j = i + 8; j < path.len() && path[j] != "]"; j++) value = value * 10 + (path[j] - "0");
+        return value;
+      end
+    end
+    return -1;
+  endfunction
+
+endpackage
+
+// PROBE
+module tb_walk_probe
+  import slc_pkg::*;
+  import tb_pkg::cycle;
+  import tb_walk_pkg::*;
+(
+  input logic      clk_i,
+  input logic      rst_ni,
+  input logic      maint_valid_i,
+  input logic      maint_ready_i,
+  input maint_op_t maint_i,
+  input logic      walk_late_i,
+  input commit_t   commit_i
+);
+
+  int     slice;
+  bit     offered;  // the walk step of set 0 is on the channel and not yet taken
+  int     walk_commits;
+
+  initial slice = path_slice($sformatf("%m"));
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offered      <= 0;
+      walk_commits <= 0;
+    end else begin
+      if (slice >= 0 && maint_valid_i && maint_i.op == OP_WALK && maint_i.set == '0) begin
+        if (!offered) offer_cycle[slice].push_back(cycle);
+        offered <= !maint_ready_i;
+        if (maint_ready_i) take_cycle[slice].push_back(cycle);
+      end
+      if (slice >= 0 && walk_late_i) late_cycle[slice].push_back(cycle);
+      if (slice >= 0 && commit_i.valid && commit_i.op == OP_WALK) begin
+        if (walk_commits == 1023) begin
+          last_commit_cycle[slice].push_back(cycle);
+          walk_commits <= 0;
+        end else begin
+          walk_commits <= walk_commits + 1;
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind slc_maint tb_walk_probe u_walk_probe (
+  .clk_i        (clk_i),
+  .rst_ni       (rst_ni),
+  .maint_valid_i(maint_valid_o),
+  .maint_ready_i(maint_ready_i),
+  .maint_i      (maint_o),
+  .walk_late_i  (walk_late_o),
+  .commit_i     (commit_i)
+);
+
+// TAG PIPELINE SIDE
+// Why the walk step of set 0 waits: withheld by the slice, held at T4, or behind installs
+module tb_tagpipe_walk_probe
+  import slc_pkg::*;
+  import tb_pkg::cycle;
+  import tb_walk_pkg::*;
+(
+  input logic      clk_i,
+  input logic      rst_ni,
+  input logic      maint_valid_i,
+  input logic      maint_ready_i,
+  input maint_op_t maint_i,
+  input logic      install_valid_i,
+  input logic      req_valid_i,
+  input logic      data_ready_i
+);
+
+  int         slice;
+  bit         waiting;
+  set0_wait_t wait_now;
+
+  initial slice = path_slice($sformatf("%m"));
+
+  always @(posedge clk_i) begin
+    if (rst_ni && slice >= 0) begin
+      if (maint_valid_i && maint_i.op == OP_WALK && maint_i.set == '0 && !waiting) begin
+        waiting = 1;
+        wait_now = '{first_seen: cycle, first_urgent: -1, default: 0};
+      end
+      if (waiting) begin
+        if (!maint_valid_i) wait_now.withheld++;
+        else if (!maint_ready_i && maint_i.urgent) wait_now.urgent++;
+        if (maint_valid_i && maint_i.urgent && wait_now.first_urgent < 0) wait_now.first_urgent = cycle;
+        if (!data_ready_i) wait_now.data_held++;
+        if (install_valid_i) wait_now.install++;
+        if (req_valid_i) wait_now.request++;
+        if (maint_valid_i && maint_ready_i && maint_i.op == OP_WALK && maint_i.set == '0) begin
+          set0_wait[slice].push_back(wait_now);
+          waiting = 0;
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind slc_tagpipe tb_tagpipe_walk_probe u_walk_probe (
+  .clk_i          (clk_i),
+  .rst_ni         (rst_ni),
+  .maint_valid_i  (maint_valid_i),
+  .maint_ready_i  (maint_ready_o),
+  .maint_i        (maint_i),
+  .install_valid_i(install_valid_i),
+  .req_valid_i    (req_valid_i),
+  .data_ready_i   (data_ready_i)
+);
