@@ -2,6 +2,7 @@ package tb_model_pkg;
   import slc_pkg::*;
   import tb_pkg::*;
   import tb_trace_pkg::*;
+  import tb_walk_pkg::*;
 
   // Generous bounds for state the trace does not show: MSHR retirement after
   // install or fill, and write-back entry release after its B response.
@@ -90,9 +91,12 @@ package tb_model_pkg;
   longint passes[NSLICES];
   longint pass_start[NSLICES];
   longint pass_start_log[NSLICES][$];  // commit cycles of the walk steps of set 0
+  longint pass_offer[NSLICES];  // pass start: first offer of its walk step of set 0
+  longint pass_finish[NSLICES];  // its 1,024th walk commit
+  bit pass_was_late[NSLICES];
+  bit pass_on_edge[NSLICES];  // finished within a cycle of the timer's end, either outcome is legal
   longint pass_late[NSLICES];
   longint pass_longest[NSLICES];
-  int pass_after_late[NSLICES];
   longint walk_steps[NSLICES];
   longint restamps;
 
@@ -277,9 +281,12 @@ package tb_model_pkg;
       passes[sl] = 0;
       pass_start[sl] = -1;
       pass_start_log[sl].delete();
+      pass_offer[sl] = -1;
+      pass_finish[sl] = -1;
+      pass_was_late[sl] = 0;
+      pass_on_edge[sl] = 0;
       pass_late[sl] = 0;
       pass_longest[sl] = 0;
-      pass_after_late[sl] = 0;
       walk_steps[sl] = 0;
       scrubs_queued[sl] = 0;
     end
@@ -1050,6 +1057,64 @@ package tb_model_pkg;
   endfunction
 
   // WALKER
+  // A pass starts with the first offer of its walk step of set 0 on the
+  // maintenance channel, which tb_walk_probe records. The step can wait at T0
+  // behind installs and replays, and at T4 behind the data queue, for well over
+  // a hundred cycles, so its commit is no measure of the pass timer. A pass is
+  // late when its 1,024th walk commit is counted 2^12 or more cycles after its
+  // start. The next pass starts 2^12 cycles after the start of a pass that was
+  // on time, and right after the last commit of a late pass is counted. A late
+  // pass pulses walk_late_o when its timer reaches 2^12. The offer, the count
+  // and the pulse may each trail by a cycle, so a pass that finished within two
+  // cycles of the end may go either way, and the other checks allow a cycle.
+  function automatic void check_pass_start(int slice);
+    longint offer;
+    longint previous;
+    bit late;
+    longint late_at;
+    offer = -1;
+    for (int i = offer_cycle[slice].size() - 1; i >= 0; i--) begin
+      if (offer_cycle[slice][i] < cycle) begin
+        offer = offer_cycle[slice][i];
+        break;
+      end
+    end
+    if (offer < 0 || offer <= pass_offer[slice]) begin
+      tb_error($sformatf("slice %0d committed the walk step of set 0 without a new offer on the maintenance channel", slice));
+      return;
+    end
+    previous = pass_offer[slice];
+    pass_offer[slice] = offer;
+    if (previous < 0 || pass_finish[slice] < previous) return;
+    late = 0;
+    late_at = -1;
+    foreach (late_cycle[slice][i]) begin
+      if (late_cycle[slice][i] > previous && late_cycle[slice][i] <= offer) begin
+        late = 1;
+        late_at = late_cycle[slice][i];
+      end
+    end
+    if (pass_on_edge[slice]) begin
+      pass_was_late[slice] = late;
+      if (late) pass_late[slice]++;
+    end
+    if (late != pass_was_late[slice]) begin
+      tb_error($sformatf("slice %0d pass that counted its last walk commit %0d cycles after its start %s",
+                         slice, pass_finish[slice] - previous, late ? "pulsed walk_late_o" : "did not pulse walk_late_o"));
+    end
+    if (late && (late_at - previous < WALK_PERIOD - 1 || late_at - previous > WALK_PERIOD + 1)) begin
+      tb_error($sformatf("slice %0d pulsed walk_late_o %0d cycles after the pass started", slice, late_at - previous));
+    end
+    if (!pass_was_late[slice] && offer - previous != WALK_PERIOD) begin
+      tb_error($sformatf("slice %0d started a walker pass %0d cycles after the previous one, which finished after %0d",
+                         slice, offer - previous, pass_finish[slice] - previous));
+    end
+    if (pass_was_late[slice] && (offer - pass_finish[slice] < 1 || offer - pass_finish[slice] > 3)) begin
+      tb_error($sformatf("slice %0d started a walker pass %0d cycles after the last commit of the late pass before it",
+                         slice, offer - pass_finish[slice]));
+    end
+  endfunction
+
   function automatic void check_walk(trace_t t);
     int slice;
     int set;
@@ -1063,10 +1128,7 @@ package tb_model_pkg;
 
     // Pass start latches the epochs, later steps move the pointer
     if (set == 0 && walk_p[slice] == NSETS) begin
-      // The start after a late pass may fall back onto the 4,096-cycle grid
-      if (pass_start[slice] >= 0 && pass_after_late[slice] == 0 && cycle - pass_start[slice] < WALK_PERIOD - T3_SLACK) begin
-        tb_error($sformatf("slice %0d started a walker pass %0d cycles after the previous one", slice, cycle - pass_start[slice]));
-      end
+      check_pass_start(slice);
       if (HAS_DECAY) begin
         for (int p = 0; p < 16; p++) begin
           if (((int'(t.epochs[p]) - e_cur[slice][p]) & 3) > 1) begin
@@ -1077,7 +1139,6 @@ package tb_model_pkg;
           e_cur[slice][p] = int'(t.epochs[p]);
         end
       end
-      if (pass_after_late[slice] > 0) pass_after_late[slice]--;
       walk_p[slice] = 1;
       passes[slice]++;
       pass_start[slice] = cycle;
@@ -1086,10 +1147,12 @@ package tb_model_pkg;
       walk_p[slice] = set + 1;
       if (walk_p[slice] == NSETS) begin
         longint span;
-        span = cycle - pass_start[slice];
+        pass_finish[slice] = cycle;
+        span = cycle - pass_offer[slice];
         if (span > pass_longest[slice]) pass_longest[slice] = span;
-        if (span > WALK_PERIOD - T3_SLACK) pass_after_late[slice] = 2;
-        if (span > WALK_PERIOD + 16) pass_late[slice]++;
+        pass_was_late[slice] = span >= WALK_PERIOD;
+        pass_on_edge[slice] = span == WALK_PERIOD - 2 || span == WALK_PERIOD - 1;
+        if (pass_was_late[slice]) pass_late[slice]++;
       end
     end else begin
       tb_error($sformatf("slice %0d walk step of set %0d, expected set %0d", slice, set, walk_p[slice] % NSETS));

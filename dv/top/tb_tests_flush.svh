@@ -92,104 +92,6 @@
     join_none
   endtask
 
-  // PASS TIMER
-  // Pass starts are taken from the first offer of the walk step of set 0. A
-  // pass that finished starts the next one 2^12 cycles after its own start. A
-  // late pass pulses walk_late_o one cycle after its timer reaches 2^12 and
-  // starts the next pass right after its 1,024th walk commit is counted. The
-  // offer may trail the start by a cycle, so those two checks allow it.
-  function automatic int check_pass_timer(int slice, bit report);
-    int faults;
-    int late_index;
-    faults = 0;
-    late_index = 0;
-    for (int n = 1; n < offer_cycle[slice].size(); n++) begin
-      longint start;
-      longint next;
-      longint finish;
-      bit late;
-      longint late_at;
-      start = offer_cycle[slice][n-1];
-      next = offer_cycle[slice][n];
-      finish = (n - 1 < last_commit_cycle[slice].size()) ? last_commit_cycle[slice][n-1] : -1;
-      late = 0;
-      late_at = -1;
-      while (late_index < late_cycle[slice].size() && late_cycle[slice][late_index] < next) begin
-        if (late_cycle[slice][late_index] > start) begin
-          late = 1;
-          late_at = late_cycle[slice][late_index];
-        end
-        late_index++;
-      end
-      if (report)
-        tb_note($sformatf(
-                "slice %0d pass %0d offered at %0d, next at %0d (%0d later), finished at %0d (%0d into the pass)%s",
-                slice,
-                n - 1,
-                start,
-                next,
-                next - start,
-                finish,
-                finish - start,
-                late ? $sformatf(", late pulse at %0d", late_at) : ""
-                ));
-      if (finish < 0) begin
-        tb_error($sformatf(
-                 "slice %0d started pass %0d before pass %0d counted 1,024 walk commits", slice, n, n - 1
-                 ));
-        faults++;
-      end else if (!late) begin
-        if (next - start != PASS_CYCLES) begin
-          tb_error($sformatf(
-                   "slice %0d pass %0d started %0d cycles after pass %0d, which finished %0d cycles into it without a late pulse",
-                   slice,
-                   n,
-                   next - start,
-                   n - 1,
-                   finish - start
-                   ));
-          faults++;
-        end
-        if (finish - start > PASS_CYCLES) begin
-          tb_error($sformatf(
-                   "slice %0d pass %0d counted its last walk commit %0d cycles into the pass and did not pulse late",
-                   slice,
-                   n - 1,
-                   finish - start
-                   ));
-          faults++;
-        end
-      end else begin
-        if (late_at - start < PASS_CYCLES || late_at - start > PASS_CYCLES + 1) begin
-          tb_error($sformatf(
-                   "slice %0d pass %0d pulsed late %0d cycles into the pass", slice, n - 1, late_at - start
-                   ));
-          faults++;
-        end
-        if (finish - start < PASS_CYCLES - 1) begin
-          tb_error($sformatf(
-                   "slice %0d pass %0d pulsed late but counted its last walk commit %0d cycles into the pass",
-                   slice,
-                   n - 1,
-                   finish - start
-                   ));
-          faults++;
-        end
-        if (next - finish < 1 || next - finish > 2) begin
-          tb_error($sformatf(
-                   "slice %0d pass %0d started %0d cycles after the late pass %0d counted its last commit",
-                   slice,
-                   n,
-                   next - finish,
-                   n - 1
-                   ));
-          faults++;
-        end
-      end
-    end
-    return faults;
-  endfunction
-
   // WALKER PASS SPACING
   // Every port misses into one slice at memory latency 60 to 80 cycles, a
   // quarter of them partial writes so that victims are dirty, while every walk
@@ -222,93 +124,139 @@
     join_none
   endtask
 
+  // One row per pass of a slice: offer, take and commit of its walk step of set 0
+  function automatic void report_set0(int slice);
+    foreach (pass_start_log[slice][n]) begin
+      if (n >= offer_cycle[slice].size() || n >= set0_wait[slice].size()) break;
+      tb_note($sformatf(
+              "slice %0d pass %0d set 0 offered %0d taken %0d committed %0d, at the tag pipeline from %0d, urgent from %0d, waited %0d withheld %0d urgent %0d data held %0d installs %0d requests",
+              slice,
+              n,
+              offer_cycle[slice][n],
+              (n < take_cycle[slice].size()) ? take_cycle[slice][n] : -1,
+              pass_start_log[slice][n],
+              set0_wait[slice][n].first_seen,
+              set0_wait[slice][n].first_urgent,
+              set0_wait[slice][n].withheld,
+              set0_wait[slice][n].urgent,
+              set0_wait[slice][n].data_held,
+              set0_wait[slice][n].install,
+              set0_wait[slice][n].request
+              ));
+    end
+  endfunction
+
+  // Largest lag from the offer of a pass's walk step of set 0 to its commit
+  function automatic longint set0_commit_lag(int slice);
+    longint worst;
+    worst = 0;
+    foreach (pass_start_log[slice][n]) begin
+      if (n >= offer_cycle[slice].size()) break;
+      if (pass_start_log[slice][n] - offer_cycle[slice][n] > worst)
+        worst = pass_start_log[slice][n] - offer_cycle[slice][n];
+    end
+    return worst;
+  endfunction
+
+  // The model checks every pass start against the pass timer. The misses make
+  // the commit of set 0 trail its offer by more than 64 cycles, so a check
+  // from that commit would see a pass start early. A pass is then made late by
+  // holding RREADY low on every port while hits of the slice wait.
   task automatic test_walker_pass_spacing();
+    la_t resident[$];
+    axi_txn held[$];
+    logic [31:0] walk_status;
+    logic [31:0] irq_status;
     longint start;
-    longint commit_lag_max;
-    longint spacing_min;
-    longint spacing_max;
+    longint lag;
+    longint late_before;
     int slice;
-    int faults;
-    bit report;
     wait_init();
     slice = NSLICES / 2;
-    report = $test$plusargs("walk_report");
     slc_part_cfg(1, 16'hFFFF, 12, HAS_DECAY);
     slc_commit();
     slc_walk_cfg(1, 0);
+    set_lines(slice, 900, 8, 3, resident);
+    foreach (resident[i]) submit(line_read(i % NPORTS, 0, resident[i], 1));
+    wait_quiet();
+
+    // Misses crowd the walk step of set 0
     set_latency(knob("lat_min", 60), knob("lat_max", 80));
     spacing_stop = 0;
-    for (int port = 0; port < NPORTS; port++) spacing_misses(port, slice, knob("max_open", 16));
+    for (int port = 0; port < NPORTS; port++) spacing_misses(port, slice, knob("max_open", 8));
     start = cycle;
     wait_cycles(knob("passes", 12) * PASS_CYCLES);
     spacing_stop = 1;
     wait_workers();
     wait_quiet();
     set_latency(20, 40);
-    slc_walk_cfg(0, 0);
-
-    // Timer checks in every slice, from the maintenance ports
-    faults = 0;
-    for (int s = 0; s < NSLICES; s++) faults += check_pass_timer(s, report && s == slice);
-
-    // Pass starts at the commit point against the offers
-    commit_lag_max = 0;
-    spacing_min = -1;
-    spacing_max = 0;
-    foreach (pass_start_log[slice][n]) begin
-      longint lag;
-      if (n >= offer_cycle[slice].size()) begin
-        tb_error($sformatf("slice %0d committed set 0 of pass %0d, which was never offered", slice, n));
-        break;
-      end
-      lag = pass_start_log[slice][n] - offer_cycle[slice][n];
-      if (lag > commit_lag_max) commit_lag_max = lag;
-      if (lag <= 0 || (n + 1 < offer_cycle[slice].size() && pass_start_log[slice][n] >= offer_cycle[slice][n+1]))
-        tb_error($sformatf(
-                 "slice %0d committed set 0 of pass %0d at %0d, outside its pass from %0d",
-                 slice,
-                 n,
-                 pass_start_log[slice][n],
-                 offer_cycle[slice][n]
-                 ));
-      if (report && n < set0_wait[slice].size())
-        tb_note($sformatf(
-                "slice %0d pass %0d set 0 offered %0d taken %0d committed %0d, at the tag pipeline from %0d, urgent from %0d, waited %0d withheld %0d urgent %0d data held %0d installs %0d requests",
-                slice,
-                n,
-                offer_cycle[slice][n],
-                (n < take_cycle[slice].size()) ? take_cycle[slice][n] : -1,
-                pass_start_log[slice][n],
-                set0_wait[slice][n].first_seen,
-                set0_wait[slice][n].first_urgent,
-                set0_wait[slice][n].withheld,
-                set0_wait[slice][n].urgent,
-                set0_wait[slice][n].data_held,
-                set0_wait[slice][n].install,
-                set0_wait[slice][n].request
-                ));
-      if (n > 0) begin
-        longint spacing;
-        spacing = pass_start_log[slice][n] - pass_start_log[slice][n-1];
-        if (spacing_min < 0 || spacing < spacing_min) spacing_min = spacing;
-        if (spacing > spacing_max) spacing_max = spacing;
-      end
-    end
+    lag = set0_commit_lag(slice);
     tb_note($sformatf(
-            "walker pass spacing: slice %0d ran %0d passes in %0d cycles, %0d late pulses, set 0 committed up to %0d cycles after its offer, commits of set 0 %0d to %0d cycles apart, %0d timer faults",
+            "walker pass spacing: slice %0d ran %0d passes in %0d cycles under misses, set 0 committed up to %0d cycles after its offer, %0d late passes",
             slice,
             passes[slice],
             cycle - start,
-            late_cycle[slice].size(),
-            commit_lag_max,
-            spacing_min,
-            spacing_max,
-            faults
+            lag,
+            pass_late[slice]
             ));
-    figure("walker_pass_spacing_set0_commit_lag", $sformatf("%0d", commit_lag_max), "cycles", "none");
+    figure("walker_pass_spacing_set0_commit_lag", $sformatf("%0d", lag), "cycles", "none");
+    if (lag <= T3_SLACK)
+      tb_error($sformatf(
+               "set 0 committed at most %0d cycles after its offer, the test needs more than %0d",
+               lag,
+               T3_SLACK
+               ));
     if (passes[slice] < knob("passes", 12) - 1)
       tb_error($sformatf("slice %0d started only %0d passes", slice, passes[slice]));
     if (scrubs_queued[slice] == 0) tb_error("no walk step queued a scrub");
+    slc_walk_status(walk_status);
+    for (int s = 0; s < NSLICES; s++) begin
+      if (walk_status[s] != (pass_late[s] != 0))
+        tb_error($sformatf(
+                 "WALK_STATUS.LATE bit %0d reads %0d, the model counts %0d late passes",
+                 s,
+                 walk_status[s],
+                 pass_late[s]
+                 ));
+    end
+
+    // A pass made late by responses that cannot leave the slice
+    apb_write(REG_WALK_STATUS, 32'hFF);
+    slc_irq_clear(32'hFF);
+    late_before = pass_late[slice];
+    ready_hold_pct = 100;
+    for (int i = 0; i < 24 * NPORTS; i++) begin
+      axi_txn t;
+      t = line_read(i % NPORTS, 1 + i % 4, resident[i%resident.size()], 1);
+      submit(t);
+      held.push_back(t);
+    end
+    wait_cycles(PASS_CYCLES + PASS_CYCLES / 2);
+    ready_hold_pct = 0;
+    wait_all(held);
+    wait_cycles(3 * PASS_CYCLES);
+    slc_walk_status(walk_status);
+    slc_irq_status(irq_status);
+    tb_note($sformatf(
+            "walker pass spacing: %0d late passes of slice %0d with RREADY held, longest pass %0d cycles",
+            pass_late[slice] - late_before,
+            slice,
+            pass_longest[slice]
+            ));
+    if (pass_late[slice] == late_before)
+      tb_error($sformatf("no pass of slice %0d ran late while RREADY was held", slice));
+    for (int s = 0; s < NSLICES; s++) begin
+      if (s == slice && !walk_status[s])
+        tb_error($sformatf("WALK_STATUS.LATE bit %0d clear after a late pass", s));
+      if (s != slice && walk_status[s] != (pass_late[s] != 0))
+        tb_error($sformatf("WALK_STATUS.LATE bit %0d reads %0d", s, walk_status[s]));
+    end
+    if (!irq_status[IRQ_WALK_LATE]) tb_error("IRQ_STATUS.WALK_LATE clear after a late pass");
+    apb_write(REG_WALK_STATUS, 32'hFF);
+    slc_irq_clear(32'hFF);
+    slc_walk_cfg(0, 0);
+    if ($test$plusargs("walk_report")) report_set0(slice);
+    wait_quiet();
     check_counters();
   endtask
 
@@ -419,8 +367,8 @@
   // RELEASES SHARED BY PARKED MISSES AND A FLUSH
   // In one slice partition 1 owns ways 0 to 3, partition 2 ways 4 to 7 and
   // partition 3 ways 8 to 15, all full of dirty lines. Sixteen misses of
-  // partition 2 take every write-back entry while B responses are held, then
-  // CLEAN_INV of partition 1 starts and twelve more misses of partition 2 park.
+  // partition 2 take every write-back entry while B responses are held, twelve
+  // more misses of partition 2 park, and CLEAN_INV of partition 1 starts.
   // Every port then streams 512 B stash writes over the resident lines of
   // partition 3, which are hits in every slice, and the B responses are let go
   // at 300 to 500 cycles. The flush and every parked miss must finish.
@@ -517,9 +465,7 @@
       tb_error($sformatf("%0d write-back entries busy in slice %0d, the test needs %0d", wb_sure(slice),
                          slice, NWB));
 
-    // The flush waits for an entry, and twelve more misses park
-    removed_before = flush_removed;
-    slc_flush(PARTID, CLEAN_INV, 1);
+    // Twelve more misses park, then the flush waits for an entry
     for (int i = 16; i < 28; i++) begin
       axi_txn t;
       t = line_read(i % NPORTS, 40 + i % 8, fresh[i], 2);
@@ -531,6 +477,9 @@
     if (!parked_misses[i].ops[0].parked)
       tb_error($sformatf("miss of line %09h did not park with every write-back entry busy",
                          parked_misses[i].ops[0].line));
+    removed_before = flush_removed;
+    slc_flush(PARTID, CLEAN_INV, 1);
+    wait_cycles(400);
     if (flush_removed != removed_before)
       tb_error("the flush removed lines while every write-back entry was held");
 
