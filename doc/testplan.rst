@@ -4,11 +4,13 @@ Top-level test plan
 The top-level testbench drives ``slc_top`` through its ports and checks
 every decision the block makes against a transaction-level reference model
 written from the interface specification, the register map and the tag
-pipeline notes. It never looks inside the design. The only view below the
-ports is the commit record that a monitor bound to each slice's commit point
-builds, which the model reads to learn the order in which each slice
-committed its line ops. Expected values come from
-the model and the data image, never from the design.
+pipeline notes. It never looks inside the design. There are two views below
+the ports. The commit record that a monitor bound to each slice's commit point
+builds tells the model the order in which each slice committed its line ops.
+A probe bound to each ``slc_maint`` records, from its maintenance ports, when
+the walker offers the walk step of set 0 of each pass and when
+``walk_late_o`` pulses, which gives the model the pass timer. Expected values
+come from the model and the data image, never from the design.
 
 Environment
 -----------
@@ -60,6 +62,14 @@ variant is chosen with ``+define+SLC_VARIANT_SLC2``, which sets the
      - ``tb_tests_queue.svh``
      - the ``top_read_queue_*`` tests on the crossbar read queue and the
        port's return order
+   * - Flush release and walker tests
+     - ``tb_tests_flush.svh``
+     - flushes that wait for write-back releases among misses, and the walker
+       pass timer
+   * - Walker probe
+     - ``tb_walk_probe.sv``
+     - pass starts, late pulses and the 1,024th walk commit of each pass from
+       ``slc_maint``, and why the walk step of set 0 waits at the tag pipeline
 
 The reference model and the data image are the only source of expected
 values. No test keeps its own copy of memory or its own scoreboard, and the
@@ -182,6 +192,11 @@ These are checked on every commit or handshake, in every test.
   initialization steps.
 - OCCUPANCYn, RD_HITSn and RD_MISSESn equal the model's counts once traffic
   has stopped.
+- A walker pass starts 2^12 cycles after the start of the pass before it, or
+  right after the last walk commit of that pass is counted if it was late,
+  and ``walk_late_o`` pulses exactly for the late passes, 2^12 cycles into
+  them. A pass starts when its walk step of set 0 is first offered, because
+  that step can then wait well over 100 cycles before it commits.
 - A watchdog stops every test at 400,000 cycles, and a progress check fails a
   test that has work open and no handshake or commit for 20,000 cycles.
 
@@ -418,6 +433,36 @@ at seed 35 had no dropped failed fill to cover, and ``smoke_random`` at seed
        on the others, each is logged as a data UE with its set, way 0 and
        line, ERR_COUNT3 and IRQ_STATUS.DATA_UE follow, and both lines read
        back from memory give SLVERR with RUSER
+   * - ``top_flush_clean_inv_misses``
+     - both
+     - CLEAN_INV by partition of 256 dirty lines in ways 0 to 7 of 32 sets of
+       one slice, while misses of another partition (three in four full-line
+       writes) into ways 8 to 15 of the same sets, all dirty, arrive in a
+       quarter of the cycles, with memory B after 600 to 800 cycles. All 16
+       write-back entries must be busy at once, and the flush must be done
+       within 100,000 cycles of its start. Then every way is cleaned, every
+       write-back must have reached memory with its B response, and memory
+       must hold every line
+   * - ``top_flush_release_share``
+     - both
+     - one slice with three partitions on ways 0 to 3, 4 to 7 and 8 to 15, all
+       full of dirty lines. With B responses held, 16 misses of the second
+       take every write-back entry and 12 more park, then CLEAN_INV of the
+       first starts and may remove nothing. Every port then streams 512 B
+       stash writes that hit the third partition's lines in every slice, and
+       memory answers B after 300 to 500 cycles. The flush must be done
+       within 60,000 cycles, its first write-back must commit before the
+       last parked miss, and memory must hold every line after a clean of
+       every way
+   * - ``top_walker_pass_spacing``
+     - both
+     - misses from every port into one slice at memory latency 60 to 80,
+       a quarter of them partial writes, with a scrub on every walk step, for
+       12 passes: the walk step of set 0 must commit more than 64 cycles
+       after its offer at least once, and WALK_STATUS.LATE must match the
+       model. Then RREADY is held low on every port for 6,144 cycles behind
+       96 hits of the slice: a pass must run late, with WALK_STATUS.LATE and
+       IRQ_STATUS.WALK_LATE set. The model checks every pass start
 
 The reference stream test replays the example of Section 2.2 (Figure 1) of
 "A Comparison of Capacity Management Schemes for Shared CMP Caches". Lines A,

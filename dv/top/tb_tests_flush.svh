@@ -60,6 +60,7 @@
   // Misses of one partition, each a full-line write or a read of a new line in the given sets
   bit miss_stop;
   la_t miss_written[$];
+  longint miss_wait_max;
 
   task automatic dirty_victim_misses(int port, int slice, int first_set, int set_count, int part,
                                      int first_tag, int percent, int max_open);
@@ -71,6 +72,9 @@
         n = 0;
         while (!miss_stop) begin
           @(posedge clk);
+          foreach (open_list[i])
+          if (open_list[i].done && open_list[i].t_done - open_list[i].t_submit > miss_wait_max)
+            miss_wait_max = open_list[i].t_done - open_list[i].t_submit;
           if (!chance(percent) || open_count(open_list) >= max_open) continue;
           begin
             axi_txn t;
@@ -309,6 +313,7 @@
     parks_before = outcome_count[OUT_PARK];
     writes_before = mem_w_beats[mem_port_of(flushed[0])];
     miss_stop = 0;
+    miss_wait_max = 0;
     miss_written.delete();
     for (int port = 0; port < NPORTS; port++)
       dirty_victim_misses(port, slice, 100, 32, 2, 60, 25 / NPORTS, 8);
@@ -331,16 +336,18 @@
     wait_quiet();
 
     tb_note($sformatf(
-            "CLEAN_INV of %0d dirty lines under misses %s after %0d cycles, %0d misses committed meanwhile, %0d parks, %0d write-back entries busy at most, %0d memory writes",
+            "CLEAN_INV of %0d dirty lines under misses %s after %0d cycles, %0d misses committed meanwhile, the longest took %0d cycles, %0d parks, %0d write-back entries busy at most, %0d memory writes",
             flushed.size(),
             done ? "finished" : "still busy",
             took,
             misses_during,
+            miss_wait_max,
             outcome_count[OUT_PARK] - parks_before,
             wb_peak[slice],
             (mem_w_beats[mem_port_of(flushed[0])] - writes_before) / MEM_BEATS
             ));
     figure("flush_clean_inv_misses_cycles", $sformatf("%0d", took), "cycles", "none");
+    figure("flush_clean_inv_misses_miss_wait", $sformatf("%0d", miss_wait_max), "cycles", "none");
     if (wb_peak[slice] < NWB)
       tb_error($sformatf(
                "only %0d write-back entries of slice %0d were busy at once, the test needs %0d",
