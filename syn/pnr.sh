@@ -1,11 +1,10 @@
 #!/usr/bin/env bash
-# Usage: syn/pnr.sh VARIANT [BLOCKS [STEP [TOP FILELIST]]]
+# Usage: syn/pnr.sh VARIANT [BLOCKS [STEP]]
 set -u
 variant=${1:?variant}
-blocks=${2:-slice top}
+units="data mshr wb xbar mem port part tagpipe glue"
+blocks=${2:-$units slice}
 step=${3:-finish}
-override_top=${4:-}
-override_filelist=${5:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
 name=$variant
 cd "$root"
@@ -16,44 +15,56 @@ fail() {
 }
 
 [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || fail "FLOW_HOME does not point to the flow"
-for tool in yosys openroad python3; do
+for tool in yosys openroad python3 bc; do
   command -v "$tool" >/dev/null || fail "$tool not found"
 done
 case $step in
   synth | floorplan | place | cts | grt | route | finish) ;;
   *) fail "unknown step $step" ;;
 esac
-if [ -n "$override_top" ] && [ -z "$override_filelist" ]; then
-  fail "a top module needs its file list"
-fi
 
 source "$root/syn/filelist.sh"
 
 export SLC_PNR_DIR=$root/syn/pnr
-export NUM_CORES=${NUM_CORES:-4}
+export NUM_CORES=${NUM_CORES:-3}
 export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
-for block in $blocks; do
-  case $block in
-    slice) top=slc_slice; filelist=syn/slice.f ;;
-    top) top=slc_top_$variant; filelist=rtl/$variant.f ;;
-    *) fail "unknown block $block" ;;
+# BLOCKS
+# Each block is one unit of the variant, or two units under a layout wrapper,
+# at full size. The slice is assembled from the abstracts of its units.
+block_top() {
+  case $1 in
+    data) echo "slc_data syn/slice.f" ;;
+    mshr) echo "slc_mshr syn/slice.f" ;;
+    wb) echo "slc_wb syn/slice.f" ;;
+    tagpipe) echo "slc_tagpipe syn/slice.f" ;;
+    glue) echo "slc_slice_glue syn/slice.f syn/pnr/wrap/slc_slice_glue.sv" ;;
+    port) echo "slc_port rtl/$variant.f" ;;
+    xbar) echo "slc_xbar rtl/$variant.f" ;;
+    mem) echo "slc_mem rtl/$variant.f" ;;
+    part) echo "slc_part_csr rtl/$variant.f syn/pnr/wrap/slc_part_csr.sv" ;;
+    slice) echo "slc_slice syn/slice.f" ;;
+    *) return 1 ;;
   esac
-  config=$root/syn/pnr/${block}_$variant/config.mk
+}
+
+for block in $blocks; do
+  name="$variant $block"
+  spec=$(block_top "$block") || fail "unknown block $block"
+  set -- $spec
+  top=$1
+  filelist=$root/$2
+  extra=${3:-}
   nickname=${block}_$variant
-  if [ -n "$override_top" ]; then
-    top=$override_top
-    filelist=$override_filelist
-    nickname=${nickname}_$top
-  fi
+  config=$root/syn/pnr/$nickname/config.mk
   name="$variant $block ($top)"
   [ -f "$config" ] || fail "no configuration at $config"
-  [[ $filelist = /* ]] || filelist=$root/$filelist
 
   files=()
   incdirs=()
   expand "$filelist" "$root"
+  [ -n "$extra" ] && files+=("$root/$extra")
 
   build=$root/build/pnr/$nickname
   results=$build/results/asap7/$nickname/base
@@ -66,12 +77,15 @@ for block in $blocks; do
   export SLC_NICKNAME=$nickname
   export SLC_VERILOG_FILES="${files[*]}"
   export SLC_INCLUDE_DIRS="${incdirs[*]}"
+  export SLC_UNITS_DIR=$root/build/pnr
 
-  # The top level places the slice as a macro from the slice run's abstract.
-  export SLC_SLICE_DIR=$root/build/pnr/slice_$variant/results/asap7/slice_$variant/base
-  if [ "$block" = top ]; then
-    for view in slc_slice.lef slc_slice_WC.lib slc_slice_BC.lib 6_final.gds; do
-      [ -f "$SLC_SLICE_DIR/$view" ] || fail "no slice view $SLC_SLICE_DIR/$view, lay out the slice first"
+  # The slice places its units as macros from their abstracts.
+  if [ "$block" = slice ]; then
+    for unit in data mshr wb tagpipe glue; do
+      unit_results=$root/build/pnr/${unit}_$variant/results/asap7/${unit}_$variant/base
+      for view in $(block_top "$unit" | cut -d' ' -f1).lef 6_final.gds; do
+        [ -f "$unit_results/$view" ] || fail "no view $unit_results/$view, lay out $unit first"
+      done
     done
   fi
 
@@ -93,13 +107,13 @@ for block in $blocks; do
     continue
   fi
 
-  if [ "$block" = slice ] && [ -z "$override_top" ]; then
+  if [ "$block" != slice ]; then
     if ! flow generate_abstract >"$build/pnr_abstract.log" 2>&1; then
       tail -20 "$build/pnr_abstract.log"
       fail "no abstract, see $build/pnr_abstract.log"
     fi
   fi
 
-  python3 "$root/syn/pnr_report.py" "$reports" "$logs" "$results" || fail "incomplete reports in $reports"
-  echo "pnr $name: PASS, routed in $minutes min, results in $results"
+  python3 "$root/syn/pnr_report.py" --check "$root/build/pnr" "$nickname" || fail "incomplete reports in $reports"
+  echo "pnr $name: done in $minutes min, results in $results"
 done

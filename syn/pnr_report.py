@@ -1,7 +1,11 @@
 #!/usr/bin/env python3
+import argparse
 import re
 import sys
 from pathlib import Path
+
+BLOCKS = ["data", "mshr", "wb", "xbar", "mem", "port", "part", "tagpipe", "glue", "slice"]
+VARIANTS = ["slc2", "slc8"]
 
 
 class ReportError(Exception):
@@ -55,7 +59,7 @@ def cell_usage(logs):
     if not match:
         raise ReportError(f"cannot parse '{areas[-1]}' in {path}")
     macros = counts.get("Macro", (0, 0.0))[0]
-    return counts["Total"][0], float(match.group(1)), float(match.group(2)), macros
+    return counts["Total"][0], macros, float(match.group(1))
 
 
 # SLACK PER CORNER
@@ -64,14 +68,15 @@ def corners(reports):
     lines = read(path)
     if not lines or lines[0].split() != ["corner", "setup_ws", "setup_tns", "hold_ws", "hold_tns"]:
         raise ReportError(f"no corner table in {path}")
-    rows = []
+    rows = {}
     for line in lines[1:]:
         fields = line.split()
         if len(fields) != 5:
             raise ReportError(f"cannot parse corner line '{line}' in {path}")
-        rows.append([fields[0]] + [number(field, path) for field in fields[1:]])
-    if not rows:
-        raise ReportError(f"no corner in {path}")
+        rows[fields[0]] = [number(field, path) for field in fields[1:]]
+    for corner in ("WC", "BC"):
+        if corner not in rows:
+            raise ReportError(f"no corner {corner} in {path}")
     return rows
 
 
@@ -88,38 +93,87 @@ def drc_count(reports):
     return count
 
 
-def routed(logs, results):
+def unrouted(logs, reports):
     path = logs / "5_2_route.log"
-    lines = read(path)
-    done = any("Complete detail routing" in line for line in lines)
-    if not done:
+    if not any("Complete detail routing" in line for line in read(path)):
         raise ReportError(f"no end of detailed routing in {path}")
-    return (results / "6_final.odb").is_file()
+    path = reports / "6_routed.rpt"
+    lines = read(path)
+    match = re.match(r"^nets (\d+) unrouted (\d+)$", lines[0]) if lines else None
+    if not match:
+        raise ReportError(f"no net count in {path}")
+    for line in lines[1:]:
+        if not line.startswith("  "):
+            raise ReportError(f"cannot parse net line '{line}' in {path}")
+    return int(match.group(2))
+
+
+def block_row(build, nickname):
+    base = Path("asap7") / nickname / "base"
+    logs = build / nickname / "logs" / base
+    reports = build / nickname / "reports" / base
+    cells, macros, area = cell_usage(logs)
+    slack = corners(reports)
+    drc = drc_count(reports)
+    left = unrouted(logs, reports)
+    return {
+        "cells": cells,
+        "macros": macros,
+        "area": area,
+        "slack": slack,
+        "drc": drc,
+        "unrouted": left,
+    }
+
+
+def passed(row):
+    slack = row["slack"]
+    return (row["unrouted"] == 0 and row["drc"] == 0
+            and all(slack[corner][0] >= 0 and slack[corner][2] >= 0 for corner in ("WC", "BC")))
 
 
 def main():
-    if len(sys.argv) != 4:
-        print("usage: pnr_report.py REPORTS LOGS RESULTS")
-        return 1
-    reports, logs, results = (Path(argument) for argument in sys.argv[1:])
-    try:
-        cells, area, utilization, macros = cell_usage(logs)
-        rows = corners(reports)
-        drc = drc_count(reports)
-        finished = routed(logs, results)
-    except ReportError as error:
-        print(f"pnr report: FAIL, {error}")
+    parser = argparse.ArgumentParser(description="Table of the laid-out blocks")
+    parser.add_argument("build", type=Path, help="build/pnr")
+    parser.add_argument("nicknames", nargs="*", help="blocks as BLOCK_VARIANT, every laid-out one if none")
+    parser.add_argument("--check", action="store_true", help="also fail when a block does not pass")
+    arguments = parser.parse_args()
+
+    nicknames = arguments.nicknames
+    if not nicknames:
+        nicknames = [f"{block}_{variant}" for variant in VARIANTS for block in BLOCKS
+                     if (arguments.build / f"{block}_{variant}").is_dir()]
+    if not nicknames:
+        print(f"pnr report: FAIL, no block under {arguments.build}")
         return 1
 
-    print(f"pnr report {results}")
-    print(f"  cells {cells}, of which {macros} macros, design area {area:.0f} um2 "
-          f"at {utilization:.0f}% utilization")
-    print(f"  {'corner':8} {'setup WS':>10} {'setup TNS':>11} {'hold WS':>10} {'hold TNS':>10}  (ps)")
-    for name, setup_ws, setup_tns, hold_ws, hold_tns in rows:
-        print(f"  {name:8} {setup_ws:10.1f} {setup_tns:11.1f} {hold_ws:10.1f} {hold_tns:10.1f}")
-    print(f"  DRC violations after detailed routing: {drc}")
-    print(f"  routing {'finished' if finished else 'not finished'}")
-    return 0 if finished else 1
+    rows = {}
+    failed = []
+    for nickname in nicknames:
+        try:
+            rows[nickname] = block_row(arguments.build, nickname)
+        except ReportError as error:
+            failed.append(f"{nickname}: {error}")
+
+    header = (f"{'block':8} {'variant':7} {'cells':>7} {'macros':>6} {'area um2':>10} "
+              f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} {'DRC':>5} {'routed':>6}")
+    print(header)
+    for nickname, row in rows.items():
+        block, variant = nickname.rsplit("_", 1)
+        slack = row["slack"]
+        print(f"{block:8} {variant:7} {row['cells']:7d} {row['macros']:6d} {row['area']:10.0f} "
+              f"{slack['WC'][0]:9.1f} {slack['WC'][2]:8.1f} {slack['BC'][0]:9.1f} {slack['BC'][2]:8.1f} "
+              f"{row['drc']:5d} {'yes' if row['unrouted'] == 0 else 'no':>6}")
+    print("slack in ps, worst setup and hold at each corner after routing")
+
+    for message in failed:
+        print(f"pnr report: FAIL, {message}")
+    if arguments.check:
+        for nickname, row in rows.items():
+            if not passed(row):
+                print(f"pnr report: FAIL, {nickname} has unrouted nets, DRC violations or negative slack")
+                failed.append(nickname)
+    return 1 if failed else 0
 
 
 if __name__ == "__main__":

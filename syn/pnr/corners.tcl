@@ -12,3 +12,27 @@ foreach corner $::env(CORNERS) {
   puts $report [join $line " "]
 }
 close $report
+
+# ROUTED NETS
+# A signal net with more than one pin must have a wire after detailed
+# routing.
+set nets 0
+set unrouted {}
+foreach net [[ord::get_db_block] getNets] {
+  if { [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  incr nets
+  if { [$net getWire] eq "NULL" } {
+    lappend unrouted [$net getName]
+  }
+}
+set report [open $::env(REPORTS_DIR)/6_routed.rpt w]
+puts $report "nets $nets unrouted [llength $unrouted]"
+foreach name [lrange $unrouted 0 19] {
+  puts $report "  $name"
+}
+close $report

@@ -1,2 +1,0 @@
-include $(SLC_PNR_DIR)/slice.mk
-include $(SLC_PNR_DIR)/../slice_params.mk

@@ -1,1 +1,0 @@
-include $(SLC_PNR_DIR)/top.mk

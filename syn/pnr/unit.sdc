@@ -1,0 +1,286 @@
+# 600 MHz, times in ps
+set clock_period 1667
+set io_latency 200
+
+create_clock -name clk -period $clock_period [get_ports clk_i]
+
+# I/O CLOCK
+# The flops on the far side of a port hang on the same depth of clock tree as
+# the flops inside, so the ports are timed against a virtual clock with an
+# estimate of the insertion delay. It is a source latency because a plain
+# latency on a virtual clock is dropped once clocks are propagated.
+create_clock -name clk_io -period $clock_period
+set_clock_latency -source $io_latency [get_clocks clk_io]
+
+# SOURCE TIMES
+# Time after the clock edge at which a unit's output is valid at its own
+# pin. A flop with its output buffer is 100 ps. An output through logic has
+# 500 ps, and one through a RAM macro's read port and its select 600 ps. A
+# CAM result is a lookup that arrived from the tag pipeline's flop and was
+# compared in the unit, 900 ps. An output that passes an input of the unit
+# through a gate or two is the far source's time, the wire to the unit and
+# 100 ps.
+set flop  100
+set logic 500
+set macro 600
+set cam   900
+
+# WIRES
+# Repeated wire at the slow corner costs about 1.4 ps per um. Units of the
+# slc2 slice are placed as five regions: the data unit along the bottom, the
+# MSHRs, the tag pipeline and the write-backs side by side above it, and the
+# glue above the tag pipeline, at the crossbar side of the slice. Regions
+# that share an edge or a corner are near (100 um of wire), and the glue and
+# the data unit, with the tag pipeline between them, are far (320 um). A
+# top-level unit is 430 um from the slice region it talks to. A reset stage
+# flop sits next to the unit it drives.
+set near  150
+set far   450
+set top   600
+set local 50
+
+set feed_xbar [expr { $flop + $top + 100 }]
+set feed_mem  [expr { $flop + $top + 100 }]
+set feed_release [expr { $flop + $far + 100 }]
+set feed_ready [expr { $feed_mem + $near + 300 }]
+
+# PORTS OUTSIDE THE CACHE
+# The AXI and APB ports of the cache are budgeted a third of the period on
+# the far side, since the system around the cache is not laid out here.
+set external [expr { $clock_period / 3 }]
+
+# MINIMUM DELAYS
+# The fastest input is a flop at the fast corner with no wire. An output may
+# feed a flop right at the receiving pin, so it keeps that flop's hold time
+# and the skew between the two units' trees.
+set input_min 15
+set output_min 20
+
+# BUDGETS
+# An input gets the time its source needs plus the wire. An output is given
+# the period less its own source time, which leaves the wire and the logic
+# behind it in the receiving unit. With the same source time on both sides,
+# the two unit runs of a channel together cover the assembled path.
+proc input_budget {names source wire} {
+  global budget
+  foreach name $names {
+    dict set budget in $name [expr { $source + $wire }]
+  }
+}
+
+proc output_budget {names source} {
+  global budget clock_period
+  foreach name $names {
+    dict set budget out $name [expr { $clock_period - $source }]
+  }
+}
+
+set budget [dict create in {} out {}]
+input_budget rst_ni $flop $local
+
+switch -glob $::env(DESIGN_NAME) {
+  slc_data {
+    # commits from the tag pipeline's T4 register
+    input_budget commit_i $flop $near
+    # write beats that the glue passes on from the crossbar
+    input_budget {wdb_we_i wdb_slot_i wdb_beat_i wdb_i} $feed_xbar $far
+    # response room and hold from the glue's registers
+    input_budget {rsp_room_i rsp_hold_i} $flop $far
+    # MSHR ready is decoded from the fill valid of the memory port
+    input_budget {merge_ready_i inst_rd_ready_i} $feed_mem $near
+    # MSHR line buffer read word
+    input_budget {inst_rd_data_valid_i inst_rd_data_i} $macro $near
+    input_budget wr_ready_i $logic $near
+    input_budget rcw_ready_i $logic $near
+    # tag pipeline
+    output_budget {data_ready_o rcw_valid_o rcw_o} $logic
+    # glue
+    output_budget {release_valid_o release_slot_o release_port_o} $flop
+    output_budget {rsp_valid_o rsp_o err_evt_o idle_o} $logic
+    # the sequencer issues on the MSHR ready, which is decoded from the fill
+    # valid of the memory port
+    output_budget {rsp_reserve_o rsp_reserve_port_o inst_rd_valid_o inst_rd_mshr_o} $feed_ready
+    # MSHRs and write-backs, where the line words come from the write data
+    # buffer or the banks
+    output_budget {merge_valid_o merge_mshr_o merge_beat_o inst_rd_beat_o wr_valid_o wr_wb_o
+      wr_beat_o} $logic
+    output_budget {merge_o wr_o} $macro
+  }
+  slc_mshr {
+    # lookup from the tag pipeline's T2 register, commits from T4
+    input_budget {lookup_line_i lookup_set_i commit_i} $flop $near
+    input_budget install_ready_i $logic $near
+    # data unit, whose merge words come from its write data buffer
+    input_budget {merge_valid_i merge_mshr_i merge_beat_i inst_rd_beat_i} $logic $near
+    input_budget {inst_rd_valid_i inst_rd_mshr_i} $feed_ready $near
+    input_budget merge_i $macro $near
+    # glue
+    input_budget {rsp_ready_i flush_mark_i flush_sel_i} $logic $near
+    # memory port, whose fill beats leave a register
+    input_budget fill_req_ready_i $logic $top
+    input_budget {fill_valid_i fill_i} $flop $top
+    # tag pipeline
+    output_budget cam_o $cam
+    output_budget {free_valid_o free_index_o install_valid_o install_o freed_o} $logic
+    # data unit
+    output_budget {merge_ready_o inst_rd_ready_o} $feed_mem
+    output_budget inst_rd_data_valid_o $logic
+    output_budget inst_rd_data_o $macro
+    # glue and memory port
+    output_budget {rsp_valid_o rsp_o err_evt_o mshr_marked_o fill_req_valid_o fill_req_o} $logic
+  }
+  slc_wb {
+    input_budget {lookup_line_i commit_i} $flop $near
+    # line words from the data unit's banks
+    input_budget {wr_valid_i wr_wb_i wr_beat_i} $logic $near
+    input_budget wr_i $macro $near
+    input_budget rsp_ready_i $logic $near
+    input_budget wb_ready_i $logic $top
+    input_budget {wb_ack_valid_i wb_ack_i} $flop $top
+    output_budget cam_o $cam
+    output_budget {free_valid_o free_index_o freed_o wr_ready_o rsp_valid_o rsp_o err_evt_o
+      wb_busy_o wb_valid_o} $logic
+    # write-back line words leave the line buffer
+    output_budget wb_o $macro
+  }
+  slc_tagpipe {
+    # the slice index is tied off in the slice
+    input_budget slice_index_i $flop $local
+    # glue
+    input_budget {req_valid_i req_i req_fields_i maint_valid_i maint_i flush_sel_i init_done_i} \
+      $logic $near
+    # MSHRs and write-backs
+    input_budget {install_valid_i install_i mshr_free_valid_i mshr_free_index_i wb_free_valid_i
+      wb_free_index_i mshr_freed_i wb_freed_i} $logic $near
+    input_budget {mshr_cam_i wb_cam_i} $cam $near
+    # data unit
+    input_budget {rcw_valid_i rcw_i data_ready_i} $logic $near
+    # partition tables are a registered broadcast
+    input_budget tables_i $flop $top
+    output_budget {lookup_line_o lookup_set_o lookup_valid_o commit_o} $flop
+    output_budget {req_ready_o install_ready_o rcw_ready_o maint_ready_o ack_valid_o ack_o
+      err_evt_o pass_start_o occ_evt_o} $logic
+  }
+  slc_slice_glue {
+    # crossbar pipes end in registers
+    input_budget {rd_req_valid_i rd_req_i wr_valid_i wr_i} $flop $top
+    input_budget {rd_rsp_ready_i wr_ack_ready_i} $logic $top
+    # tag pipeline
+    input_budget commit_i $flop $near
+    input_budget {req_ready_i maint_ready_i ack_valid_i ack_i} $logic $near
+    # data unit, across the tag pipeline
+    input_budget {release_valid_i release_slot_i release_port_i} $flop $far
+    input_budget {data_rsp_valid_i data_rsp_i} $logic $far
+    input_budget {data_reserve_i data_reserve_port_i} $feed_ready $far
+    # error events of every unit, the data unit's the farthest
+    input_budget err_evt_i $logic $far
+    # MSHRs and write-backs
+    input_budget {mshr_rsp_valid_i mshr_rsp_i wb_rsp_valid_i wb_rsp_i mshr_marked_i wb_busy_i} \
+      $logic $near
+    # registers
+    input_budget {flush_i walk_cfg_i} $flop $top
+    # crossbar
+    output_budget {rd_credit_o rd_rsp_valid_o rd_rsp_o wr_ack_valid_o wr_ack_o} $logic
+    output_budget wr_credit_o $feed_release
+    # tag pipeline, MSHRs and write-backs
+    output_budget {req_valid_o req_o req_fields_o maint_valid_o maint_o init_done_o
+      mshr_rsp_ready_o wb_rsp_ready_o flush_sel_o flush_mark_o} $logic
+    # data unit
+    output_budget {wdb_we_o wdb_slot_o wdb_beat_o wdb_o} $feed_xbar
+    output_budget {data_room_o data_hold_o} $flop
+    # registers
+    output_budget {err_evt_o err_lost_o flush_busy_o walk_late_o} $logic
+  }
+  slc_port {
+    # AXI slave ports
+    input_budget {awvalid_i awid_i awaddr_i awlen_i awsize_i awburst_i awlock_i awcache_i
+      awprot_i awqos_i awregion_i awuser_i wvalid_i wdata_i wstrb_i wlast_i wuser_i bready_i
+      arvalid_i arid_i araddr_i arlen_i arsize_i arburst_i arlock_i arcache_i arprot_i arqos_i
+      arregion_i aruser_i rready_i} [expr { $clock_period - $external }] 0
+    output_budget {awready_o wready_o bvalid_o bid_o bresp_o arready_o rvalid_o rid_o rdata_o
+      rresp_o rlast_o ruser_o} [expr { $clock_period - $external }]
+    # crossbar, next to the port
+    input_budget {rd_req_ready_i wr_ready_i rd_rsp_valid_i rd_rsp_i wr_ack_valid_i wr_ack_i} \
+      $logic $near
+    output_budget {rd_req_valid_o rd_req_o rd_req_slice_o wr_valid_o wr_o wr_slice_o} $logic
+    # init done register of the top level
+    input_budget enable_i $flop $top
+  }
+  slc_xbar {
+    # request ports
+    input_budget {port_rd_valid_i port_rd_i port_rd_slice_i port_wr_valid_i port_wr_i
+      port_wr_slice_i} $logic $near
+    output_budget {port_rd_ready_o port_wr_ready_o port_rsp_valid_o port_rsp_o port_ack_valid_o
+      port_ack_o} $logic
+    # slice glue, whose write credits pass on the data unit's release
+    input_budget {slice_rd_credit_i slice_rsp_valid_i slice_rsp_i slice_ack_valid_i slice_ack_i} \
+      $logic $top
+    input_budget slice_wr_credit_i $feed_release $top
+    output_budget {slice_rd_valid_o slice_rd_o slice_wr_valid_o slice_wr_o} $flop
+    output_budget {slice_rsp_ready_o slice_ack_ready_o} $logic
+  }
+  slc_mem {
+    # MSHRs and write-backs of the slices
+    input_budget {fill_req_valid_i fill_req_i} $logic $top
+    input_budget wb_valid_i $logic $top
+    input_budget wb_i $macro $top
+    output_budget {fill_valid_o fill_o wb_ack_valid_o wb_ack_o} $flop
+    output_budget {fill_req_ready_o wb_ready_o} $logic
+    # AXI master port
+    input_budget {awready_i wready_i bvalid_i bid_i bresp_i arready_i rvalid_i rid_i rdata_i
+      rresp_i rlast_i ruser_i} [expr { $clock_period - $external }] 0
+    output_budget {awvalid_o awid_o awaddr_o awlen_o awsize_o awburst_o wvalid_o wdata_o
+      wstrb_o wlast_o wuser_o bready_o arvalid_o arid_o araddr_o arlen_o arsize_o arburst_o
+      rready_o} [expr { $clock_period - $external }]
+  }
+  slc_part_csr {
+    # APB port and interrupt
+    input_budget {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i} \
+      [expr { $clock_period - $external }] 0
+    output_budget {prdata_o pready_o pslverr_o irq_o} [expr { $clock_period - $external }]
+    # tag pipelines and glue of the slices, the busy flags through an OR in
+    # the top level
+    input_budget {pass_start_i occ_evt_i walk_late_i err_evt_i err_lost_i flush_busy_i} \
+      $logic $top
+    input_budget init_done_i $flop $top
+    output_budget {tables_o flush_o walk_cfg_o} $flop
+  }
+  default {
+    error "no port budget for $::env(DESIGN_NAME)"
+  }
+}
+
+# PORT DELAYS
+# Every port but the clock must fall in exactly one group, so that a port
+# added to a unit cannot go untimed.
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [lsearch -inline -all -not -exact \
+  [all_inputs] [get_ports clk_i]]
+
+foreach direction {in out} {
+  set ports [expr { $direction eq "in" ? [all_inputs] : [all_outputs] }]
+  set used [dict create]
+  foreach port $ports {
+    set name [get_full_name $port]
+    if { $name eq "clk_i" } {
+      continue
+    }
+    regsub {\[[0-9]+\]$} $name {} base
+    if { ![dict exists $budget $direction $base] } {
+      error "port $name has no budget"
+    }
+    dict set used $base 1
+    set max [dict get $budget $direction $base]
+    if { $direction eq "in" } {
+      set_input_delay -clock clk_io -max $max $port
+      set_input_delay -clock clk_io -min $input_min $port
+    } else {
+      set_output_delay -clock clk_io -max $max $port
+      set_output_delay -clock clk_io -min $output_min $port
+    }
+  }
+  foreach base [dict keys [dict get $budget $direction]] {
+    if { ![dict exists $used $base] } {
+      error "budget for $base, which is no port of $::env(DESIGN_NAME)"
+    }
+  }
+}

@@ -1,0 +1,168 @@
+// Slice glue laid out as one block: maintenance, request, response, ack and error units.
+module slc_slice_glue
+  import slc_pkg::*;
+#(
+  parameter int unsigned NUM_PORTS = 4
+) (
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+
+  // CROSSBAR
+  input  logic                          rd_req_valid_i,
+  input  rd_req_t                       rd_req_i,
+  output logic    [NUM_PORTS-1:0]       rd_credit_o,
+  input  logic                          wr_valid_i,
+  input  wr_beat_t                      wr_i,
+  output logic    [NUM_PORTS-1:0]       wr_credit_o,
+  output logic    [NUM_PORTS-1:0]       rd_rsp_valid_o,
+  output rd_rsp_t [NUM_PORTS-1:0]       rd_rsp_o,
+  input  logic    [NUM_PORTS-1:0]       rd_rsp_ready_i,
+  output logic    [NUM_PORTS-1:0]       wr_ack_valid_o,
+  output wr_ack_t [NUM_PORTS-1:0]       wr_ack_o,
+  input  logic    [NUM_PORTS-1:0]       wr_ack_ready_i,
+
+  // TAG PIPELINE
+  output logic                          req_valid_o,
+  input  logic                          req_ready_i,
+  output req_t                          req_o,
+  output req_fields_t                   req_fields_o,
+  output logic                          maint_valid_o,
+  input  logic                          maint_ready_i,
+  output maint_op_t                     maint_o,
+  output logic                          init_done_o,
+  input  commit_t                       commit_i,
+  input  logic                          ack_valid_i,
+  input  wr_ack_t                       ack_i,
+
+  // DATA UNIT
+  output logic                          wdb_we_o,
+  output logic    [WDB_W-1:0]           wdb_slot_o,
+  output logic                          wdb_beat_o,
+  output beat_t                         wdb_o,
+  input  logic                          release_valid_i,
+  input  logic    [WDB_W-1:0]           release_slot_i,
+  input  logic    [PORT_W-1:0]          release_port_i,
+  input  logic                          data_reserve_i,
+  input  logic    [PORT_W-1:0]          data_reserve_port_i,
+  output logic    [NUM_PORTS-1:0]       data_room_o,
+  input  logic                          data_rsp_valid_i,
+  input  rd_rsp_t                       data_rsp_i,
+  output logic                          data_hold_o,
+
+  // MSHRS AND WRITE-BACKS
+  input  logic                          mshr_rsp_valid_i,
+  output logic                          mshr_rsp_ready_o,
+  input  rd_rsp_t                       mshr_rsp_i,
+  input  logic                          wb_rsp_valid_i,
+  output logic                          wb_rsp_ready_o,
+  input  rd_rsp_t                       wb_rsp_i,
+  output flush_cmd_t                    flush_sel_o,
+  output logic                          flush_mark_o,
+  input  logic    [MSHRS-1:0]           mshr_marked_i,
+  input  logic    [WBS-1:0]             wb_busy_i,
+
+  // ERRORS AND REGISTERS
+  input  err_evt_t [ERR_SOURCES-1:0]    err_evt_i,
+  output err_evt_t                      err_evt_o,
+  output logic [ERR_LOST_W-1:0]         err_lost_o,
+  input  flush_cmd_t                    flush_i,
+  output logic                          flush_busy_o,
+  input  walk_cfg_t                     walk_cfg_i,
+  output logic                          walk_late_o
+);
+
+  // REQUESTS
+  slc_slice_req #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_req (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_ni),
+    .rd_req_valid_i  (rd_req_valid_i),
+    .rd_req_i        (rd_req_i),
+    .rd_credit_o     (rd_credit_o),
+    .wr_valid_i      (wr_valid_i),
+    .wr_i            (wr_i),
+    .wdb_we_o        (wdb_we_o),
+    .wdb_slot_o      (wdb_slot_o),
+    .wdb_beat_o      (wdb_beat_o),
+    .wdb_o           (wdb_o),
+    .release_valid_i (release_valid_i),
+    .release_slot_i  (release_slot_i),
+    .req_valid_o     (req_valid_o),
+    .req_ready_i     (req_ready_i),
+    .req_o           (req_o),
+    .fields_o        (req_fields_o)
+  );
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      wr_credit_o[port] = release_valid_i && (release_port_i == PORT_W'(port));
+    end
+  end
+
+  // MAINTENANCE
+  slc_maint u_maint (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_ni),
+    .maint_valid_o (maint_valid_o),
+    .maint_ready_i (maint_ready_i),
+    .maint_o       (maint_o),
+    .init_done_o   (init_done_o),
+    .commit_i      (commit_i),
+    .walk_cfg_i    (walk_cfg_i),
+    .walk_late_o   (walk_late_o),
+    .flush_i       (flush_i),
+    .flush_sel_o   (flush_sel_o),
+    .flush_mark_o  (flush_mark_o),
+    .flush_busy_o  (flush_busy_o),
+    .mshr_marked_i (mshr_marked_i),
+    .wb_busy_i     (wb_busy_i)
+  );
+
+  // RESPONSES AND ACKS
+  slc_slice_rsp #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_rsp (
+    .clk_i               (clk_i),
+    .rst_ni              (rst_ni),
+    .data_reserve_i      (data_reserve_i),
+    .data_reserve_port_i (data_reserve_port_i),
+    .data_room_o         (data_room_o),
+    .data_valid_i        (data_rsp_valid_i),
+    .data_rsp_i          (data_rsp_i),
+    .data_hold_o         (data_hold_o),
+    .mshr_valid_i        (mshr_rsp_valid_i),
+    .mshr_ready_o        (mshr_rsp_ready_o),
+    .mshr_rsp_i          (mshr_rsp_i),
+    .wb_valid_i          (wb_rsp_valid_i),
+    .wb_ready_o          (wb_rsp_ready_o),
+    .wb_rsp_i            (wb_rsp_i),
+    .rd_rsp_valid_o      (rd_rsp_valid_o),
+    .rd_rsp_o            (rd_rsp_o),
+    .rd_rsp_ready_i      (rd_rsp_ready_i)
+  );
+
+  slc_slice_ack #(
+    .NUM_PORTS(NUM_PORTS)
+  ) u_ack (
+    .clk_i          (clk_i),
+    .rst_ni         (rst_ni),
+    .ack_valid_i    (ack_valid_i),
+    .ack_i          (ack_i),
+    .wr_ack_valid_o (wr_ack_valid_o),
+    .wr_ack_o       (wr_ack_o),
+    .wr_ack_ready_i (wr_ack_ready_i)
+  );
+
+  // ERROR EVENTS
+  slc_slice_err #(
+    .SOURCES(ERR_SOURCES)
+  ) u_err (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .evt_i  (err_evt_i),
+    .evt_o  (err_evt_o),
+    .lost_o (err_lost_o)
+  );
+
+endmodule
