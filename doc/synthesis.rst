@@ -448,91 +448,141 @@ this pass.
 Layout
 ------
 
-The layout flow takes the design through the OpenROAD flow scripts on ASAP7
-at 600 MHz (1667 ps), with the slow corner (``WC``) and the fast corner
-(``BC``) timed together. The slice is laid out as a block of its own, full
-size, because it is the block that repeats and the only one that fits a
-24 GB machine. The top level, with the ports, crossbar, memory ports,
-partition tables and registers, is laid out around the slices, which it
-places as macros from the slice run's abstract.
+The slice (about 75,000 cells of logic) and the top level without slices
+are too large to lay out whole on a 24 GB machine, so ``make pnr`` lays out
+each variant unit by unit, every unit at its full size and with the
+parameters that ``slc_top`` gives it in that variant. The runs use the
+OpenROAD flow scripts on ASAP7 at 600 MHz (1667 ps), with the slow (``WC``)
+and fast (``BC``) corners timed together.
 
-Every laid-out block has one configuration under ``syn/pnr/``. The two
-slices share their settings (``slice.mk``) and SDC (``slice.sdc``), and the
-two top levels theirs (``top.mk``, ``top.sdc``), so a block's configuration
-adds only what differs by variant.
+==========  ======================  ==============================================  ===================
+Block       Top module              Contents                                        Parameters (slc2)
+==========  ======================  ==============================================  ===================
+data        ``slc_data``            sequencer, write data buffer, four banks of     ``NUM_PORTS`` 2,
+                                    32 ``fakeram7_2048x39``                         ``WDB_LINES`` 8
+mshr        ``slc_mshr``            MSHRs with their line buffer                    ``NUM_PORTS`` 2,
+                                                                                    ``SLICE_BITS`` 1
+wb          ``slc_wb``              write-back entries and line buffers             ``SLICE_BITS`` 1
+tagpipe     ``slc_tagpipe``         tag pipeline with replay queue, exclusive       as the slice
+                                    monitor, tag and PLRU macros
+glue        ``slc_slice_glue``      ``slc_maint``, ``slc_slice_req``,               ``NUM_PORTS`` 2
+                                    ``slc_slice_rsp``, ``slc_slice_ack``,
+                                    ``slc_slice_err``
+port        ``slc_port``            one request port (``PORT_INDEX`` 0)             ``DATA_W`` 128
+xbar        ``slc_xbar``            crossbar                                        2 ports, 2 slices
+mem         ``slc_mem``             one memory port                                 ``DATA_W`` 128,
+                                                                                    2 slices
+part        ``slc_part_csr``        ``slc_part`` and ``slc_csr``                    2 slices
+slice       ``slc_slice_units``     the slice assembled from the abstracts of       as the slice
+                                    data, mshr, wb, tagpipe and glue
+==========  ======================  ==============================================  ===================
 
-=============  ====================================  =================  ================================
-Block          Top module                            Configuration      Macros
-=============  ====================================  =================  ================================
-slc2 slice     ``slc_slice`` with ``NUM_PORTS`` 2,   ``slice_slc2``     RAM macros of one slice
-               ``SLICE_BITS`` 1, ``HAS_STAMP`` 0
-slc8 slice     ``slc_slice`` with ``NUM_PORTS`` 4,   ``slice_slc8``     RAM macros of one slice
-               ``SLICE_BITS`` 3, ``HAS_STAMP`` 1
-slc2 top       ``slc_top_slc2``                      ``top_slc2``       2 slices and the RAM macros
-                                                                        outside them
-slc8 top       ``slc_top_slc8``                      ``top_slc8``       8 slices and the RAM macros
-                                                                        outside them
-=============  ====================================  =================  ================================
+Every block takes a different parameter set in slc8, so no block is shared
+between the variants. ``syn/slice_params.mk`` holds the values of both
+variants for the layout and for ``make synth-slice``. The request ports of a
+variant differ only in ``PORT_INDEX``, so port 0 stands for all of them.
 
-The RTL never reads the variant define, so the slice takes its variant as
-parameters (``VERILOG_TOP_PARAMS``), with the values that ``slc_top`` gives
-it. ``syn/slice_params.mk`` holds them for both the layout and
-``make synth-slice``.
+Three wrappers exist for the layout only and live in ``syn/pnr/wrap/``.
+``slc_slice_glue`` holds the five small slice units that no RTL module
+groups, with the write credit decode that ``slc_slice`` does in between.
+``slc_part_csr`` holds the partition tables and the registers, which
+``slc_top`` connects directly. ``slc_slice_units`` is ``slc_slice`` with the
+glue wrapper in place of its five units, so that the assembled slice places
+exactly the blocks that were laid out.
+
+Configuration
+~~~~~~~~~~~~~
+
+``syn/pnr/unit.mk`` is the one configuration and ``syn/pnr/unit.sdc`` the
+one SDC. A block's own ``syn/pnr/<block>_<variant>/config.mk`` gives only
+its die, as an area (``DIE_AREA``, with a 2 um core margin) or as a
+utilization, and its macro placement. The shared settings are:
+
+- Flat synthesis with the slang front end and ``-noabc``, as in
+  ``make synth``.
+- Macros placed by Tcl (``MACRO_PLACEMENT_TCL``) before the macro placer,
+  which then finds no unfixed macro. ``syn/pnr/macros.tcl`` stacks macros
+  in columns and pairs the columns so that their pin edges face each other
+  across a 12 um channel, while the pairs stand back to back. Macros in a
+  column abut, and origins sit on the 48 nm M4 track grid where the pins
+  land. Rows stop 3 um from every macro, so a channel keeps 6 um of rows and
+  no space between two macros is left without rows. Blocks with a few small
+  arrays use ``syn/pnr/edge_macros.tcl``, which stacks them from the left
+  edge of the core.
+- A block power grid (``pdn_block.tcl``) with M1 and M2 rails, M5 stripes at
+  2.976 um, an M4 and M5 ring and the M5 shapes as pins, and a macro grid
+  that straps the macros' M4 rails to M5. ``pdn_check.tcl`` stops the
+  floorplan when a macro is unplaced and writes the result of
+  ``check_power_grid`` to ``2_4_pdn_check.rpt``.
+- After the final report, ``corners.tcl`` times the routed block once per
+  corner (``6_corners.rpt``) and counts the signal nets without a wire
+  (``6_routed.rpt``).
+
+The data unit's macros are placed by ``syn/pnr/data_slc2/macros.tcl``. Each
+bank is one group of two rows of sixteen macros (two parts side by side in
+each row), 422 x 333 um, and the four groups fill the corners of a
+900 x 720 um die. The unit's logic, its access and read registers and the
+write data buffer macros share the 50 um cross between the groups and the
+rows of the channels inside the groups.
+
+Port budgets
+~~~~~~~~~~~~
+
+The ports are timed against a virtual clock ``clk_io`` with a 200 ps source
+latency, the insertion delay of a unit's clock tree, because the flops on
+the far side of a port hang on a tree of the same depth. Every port except
+``clk_i`` gets a maximum and a minimum delay, and the SDC stops with an error
+when a port falls in no group or a group names no port.
+
+The maximum delays come from the slc2 slice floorplan. The data unit lies
+along the bottom, the MSHRs, the tag pipeline and the write-backs side by
+side above it, and the glue above the tag pipeline at the crossbar side.
+Every channel between units has a source time, the time after the clock
+edge at which the source unit's output is valid at its pin, and a wire.
+The receiving unit's input delay is the source time plus the wire, and the
+source unit's output delay is the period less the source time, which leaves
+the wire and the logic behind it in the receiving unit. The two runs of a
+channel therefore check exactly the two halves of the assembled path.
+
+=====================================  ========  ==========================================
+Source or wire                          ps        Used for
+=====================================  ========  ==========================================
+flop with its output buffer             100       outputs that leave a register
+logic                                   500       outputs through logic
+RAM macro                               600       line words from a macro's read port
+CAM result                              900       MSHR and write-back lookups answered
+                                                  combinationally from the T2 register
+crossbar or memory port passed on       800       flop, wire from the top level and 100 ps
+data release passed on                  650       flop, far wire and 100 ps
+MSHR ready passed on                    1250      memory fill valid passed on by the MSHRs
+                                                  and then by the data sequencer
+near wire (shared edge or corner)       150       100 um at 1.4 ps per um
+far wire (glue to data unit)            450       320 um
+top-level unit to its slice region      600       430 um
+reset stage flop next to the unit       50
+AXI and APB ports                       1111      a third of the period outside the cache
+=====================================  ========  ==========================================
+
+The reset input of every block is driven by a stage register of the reset
+tree next to the block, so it is a flop (100 ps) with a local wire (50 ps),
+and its release gets recovery and removal checks at every flop. The
+minimum input delay is 15 ps, a flop at the fast corner with no wire, and
+the minimum output delay is 20 ps, the hold time of a flop right at the
+receiving pin with the skew between two units' trees. Inputs are driven
+by a ``BUFx2``.
 
 Flow
 ~~~~
 
-``syn/pnr.sh`` expands the block's file list as the synthesis script does
-and runs the flow up to the step asked for. Synthesis uses the slang front
-end and ``-noabc`` as in ``make synth``, but flat, so that it does not
-depend on the list of kept units, which changes with the slice RTL. The
-steps after it are the stock ones with these settings:
-
-- The core is sized for 50% utilization of cell and macro area, and the
-  flow's macro placer places the RAM macros with a 2 um halo. Rows are cut
-  3 um around each macro.
-- The slice's power grid has M1 and M2 rails, M5 stripes at a 2.976 um
-  pitch and a ring on M4 and M5, and its power pins are the M5 shapes. A
-  macro grid straps the macros' M4 rails to the M5 stripes.
-- The top level's grid adds M6 stripes and an M5 and M6 ring. The M6
-  stripes strap the slices' M5 pins, and the RAM macros are strapped from
-  M4 to M5 as in the slice.
-- After the grid, ``syn/pnr/pdn_check.tcl`` counts the placed macros and runs
-  ``check_power_grid`` on ``VDD`` and ``VSS``. The floorplan step fails when
-  a macro is unplaced or a supply does not reach every placed instance, and
-  the counts go to ``2_4_pdn_check.rpt``.
-- Clock tree synthesis, global and detailed routing and the final report
-  run with the flow's defaults. After the final report,
-  ``syn/pnr/corners.tcl`` times the routed design once per corner and writes
-  ``6_corners.rpt``, because the flow's own report gives the worst of both.
-- A finished slice run also writes the slice's abstract (``slc_slice.lef``,
-  ``slc_slice_WC.lib`` and ``slc_slice_BC.lib``). The top level reads these
-  and the slice's GDS, and stops when they are missing.
-
-Results go to ``build/pnr/<block>_<variant>/``. The script uses 4 cores
-unless ``NUM_CORES`` says otherwise.
-
-Constraints
-~~~~~~~~~~~
-
-The SDC of each block keeps the synthesis rules: a 1667 ps clock on
-``clk_i``, a maximum delay of 30% of the period and a minimum delay of 20 ps
-on every data port. Two things differ.
-
-- The ports are timed against a virtual clock ``clk_io`` with a source
-  latency of 200 ps, an estimate of the clock tree's insertion delay. The
-  flops that drive and take a block's ports hang on the same depth of clock
-  tree as the flops inside, and against the ideal port clock every input
-  would fail hold by the whole tree. In a run of ``slc_mem`` through the
-  slc8 slice's settings (``syn/pnr.sh slc8 slice finish slc_mem`` with a
-  file list of the memory port) with the ports against ``clk``, the repair
-  after clock tree synthesis gave up after 7,184 hold buffers at a worst
-  hold slack of -202 ps. Against ``clk_io`` the same run needed 968 hold
-  buffers and found no setup violation. The latency must be set again from
-  the slice's measured insertion delay once the slice is routed.
-- The slice's ``rst_ni`` is timed like a data input, because in the top
-  level it comes from the reset synchronizer's flop. The top level keeps the
-  false path from its asynchronous ``rst_ni``.
+``syn/pnr.sh`` expands the block's file list as the synthesis script does,
+adds the wrapper files, runs the flow to the step asked for with 3 cores
+(``NUM_CORES``), writes the abstract (``<top>.lef``, ``<top>_WC.lib``,
+``<top>_BC.lib``) and prints the block's line of the report. Results go to
+``build/pnr/<block>_<variant>/``. The slice is run only when the abstract
+and GDS of all five slice units exist. It places the units as macros in
+the floorplan above with 20 um channels between them, straps their M5 pins
+from M6 (``pdn_slice.tcl``) and times the wires between them against the
+same budgets at its own ports.
 
 Make targets
 ~~~~~~~~~~~~
@@ -540,28 +590,29 @@ Make targets
 ===================================================  =====================================================
 Target                                               What it does
 ===================================================  =====================================================
-``make pnr VARIANT=slc2``                            slice, abstract, then top level, each to the end of
-                                                     the flow with a report
-``make pnr VARIANT=slc2 PNR_BLOCKS=slice``           the slice alone
-``make pnr VARIANT=slc2 PNR_STEP=floorplan``         stops after a step (``synth``, ``floorplan``,
+``make pnr VARIANT=slc2``                            every block of the variant in the order data, mshr,
+                                                     wb, xbar, mem, port, part, tagpipe, glue, then the
+                                                     assembled slice
+``make pnr VARIANT=slc2 PNR_BLOCKS="data mshr"``     the blocks named
+``make pnr VARIANT=slc2 PNR_STEP=place``             stops after a step (``synth``, ``floorplan``,
                                                      ``place``, ``cts``, ``grt``, ``route`` or ``finish``)
+``python3 syn/pnr_report.py build/pnr``              the table of every laid-out block
 ``make gate VARIANT=slc2``                           gate-level run of the slice netlist in the top-level
                                                      testbench
 ===================================================  =====================================================
 
-``syn/pnr.sh VARIANT BLOCKS STEP TOP FILELIST`` also runs a unit through a
-block's configuration and SDC in place of the block, so that the flow can be
-tried on something small. The variant's parameters are then left out.
-
 The report
 ~~~~~~~~~~
 
-At the end of a finished run, ``syn/pnr_report.py`` reads the flow's reports
-and prints the cells and design area, the macro count, the worst setup and
-hold slack and the total negative slack at each corner, the number of DRC
-violations left by the detailed router and whether routing finished. It
-fails on a missing report, a missing section or a line it cannot parse, and
-when routing did not finish.
+``syn/pnr_report.py`` reads the reports of every block under
+``build/pnr/`` (or of the blocks named) and prints one table with the
+cells, macros and design area, the worst setup and hold slack at each
+corner, the number of DRC violations left by the detailed router and
+whether every net is routed. It fails, naming the file, on a missing
+report, a missing section or a line it cannot parse. With ``--check`` it
+also fails on a block that does not pass: a block passes when every net is
+routed, the router reports no DRC violation, and setup and hold slack are
+not negative at either corner after routing with propagated clocks.
 
 Gate-level run
 ~~~~~~~~~~~~~~

@@ -31,8 +31,9 @@ export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
 # BLOCKS
-# Each block is one unit of the variant, or two units under a layout wrapper,
-# at full size. The slice is assembled from the abstracts of its units.
+# Each block is one unit of the variant, or several units under a layout
+# wrapper, at full size. The slice is assembled from the abstracts of its
+# units.
 block_top() {
   case $1 in
     data) echo "slc_data syn/slice.f" ;;
@@ -44,7 +45,7 @@ block_top() {
     xbar) echo "slc_xbar rtl/$variant.f" ;;
     mem) echo "slc_mem rtl/$variant.f" ;;
     part) echo "slc_part_csr rtl/$variant.f syn/pnr/wrap/slc_part_csr.sv" ;;
-    slice) echo "slc_slice syn/slice.f" ;;
+    slice) echo "slc_slice_units syn/slice.f syn/pnr/wrap/slc_slice_glue.sv syn/pnr/wrap/slc_slice_units.sv" ;;
     *) return 1 ;;
   esac
 }
@@ -55,7 +56,8 @@ for block in $blocks; do
   set -- $spec
   top=$1
   filelist=$root/$2
-  extra=${3:-}
+  shift 2
+  extra="$*"
   nickname=${block}_$variant
   config=$root/syn/pnr/$nickname/config.mk
   name="$variant $block ($top)"
@@ -64,7 +66,9 @@ for block in $blocks; do
   files=()
   incdirs=()
   expand "$filelist" "$root"
-  [ -n "$extra" ] && files+=("$root/$extra")
+  for file in $extra; do
+    files+=("$root/$file")
+  done
 
   build=$root/build/pnr/$nickname
   results=$build/results/asap7/$nickname/base

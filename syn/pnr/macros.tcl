@@ -103,3 +103,19 @@ proc place_columns {names x y top channel} {
   }
   return $left
 }
+
+# CORE EDGE
+# Blocks with a few small arrays stack them in columns from the left edge of
+# the core, with their pins towards the logic.
+proc place_at_core_edge {} {
+  set names [unplaced_macros]
+  if { [llength $names] == 0 } {
+    return
+  }
+  set core [[ord::get_db_block] getCoreArea]
+  set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
+  set left [expr { [$core xMin] / double($dbu) + 1 }]
+  set bottom [expr { [$core yMin] / double($dbu) + 1 }]
+  set top [expr { [$core yMax] / double($dbu) - 1 }]
+  place_columns $names $left $bottom $top 12
+}

@@ -14,12 +14,16 @@ include $(SLC_PNR_DIR)/../asap7.mk
 include $(SLC_PNR_DIR)/../slice_params.mk
 
 # FLOORPLAN
-# The block file gives the die and the macro placement. The macro placer
-# only sees macros that the block file left unplaced.
+# The block file gives the die, as an area or as a utilization, and the
+# macro placement. The macro placer only sees macros that the block file
+# left unplaced.
 export CORE_MARGIN     ?= 2
+ifneq ($(DIE_AREA),)
 export CORE_AREA        = $(CORE_MARGIN) $(CORE_MARGIN) \
                           $(shell echo "$(word 3,$(DIE_AREA)) - $(CORE_MARGIN)" | bc) \
                           $(shell echo "$(word 4,$(DIE_AREA)) - $(CORE_MARGIN)" | bc)
+endif
+export MACRO_PLACEMENT_TCL ?= $(SLC_PNR_DIR)/edge_macros.tcl
 export PLACE_DENSITY   ?= 0.60
 
 # MACRO ROWS

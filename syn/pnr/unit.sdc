@@ -245,6 +245,23 @@ switch -glob $::env(DESIGN_NAME) {
     input_budget init_done_i $flop $top
     output_budget {tables_o flush_o walk_cfg_o} $flop
   }
+  slc_slice_units {
+    # the slice assembled from its units keeps their budgets towards the top
+    # level
+    input_budget slice_index_i $flop $local
+    input_budget {rd_req_valid_i rd_req_i wr_valid_i wr_i} $flop $top
+    input_budget {rd_rsp_ready_i wr_ack_ready_i} $logic $top
+    output_budget {rd_credit_o rd_rsp_valid_o rd_rsp_o wr_ack_valid_o wr_ack_o} $logic
+    output_budget wr_credit_o $feed_release
+    input_budget fill_req_ready_i $logic $top
+    input_budget {fill_valid_i fill_i wb_ack_valid_i wb_ack_i} $flop $top
+    input_budget wb_ready_i $logic $top
+    output_budget {fill_req_valid_o fill_req_o wb_valid_o} $logic
+    output_budget wb_o $macro
+    input_budget {tables_i flush_i walk_cfg_i} $flop $top
+    output_budget {occ_evt_o err_evt_o flush_busy_o walk_late_o pass_start_o err_lost_o
+      init_done_o} $logic
+  }
   default {
     error "no port budget for $::env(DESIGN_NAME)"
   }

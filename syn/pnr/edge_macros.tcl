@@ -1,0 +1,3 @@
+source $::env(SLC_PNR_DIR)/macros.tcl
+
+place_at_core_edge
