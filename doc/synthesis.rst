@@ -781,83 +781,96 @@ compares per slice in ``random_mix``).
 Layout results
 ~~~~~~~~~~~~~~
 
-No block has been laid out to the end. The slc2 slice was run twice through
-``make pnr VARIANT=slc2 PNR_BLOCKS=slice`` on the slice RTL of commit
-b175b41, and both runs stopped in detailed placement. The table gives the
-first run. Cell counts include the macros.
+The figures below were measured with ``make pnr VARIANT=slc2`` (one
+``PNR_BLOCKS`` entry at a time) on the RTL of commit 7953d3b, which still
+has the old data array with its central access flops. The SDC is that of
+commit 7a6a925. Cell counts leave out fill and tap cells and include the
+macros.
 
-==========================================  ============================================================
-Step                                        Result
-==========================================  ============================================================
-synthesis (flat, ``-noabc``)                65,903 cells, of which 217 macros (128 ``fakeram7_2048x39``,
-                                            36 ``fakeram_256x64``, 30 ``fakeregfile_32x46``, 14
-                                            ``fakeregfile_64x64``, 9 ``fakeregfile_128x64``),
-                                            471,613 um2, in 3 minutes
-floorplan and macro placement               die 979 x 979 um for 50% utilization, macro placement in 30
-                                            minutes, 217 of 217 macros placed
-power grid                                  ``VDD`` and ``VSS`` reach every placed instance
-                                            (``2_4_pdn_check.rpt``), with 1,001 M4 to M5 vias that did
-                                            not fit (``PDN-0110``)
-global placement                            25 minutes, 5.8 GB peak, timing-driven worst slack -2.3 ns
-repair after placement                      6,122 buffers in 3,218 nets; worst setup slack -2,467 ps and
-                                            total negative slack -7,727,563 ps at the slow corner;
-                                            worst hold slack -1 ps at the fast corner, ideal clocks
-detailed placement                          failed (``DPL-0036``): two repeaters left in a 4 um channel
-                                            between two data bank macros, 26 um from the nearest row
-==========================================  ============================================================
+=====  =======  =====  ======  ========  ========  ========  ========  ========  =====  ======
+Block  Variant  Cells  Macros  Area um2  WC setup  WC hold   BC setup  BC hold   DRC    Routed
+=====  =======  =====  ======  ========  ========  ========  ========  ========  =====  ======
+wb     slc2     7,241  11      2,123     -219.2    20.1      31.4      -18.3     0      yes
+=====  =======  =====  ======  ========  ========  ========  ========  ========  =====  ======
 
-The worst setup path runs from a bank select register of the data array
-(``u_data.u_array.read_q``) through the read word mux of the 128 bank macros,
-which the macro placer spreads over the whole die, and the SECDED decoder to
-``u_data.u_write.write_data_o``. It takes 4,134 ps, of which about 2,000 ps
-are repeaters on wires across the die. Before placement the same path met
-1667 ps. The reset input is the second problem. Its recovery check at the
-flops fails by 592 ps, because one cycle does not cover its distribution over
-the die after the 30% input delay. Both need RTL changes before the slice can
-meet 600 MHz in layout:
+The write-back unit routed with no DRC violation in about 25 minutes on a
+die sized for 35% utilization. It does not pass. Its worst setup path starts
+at ``wb_ready_i``, which the memory port drives through logic, so its input
+delay is 500 ps of source time and 600 ps of top-level wire. The wire leaves
+too little for the read address of the write-back line buffer behind it. The
+BC hold violations (worst -18.3 ps, total -3,605 ps) were not traced. Note
+that the 200 ps source latency of ``clk_io`` is the slow corner's insertion
+delay, so at the fast corner the minimum delays are off by the difference
+between the two trees, which a per-corner latency would remove.
 
-- registers on the read words next to each group of bank macros, and the
-  bank select copied per group, ahead of the mux and the decoder;
-- a reset distributed through a few register stages inside the slice, so
-  that no flop sees the input directly.
+Data unit
+^^^^^^^^^
 
-A second try of detailed placement with a reach of 100 um across and 60 um
-up or down (``DETAIL_PLACEMENT_ARGS``) took 23 minutes and left 62 cells
-unplaced, so the setting was not kept.
+The slc2 data unit (11,740 cells and 136 macros after synthesis, 443,215
+um2 at 69% of its 900 x 720 um die) passed global and detailed placement
+with its bank groups placed as described under Configuration. No repeater
+was left off the rows (``DPL-0036`` did not occur). After detailed placement
+the worst setup slack was -3,382 ps at the slow corner, and the run was
+still in clock tree synthesis when these notes were written. The power grid
+check reported both supplies as not connected, with every M1 rail flagged.
 
-The second run moved every cell left off the rows to the nearest free row
-segment before detailed placement, in a Tcl step run ahead of the flow's
-detailed placement. Synthesis, the power grid, global placement (5.8 GB
-peak) and the repair gave the same figures as in the first run, with macro
-placement taking 49 minutes and global placement 40 minutes while other
-builds shared the machine. The step moved 14,133 cells, the farthest by
-213 um, which crowded the row ends next to the macros, and detailed
-placement then failed on 268 repeaters (``DPL-0036``). The step was not
-kept. The repeaters that repair puts on nets over the macros need rows or
-blockages over the macro channels, or a macro placement that keeps the
-data banks in groups with the logic beside them.
+The wire delays were read from the placed block (``3_place.odb``) with
+``syn/pnr/data_wires.tcl`` in the flow's timing shell
+(``make ... open_3_place.odb GUI_TIMING=1``), at the slow corner. For each
+bank group the macro farthest from the die centre (about 710 um away along
+the axes) was taken.
 
-These have not been run:
+=====  ===================  ===================  ==================  ===================
+Group  Macro output to      Macro output to      Clock to the read   Access flop to the
+       first select gate    decoder input        register            farthest macro
+=====  ===================  ===================  ==================  ===================
+0      544 ps               1,041 ps             3,607 ps            1,273 ps
+1      695 ps               1,376 ps             3,906 ps            1,292 ps
+2      456 ps               1,166 ps             3,732 ps            1,689 ps
+3      394 ps               1,207 ps             3,715 ps            1,305 ps
+=====  ===================  ===================  ==================  ===================
 
-- The slc2 slice past detailed placement, and the slc8 slice at all, so
-  there is no clock tree, routed slice or abstract, and no DRC count.
-- Either top level. Without its slices the slc2 top level holds about
-  105,000 cells (the slc2 synthesis result less two slices), and the slc8 one
-  about 273,000. The slice run peaked at 5.8 GB before its clock tree and
-  routing, which take the most memory, so how much the top levels need was
-  not measured.
-- The 200 ps port latency against a routed slice.
-- The gate-level run on a clock tree or routed netlist, and on the slc8
-  slice. On the slc2 slice netlist from the layout flow's synthesis, of the
-  current RTL and of the RTL of the layout runs, ``make gate VARIANT=slc2``
-  passed the reset check from X in Icarus (13 of
-  13 checks, ``init_done_o`` 1,032 cycles after the release) and ``smoke``
-  (1,611 cycles) and ``random_mix`` (6,735 cycles) with seed 11, with no
-  difference from the RTL slice. The netlists after global placement and
-  after the repair that follows it were given the reset check only
-  (Gate-level run).
-- A finished run of any block, so ``syn/pnr_report.py`` and
-  ``syn/pnr/corners.tcl`` have only been tried on reports written by hand
-  and on the memory port after clock tree synthesis. The memory port run
-  under Constraints was stopped in its first detailed routing pass, at half
-  of the design with 1,435 violations, when the router passed 8 GB.
+The first column is the repeater chain from the macro's read pin to the
+first gate of the read select, and the second adds the 16-part select. The
+macro's own access time (218 ps) comes before both. In group 1 the SECDED
+syndrome tree that follows took a further 528 ps, and the correction, flag
+and write merge logic behind it brought the path to 4,712 ps at the
+``u_write`` register before repair.
+
+These figures settle the data array's new design:
+
+- The access registers must move to the groups. Wire alone from the central
+  access flops to the farthest macro takes 1,273 to 1,689 ps, which with the
+  flop and the macro's 50 ps setup is a cycle or more.
+- The decode needs its own stage. With the group read registers at the
+  groups, the central cycle starts at a group register, crosses the wire
+  from the group to the centre and passes the 4:1 select, the syndrome tree
+  (528 ps on its own) and the correction. In the placed block the wire from
+  the groups to the centre is 400 to 700 ps of repeaters and the select
+  levels after it take another 500 to 700 ps, so select and decode cannot
+  share one cycle after the wire. The read-hit latency then becomes 16
+  cycles, as the plan provides.
+
+Not run or not finished
+^^^^^^^^^^^^^^^^^^^^^^^
+
+- The MSHR unit's first run on a 110 x 110 um die stopped in global routing
+  with congestion (``GRT-0116``) after timing repair, with a worst setup
+  slack of -697 ps after clock tree synthesis. Its inputs
+  ``inst_rd_valid_i`` and ``inst_rd_mshr_i`` carry the MSHR ready back from
+  the data sequencer, and their 1,400 ps input delay does not fit the read
+  address of the line buffer behind them. The second run is on a 140 x 140
+  um die.
+- xbar, mem, port, part, tagpipe and glue were queued behind it and have no
+  figures yet.
+- No block of slc8 was run, and the slice was not assembled, because its
+  units have no abstracts yet.
+
+Two channels cannot meet their budgets in this floorplan whatever the
+units do, because a memory port signal crosses the top level and two units
+in one cycle. The MSHR ready (``merge_ready_o``, ``inst_rd_ready_o``) is
+decoded from the fill valid of the memory port, and the data sequencer
+issues on it and returns the issue to the MSHRs (``inst_rd_valid_o``) and
+to the glue (``rsp_reserve_o``). The glue's ``data_reserve_i`` is budgeted
+at 1,700 ps, more than the period. Registering the fill valid at the MSHRs
+before the ready is decoded, or the ready itself, would cut the chain.

@@ -19,12 +19,12 @@ def read(path):
 
 
 def section(lines, start, path):
-    """Lines after the first line matching start, up to the next blank line."""
+    """Indented lines after the first line matching start."""
     for index, line in enumerate(lines):
         if re.search(start, line):
             body = []
             for line in lines[index + 1:]:
-                if not line.strip():
+                if not line.startswith(" ") or not line.strip():
                     break
                 body.append(line)
             if body:
@@ -59,7 +59,9 @@ def cell_usage(logs):
     if not match:
         raise ReportError(f"cannot parse '{areas[-1]}' in {path}")
     macros = counts.get("Macro", (0, 0.0))[0]
-    return counts["Total"][0], macros, float(match.group(1))
+    # Fill and tap cells are not counted as cells of the design.
+    cells = counts["Total"][0] - counts.get("Fill cell", (0, 0.0))[0] - counts.get("Tap cell", (0, 0.0))[0]
+    return cells, macros, float(match.group(1))
 
 
 # SLACK PER CORNER

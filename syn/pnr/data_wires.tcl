@@ -1,7 +1,3 @@
-# Wire delays of the data unit's bank groups, read from a placed or routed
-# database opened with the flow's timing (open_3_place.odb or open_6_final.odb,
-# GUI_TIMING=1). Times are at the slow corner, in ps.
-
 # PATH POINTS
 # Returns {pin cell arrival} for every pin of the worst path through the
 # given pins.
@@ -30,7 +26,7 @@ set center_x [expr { ([$die xMin] + [$die xMax]) / 2.0 }]
 set center_y [expr { ([$die yMin] + [$die yMax]) / 2.0 }]
 set dbu [[ord::get_db_tech] getDbUnitsPerMicron]
 
-puts "group macro distance_um read_wire_ps read_select_arrival_ps access_wire_ps"
+puts "group macro distance_um read_wire_ps decode_entry_ps read_end_ps access_wire_ps"
 for {set bank 0} {$bank < 4} {incr bank} {
   set farthest ""
   set distance 0
@@ -47,7 +43,7 @@ for {set bank 0} {$bank < 4} {incr bank} {
     set span [expr { (abs($x - $center_x) + abs($y - $center_y)) / $dbu }]
     if { $span > $distance } {
       set distance $span
-      set farthest [$inst getName]
+      set farthest [string map {\\ {}} [$inst getName]]
     }
   }
 
@@ -56,6 +52,8 @@ for {set bank 0} {$bank < 4} {incr bank} {
   set points [path_points -through [get_pins -of_objects [get_cells $farthest] -filter "direction == output"]]
   set start ""
   set select ""
+  set decode ""
+  set end [lindex $points end 2]
   foreach point $points {
     lassign $point pin cell time
     if { $start eq "" } {
@@ -70,7 +68,14 @@ for {set bank 0} {$bank < 4} {incr bank} {
     }
   }
 
-  # Access side: from the clock of the access register that drives the
+  foreach point $points {
+    lassign $point pin cell time
+    if { $start ne "" && $decode eq "" && [regexp {^X(N)?OR} $cell] } {
+      set decode [expr { $time - $start }]
+    }
+  }
+
+  # Access side: from the output of the access register that drives the
   # macro's address to its pin at the macro.
   set access_points [path_points -to [get_pins -of_objects [get_cells $farthest] -filter "direction == input"]]
   set launch ""
@@ -86,6 +91,6 @@ for {set bank 0} {$bank < 4} {incr bank} {
   }
   set read_wire [expr { $start ne "" && $select ne "" ? $select - $start : "none" }]
   set access_wire [expr { $launch ne "" && $arrive ne "" ? $arrive - $launch : "none" }]
-  puts [format "%d %s %.0f %s %s %s" $bank $farthest $distance $read_wire \
-    [expr { $select ne "" ? $select : "none" }] $access_wire]
+  puts [format "%d %s %.0f %s %s %s %s" $bank $farthest $distance $read_wire \
+    [expr { $decode ne "" ? $decode : "none" }] $end $access_wire]
 }
