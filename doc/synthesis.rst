@@ -783,8 +783,9 @@ Layout results
 
 The figures below were measured with ``make pnr VARIANT=slc2`` (one
 ``PNR_BLOCKS`` entry at a time) on the RTL of commit 7953d3b, which still
-has the old data array with its central access flops. The SDC is that of
-commit 7a6a925. Cell counts leave out fill and tap cells and include the
+has the old data array with its central access flops. The data unit ran
+with the SDC of commit 326be20 and the other blocks with that of 7a6a925,
+which adds only the group of the assembled slice. Cell counts leave out fill and tap cells and include the
 macros.
 
 =====  =======  =====  ======  ========  ========  ========  ========  ========  =====  ======
@@ -821,8 +822,8 @@ bank group the macro farthest from the die centre (about 710 um away along
 the axes) was taken.
 
 =====  ===================  ===================  ==================  ===================
-Group  Macro output to      Macro output to      Clock to the read   Access flop to the
-       first select gate    decoder input        register            farthest macro
+Group  Macro output to      Macro output to      Clock to the write  Access flop to the
+       first select gate    decoder input        data register       farthest macro
 =====  ===================  ===================  ==================  ===================
 0      544 ps               1,041 ps             3,607 ps            1,273 ps
 1      695 ps               1,376 ps             3,906 ps            1,292 ps
@@ -835,7 +836,7 @@ first gate of the read select, and the second adds the 16-part select. The
 macro's own access time (218 ps) comes before both. In group 1 the SECDED
 syndrome tree that follows took a further 528 ps, and the correction, flag
 and write merge logic behind it brought the path to 4,712 ps at the
-``u_write`` register before repair.
+``u_write`` register in the resized placement (``3_4_place_resized.odb``).
 
 These figures settle the data array's new design:
 
@@ -847,7 +848,7 @@ These figures settle the data array's new design:
   from the group to the centre and passes the 4:1 select, the syndrome tree
   (528 ps on its own) and the correction. In the placed block the wire from
   the groups to the centre is 400 to 700 ps of repeaters and the select
-  levels after it take another 500 to 700 ps, so select and decode cannot
+  levels after it take another 500 to 800 ps, so select and decode cannot
   share one cycle after the wire. The read-hit latency then becomes 16
   cycles, as the plan provides.
 
