@@ -341,7 +341,7 @@
     int epoch_log2;
     bit decay;
     int hold;
-    bit rising;
+    string edge_name;
 
     // Traffic of every port over sets that evict, and two quiet lines
     for (int slice = 0; slice < NSLICES; slice++) set_lines(slice, 600 + round, 20, 1, pool);
@@ -373,9 +373,13 @@
 
     // The bench clock has no time step between its edges, so the reset falls
     // either just after a rising edge or at a falling edge.
-    rising = chance(50);
-    if (rising) @(posedge clk);
-    else @(negedge clk);
+    if (chance(50)) begin
+      edge_name = "rising";
+      @(posedge clk);
+    end else begin
+      edge_name = "falling";
+      @(negedge clk);
+    end
     rst_n <= 0;
     in_reset = 1;
     pready_in_reset = 0;
@@ -464,7 +468,7 @@
     tb_note($sformatf(
             "round %0d: reset asserted at a %s edge and held %0d cycles, first PREADY at rising edge %0d after the release, first ARREADY at %0d",
             round,
-            rising ? "rising" : "falling",
+            edge_name,
             hold,
             pready_edge,
             arready_edge
