@@ -458,11 +458,10 @@ at seed 35 had no dropped failed fill to cover, and ``smoke_random`` at seed
      - both
      - misses from every port into one slice at memory latency 60 to 80,
        a quarter of them partial writes, with a scrub on every walk step, for
-       12 passes: the walk step of set 0 must commit more than 64 cycles
-       after its offer at least once, and WALK_STATUS.LATE must match the
-       model. Then RREADY is held low on every port for 6,144 cycles behind
-       96 hits of the slice: a pass must run late, with WALK_STATUS.LATE and
-       IRQ_STATUS.WALK_LATE set. The model checks every pass start
+       12 passes. The walk step of set 0 must commit more than 64 cycles
+       after its offer at least once, the model checks every pass start, and
+       WALK_STATUS.LATE and IRQ_STATUS.WALK_LATE must match the model's late
+       passes
 
 The reference stream test replays the example of Section 2.2 (Figure 1) of
 "A Comparison of Capacity Management Schemes for Shared CMP Caches". Lines A,

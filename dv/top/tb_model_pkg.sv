@@ -110,6 +110,7 @@ package tb_model_pkg;
   bit epoch_decay_seen[16];
   int arm_base[int];            // (arm version, partition) -> epoch at the restart
   bit arm_done[int];
+  longint arm_step[int];        // epoch steps seen when the flag was first seen armed
   bit armed_now[16];
   int epoch_min_log2[16];
   int arm_serial;
@@ -303,6 +304,7 @@ package tb_model_pkg;
     end
     arm_base.delete();
     arm_done.delete();
+    arm_step.delete();
     walk_scrub_en = 0;
     walk_scrub_shift = 0;
     walk_cfg_cycle = cycle;
@@ -1045,8 +1047,14 @@ package tb_model_pkg;
         bit expect_armed;
         key = tbl.arm_version[p] * 16 + p;
         if (!arm_base.exists(key)) arm_base[key] = seen;
-        if (((seen - arm_base[key]) & 3) == 3) arm_done[key] = 1;
+        if (((seen - arm_base[key]) & 3) == 3 && !arm_done.exists(key)) begin
+          arm_done[key] = 1;
+          arm_step[key] = epoch_steps[p];
+        end
         expect_armed = arm_done.exists(key);
+        // An op that read the epochs before the latest step, and commits after another
+        // slice saw that step, may have read the flag before it was set
+        if (ahead == 3 && expect_armed && arm_step[key] == epoch_steps[p]) expect_armed = 0;
         if (t.armed[p] != expect_armed) begin
           tb_error($sformatf("partition %0d armed flag %0d, expected %0d at epoch %0d (restart at epoch %0d): %s", p,
                              t.armed[p], expect_armed, seen, arm_base[key], describe(t)));

@@ -41,7 +41,8 @@ package tb_walk_pkg;
       if (path.substr(i, i + 7) == "g_slice[") begin
         int value;
         value = 0;
-        for (int j = i + 8; j < path.len() && path[j] != "]"; j++) value = value * 10 + (path[j] - "0");
+        for (int j = i + 8; j < path.len() && path[j] != "]"; j++)
+        value = value * 10 + (path[j] - "0");
         return value;
       end
     end
@@ -137,7 +138,8 @@ module tb_tagpipe_walk_probe
       if (waiting) begin
         if (!maint_valid_i) wait_now.withheld++;
         else if (!maint_ready_i && maint_i.urgent) wait_now.urgent++;
-        if (maint_valid_i && maint_i.urgent && wait_now.first_urgent < 0) wait_now.first_urgent = cycle;
+        if (maint_valid_i && maint_i.urgent && wait_now.first_urgent < 0)
+          wait_now.first_urgent = cycle;
         if (!data_ready_i) wait_now.data_held++;
         if (install_valid_i) wait_now.install++;
         if (req_valid_i) wait_now.request++;
