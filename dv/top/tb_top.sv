@@ -21,6 +21,16 @@ module tb_top;
   always #1 clk = ~clk;
   always @(negedge clk) cycle++;
 
+  // Assertions start after the first clock edge. In two-state simulation the
+  // reset stages power up at random values, and a stage whose parent starts
+  // low sees no falling edge, so only the first clock edge clears it.
+  initial begin
+    $assertoff;
+    @(posedge clk);
+    @(negedge clk);
+    $asserton;
+  end
+
   // REQUEST PORTS
   logic [NPORTS-1:0]           s_awvalid;
   logic [NPORTS-1:0]           s_awready;

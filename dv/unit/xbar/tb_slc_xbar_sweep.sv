@@ -11,7 +11,7 @@ module tb_slc_xbar_sweep;
 
   // CLOCK, RESET, DUT
   logic clk = 1'b0;
-  logic rst_n = 1'b0;
+  logic rst_n = 1'b1;  // falls at time zero, so the reset stage sees an edge
 
   always #1 clk = ~clk;
 
@@ -145,6 +145,7 @@ module tb_slc_xbar_sweep;
   // SEQUENCE
   initial begin
     real total;
+    rst_n = 1'b0;
     cycle = 0;
     for (int p = 0; p < P; p++) begin
       reads[p]     = 0;
