@@ -511,4 +511,8 @@ the wrong launched row, and the op RAM read in A. ``make lint`` and
 ``make elab`` pass in both variants. Of the ``slice_*`` tests in slc8 on
 seed 11, all but ``slice_smoke`` passed. ``slice_smoke`` finds the unloaded
 hit 10 cycles after its request against its limit of 9, because
-``launch_i`` is tied low, and its random part passed.
+``launch_i`` is tied low, and its random part passed. For the same reason
+``make test VARIANT=slc8 TESTS='top_hit_latency'`` measured 16 cycles from
+the AR handshake to the first R beat. ``top_scrub`` and ``top_err_log``,
+which plant data errors through the top-level back door into the new group
+hierarchy, passed in slc8 on seed 11.
