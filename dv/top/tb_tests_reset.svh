@@ -2,8 +2,8 @@
   localparam string RESET_TEST_NAMES = "hit_write_alternate reset_first_cycle";
 
   // Rising edges after rst_ni rises during which the registers are still in
-  // reset: the two stages of the reset synchronizer.
-  localparam int RESET_STAGES = 2;
+  // reset: the two synchronizer flops and the two stages of the reset tree.
+  localparam int RESET_STAGES = 4;
 
   // HIT AFTER WRITE
   function automatic axi_txn alternate_read(int port, int id, la_t line);
