@@ -82,6 +82,10 @@ switch -glob $::env(DESIGN_NAME) {
   slc_data {
     # commits from the tag pipeline's T4 register
     input_budget commit_i $flop $near
+    # read hit launch from the tag pipeline's T4 stage flops
+    input_budget launch_i $flop $near
+    # reset leaves next to each bank group
+    input_budget rst_group_ni $flop $local
     # write beats that the glue passes on from the crossbar
     input_budget {wdb_we_i wdb_slot_i wdb_beat_i wdb_i} $feed_xbar $far
     # response room and hold from the glue's registers
@@ -157,7 +161,7 @@ switch -glob $::env(DESIGN_NAME) {
     input_budget {rcw_valid_i rcw_i data_ready_i} $logic $near
     # partition tables are a registered broadcast
     input_budget tables_i $flop $top
-    output_budget {lookup_line_o lookup_set_o lookup_valid_o commit_o} $flop
+    output_budget {lookup_line_o lookup_set_o lookup_valid_o commit_o launch_o} $flop
     output_budget {req_ready_o install_ready_o rcw_ready_o maint_ready_o ack_valid_o ack_o
       err_evt_o pass_start_o occ_evt_o} $logic
   }

@@ -9,7 +9,7 @@ set groups {{3 3} {475 3} {3 383} {475 383}}
 for {set bank 0} {$bank < 4} {incr bank} {
   lassign [lindex $groups $bank] x y
   for {set part 0} {$part < 4} {incr part} {
-    set names [block_macros [format {g_bank\\?\[%d\\?\]\.g_part\\?\[%d\\?\]\.} $bank $part]]
+    set names [block_macros [format {g_bank\\?\[%d\\?\]\.u_group\.g_part\\?\[%d\\?\]\.} $bank $part]]
     expect_macros $names 8 "bank $bank part $part"
     set row [expr { $part / 2 }]
     set column_x [expr { $x + ($part % 2) * (8 * 20.352 + 4 * 12) }]
