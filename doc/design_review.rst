@@ -4,7 +4,9 @@ Design review record
 The plan was reviewed before any RTL by reviewers who had only the
 requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan later added two cases
-(R1 and R2), and a review of the slice area redesign six more (A1 to A6). Every fix below is in the design. The last column names the test
+(R1 and R2), a review of the slice area redesign six more (A1 to A6), and a review of
+the physical closure changes (the data array in bank groups, the T4 launch,
+the reset tree, the flush wait and the unit layout) five more (C1 to C5). Every fix below is in the design. The last column names the test
 or run that covers the case. Where that test does not exist yet, the column
 says so, and the case is in the known-issues list.
 
@@ -218,3 +220,53 @@ says so, and the case is in the known-issues list.
      - macros only for arrays of several hundred bits or more
      - ``make elab`` and ``make synth-slice VARIANT=slc8`` macro counts; two
        arrays below that size are listed in the known issues
+   * - C1
+     - a read hit launched at T4 queues its second beat, and in the next
+       cycle a second hit launches while S0 issues that beat, so two group
+       read registers load and one word is lost at the single select
+     - data corruption or hang
+     - a launch is taken only when the op queue is empty, S0 issues nothing
+       and no data stage is stalled, and it takes S0's slot; the critical
+       beat rides the tag pipeline to T4
+     - ``data_launch_stream``, ``data_launch_stall``, ``data_launch_drop``
+       and ``data_random_launch``; the assertions ``launch_alone_a`` and
+       ``one_group_load_a``; ``tagpipe_launch``
+   * - C2
+     - with every write-back entry busy and a flush step waiting, a parked
+       miss with a dirty victim loses each released entry at T4 to a stash
+       write already in T1-T3, so it never commits
+     - hang
+     - a released entry is kept for the op it is given to, the flush step
+       or the oldest woken parked op, in turns, until that op commits
+     - ``tagpipe_keep_flush``, ``tagpipe_keep_replay``,
+       ``tagpipe_keep_alternate``, ``slice_maint_flush_pressure`` (seeds 1
+       to 20), ``top_flush_release_share``, ``top_flush_clean_inv_misses``
+   * - C3
+     - the latency count added a flight stage that only replaces the
+       central access flops, and left a decode stage open
+     - requirement at risk (16 cycles)
+     - the access registers move to the groups without a cycle, the group
+       read register and the decode stage add one each, and the T4 launch
+       wins one back, so an unloaded hit takes 16 cycles
+     - ``top_hit_latency``, ``perf_latency`` and ``smoke_latency`` in both
+       variants
+   * - C4
+     - the group registers, about 630 flops per group less the central
+       flops they replace, grow a slice that already misses its area
+     - target missed (slice area)
+     - the miss stays listed with its best figure, and the group registers
+       get their own line in the per-unit table
+     - ``make synth-slice`` for both variants, not yet run on the bank
+       groups (known issues)
+   * - C5
+     - unit layouts with a flat fraction of the period on every port split
+       a path between two runs, and neither contains the wire between the
+       units
+     - requirement at risk (600 MHz in layout)
+     - every port has a budget from the floorplan (the source's time plus
+       the wire on an input, the period less the source's time on an
+       output), stated per group of ports in the unit SDC, and the slc2
+       slice is assembled once from the unit abstracts
+     - the port budgets of ``syn/pnr/unit.sdc``; ``make pnr VARIANT=slc2``
+       for the unit blocks; the assembled slice has not been run (known
+       issues)
