@@ -163,7 +163,7 @@ module slc_data
   );
 
   // OP FIELDS FOR S1
-  // Read in G like the write data buffer, so the fields are good in every S1 cycle, and a
+  // Read in D like the write data buffer, so the fields are good in every S1 cycle, and a
   // launched op's fields, written as its beat passes A, are found in time. An op
   // holds its entry until its last beat leaves S1, or until it is done when it has no
   // beat left to issue (an install).

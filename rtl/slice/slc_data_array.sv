@@ -20,7 +20,7 @@ module slc_data_array
   input  logic [BEAT_W-1:0]                           write_data_i,
   input  logic [WORDS_PER_BEAT-1:0]                   write_poison_i,
 
-  // WORD OF THE LAST GROUP READ REGISTER LOADED, CORRECTED
+  // WORD OF THE SELECT REGISTER, CORRECTED
   output logic [BEAT_W-1:0]                           data_o,
   output logic [WORDS_PER_BEAT-1:0][DATA_CHECK_W-1:0] syndrome_o,
   output logic [WORDS_PER_BEAT-1:0]                   ce_o,
@@ -76,7 +76,7 @@ module slc_data_array
 
   // READ SELECT
   // At most one read enters the groups per cycle, so at most one group register loads
-  // at an edge, and the last one loaded holds the word of the beat in S1.
+  // at an edge, and the last one loaded holds the word of the beat in D.
   logic [Banks-1:0]     select_q;
   logic [BankWordW-1:0] read_word;
 
@@ -95,10 +95,29 @@ module slc_data_array
     end
   end
 
+  // SELECT REGISTER
+  // The register takes the word of the beat in D in its first D cycle only, like the
+  // group registers. The victim in a stalled S1 has its word copied in that cycle, and
+  // the group word of the beat in D may be overwritten by the beat in G at the same edge.
+  logic                 select_hold_q;  // the stages stood still in the last cycle
+  logic [BankWordW-1:0] select_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      select_hold_q <= 1'b0;
+    end else begin
+      select_hold_q <= hold_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!select_hold_q) select_word_q <= read_word;
+  end
+
   // DECODE
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_decode
     slc_ecc_data_dec u_decode (
-      .word_i     (read_word[word*DATA_WORD_W+:DATA_WORD_W]),
+      .word_i     (select_word_q[word*DATA_WORD_W+:DATA_WORD_W]),
       .data_o     (data_o[word*WordW+:WordW]),
       .syndrome_o (syndrome_o[word]),
       .ce_o       (ce_o[word]),
@@ -108,10 +127,27 @@ module slc_data_array
   end
 
   // ASSERTIONS
+`ifndef SYNTHESIS
+  // Group words not yet taken by the select register. A launch that met an issued read
+  // would leave two of them.
+  logic [Banks-1:0] waiting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= '0;
+    end else begin
+      waiting_q <= (select_hold_q ? waiting_q : '0) | group_load;
+    end
+  end
+
   // verilog_format: off
   `SLC_ASSERT(one_group_load_a, $onehot0(group_load))
   `SLC_ASSERT(select_one_hot_a, $onehot0(select_q))
+  `SLC_ASSERT(one_word_waiting_a, $onehot0(waiting_q))
+  `SLC_ASSERT(no_word_lost_a, select_hold_q && (|group_load) |-> !(|waiting_q))
+  `SLC_ASSERT(select_follows_word_a, !select_hold_q && (|waiting_q) |-> select_q == waiting_q)
   `SLC_ASSERT(one_access_a, read_i && write_i |-> read_bank_i != write_bank_i)
   // verilog_format: on
+`endif
 
 endmodule

@@ -52,7 +52,7 @@ module slc_data_seq
   input  logic [DATA_BANK_W-1:0] write_bank_i,
 
   // STAGES
-  // The write data buffer and the op fields are read in G for S1, and read again for S1
+  // The write data buffer and the op fields are read in D for S1, and read again for S1
   // while it stands still, because a read word is good for one cycle only.
   input  logic                   freeze_i,
   output logic                   wdb_re_o,
@@ -160,13 +160,16 @@ module slc_data_seq
 
   // PIPELINE STATE
   // S0 picks a beat and sends its access to the group registers, A is the macro access,
-  // G loads the group read register, S1 takes the corrected word, and W hands the merged
-  // beat to the array, which writes it in the cycle after.
+  // G loads the group read register, D loads the central select register, S1 takes the
+  // corrected word, and W hands the merged beat to the array, which writes it in the
+  // cycle after.
   logic   a_valid_q;
   logic   a_launch_q;    // the beat in A was launched and meets its commit now
   stage_t a_q;
   logic   g_valid_q;
   stage_t g_q;
+  logic   d_valid_q;
+  stage_t d_q;
   logic   s1_valid_q;
   stage_t s1_q;
   stage_t s0_stage;
@@ -175,6 +178,7 @@ module slc_data_seq
   stage_t a_beat;
   logic   a_writes;
   logic   g_writes;
+  logic   d_writes;
   logic   s1_writes;
   logic   beat_go;       // S0 issues a beat
   logic   launch_keep;
@@ -286,10 +290,11 @@ module slc_data_seq
   end
 
   // BANK HAZARDS
-  // A read waits for a write to its row that is still in A or G, because that write
-  // reaches the macros after the read. It also stays off the bank of a write in S1 or W:
-  // that write loads the group registers while the read is in A, where a stalled S1
-  // would have the read repeat.
+  // A read waits for a write to its row that is still in A, G or D, because that write
+  // reaches the macros after the read. It also stays off the bank of a write in S1 or W,
+  // because that write loads the group registers while the read is in A, where a stalled
+  // S1 would have the read repeat. A write in D cannot meet a repeat, since S1 holds
+  // that write in the next cycle and a write never stalls.
   localparam int unsigned Banks = 1 << DATA_BANK_W;
   localparam int unsigned TargetW = SET_W + WAY_W + BEAT_IDX_W;
 
@@ -297,17 +302,20 @@ module slc_data_seq
   logic [TargetW-1:0] launch_target;
   logic [TargetW-1:0] a_target;
   logic [TargetW-1:0] g_target;
+  logic [TargetW-1:0] d_target;
   logic [Banks-1:0]   bank_busy;
   logic               launch_clear;
 
   assign a_writes  = a_valid_q && (a_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   assign g_writes  = g_valid_q && (g_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
+  assign d_writes  = d_valid_q && (d_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   assign s1_writes = s1_valid_q && (s1_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
 
   assign head_target   = {head.set, head.way, uop_beat};
   assign launch_target = {launch_i.set, launch_i.way, launch_i.beat};
   assign a_target      = {a_q.set, a_q.way, a_q.beat};
   assign g_target      = {g_q.set, g_q.way, g_q.beat};
+  assign d_target      = {d_q.set, d_q.way, d_q.beat};
 
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
@@ -318,16 +326,18 @@ module slc_data_seq
 
   assign bank_free    = !bank_busy[head_bank] &&
                         !(a_writes && (a_target == head_target)) &&
-                        !(g_writes && (g_target == head_target));
+                        !(g_writes && (g_target == head_target)) &&
+                        !(d_writes && (d_target == head_target));
   assign launch_clear = !bank_busy[launch_i.set[DATA_BANK_W-1:0]] &&
                         !(a_writes && (a_target == launch_target)) &&
-                        !(g_writes && (g_target == launch_target));
+                        !(g_writes && (g_target == launch_target)) &&
+                        !(d_writes && (d_target == launch_target));
 
   assign port_room = use_second ? second_room : front_room;
 
   // T4 LAUNCH
   // The launch is taken only in a cycle in which S0 has nothing to issue, so no other
-  // read meets it in A, G or at the central select. Its commit arrives while the beat is
+  // read meets it in A, G, D or at the central select. Its commit arrives while the beat is
   // in A. The beat becomes the op's first beat if the commit is that read hit with that
   // beat first and its port has room, and is dropped otherwise. A kept beat takes this
   // cycle's reservation, so S0 issues nothing in that cycle.
@@ -367,7 +377,8 @@ module slc_data_seq
   assign inst_rd_valid_o = (opq_count != '0) && (head.kind == DOP_INSTALL) && !in_victim &&
                            (inst_sent_q < 2'd2) &&
                            ((inst_sent_q != '0) ||
-                            (!a_valid_q && !g_valid_q && !s1_valid_q && !write_valid_i));
+                            (!a_valid_q && !g_valid_q && !d_valid_q && !s1_valid_q &&
+                             !write_valid_i));
   assign inst_rd_mshr_o  = head.mshr;
   assign inst_rd_beat_o  = inst_sent_q[0];
   assign inst_done       = inst_rd_data_valid_i && (inst_got_q == 2'd1);
@@ -437,7 +448,7 @@ module slc_data_seq
     launch_stage.way  = launch_i.way;
   end
 
-  // STAGES A, G AND S1
+  // STAGES A, G, D AND S1
   // A launched beat gets the fields of its op from S0 in the cycle its commit arrives,
   // also while the stages stand still.
   assign a_beat_valid = a_launch_q ? launch_keep : a_valid_q;
@@ -448,13 +459,15 @@ module slc_data_seq
       a_valid_q  <= 1'b0;
       a_launch_q <= 1'b0;
       g_valid_q  <= 1'b0;
+      d_valid_q  <= 1'b0;
       s1_valid_q <= 1'b0;
     end else begin
       a_launch_q <= launch_take;
       if (!freeze_i) begin
         a_valid_q  <= beat_go || launch_take;
         g_valid_q  <= a_beat_valid;
-        s1_valid_q <= g_valid_q;
+        d_valid_q  <= g_valid_q;
+        s1_valid_q <= d_valid_q;
       end else begin
         a_valid_q <= a_beat_valid;
       end
@@ -469,20 +482,21 @@ module slc_data_seq
         a_q <= launch_stage;
       end
       if (a_beat_valid) g_q <= a_beat;
-      if (g_valid_q) s1_q <= g_q;
+      if (g_valid_q) d_q <= g_q;
+      if (d_valid_q) s1_q <= d_q;
     end else if (a_launch_q) begin
       a_q <= s0_stage;
     end
   end
 
-  assign wdb_re_o    = freeze_i ? s1_q.wdb_read : (g_valid_q && g_q.wdb_read);
-  assign wdb_rslot_o = freeze_i ? s1_q.wdb_slot : g_q.wdb_slot;
-  assign wdb_rbeat_o = freeze_i ? s1_q.beat : g_q.beat;
-  assign info_re_o   = freeze_i ? s1_valid_q : g_valid_q;
-  assign info_rtag_o = freeze_i ? s1_q.tag : g_q.tag;
+  assign wdb_re_o    = freeze_i ? s1_q.wdb_read : (d_valid_q && d_q.wdb_read);
+  assign wdb_rslot_o = freeze_i ? s1_q.wdb_slot : d_q.wdb_slot;
+  assign wdb_rbeat_o = freeze_i ? s1_q.beat : d_q.beat;
+  assign info_re_o   = freeze_i ? s1_valid_q : d_valid_q;
+  assign info_rtag_o = freeze_i ? s1_q.tag : d_q.tag;
   assign s1_valid_o  = s1_valid_q;
   assign s1_o        = s1_q;
-  assign busy_o      = head_valid || a_valid_q || g_valid_q;
+  assign busy_o      = head_valid || a_valid_q || g_valid_q || d_valid_q;
 
   // ASSERTIONS
   logic [TargetW-1:0] read_target;
@@ -495,12 +509,14 @@ module slc_data_seq
   `SLC_ASSERT(inst_data_expected_a,
               inst_rd_data_valid_i |-> head_valid && (head.kind == DOP_INSTALL) &&
                                        (inst_got_q < inst_sent_q))
-  `SLC_ASSERT(inst_write_alone_a, inst_rd_data_valid_i |-> !a_valid_q && !g_valid_q && !s1_valid_q)
+  `SLC_ASSERT(inst_write_alone_a,
+              inst_rd_data_valid_i |-> !a_valid_q && !g_valid_q && !d_valid_q && !s1_valid_q)
   `SLC_ASSERT(read_has_room_a, rsp_reserve_o |-> port_room && !rsp_hold_i)
   `SLC_ASSERT(read_not_frozen_a, read_o |-> !freeze_i)
   `SLC_ASSERT(read_after_write_a,
               read_o |-> !(a_writes && (a_target == read_target)) &&
-                         !(g_writes && (g_target == read_target)))
+                         !(g_writes && (g_target == read_target)) &&
+                         !(d_writes && (d_target == read_target)))
   `SLC_ASSERT(read_bank_free_a, read_o |-> !bank_busy[read_bank_o])
   `SLC_ASSERT(launch_alone_a, launch_take |-> !beat_go && (opq_count == '0))
   `SLC_ASSERT(launch_queue_empty_a, a_launch_q |-> (opq_count == '0))

@@ -13,6 +13,9 @@ module tb_data;
   localparam int unsigned UsedWays = 4;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned Rows = 8192;
+  // Cycles from a commit to its first hit beat at the response queue, unloaded
+  localparam int unsigned IssuedDelay = 4;
+  localparam int unsigned LaunchedDelay = 3;
   // Hit reads for different ports may pass each other, so events are matched in a small window.
   localparam int unsigned Window = 4;
 
@@ -751,6 +754,7 @@ module tb_data;
   int unsigned verdicts [7];
   int unsigned held_same_group;    // stalls with the read in A and the word in G in one group
   int unsigned held_launch;        // stalls meeting a launched beat at its commit
+  int unsigned held_select_group;  // stalls with the word of D and the read in G in one group
 
   function automatic bit data_work(commit_t value);
     if (!value.valid) return 0;
@@ -779,14 +783,17 @@ module tb_data;
   function automatic launch_verdict_e launch_verdict(bit keep, bit frozen);
     stage_t a_stage;
     stage_t g_stage;
+    stage_t d_stage;
     stage_t s1_stage;
     bit     row_written;
     bit     bank_written;
     a_stage      = dut.u_seq.a_q;
     g_stage      = dut.u_seq.g_q;
+    d_stage      = dut.u_seq.d_q;
     s1_stage     = dut.u_seq.s1_q;
     row_written  = (writes(dut.u_seq.a_valid_q, a_stage) && same_row(a_stage, launch)) ||
-                   (writes(dut.u_seq.g_valid_q, g_stage) && same_row(g_stage, launch));
+                   (writes(dut.u_seq.g_valid_q, g_stage) && same_row(g_stage, launch)) ||
+                   (writes(dut.u_seq.d_valid_q, d_stage) && same_row(d_stage, launch));
     bank_written = (writes(dut.u_seq.s1_valid_q, s1_stage) &&
                     s1_stage.set[DATA_BANK_W-1:0] == launch.set[DATA_BANK_W-1:0]) ||
                    (dut.write_valid && dut.write_bank == launch.set[DATA_BANK_W-1:0]);
@@ -804,8 +811,10 @@ module tb_data;
     launch_verdict_e verdict;
     stage_t a_stage;
     stage_t g_stage;
+    stage_t d_stage;
     bit read_in_a;
     bit read_in_g;
+    bit read_in_d;
     keep = 0;
     if (launch_taken_prev) begin
       keep = commit.valid && commit.outcome == OUT_RD_HIT && commit.set == launch_prev.set &&
@@ -849,11 +858,17 @@ module tb_data;
 
     a_stage = dut.u_seq.a_q;
     g_stage = dut.u_seq.g_q;
+    d_stage = dut.u_seq.d_q;
     read_in_a = reads(dut.u_seq.a_valid_q, a_stage);
     read_in_g = reads(dut.u_seq.g_valid_q, g_stage);
+    read_in_d = reads(dut.u_seq.d_valid_q, d_stage);
     if (frozen && read_in_a && read_in_g &&
         a_stage.set[DATA_BANK_W-1:0] == g_stage.set[DATA_BANK_W-1:0]) begin
       held_same_group++;
+    end
+    if (frozen && read_in_g && read_in_d &&
+        g_stage.set[DATA_BANK_W-1:0] == d_stage.set[DATA_BANK_W-1:0]) begin
+      held_select_group++;
     end
     if (frozen && dut.u_seq.a_launch_q) held_launch++;
   endtask
@@ -883,14 +898,15 @@ module tb_data;
         if (timing != null) begin
           int unsigned delay;
           delay = cycles - timing.commit_cycle - (stalls - timing.stalls_at_commit);
-          if (timing.kept && delay != 2) begin
+          if (timing.kept && delay != LaunchedDelay) begin
             fail($sformatf(
-                 "launched first beat on port %0d %0d cycles after its commit, expected 2",
+                 "launched first beat on port %0d %0d cycles after its commit, expected %0d",
                  rsp.port,
-                 delay
+                 delay,
+                 LaunchedDelay
                  ));
           end
-          if (!timing.kept && delay < 3) begin
+          if (!timing.kept && delay < IssuedDelay) begin
             fail(
               $sformatf(
               "first beat on port %0d %0d cycles after its commit without a launch", rsp.port, delay
@@ -1103,6 +1119,7 @@ module tb_data;
     stall_percent = 0;
     expect_seen("launches refused under a stall", verdicts[REFUSE_STALL]);
     expect_seen("stalls with the held read and the word in G in one group", held_same_group);
+    expect_seen("stalls with the word of D and the read in G in one group", held_select_group);
     expect_seen("stalls at the commit of a launched beat", held_launch);
   endtask
 
@@ -1285,6 +1302,7 @@ module tb_data;
     launch_prev    = '0;
     held_same_group = 0;
     held_launch    = 0;
+    held_select_group = 0;
     relaunch       = -1;
     force_partial  = 1'b0;
     block_room_cycle = 0;
@@ -1323,20 +1341,24 @@ module tb_data;
     end
     drain();
 
-    // Unloaded hit latency: the response follows the commit after S0, A, G and S1, or
+    // Unloaded hit latency: the response follows the commit after S0, A, G, D and S1, or
     // one cycle sooner when the read was launched at T4.
     first_rsp_cycle = 0;
     do_read(1, 2);
     drain();
     latency = first_rsp_cycle - commit_cycle;
     $display("hit read: response %0d cycle(s) after the commit", latency);
-    if (latency != 3) fail($sformatf("hit response latency %0d, expected 3", latency));
+    if (latency != IssuedDelay) begin
+      fail($sformatf("hit response latency %0d, expected %0d", latency, IssuedDelay));
+    end
     first_rsp_cycle = 0;
     do_read(1, 2, LAUNCH_MATCH);
     drain();
     latency = first_rsp_cycle - commit_cycle;
     $display("launched hit read: response %0d cycle(s) after the commit", latency);
-    if (latency != 2) fail($sformatf("launched hit response latency %0d, expected 2", latency));
+    if (latency != LaunchedDelay) begin
+      fail($sformatf("launched hit response latency %0d, expected %0d", latency, LaunchedDelay));
+    end
 
     // poison plus one flip must never read as clean data
     do_install(0, 0, 0, 4'b0101);

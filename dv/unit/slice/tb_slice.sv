@@ -13,7 +13,7 @@ module tb_slice;
 `endif
   localparam int unsigned WatchdogCycles = 300_000;
   // Request in, T0 to T4, commit, bank read, ECC and response queue
-  localparam int unsigned HitCycles = 9;
+  localparam int unsigned HitCycles = 10;
 
   typedef logic [2*BEAT_W-1:0] line_data_t;
   typedef logic [2*BEAT_STRB_W-1:0] line_strb_t;
