@@ -15,10 +15,10 @@ cycle.
 ===================  ==========================================================
 Module               Work
 ===================  ==========================================================
-``slc_data_seq``     commit decode, op queue (``slc_data_opq``), beat selection, T4 launch, bank hazards, installs, stage flops of A, G and S1
+``slc_data_seq``     commit decode, op queue (``slc_data_opq``), beat selection, T4 launch, bank hazards, installs, stage flops of A, G, D and S1
 ``slc_data_info``    S1 fields of the ops in flight
 ``slc_data_write``   byte merge and write stage W
-``slc_data_array``   SECDED encode, the four bank groups, central read select, SECDED decode
+``slc_data_array``   SECDED encode, the four bank groups, central select register, SECDED decode
 ``slc_data_group``   access registers, macros, part select and read register of one bank
 ``slc_data_err``     error events and rewrite requests
 ===================  ==========================================================
@@ -70,12 +70,16 @@ encoders and registered at the group that it writes.
 
 Each group selects the word of the part it read into its own read register,
 masking the parts that were not read because they drive undefined data. In
-the next cycle the four group read registers meet at a central 4:1 select,
-which follows the last group register loaded, and the four decoders, one per
-72-bit word. At most one read enters the groups per cycle, so at most one
-group register loads at an edge. The select and the decoders are kept apart
-from the stage logic, so that a decode stage could be placed behind the
-select without changing the groups.
+the next cycle (D) the four group read registers cross to the centre and meet
+at a 4:1 select, which follows the last group register loaded and loads the
+central select register. The four decoders, one per 72-bit word, work from
+that register in S1. At most one read enters the groups per cycle, so at most
+one group register loads at an edge.
+
+The decode has its own stage because the placed data unit leaves no room for
+it behind the wire. The wire from a group to the centre and the select levels
+take 0.9 to 1.5 ns, and the syndrome tree alone takes another 528 ps at the
+slow corner (Synthesis, section Layout results, Data unit).
 
 Every part has its own control registers, so that no access flop drives more
 than the eight macros of one part. The flops of one group are:
@@ -94,8 +98,19 @@ total                                            633
 
 The four groups hold 2,532 flops. They replace 368 central flops (16
 requests, 4 write enables, 4 row addresses of 11 bits, the 288-bit write word
-and 16 read flags), and the central select adds 4, so the data array grows
-by 2,168 flops.
+and 16 read flags). The centre keeps these registers:
+
+=========================  ====================  ======
+Register                   Width                 Flops
+=========================  ====================  ======
+group select               1 per group           4
+select register word       288                   288
+select register hold flag  1                     1
+total                                            293
+=========================  ====================  ======
+
+The data array therefore grows by 2,457 flops. The D stage record in the
+sequencer adds 38 more (a 37-bit ``stage_t`` and its valid flag).
 
 Each group has its own reset leaf (``rst_group_ni[bank]``), which resets its
 request, write enable and flag registers. The central select, the sequencer
@@ -187,7 +202,7 @@ Fields that only S1 uses (``excl``, the scrub flag, ``rb_slot``, ``wb`` and
 the line, 46 bits) are not kept in the queue and stage flops. At the commit
 they are written into an eight-entry ``slc_ram_1r1w`` on a register file
 macro (``slc_data_info``), and the op record carries the 3-bit entry number
-instead. The entry is read in G, and again while S1 stalls, like the write
+instead. The entry is read in D, and again while S1 stalls, like the write
 data buffer. A launched beat is in A when its commit writes the entry, and
 the RAM returns the old word for a read in the cycle of the write, so a read
 in A would miss it.
@@ -197,8 +212,8 @@ in A would miss it.
   completes without a beat (an install).
 - Entries are not freed in commit order, because hit reads can pass a
   waiting hit read for as long as its port stays full.
-- At most seven ops hold an entry at once (four queued, one each in A, G and
-  S1), so an entry is always free.
+- A commit arrives with at most three ops queued, and at most one op each is
+  in A, G, D and S1, so at most seven entries are held and one is free.
 
 Pipeline
 --------
@@ -208,36 +223,40 @@ Stage       Work
 ==========  ================================================================
 S0          pick the next beat of the oldest op, reserve response room for a hit read, send the access to the group registers
 A           macro access from the group registers
-G           part select into the group read register, write data buffer and op RAM reads
-S1          central select, SECDED correction, push to the response queue, ``slc_wb`` or ``slc_mshr``, byte merge
+G           part select into the group read register
+D           wire to the centre and 4:1 select into the central select register, write data buffer and op RAM reads
+S1          SECDED decode and correction, push to the response queue, ``slc_wb`` or ``slc_mshr``, byte merge
 W           merged beat (``slc_data_write``) encoded and registered at its group
 (W+1)       macro write
 ==========  ================================================================
 
 The access registers moved from the centre to the groups without adding a
-cycle. The group read register (G) adds one cycle to every bank read, and
-the T4 launch wins it back for the first beat of an unloaded read hit.
+cycle. Two stages were added to every bank read, the group read register (G)
+and the decode stage (D), and the T4 launch wins one cycle back for the first
+beat of an unloaded read hit.
 
 A commit that arrives with the queue empty is issued at S0 in its own cycle,
-so an issued hit read reaches its port queue three cycles after the commit.
-A launched beat is in A when its commit arrives and reaches the queue two
-cycles after it. From a request at the slice input, a launched read hit
-returns its first beat after 9 cycles, as before the groups: output stage 1,
-T0 to T4 in cycles 1 to 5 with the launch in cycle 5, macro read 6, group
-read register 7, ECC and queue push 8, response 9. That is 15 cycles at the
-AXI port against the limit of 16. A hit that finds the queue busy is not
-launched and returns its first beat one cycle later, after 10 cycles at the
-slice and 16 at the AXI port. The tag pipeline does not drive ``launch_i``
-yet, and ``slc_slice`` ties it low, so for now every hit takes the longer
-count.
+so an issued hit read reaches its port queue four cycles after the commit.
+A launched beat is in A when its commit arrives and reaches the queue three
+cycles after it.
+
+From a request at the slice input, a launched read hit returns its first
+beat after 10 cycles: output stage 1, T0 to T4 in cycles 1 to 5 with the
+launch in cycle 5, macro read 6, group read register 7, select register 8,
+ECC and queue push 9, response 10. That is 16 cycles at the AXI port, the
+limit. A hit that finds the queue busy is not launched, so it is not
+unloaded, and returns its first beat one cycle later, after 11 cycles at the
+slice and 17 at the AXI port.
 
 We hold S0 in these cases:
 
-- The next beat reads a row that a beat in A or G will write. That write
-  reaches the macros three or four cycles later, after the read.
+- The next beat reads a row that a beat in A, G or D will write. That write
+  reaches the macros three to five cycles later, after the read.
 - The next beat reads the bank of a beat in S1 that will write, or the bank
   that W writes next. Both writes load the group registers while the read
-  is in A, where a stall in S1 would make the read repeat.
+  is in A, where a stall in S1 would make the read repeat. A write in D
+  needs no bank check, because it is in S1 in the next cycle and a write
+  never stalls S1, so the read is in G by the time the write leaves W.
 - The next beat is a hit read and its port has no response credit, or the
   response side asks for a free cycle (``rsp_hold_i``).
 - S1 holds a beat for ``slc_wb`` or ``slc_mshr`` that is not taken.
@@ -247,7 +266,7 @@ We hold S0 in these cases:
 A macro read word is good only in the cycle after the read, so a stall in S1
 needs care:
 
-- S0, A and G stand still with S1. The group registers of the beat in A
+- S0, A, G and D stand still with S1. The group registers of the beat in A
   repeat its read every cycle, and no write reaches that group, because W
   holds a beat only in the first stall cycle and that beat was in S1 when
   the read was issued.
@@ -255,12 +274,19 @@ needs care:
   word of the beat in G is therefore taken in the first stall cycle and held
   until the beat moves on, even when the repeated read of the beat in A is
   in the same group.
+- The central select register follows the same rule. It loads in every
+  cycle that follows a cycle without a stall, which is the first D cycle of
+  a beat, and holds in every cycle that follows a stall.
+  The word of the beat in D is therefore taken in the first stall cycle, at
+  the same edge at which the beat in G may load the same group register,
+  and it is still in the register when that beat reaches S1.
 - A victim beat that stalls is copied into the write stage flops in its
   first S1 cycle, which are idle because nothing leaves S1. Its error event
-  is also taken in that cycle. Its group read register may take the word of
-  the beat in G at the same edge.
+  is also taken in that cycle. The select register can then take the word
+  of the beat in D at the same edge, because the victim no longer needs its
+  own.
 - The write data buffer and the op RAM read the beat of S1 again while S1
-  stalls. A beat in G reads them in the cycle it moves on.
+  stalls. A beat in D reads them in the cycle it moves on.
 
 ``data_ready_o`` is low while three or more ops are queued. It depends only
 on registered state, so the tag pipeline's hold is not timed through this
@@ -294,9 +320,13 @@ or a rewrite request, and the commit goes the normal way.
 
 Because a launch is taken only in a cycle in which S0 issues nothing, at most
 one beat enters A per cycle and a launch never meets an S0 read beat at the
-central select. The sequencer asserts this (``launch_alone_a``), and the
-array asserts that at most one group register loads per cycle
-(``one_group_load_a``).
+central select. The sequencer asserts this at the launch
+(``launch_alone_a``). The array asserts that at most one group register
+loads per cycle (``one_group_load_a``), that at most one group word waits
+for the select register and none is loaded over it (``one_word_waiting_a``,
+``no_word_lost_a``), and that the select follows the waiting word when the
+register loads (``select_follows_word_a``). A dropped launch counts as a
+waiting word too, because its word loads its group register like any read.
 
 Two inputs serve the groups and the launch:
 
@@ -312,7 +342,7 @@ Installs
 
 An install reads the MSHR line buffer through ``inst_rd_*`` and writes both
 beats. The first read is issued from the cycle after the install commit, when
-the MSHR has registered the close, and only with A, G, S1 and W empty. Nothing
+the MSHR has registered the close, and only with A, G, D, S1 and W empty. Nothing
 else issues until both beats are written. A returned beat goes through W like
 any other write, so the data never waits and never meets another bank
 access. The MSHR's fixed read latency is two cycles, and an install then
@@ -382,7 +412,7 @@ Three sources feed the queues, at most one beat per cycle in total.
 
 - Hit read beats take a response credit of their port when S0 issues them,
   or when the commit keeps a launched beat (``rsp_reserve_o``), so they are
-  always taken, three or two cycles later unless S1 stalls.
+  always taken, four or three cycles later unless S1 stalls.
 - MSHR target beats and write-back forwards take the cycles without a hit
   beat and alternate between themselves. They take a credit at their push.
 - When one of them waits while its port has a credit, it has lost to hit
@@ -393,7 +423,7 @@ one. The credits are registered, so ``data_room_o`` (at least one credit) is a
 flop. The other sources need two credits, because a hit read can take the
 last one in the same cycle. The room seen by S0 lags a pop by one cycle, and a
 port still takes a beat every cycle from one slice because eight credits
-cover the five-cycle loop from issue to pop.
+cover the six-cycle loop from issue to pop.
 
 A beat is written straight into an empty or leaving head when its queue has
 nothing stored, so an unloaded beat leaves in the cycle after its push.
@@ -449,7 +479,7 @@ Verification
 Test                       What it checks
 =========================  =========================================================================
 ``ecc_data_secded``        every single flip corrected and every double flip detected over corner, random and near-mask values, poison recognized, and poison plus any single flip never clean or correctable
-``data_random``            40,000 random commits against a word-level model of the array with backpressure on every output, bank reads counted against the beats the model needs, every hit beat matched to an earlier reservation of its port, and an unloaded hit beat three cycles after its commit, or two when launched
+``data_random``            40,000 random commits against a word-level model of the array with backpressure on every output, bank reads counted against the beats the model needs, every hit beat matched to an earlier reservation of its port, and an unloaded hit beat four cycles after its commit, or three when launched
 ``data_install_latency2``  the same with a two-cycle install read
 ``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests, scrubs (3 percent of commits in every ``data_*`` test) that repair and log what they find
 ``data_random_launch``     ``data_random`` with 60 percent of hit reads launched (most of them matching, the others held in T4, on a corrected way or on a later beat) and launches ahead of other ops, checked as described below
@@ -468,13 +498,15 @@ In every ``data_*`` test the testbench decides each cycle from the launch
 rule, looking only at the op queue count and the stage registers, whether a
 presented launch is taken, and from the commit it sends whether the launch is
 kept. A choice of the data unit that differs is an error. A kept first beat
-must arrive two cycles after its commit and any other first beat at least
-three, stall cycles not counted, and every dropped launch must show as one
-more bank read. ``data_launch_stall`` fails unless launches were refused
-under a stall, a read was held in A while the word of the beat in G waited
-in the same group, and a launched beat met its commit during a stall.
+must reach its port queue exactly as long after its commit as a launched
+beat does under Pipeline, and any other first beat no sooner than an issued
+one, stall cycles not counted. Every dropped launch must show as one more
+bank read. ``data_launch_stall`` fails unless launches were refused under a
+stall, a read was held in A while the word of the beat in G waited in the
+same group, the word of a beat in D waited in the group that the beat in G
+loaded, and a launched beat met its commit during a stall.
 ``data_launch_behind`` fails unless launches were refused behind a queued
-op, on a row written in A or G and on a bank written in S1 or W.
+op, on a row written in A, G or D and on a bank written in S1 or W.
 
 These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds
 11, 1 and 2 before scrubs were added, and ``data_errors`` and ``slice_smoke``
@@ -516,3 +548,15 @@ hit 10 cycles after its request against its limit of 9, because
 the AR handshake to the first R beat. ``top_scrub`` and ``top_err_log``,
 which plant data errors through the top-level back door into the new group
 hierarchy, passed in slc8 on seed 11.
+
+With the decode stage and ``launch_i`` driven by the tag pipeline, every
+``data_*`` test passed in slc8 and slc2 on seeds 11 and 1 to 5 (``make seeds
+VARIANT=slc8 SEEDS="11 1 2" TESTS='data_*'``, then ``SEEDS="3 4 5"``, and the
+same for slc2).
+Two faults placed by hand were each caught: a select register that loads in
+every cycle (``data_launch_stall``) and no row check against D
+(``data_launch_behind`` and ``data_random``). The ``slice_*`` tests passed in
+slc8 and slc2 on seed 11 (``make test VARIANT=slc8 TESTS='slice_*'``), and
+``slice_smoke`` found the unloaded hit 10 cycles after its request in both.
+``make elab`` passes in both variants. In ``make lint`` Verilator and slang
+pass in both variants, and the format check passes for the data unit files.
