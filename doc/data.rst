@@ -560,3 +560,13 @@ slc8 and slc2 on seed 11 (``make test VARIANT=slc8 TESTS='slice_*'``), and
 ``slice_smoke`` found the unloaded hit 10 cycles after its request in both.
 ``make elab`` passes in both variants. In ``make lint`` Verilator and slang
 pass in both variants, and the format check passes for the data unit files.
+
+At the top level, ``make test VARIANT=slc8
+TESTS='@(top_hit_latency|smoke_latency|perf_latency|top_smoke|top_hit_write_alternate)'``
+failed in every test at the first clock edge, on ``one_part_a`` of a bank
+group. The group reset leaves come from ``slc_rst_stage`` flops, which start
+at a random value, and the top-level testbench asserts reset only after that
+edge, so the group assertions run on state that was never reset. The same
+binary run with zero initial values (``+verilator+rand+reset+0``) passed all
+five tests, and ``top_hit_latency`` measured 16 cycles from the AR handshake
+to the first R beat. The top-level tests were not run in slc2.
