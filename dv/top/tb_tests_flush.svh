@@ -97,9 +97,10 @@
   endtask
 
   // WALKER PASS SPACING
-  // Every port misses into one slice at memory latency 60 to 80 cycles, a
-  // quarter of them partial writes so that victims are dirty, while every walk
-  // step scrubs. Installs, replays and data scrubs then crowd the walk steps.
+  // Every port misses into one slice at memory latency 60 to 80 cycles, with
+  // 32 bursts open over all ports and a quarter of them partial writes so that
+  // victims are dirty, while every walk step scrubs. Installs and the data
+  // queue then hold the walk step of set 0 back.
   bit spacing_stop;
 
   task automatic spacing_misses(int port, int slice, int max_open);
@@ -178,7 +179,7 @@
     slc_walk_cfg(1, 0);
     set_latency(knob("lat_min", 60), knob("lat_max", 80));
     spacing_stop = 0;
-    for (int port = 0; port < NPORTS; port++) spacing_misses(port, slice, knob("max_open", 8));
+    for (int port = 0; port < NPORTS; port++) spacing_misses(port, slice, knob("max_open", 32 / NPORTS));
     start = cycle;
     wait_cycles(knob("passes", 12) * PASS_CYCLES);
     spacing_stop = 1;
