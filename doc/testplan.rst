@@ -750,6 +750,98 @@ entry right behind the head can pass it. Of the 40 racing reads of
 ``top_read_queue_rw_line``, 1 to 7 returned the old line in slc8 and 35 to
 38 in slc2.
 
+Flush release and walker tests
+------------------------------
+
+A flush step that needs a write-back entry when none is free commits with
+``again`` and visits its set again at once. The two flush tests make every
+write-back entry of a slice busy with slow B responses while misses that need
+entries compete with the flush, and they fail when the flush or a parked miss
+does not finish, when a write-back never reaches memory, or when memory does
+not hold every line at the end. ``top_flush_release_share`` also needs the
+flush's first write-back to commit before the last parked miss. Each prints
+figures without a target:
+
+- ``flush_clean_inv_misses_cycles``, from the flush command to FLUSH_STATUS
+  showing it done;
+- ``flush_clean_inv_misses_miss_wait``, the longest miss of the stream from
+  submission to its response;
+- ``flush_release_share_cycles``, from the release of the B responses to the
+  flush done;
+- ``flush_release_share_stash_write``, the longest 512 B stash write.
+
+``top_walker_pass_spacing`` is about the pass timer. The walk step of set 0
+can wait at T0 for well over 100 cycles, because installs go first and a
+held T4 holds T0 too, so its commit is no measure of the pass start. In its
+stimulus at seed 6 in slc8 the step waited up to 138 cycles at T0, offered
+urgent, with ``data_ready_i`` low in 115 of them and an install offered in
+129. The commits of set 0 came 3,970 to 4,231 cycles apart, while every pass
+started exactly 4,096 cycles after the one before. The model therefore takes the pass start from the offer on the
+maintenance channel.
+
+We ran ``make test VARIANT=slc8 TESTS='@(top_flush*|top_walker*)'`` and the
+same for slc2 at seed 11, and ran the built testbench with the runner's
+plusargs on seeds 1 to 5.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - slc8, seed 11
+     - slc2, seed 11
+     - seeds 1 to 5
+   * - ``top_flush_clean_inv_misses``
+     - pass
+     - pass
+     - pass in both
+   * - ``top_flush_release_share``
+     - pass
+     - pass
+     - pass in both
+   * - ``top_walker_pass_spacing``
+     - pass
+     - pass
+     - pass in slc8
+   * - ``top_flush_walker``
+     - pass
+     - not run
+     - pass in slc8
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure, seed 11
+     - slc8
+     - slc2
+   * - ``flush_clean_inv_misses_cycles``
+     - 13,319 cycles
+     - 13,319 cycles
+   * - ``flush_clean_inv_misses_miss_wait``
+     - 13,464 cycles
+     - 12,836 cycles
+   * - ``flush_release_share_cycles``
+     - 4,845 cycles
+     - 4,313 cycles
+   * - ``flush_release_share_stash_write``
+     - 4,180 cycles
+     - 4,526 cycles
+   * - ``flush_walker_flushed_slice_read_wait``
+     - 4,067 cycles
+     - not run
+   * - ``walker_pass_spacing_set0_commit_lag``
+     - 88 cycles
+     - 
+
+The misses of ``top_flush_clean_inv_misses`` and the stash writes of
+``top_flush_release_share`` wait for about as long as the flush runs, because
+its steps keep the maintenance slot, which goes ahead of new requests. Only
+41 misses committed during the 13,319 cycles of the first.
+
+No top-level stimulus has made a pass late, so the rules for a late pass are
+checked only by ``slice_maint_walk``. Holding RREADY low on every port for
+6,144 cycles behind 96 hits of one slice did not make one late either (the
+longest pass took 3,938 cycles).
+
 Cover points
 ------------
 

@@ -134,7 +134,7 @@
     foreach (pass_start_log[slice][n]) begin
       if (n >= offer_cycle[slice].size() || n >= set0_wait[slice].size()) break;
       tb_note($sformatf(
-              "slice %0d pass %0d set 0 offered %0d taken %0d committed %0d, at the tag pipeline from %0d, urgent from %0d, waited %0d withheld %0d urgent %0d data held %0d installs %0d requests",
+              "slice %0d pass %0d set 0 offered %0d taken %0d committed %0d, at the tag pipeline from %0d, urgent from %0d, cycles withheld %0d, urgent and waiting %0d, data_ready_i low %0d, install offered %0d, request offered %0d",
               slice,
               n,
               offer_cycle[slice][n],
@@ -179,7 +179,8 @@
     slc_walk_cfg(1, 0);
     set_latency(knob("lat_min", 60), knob("lat_max", 80));
     spacing_stop = 0;
-    for (int port = 0; port < NPORTS; port++) spacing_misses(port, slice, knob("max_open", 32 / NPORTS));
+    for (int port = 0; port < NPORTS; port++)
+      spacing_misses(port, slice, knob("max_open", 32 / NPORTS));
     start = cycle;
     wait_cycles(knob("passes", 12) * PASS_CYCLES);
     spacing_stop = 1;
