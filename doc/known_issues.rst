@@ -32,59 +32,64 @@ Missed targets
 - Slice area: ``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to
   75,860 cells, of which 217 are macros, so 75,643 cells of logic against the
   target of 60,000. This is the best figure after three passes (168,006
-  before them, 106,926 after the first, 88,365 after the second). The slc2
-  slice (``make synth-slice VARIANT=slc2``) has 70,412 cells of logic
-  besides its 217 macros. The
-  per-unit table, and for each unit over its budget what would remove the
-  rest and what it would cost, are in the Synthesis notes (Slice area
-  budget).
-- Timing at 600 MHz: ``make synth VARIANT=slc8`` gives a worst setup slack
-  of -8 ps (total -698 ps over 88 endpoints) and ``make synth VARIANT=slc2``
-  -9 ps (total -180 ps over 22 endpoints) at the slow corner before
-  placement. Every failing endpoint is a bank request register of the data
-  array, behind one unbuffered inverter that drives 33 loads (Synthesis,
-  Worst paths). ``make synth-slice VARIANT=slc8`` meets 1667 ps with +52 ps.
-  This is the best figure after three passes (-753 ps before them, -43 ps
-  after the first, -29 ps after the second, all in slc8).
-- Layout: ``make pnr VARIANT=slc2 PNR_BLOCKS=slice`` has not laid the
-  slice out to the end. Both runs stop in detailed placement
-  (``DPL-0036``), the better one with two repeaters left in a rowless
-  channel between data bank macros, so there is no clock tree, routed slice,
-  DRC count or abstract. The slc8 slice and both top levels have not been
-  run. The gate-level run has been made on the synthesized slc2 slice
-  netlist and, with the reset check from X only, on two placed ones, but
-  not on a clock tree or routed netlist (Synthesis, Layout results and
-  Gate-level run).
-- Timing in layout: after placement the slc2 slice misses 1667 ps by
-  2,467 ps at the slow corner (total -7,727,563 ps). The worst path is the
-  data array's read word mux and decoder over the 128 bank macros, spread
-  across a 979 um die, and the reset input fails its recovery check by
-  592 ps. Registers next to each group of bank macros and a staged reset
-  inside the slice would be needed (Synthesis, Layout results).
+  before them, 106,926 after the first, 88,365 after the second), measured
+  before the data banks were split into groups. The slc2 slice
+  (``make synth-slice VARIANT=slc2``) had 70,412 cells of logic besides its
+  217 macros. The bank groups and the decode stage add about 2,500 flops
+  (Data array and slice assembly, Pipeline), and neither slice has been
+  synthesized with them, so the per-unit table in the Synthesis notes
+  (Slice area budget) has no line for the group registers yet.
+- Timing at 600 MHz before placement: ``make synth`` has not been run on
+  the RTL with the bank groups, the T4 launch and the reset tree. Its last
+  figures, on the central access flops, were -8 ps (slc8, 88 endpoints) and
+  -9 ps (slc2, 22 endpoints) on one unbuffered data array net that drove 33
+  loads (Synthesis, Worst paths). That net is gone with the group access
+  registers, but no synthesis run shows the result.
+- Layout: ``make pnr`` now lays out each variant unit by unit (Synthesis,
+  Layout). No block passes yet, so the release is not made.
+
+  - ``make pnr VARIANT=slc2 PNR_BLOCKS=wb``: routed with no DRC violation,
+    but -219 ps of setup slack at WC (``wb_ready_i`` from the memory port
+    into the line buffer address) and -18 ps of hold slack at BC.
+  - ``make pnr VARIANT=slc2 PNR_BLOCKS=mshr``: -644 ps of setup slack at WC
+    after global routing (total -67,899 ps). The memory port's fill valid
+    becomes the MSHR ready, which the data sequencer issues on within the
+    same cycle, so no budget fits that chain; a register on the fill valid
+    or the ready in ``slc_mshr`` would be needed. Detailed routing was
+    stopped by the machine running out of memory (9.6 GB peak beside other
+    runs), so there is no DRC count.
+  - ``make pnr VARIANT=slc2 PNR_BLOCKS=data`` on the central access flops
+    (before the bank groups) placed with -3,382 ps at WC, which is the wire
+    measurement that set the decode stage (Synthesis, Data array wires).
+    The bank group RTL has not been routed.
+  - xbar, mem, port, part with csr, tagpipe and the slice glue have not been
+    run, nor any slc8 block, nor the assembled slc2 slice.
+  - The gate-level run (``make gate``) has not been made on the current
+    RTL, and its script still expects the whole-slice layout folder.
 
 Weaknesses found
 ----------------
 
-- A flush that finds no free write-back entry commits its step with
-  ``again`` and revisits the set at once, so a CLEAN of dirty lines under
-  slow B responses keeps the maintenance slot, which goes ahead of new
-  requests, for as long as the write-back entries stay busy. In
-  ``top_flush_walker`` the longest read into the flushed slice waited 4,071
-  cycles (45,640 before urgent walk steps went ahead of flush steps). A
-  revisit that waits for a write-back release was tried and not kept: it
-  cut that wait to 65 cycles, but misses reached T4 ahead of the waiting
-  revisit after each release, so a CLEAN_INV under misses in a quarter of
-  the cycles had not finished after 600,000 cycles in the maintenance unit
-  bench. The tag pipeline would have to keep a released entry for the
-  waiting revisit.
-- In a trial stimulus for ``top_epoch_hold`` (misses at memory latency 60 to
-  80 cycles with a scrub on every walk step, not kept) the reference model
-  reported a walker pass of slice 4 starting 3,978 cycles after the previous
-  one. It was not investigated.
 - ``slc_data_info`` keeps 8 x 46 bits on a 32 x 46 regfile macro, which
   costs more silicon than its flops would (design review A6), and the replay
-  payload (16 x 13 bits since this pass) sits on a macro for the same size.
-  Both were kept on macros because flops would add several hundred cells.
+  payload (16 x 13 bits) sits on a macro for the same size. Both were kept on
+  macros because flops would add several hundred cells.
+- The four bank group reset leaves are in ``slc_slice``, beside the slice
+  logic's leaf, not inside the data unit's groups. A flat slice layout
+  places them by their loads, but the unit-by-unit layout places them in
+  the slice glue, so the group reset nets cross from the glue to the data
+  unit.
+- The assembled slc2 slice for layout (``syn/pnr/wrap/slc_slice_units.sv``)
+  repeats the connections of ``slc_slice`` with the glue as one block. Making
+  the glue an RTL module of its own, instantiated by ``slc_slice``, would let
+  the assembly use ``slc_slice`` itself.
+- The ports added for the flush wait (``slc_maint``, ``slc_wb`` and
+  ``slc_tagpipe``) have no budget in the unit SDC yet, and the layout-only
+  wrappers of the slice glue and the assembled slice do not connect them.
+  The SDC stops on a port without a budget, so the wb, tagpipe and glue
+  layouts would stop at their first timing step on the current RTL until
+  both are brought up to date. The wb figures above are from the RTL
+  before the flush wait.
 
 Flow
 ----
