@@ -43,6 +43,18 @@ follows.
   the fault is stronger here than on its first line: the first line's fault
   only added loads, which the design now makes anyway. A draw would call the
   new line datapath, because it has no branch; the row keeps its first kind.
+- Moved and found again: the kept write-back entry, the T4 launch and the
+  staged reset added lines to ``slc_tagpipe.sv``, ``slc_tagpipe_decide.sv``,
+  ``slc_maint.sv``, ``slc_wb.sv``, ``slc_csr.sv``, ``slc_part.sv`` and
+  ``slc_port.sv``. Every row's old text is still held by as many lines of
+  its file as the table records, and the line that the run takes still
+  holds the logic that was drawn, so no row was carried and none left. The
+  lines of m01, m04, m14, m16, m17, m18, m20, m22, m27, m28, m29, m30, m33,
+  m34, m38, m39 and m40 moved, and the results below give their new line
+  numbers. Two rows sit in changed logic. In ``slc_csr.sv`` the response
+  register of m18 now also loads in every wait state, and in ``slc_wb.sv``
+  the kept entry leaves the busy bit that guards m40 as it was, so both
+  proofs still hold.
 - Redrawn: two refill draws (``draw.py --refill 30``) added rows on lines
   that no row named yet, m31 to m34 (four in control logic) after m01, m07,
   m08 and m12 left, and m35 to m42 (five in control and three in datapath
