@@ -303,15 +303,15 @@ The jobs of m40 and m42 are set up alike:
    * - m40
      - ``slc_wb``
      - Every output in every cycle
-     - 1,882
-     - 51 s
+     - 1,908
+     - 65 s
      - Equivalent
    * - m42
      - ``slc_port_wr``
      - Every output in every cycle, except ``wr_o``, which is compared while
        ``wr_valid_o`` is asserted
      - 2,634
-     - 105 s
+     - 100 s
      - Equivalent
 
 ``make mutants`` runs the job of every survivor whose note claims
@@ -319,7 +319,7 @@ equivalence, with as many ``eqy`` jobs as the machine has cores and the
 mutant time limit (``MUTANT_TIMEOUT``, 3,600 s) on each proof. The run times
 above are the wall-clock times that ``eqy`` gave in the proof step of
 ``make mutants VARIANT=slc8 SEED=11``, with eight jobs on an 8-core machine.
-In the same step m04 took 151 s, m18 126 s and m19 1 s, 434 s for the five.
+In the same step m04 took 132 s, m18 78 s and m19 1 s, 376 s for the five.
 
 In m42, ``wr_o.beat`` is ``send_beat_q`` itself, so it shows the mutated
 reset value from reset to the first send, while ``wr_valid_o`` is low. The
@@ -360,7 +360,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign set_write = commit_fire && decision.set_write;``
      - ``assign set_write = commit_fire || decision.set_write;``
      - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_ecc_multi tagpipe_ecc_shared tagpipe_bandwidth tagpipe_held_t2 tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full tagpipe_decay_victim tagpipe_decay_off tagpipe_decay_alias tagpipe_decay_stale_hit tagpipe_decay_random tagpipe_walk_scrub tagpipe_walk_priority tagpipe_flush_clean tagpipe_flush_inv tagpipe_flush_clean_inv tagpipe_flush_range tagpipe_flush_nowb tagpipe_rcw (back in the table: first drawn on rtl/slice/slc_tagpipe.sv:554 as if (commit_fire && decision.set_write) begin, the load enable of the set-write registers, and dropped as line gone when that condition moved into this assignment)
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_ecc_multi tagpipe_ecc_shared tagpipe_bandwidth tagpipe_held_t2 tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full tagpipe_decay_victim tagpipe_decay_off tagpipe_decay_alias tagpipe_decay_stale_hit tagpipe_decay_random tagpipe_walk_scrub tagpipe_walk_priority tagpipe_flush_clean tagpipe_flush_inv tagpipe_flush_clean_inv tagpipe_flush_range tagpipe_flush_nowb tagpipe_rcw tagpipe_launch tagpipe_keep_flush tagpipe_keep_replay tagpipe_keep_alternate, line moved to 579 (back in the table: first drawn on rtl/slice/slc_tagpipe.sv:554 as if (commit_fire && decision.set_write) begin, the load enable of the set-write registers, and dropped as line gone when that condition moved into this assignment)
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m02
      - slice
@@ -390,7 +390,7 @@ The table below is rewritten from the mutant table after every run.
      - ``end else if (entry.epoch_log2 < EPOCH_LOG2_W'(EPOCH_LOG2_MIN)) begin``
      - ``end else if (entry.epoch_log2 <= EPOCH_LOG2_W'(EPOCH_LOG2_MIN)) begin``
      - ``csr_*``
-     - survived, line moved to 41, proved equivalent by eqy (equivalent: an epoch at the minimum is legal and keeps the same value on either branch, proved by dv/mutants/eqy/m04.eqy)
+     - survived, line moved to 50, proved equivalent by eqy (equivalent: an epoch at the minimum is legal and keeps the same value on either branch, proved by dv/mutants/eqy/m04.eqy)
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m05
      - port
@@ -430,7 +430,7 @@ The table below is rewritten from the mutant table after every run.
      - ``t3_valid_q <= 1'b0;``
      - ``t3_valid_q <= 1'b1;``
      - ``tagpipe_o1``
-     - killed by tagpipe_o1, line moved to 391
+     - killed by tagpipe_o1, line moved to 409
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m16
      - tagpipe
@@ -440,7 +440,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_touch = !excl_fail;``
      - ``result.plru_touch = excl_fail;``
      - ``tagpipe_random_set``
-     - killed by tagpipe_random_set, line moved to 150
+     - killed by tagpipe_random_set, line moved to 151
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m17
      - wb
@@ -450,7 +450,7 @@ The table below is rewritten from the mutant table after every run.
      - ``sent_q[entry] <= 1'b1;``
      - ``sent_q[entry] <= 1'b0;``
      - ``mshr_wb_random``
-     - killed by mshr_wb_random, line moved to 500
+     - killed by mshr_wb_random, line moved to 516
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m18
      - csr
@@ -460,7 +460,7 @@ The table below is rewritten from the mutant table after every run.
      - ``prdata_q <= '0;``
      - ``prdata_q <= '1;``
      - ``csr_*``
-     - survived, line moved to 510, proved equivalent by eqy (equivalent: every APB access follows a setup phase that loads PRDATA, so the reset value is never sampled, proved by dv/mutants/eqy/m18.eqy)
+     - survived, line moved to 536, proved equivalent by eqy (equivalent: every APB access follows a setup phase that loads PRDATA, so the reset value is never sampled, proved by dv/mutants/eqy/m18.eqy)
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m19
      - common
@@ -480,7 +480,7 @@ The table below is rewritten from the mutant table after every run.
      - ``(mshr_free_index_i == mshr_alloc_q);``
      - ``(mshr_free_index_i != mshr_alloc_q);``
      - ``tagpipe_random_sets``
-     - killed by tagpipe_random_sets, line moved to 513
+     - killed by tagpipe_random_sets, line moved to 544
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m22
      - tagpipe
@@ -490,7 +490,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result.clear_set  = 1'b1;``
      - ``result.clear_set  = 1'b0;``
      - ``tagpipe_o1``
-     - killed by tagpipe_o1, line moved to 274
+     - killed by tagpipe_o1, line moved to 276
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m23
      - part
@@ -520,7 +520,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
      - ``tagpipe_targets_full``
-     - killed by tagpipe_targets_full, line moved to 122
+     - killed by tagpipe_targets_full, line moved to 123
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m28
      - tagpipe
@@ -530,7 +530,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_write = 1'b1;``
      - ``result.plru_write = 1'b0;``
      - ``tagpipe_*``
-     - killed by tagpipe_init, line moved to 275
+     - killed by tagpipe_init, line moved to 277
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m29
      - port
@@ -540,7 +540,7 @@ The table below is rewritten from the mutant table after every run.
      - ``bytes   = (13'(len) + 13'd1) << size;``
      - ``bytes   = (13'(len) - 13'd1) << size;``
      - ``port_reset``
-     - killed by port_reset
+     - killed by port_reset, line moved to 186
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m30
      - tagpipe
@@ -550,7 +550,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b0);``
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
      - ``tagpipe_ord_o3``
-     - killed by tagpipe_ord_o3, line moved to 130
+     - killed by tagpipe_ord_o3, line moved to 131
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m31
      - port
@@ -560,7 +560,7 @@ The table below is rewritten from the mutant table after every run.
      - ``if (Halves > 1) begin``
      - ``if (Halves >= 1) begin``
      - ``port_*``
-     - killed by port_random port_same_id port_backpressure port_reset, line moved to 346
+     - killed by port_random port_same_id port_backpressure port_reset port_reset_access, line moved to 346
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m33
      - csr
@@ -570,7 +570,7 @@ The table below is rewritten from the mutant table after every run.
      - ``err_info_word = '0;``
      - ``err_info_word = '1;``
      - ``csr_*``
-     - killed by csr_regs csr_reset csr_errors, line moved to 460
+     - killed by csr_regs csr_reset csr_errors, line moved to 485
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m34
      - maint
@@ -580,7 +580,7 @@ The table below is rewritten from the mutant table after every run.
      - ``pass_active_q <= 1'b0;``
      - ``pass_active_q <= 1'b1;``
      - ``@(slice_smoke|slice_maint_walk|slice_maint_flush_way|slice_maint_flush_speed|slice_maint_flush_marked|slice_maint_flush_r1|slice_maint_flush_random)``
-     - killed by slice_maint_walk slice_maint_flush_way slice_maint_flush_speed slice_maint_flush_marked slice_maint_flush_r1 slice_maint_flush_random
+     - killed by slice_maint_walk slice_maint_flush_way slice_maint_flush_speed slice_maint_flush_marked slice_maint_flush_r1 slice_maint_flush_random, line moved to 130
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m35
      - port
@@ -590,7 +590,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign ar_fire   = arvalid_i && arready_o;``
      - ``assign ar_fire   = arvalid_i || arready_o;``
      - ``port_*``
-     - killed by port_random port_same_id port_backpressure port_reset port_latency port_bandwidth port_aw_rate
+     - killed by port_random port_same_id port_backpressure port_reset port_latency port_bandwidth port_aw_rate port_reset_access
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m36
      - mshr
@@ -620,7 +620,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign send_ready      = retry_valid_q || send_valid;``
      - ``assign send_ready      = retry_valid_q && send_valid;``
      - ``mshr_wb_*``
-     - killed by mshr_wb_random mshr_wb_forward_stress
+     - killed by mshr_wb_random mshr_wb_forward_stress, line moved to 227
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m39
      - maint
@@ -630,7 +630,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign wb_busy_now = wb_busy_i | wb_alloc;``
      - ``assign wb_busy_now = wb_busy_i & wb_alloc;``
      - ``@(slice_smoke|slice_maint_walk|slice_maint_flush_way|slice_maint_flush_speed|slice_maint_flush_marked|slice_maint_flush_r1|slice_maint_flush_random|slice_maint_walk_flush)``
-     - killed by slice_maint_flush_way slice_maint_flush_marked slice_maint_flush_r1 slice_maint_flush_random slice_maint_walk_flush
+     - killed by slice_maint_flush_way slice_maint_flush_marked slice_maint_flush_r1 slice_maint_flush_random slice_maint_walk_flush, line moved to 363
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m40
      - wb
@@ -640,7 +640,7 @@ The table below is rewritten from the mutant table after every run.
      - ``around_q[entry]   <= 1'b0;``
      - ``around_q[entry]   <= 1'b1;``
      - ``mshr_wb_*``
-     - survived, proved equivalent by eqy (equivalent: around_q is read only in the full-line flag of forwarding, which also needs busy_q, and busy_q is set only by the allocation that loads around_q, so the reset value is never read. Every output compared from reset with free inputs, proved by dv/mutants/eqy/m40.eqy (bash dv/mutants/eqy/prove.sh m40))
+     - survived, line moved to 495, proved equivalent by eqy (equivalent: around_q is read only in the full-line flag of forwarding, which also needs busy_q, and busy_q is set only by the allocation that loads around_q, so the reset value is never read. Every output compared from reset with free inputs, proved by dv/mutants/eqy/m40.eqy (bash dv/mutants/eqy/prove.sh m40))
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m41
      - mshr
