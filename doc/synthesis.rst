@@ -852,6 +852,31 @@ These figures settle the data array's new design:
   share one cycle after the wire. The read-hit latency then becomes 16
   cycles, as the plan provides.
 
+We then placed the data unit with the bank groups and the T4 launch, before
+the decode stage was added (``make pnr VARIANT=slc2 PNR_BLOCKS=data
+PNR_STEP=place`` on commit d6aa5cb, same die and group placement), and read
+its worst paths at the slow corner from ``3_place.odb`` with the flow's
+``run`` target. Placement passed in 34 minutes.
+
+- From a group read register the 4:1 select is done after about 650 ps,
+  with the wire to the centre. The decode stage therefore ends there, in the
+  select register, with more than half the cycle to spare.
+- Behind the select, the syndrome tree, the correction, the poison flags and
+  the byte merge take about 3,000 ps to the write stage register
+  (``u_write``, slack -2,068 ps for group 0 to -1,978 ps for group 2) and
+  to the response output (slack -2,378 to -2,442 ps). The decode stage takes
+  the select out of that cycle, but S1 still holds about 1.4 ns too much in
+  this floorplan.
+- Into the groups the access registers miss by 2,029 to 2,162 ps. The worst
+  path starts at ``rsp_hold_i`` and runs through the S0 issue decision and
+  the hold select to the part row registers of every group, so the S0
+  decision itself, not only its wire, crosses the die in that cycle.
+
+So the bank groups and the decode stage are needed but do not close the
+data unit. The S0 decision would have to be registered centrally before its
+flight to the groups, and S1 split between the decode and the merge, each at
+the cost of a cycle of read-hit latency unless a launch wins it back.
+
 Not run or not finished
 ^^^^^^^^^^^^^^^^^^^^^^^
 
