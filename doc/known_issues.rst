@@ -61,7 +61,14 @@ Missed targets
   - ``make pnr VARIANT=slc2 PNR_BLOCKS=data`` on the central access flops
     (before the bank groups) placed with -3,382 ps at WC, which is the wire
     measurement that set the decode stage (Synthesis, Data array wires).
-    The bank group RTL has not been routed.
+    With the bank groups and the launch, before the decode stage, placement
+    (``PNR_STEP=place``) left -2,162 ps into the group access registers
+    (the S0 issue decision crossing the die) and -2,068 ps from the group
+    read registers through decode and merge to the write stage. The decode
+    stage removes about 650 ps of the second path. Neither has been routed,
+    and closing the unit needs the S0 decision registered before its flight
+    and S1 split, which would cost read-hit latency that the 16-cycle limit
+    does not leave.
   - xbar, mem, port, part with csr, tagpipe and the slice glue have not been
     run, nor any slc8 block, nor the assembled slc2 slice.
   - The gate-level run (``make gate``) has not been made on the current
