@@ -78,8 +78,8 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make mutants` | runs the drawn one-line mutants (deliberate test bugs, applied to copies, 31 rows) against their tests, then proves the survivors that the table calls equivalent with eqy, and prints the counts |
 | `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
-| `make pnr VARIANT=slc2` | OpenROAD flow layout of the slice at full size and then the top level; no block has been laid out to the end (see the known issues) |
-| `make gate VARIANT=slc2` | the slice netlist of the layout flow started from X in Icarus, checked for known control outputs after reset, then in the top-level testbench beside the RTL slice for the smoke test and one random test, from random flop values |
+| `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks), then the slc2 slice assembled from the unit abstracts; no block passes yet (see the known issues) |
+| `make gate VARIANT=slc2` | a slice netlist started from X in Icarus, checked for known control outputs after reset, then in the top-level testbench beside the RTL slice for the smoke test and one random test, from random flop values |
 
 `make test` builds each testbench once per variant (the top-level testbench
 holds every top-level test, and the ECC and MSHR unit benches, which do not
@@ -87,6 +87,17 @@ depend on the variant, are shared by both) and then runs the tests in
 parallel, one per core. `TESTS='top_*'` selects tests by name. Logs go to
 `build/<variant>/`, and the measured figures of a run are collected in
 `build/<variant>/figures.txt`.
+
+`make pnr` lays out each variant unit by unit at full size, from one
+configuration and one SDC under `syn/pnr/`: the tag pipeline with its macros,
+the MSHRs, the data unit with its four bank groups, the write-back unit, the
+slice glue, the ports, the crossbar, the memory ports and the registers. The
+slice holds about 75,000 cells of logic and the slc2 top level about 105,000
+without its slices, both past the 40,000 cells that one run of the stock
+flow takes, and a whole-slice run stopped in detailed placement between the
+bank macros. Every port of a unit has a minimum and maximum delay budgeted
+from the floorplan, and the slc2 slice is then assembled from the unit
+abstracts to check the wires between units.
 
 CI runs `bash .ci/run`, which runs lint, elab, the proofs, the tests of both
 variants and the mutants, and prints the time of each phase.
@@ -106,22 +117,26 @@ them in `build/<variant>/figures.txt`.
 | read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 127.9 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
 | read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 127.9 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
 | read-hit bandwidth, slc2 (64 B and 32 B reads) | `read_hit_bw_64b_sweep`, `read_hit_bw_32b_sweep` | at least 29 B/cycle | 32.0 B/cycle for both | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
-| unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b` | at most 16 cycles | 15 cycles, both variants | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`) |
+| unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b` | at most 16 cycles | 16 cycles, both variants (the data array's group read and decode stages add two, the T4 launch wins one back) | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`, `top_hit_latency`) |
+| longest wait of a read into a slice under a CLEAN flush with slow B responses | `flush_walker_flushed_slice_read_wait` | none set | 167 cycles (4,071 before the flush waited for a kept write-back entry) | `make test VARIANT=slc8 SEED=11` (`top_flush_walker`) |
+| reset release to first PREADY and first ARREADY | `reset_release_to_pready`, `reset_release_to_arready` | none set | 6 and 1,039 rising edges, both variants | `make test VARIANT=slc8 SEED=11` (`top_reset_first_cycle`) |
 | memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.8 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
 | isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 0 hits apart, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
 | read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.7 B/cycle, no late pass | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
-| slice area without macros | | under 60,000 cells | slc8 75,644 cells of logic (75,861 with 217 macros), slc2 70,412 (70,629), missed | `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
-| timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 -8 ps over 88 endpoints and slc2 -9 ps over 22, all on one unbuffered data array net, missed; slice alone +52 ps | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8` |
+| slice area without macros | | under 60,000 cells | slc8 75,644 cells of logic (75,861 with 217 macros), slc2 70,412 (70,629), before the bank groups, missed | `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
+| timing at 600 MHz, slow corner, before placement | | no negative slack | before the bank groups: slc8 -8 ps over 88 endpoints and slc2 -9 ps over 22, all on one unbuffered data array net, missed; slice alone +52 ps; not run since | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8` |
 | RTL line and branch coverage | | 90% of lines and of branches | 98.3% of lines (3,102 of 3,155) and 99.6% of branches (958 of 962), over every test of both variants and three unit tests added after them, on commit 43e4e49, before the crossbar read queue and the loss count change; every line not hit is an exclusion with its reason in the test plan | `make coverage` |
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
-| gate-level slc2 slice | | one top-level test passes on the netlist; from X, every control output known after reset | layout flow's synthesis netlist of the current RTL: 13 of 13 reset checks from X in Icarus, `smoke` and `random_mix` passed with no output differing from the RTL slice; not run on a clock tree or routed netlist | `make gate VARIANT=slc2 GATE_NETLIST=...` |
-| slc2 slice layout at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at the slow and fast corners | not laid out to the end: both runs stop in detailed placement; after placement the worst setup slack is -2,467 ps (total -7,727,563 ps) at the slow corner and the worst hold slack -1 ps at the fast corner with ideal clocks, missed | `make pnr VARIANT=slc2 PNR_BLOCKS=slice` |
+| gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | not run on the current RTL; the last run, on the slc2 slice before the bank groups and the reset tree, passed 13 of 13 reset checks from X and `smoke` and `random_mix` | `make gate VARIANT=slc2 GATE_NETLIST=...` |
+| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | none passes yet: slc2 `wb` routed with 0 DRC violations and -219 ps setup at WC, -18 ps hold at BC; `mshr` -644 ps after global routing, detailed routing ran out of memory; `data` with the bank groups placed with -2,162 ps; the other blocks, slc8 and the assembled slice not run | `make pnr VARIANT=slc2 PNR_BLOCKS=wb`, `PNR_BLOCKS=mshr`, `PNR_BLOCKS=data PNR_STEP=place` |
 
-The test figures come from one `make test` per variant with seed 11 on the
-current RTL. The synthesis and layout figures come from one run of each make
-target on the RTL before the crossbar read queue and the change of the
-slices' lost-error report to a count, which were not synthesized again.
+The test figures come from `make test` with seed 11 on the current RTL
+(the figures of both variants from the selected tests of the latency,
+bandwidth, isolation, flush and reset runs). The synthesis figures (area and
+timing before placement) come from the RTL before the bank groups, the T4
+launch and the reset tree, which were not synthesized again. The layout
+figures name the RTL they were run on in the Synthesis notes.
 
 `.ci/run` on a clean clone with 8 cores and an empty HOME spent 95 s in
 lint, 110 s in elab, 127 s in the proofs, 1,240 s in the slc8 tests (133
