@@ -150,8 +150,8 @@ says so, and the case is in the known-issues list.
      - requirement at risk
      - bypass for the next beat in order, two stages per crossbar hop, data
        address issued at T4
-     - ``perf_latency``, ``smoke_latency``, ``top_hit_latency`` (15 cycles
-       since the data unit's bank access stage); timing at 600 MHz by
+     - ``perf_latency``, ``smoke_latency``, ``top_hit_latency`` (16 cycles
+       since the bank groups' read and decode stages and the T4 launch); timing at 600 MHz by
        ``make synth VARIANT=slc8`` and ``VARIANT=slc2``; the slice meets
        1667 ps in both, and the one remaining failure, in the slc8 ports'
        write path, is listed in the known issues (Synthesis, Results)
@@ -185,7 +185,7 @@ says so, and the case is in the known-issues list.
        cross-port blocking
      - requirement at risk (latency, bandwidth)
      - the four heads stay, and AR has no register slice
-     - ``perf_latency``, ``smoke_latency`` (15 cycles), ``perf_read_bw``,
+     - ``perf_latency``, ``smoke_latency`` (16 cycles), ``perf_read_bw``,
        ``top_hit_bandwidth``
    * - A3
      - a range flush stepping one way per slot needs 16,384 steps per slice,

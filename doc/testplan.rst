@@ -89,7 +89,7 @@ Figures
 
 A test that measures a target prints one line per figure, for example::
 
-   FIGURE read_hit_latency_32b 15 cycles target <= 16
+   FIGURE read_hit_latency_32b 16 cycles target <= 16
 
 The line gives the figure's name, its value and unit, and the target from
 the requirements (``none`` where the requirements set no figure). The name
@@ -1010,8 +1010,8 @@ Each test prints its figure with that make target.
      - 32.0 B/cycle
    * - Unloaded read-hit latency (``top_hit_latency``)
      - at most 16 cycles
-     - 15 cycles
-     - 15 cycles
+     - 16 cycles
+     - 16 cycles
    * - Memory read bandwidth under a miss stream (``top_memory_bandwidth``)
      - one beat per cycle per memory port
      - 62.3 of 64 B/cycle, 88 fills in flight per port
