@@ -801,7 +801,7 @@ plusargs on seeds 1 to 5.
    * - ``top_walker_pass_spacing``
      - pass
      - pass
-     - pass in slc8
+     - pass in both
    * - ``top_flush_walker``
      - pass
      - not run
@@ -830,7 +830,7 @@ plusargs on seeds 1 to 5.
      - not run
    * - ``walker_pass_spacing_set0_commit_lag``
      - 88 cycles
-     - 
+     - 139 cycles
 
 The misses of ``top_flush_clean_inv_misses`` and the stash writes of
 ``top_flush_release_share`` wait for about as long as the flush runs, because
