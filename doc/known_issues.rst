@@ -39,12 +39,13 @@ Missed targets
   (Data array and slice assembly, Pipeline), and neither slice has been
   synthesized with them, so the per-unit table in the Synthesis notes
   (Slice area budget) has no line for the group registers yet.
-- Timing at 600 MHz before placement: ``make synth`` has not been run on
-  the RTL with the bank groups, the T4 launch and the reset tree. Its last
-  figures, on the central access flops, were -8 ps (slc8, 88 endpoints) and
-  -9 ps (slc2, 22 endpoints) on one unbuffered data array net that drove 33
-  loads (Synthesis, Worst paths). That net is gone with the group access
-  registers, but no synthesis run shows the result.
+- Slice area with the bank groups: ``make synth-slice`` has not been run on
+  the current RTL. Inside the whole design, ``make synth VARIANT=slc8`` maps
+  the slice to 81,065 cells with 217 macros and ``make synth VARIANT=slc2``
+  to 76,160, so about 80,800 and 75,900 cells of logic. These come from the
+  whole-design synthesis, which keeps fewer slice submodules than
+  ``make synth-slice``, so they are not directly comparable with the
+  figures above.
 - Layout: ``make pnr`` now lays out each variant unit by unit (Synthesis,
   Layout). No block passes yet, so the release is not made.
 

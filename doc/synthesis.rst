@@ -165,7 +165,10 @@ include the macros, and slack is in ps. The "before" rows are the RTL as it
 stood with decay, walker and flush in place and before the slice was
 restructured for area and timing. The "first pass" rows follow the first
 restructuring and the "second pass" rows the second. The rows without a
-label are the RTL as it is now, after the third pass (Slice area budget).
+label are the RTL after the third pass (Slice area budget), and the "bank
+groups" rows the RTL as it is now, with the data array in bank groups, its
+decode stage, the T4 launch, the reset tree and the flush wait. The slice
+alone has not been synthesized on it.
 
 =================================  ===========================================================  ==================================
 Run                                Result                                                       Make target
@@ -194,6 +197,10 @@ slc2, whole design                 236,624 cells (461 macros), worst slack -9, t
                                    negative slack -180 over 22 endpoints
 slc2 slice                         70,629 cells (217 macros), worst slack +113, no failing      ``make synth-slice VARIANT=slc2``
                                    endpoint
+slc8, whole design, bank groups    939,836 cells (1,784 macros), worst slack +90, no failing    ``make synth VARIANT=slc8``
+                                   endpoint, slice 81,065 cells
+slc2, whole design, bank groups    261,816 cells (461 macros), worst slack +127, no failing     ``make synth VARIANT=slc2``
+                                   endpoint, slice 76,160 cells
 =================================  ===========================================================  ==================================
 
 The whole design synthesizes the slice once. A slc8 run takes about half an

@@ -55,8 +55,8 @@ Release 1.0 is not made. Every feature of the specification is built, and no
 data corruption or hang is known, but a release also passes `make pnr`, and
 no block has been laid out to the end with every net routed, no router DRC
 violation and no negative slack at both corners. The design also misses
-600 MHz in the slice's placement, the slice logic is above its 60,000-cell
-budget, and the design misses 600 MHz by a few picoseconds before placement.
+600 MHz in the placed data unit, and the slice logic is above its
+60,000-cell budget.
 The table under Measured results gives each figure against its target, and
 `doc/known_issues.rst` lists every miss with its best figure.
 
@@ -124,7 +124,7 @@ them in `build/<variant>/figures.txt`.
 | isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 0 hits apart, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
 | read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.7 B/cycle, no late pass | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
 | slice area without macros | | under 60,000 cells | slc8 75,644 cells of logic (75,861 with 217 macros), slc2 70,412 (70,629), before the bank groups, missed | `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
-| timing at 600 MHz, slow corner, before placement | | no negative slack | before the bank groups: slc8 -8 ps over 88 endpoints and slc2 -9 ps over 22, all on one unbuffered data array net, missed; slice alone +52 ps; not run since | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8` |
+| timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 +90 ps and slc2 +127 ps, no failing endpoint | `make synth VARIANT=slc8`, `make synth VARIANT=slc2` |
 | RTL line and branch coverage | | 90% of lines and of branches | 98.3% of lines (3,102 of 3,155) and 99.6% of branches (958 of 962), over every test of both variants and three unit tests added after them, on commit 43e4e49, before the crossbar read queue and the loss count change; every line not hit is an exclusion with its reason in the test plan | `make coverage` |
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
@@ -133,9 +133,9 @@ them in `build/<variant>/figures.txt`.
 
 The test figures come from `make test` with seed 11 on the current RTL
 (the figures of both variants from the selected tests of the latency,
-bandwidth, isolation, flush and reset runs). The synthesis figures (area and
-timing before placement) come from the RTL before the bank groups, the T4
-launch and the reset tree, which were not synthesized again. The layout
+bandwidth, isolation, flush and reset runs). The timing figures before placement come from `make synth` on the current
+RTL. The slice area comes from `make synth-slice` on the RTL before the bank
+groups, the T4 launch and the reset tree, which was not run again. The layout
 figures name the RTL they were run on in the Synthesis notes.
 
 `.ci/run` on a clean clone with 8 cores and an empty HOME spent 95 s in
