@@ -256,8 +256,8 @@ says so, and the case is in the known-issues list.
      - target missed (slice area)
      - the miss stays listed with its best figure, and the group registers
        get their own line in the per-unit table
-     - ``make synth-slice`` for both variants, not yet run on the bank
-       groups (known issues)
+     - ``make synth-slice VARIANT=slc8`` and ``VARIANT=slc2`` (Synthesis,
+       Slice area budget); the miss is in the known issues
    * - C5
      - unit layouts with a flat fraction of the period on every port split
        a path between two runs, and neither contains the wire between the

@@ -30,22 +30,19 @@ Missed targets
 --------------
 
 - Slice area: ``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to
-  75,860 cells, of which 217 are macros, so 75,643 cells of logic against the
-  target of 60,000. This is the best figure after three passes (168,006
-  before them, 106,926 after the first, 88,365 after the second), measured
-  before the data banks were split into groups. The slc2 slice
-  (``make synth-slice VARIANT=slc2``) had 70,412 cells of logic besides its
-  217 macros. The bank groups and the decode stage add about 2,500 flops
-  (Data array and slice assembly, Pipeline), and neither slice has been
-  synthesized with them, so the per-unit table in the Synthesis notes
-  (Slice area budget) has no line for the group registers yet.
-- Slice area with the bank groups: ``make synth-slice`` has not been run on
-  the current RTL. Inside the whole design, ``make synth VARIANT=slc8`` maps
-  the slice to 81,065 cells with 217 macros and ``make synth VARIANT=slc2``
-  to 76,160, so about 80,800 and 75,900 cells of logic. These come from the
-  whole-design synthesis, which keeps fewer slice submodules than
-  ``make synth-slice``, so they are not directly comparable with the
-  figures above.
+  87,450 cells, of which 217 are macros, so 87,233 cells of logic against
+  the target of 60,000, and the slc2 slice (``make synth-slice
+  VARIANT=slc2``) holds 82,072. The best figure was 75,643 after three
+  passes (168,006 before them), before the data array was split into bank
+  groups; the four groups add 12,696 cells. The per-unit table, with the
+  groups on their own line, and for each unit over its budget what would
+  remove the rest, are in the Synthesis notes (Slice area budget). The cuts
+  that cost no figure have not been applied yet.
+- Timing of the slc2 slice alone: ``make synth-slice VARIANT=slc2`` misses
+  1667 ps by 26 ps over 3 endpoints, from the tag store's T3 set entries to
+  the flush engine's sweep register. The whole designs meet it
+  (``make synth VARIANT=slc8`` +90 ps, ``VARIANT=slc2`` +127 ps), and so
+  does the slc8 slice alone (+8 ps).
 - Layout: ``make pnr`` now lays out each variant unit by unit (Synthesis,
   Layout). No block passes yet, so the release is not made.
 

@@ -167,8 +167,7 @@ restructured for area and timing. The "first pass" rows follow the first
 restructuring and the "second pass" rows the second. The rows without a
 label are the RTL after the third pass (Slice area budget), and the "bank
 groups" rows the RTL as it is now, with the data array in bank groups, its
-decode stage, the T4 launch, the reset tree and the flush wait. The slice
-alone has not been synthesized on it.
+decode stage, the T4 launch, the reset tree and the flush wait. 
 
 =================================  ===========================================================  ==================================
 Run                                Result                                                       Make target
@@ -201,6 +200,10 @@ slc8, whole design, bank groups    939,836 cells (1,784 macros), worst slack +90
                                    endpoint, slice 81,065 cells
 slc2, whole design, bank groups    261,816 cells (461 macros), worst slack +127, no failing     ``make synth VARIANT=slc2``
                                    endpoint, slice 76,160 cells
+slc8 slice, bank groups            87,450 cells (217 macros), worst slack +8, no failing        ``make synth-slice VARIANT=slc8``
+                                   endpoint
+slc2 slice, bank groups            82,289 cells (217 macros), worst slack -26, total negative   ``make synth-slice VARIANT=slc2``
+                                   slack -48 over 3 endpoints
 =================================  ===========================================================  ==================================
 
 The whole design synthesizes the slice once. A slc8 run takes about half an
@@ -256,11 +259,12 @@ only the address step of the read.
 Slice area budget
 -----------------
 
-``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 75,861 cells, of
-which 217 are macros, so the slice holds 75,644 cells of logic against the
-requirement of under 60,000. Before this pass it held 88,365 (88,581 cells
-with 216 macros). The table gives the cells of each kept unit without its
-kept children and without macros: before this pass (the second pass), now,
+``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 87,450 cells, of
+which 217 are macros, so the slice holds 87,233 cells of logic against the
+requirement of under 60,000. After the third pass, before the data array
+was split into bank groups, it held 75,644 (75,861 cells with 217 macros),
+and before that pass 88,365. The table gives the cells of each kept unit
+without its kept children and without macros: after the third pass, now,
 and the budget of the architecture plan, whose lines add up to 60,000 with
 no margin. Rows that name several modules add up their kept modules (the tag
 pipeline is ``slc_tagpipe`` with ``slc_tagpipe_store``,
@@ -269,29 +273,50 @@ pipeline is ``slc_tagpipe`` with ``slc_tagpipe_store``,
 ``slc_mshr`` with ``slc_mshr_cam``, ``slc_mshr_state``, ``slc_mshr_serve``,
 ``slc_mshr_install``, ``slc_mshr_fill_queue`` and ``slc_mshr_mark``;
 ``slc_data`` with ``slc_data_seq``, ``slc_data_opq``, ``slc_data_info``,
-``slc_data_write`` and ``slc_data_err``). The slice meets 1667 ps in the same
-run, with a worst setup slack of +52 ps and no failing endpoint.
+``slc_data_write`` and ``slc_data_err``). The bank groups
+(``slc_data_group``, four instances) have their own line, which the plan's
+budget does not cover. The slice meets 1667 ps in the same run, with a worst
+setup slack of +8 ps and no failing endpoint.
 
 ======================  ================  ======  ======  ==========================================================
-Unit                    Before this pass  Now     Budget  What it must hold
+Unit                    Third pass        Now     Budget  What it must hold
 ======================  ================  ======  ======  ==========================================================
-tag pipeline                      30,338  21,860  17,000  three copies of the set, 16 syndromes, per-way tag, range
-                                                          and stamp tests, stage records, field table control
-slc_replay                         8,228   6,511   4,000  CAM on 16 line addresses, age order, wake, payload array
-slc_excl                           2,411   1,585   1,500  eight reservations, all compared at T4
-slc_mshr and parts                14,398  14,418   9,000  CAM on 24 line addresses, per-entry state, free index
-slc_mshr_buf                       4,712   3,441   3,000  merge of one beat with its strobes, one output register
-slc_wb                             4,742   4,800   4,000  16 line addresses with a CAM for forwarding, entry state
-slc_data and parts                 6,238   5,753   6,000  op queue, strobe merge and stage registers of one beat
-slc_data_array                     6,762   6,661   6,000  data decoder and encoder, bank macro flops, read select
+tag pipeline                      21,860  22,193  17,000  three copies of the set, 16 syndromes, per-way tag, range
+                                                          and stamp tests, stage records, field table control,
+                                                          critical beats of the read slots
+slc_replay                         6,511   6,753   4,000  CAM on 16 line addresses, age order, wake, payload array
+slc_excl                           1,585   1,585   1,500  eight reservations, all compared at T4
+slc_mshr and parts                14,418  14,456   9,000  CAM on 24 line addresses, per-entry state, free index
+slc_mshr_buf                       3,441   3,441   3,000  merge of one beat with its strobes, one output register
+slc_wb                             4,800   4,940   4,000  16 line addresses with a CAM for forwarding, entry state,
+                                                          the kept entry
+slc_data and parts                 5,753   6,501   6,000  op queue, strobe merge and stage registers of one beat,
+                                                          launch, G and D stage records
+slc_data_array                     6,661   4,074   6,000  data decoder and encoder, 4:1 select and its register
+slc_data_group (four)                      12,696         access registers, write word, part select and read
+                                                          register of each bank group
 slc_slice_rsp                      6,085   6,085   5,500  per-port response heads over one 1R1W array
 slc_slice_ack                        475     475     500  per-port ack heads, ack payload in a 1R1W array
-slc_slice_err                        853     853     500  error event queues
-slc_maint                          1,431   1,489   1,500  reset initialization, walker and flush engine
-slc_slice_req                      1,686   1,707   1,500  per-port read queues and write headers in 1R1W arrays
-slc_slice                              6       6          glue
-Total                             88,365  75,644  60,000
+slc_slice_err                        853     809     500  error event queues
+slc_maint                          1,489   1,509   1,500  reset initialization, walker and flush engine
+slc_slice_req                      1,707   1,699   1,500  per-port read queues and write headers in 1R1W arrays
+slc_slice                              6      17          glue and reset leaves
+Total                             75,644  87,233  60,000
 ======================  ================  ======  ======  ==========================================================
+
+The bank groups cost more than the plan's estimate of 1,300 to 2,200
+cells. Each group maps to 3,206 cells, of which 633 are flops (its own
+288-bit write word and 288-bit read register among them) and most of the
+rest the four-part read select and the load enables of those registers.
+The array's central part shrank by 2,587 cells with the 16-part select gone.
+The cuts that cost no figure (the shared write-back forward counters among
+them) have not been applied yet.
+
+``make synth-slice VARIANT=slc2`` maps the slc2 slice to 82,289 cells with
+217 macros, so 82,072 cells of logic, with a worst setup slack of -26 ps
+over 3 endpoints (total -48 ps). The worst path runs from the tag store's
+T3 set entries to the flush engine's sweep register in ``slc_maint``. The
+same slice inside ``make synth VARIANT=slc2`` meets 1667 ps with +127 ps.
 
 The tag pipeline, ``slc_excl`` and ``slc_slice_req`` were restructured as
 described below. The other units changed in these ways:
