@@ -167,7 +167,7 @@ restructured for area and timing. The "first pass" rows follow the first
 restructuring and the "second pass" rows the second. The rows without a
 label are the RTL after the third pass (Slice area budget), and the "bank
 groups" rows the RTL as it is now, with the data array in bank groups, its
-decode stage, the T4 launch, the reset tree and the flush wait. 
+decode stage, the T4 launch, the reset tree and the flush wait.
 
 =================================  ===========================================================  ==================================
 Run                                Result                                                       Make target
