@@ -102,7 +102,7 @@ Flow
 - ``dv/top/tb_model_pkg.sv`` is not checked by the formatter, because
   Verible cannot parse a select on a function result in it. ``make lint``
   prints it as not checked.
-- CI misses its half-hour aim: ``.ci/run`` on 8 cores took about 69 minutes
-  (4,133 s), most of it the C++ compilation of the top-level testbench once
-  per variant, the unit bench builds of the mutant copies and, since the
-  mutant run proves its equivalent survivors, 469 s of ``eqy``.
+- CI misses its half-hour aim: ``.ci/run`` on 8 cores took about 53 minutes
+  (3,161 s, 1,462 s of it the mutants), most of it the C++ compilation of
+  the top-level testbench once per variant, the unit bench builds of the
+  mutant copies and the ``eqy`` proofs of the equivalent survivors.

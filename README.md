@@ -137,11 +137,12 @@ bandwidth, isolation, flush and reset runs). The timing figures before placement
 RTL. The slice area comes from `make synth-slice` on the current RTL. The layout
 figures name the RTL they were run on in the Synthesis notes.
 
-`.ci/run` on a clean clone with 8 cores and an empty HOME spent 95 s in
-lint, 110 s in elab, 127 s in the proofs, 1,240 s in the slc8 tests (133
-passed, 0 failed, with `top_epoch_hold` listed), 697 s in the slc2 tests (112
-passed, 0 failed) and 1,864 s in the mutants (31 rows run: 26 killed, 5
-proved equivalent, 0 waived), 4,133 s in all against the half-hour aim. Most
-of the test time is the C++ compilation of the top-level testbench, once per
-variant. Five mutants survive their tests, and the mutant run proves each of
+`.ci/run` on a clean clone of the current RTL with 8 cores and an empty HOME
+spent 64 s in lint, 69 s in elab, 59 s in the proofs, 934 s in the slc8
+tests (152 passed, 0 failed, with `top_epoch_hold` listed), 573 s in the
+slc2 tests (131 passed, 0 failed) and 1,462 s in the mutants (31 rows run:
+26 killed, 5 proved equivalent, 0 waived), 3,161 s in all against the
+half-hour aim, with a synthesis run on the same machine for part of it.
+Most of the test time is the C++ compilation of the top-level testbench,
+once per variant. Five mutants survive their tests, and the mutant run proves each of
 them equivalent with eqy (Mutation testing).
