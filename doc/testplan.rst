@@ -775,12 +775,14 @@ entry right behind the head can pass it. Of the 40 racing reads of
 Flush release and walker tests
 ------------------------------
 
-A flush step that needs a write-back entry when none is free commits with
-``again`` and visits its set again at once. The two flush tests make every
-write-back entry of a slice busy with slow B responses while misses that need
-entries compete with the flush, and they fail when the flush or a parked miss
-does not finish, when a write-back never reaches memory, or when memory does
-not hold every line at the end. ``top_flush_release_share`` also needs the
+A flush step that finds no free write-back entry waits off the maintenance
+channel until a released entry is kept for it, and releases go in turns to
+the waiting step and to the oldest parked miss that needs an entry
+(Maintenance, Waiting for a write-back entry). The two flush tests make every
+write-back entry of a slice busy with slow B responses while misses that
+need entries compete with the flush. They fail when the flush does not finish
+within its bound or a parked miss never commits, when a write-back never
+reaches memory, or when memory does not hold every line at the end. ``top_flush_release_share`` also needs the
 flush's first write-back to commit before the last parked miss. Each prints
 figures without a target:
 
@@ -826,8 +828,8 @@ plusargs on seeds 1 to 5.
      - pass in both
    * - ``top_flush_walker``
      - pass
-     - not run
-     - pass in slc8
+     - slc8 only
+     - pass
 
 .. list-table::
    :header-rows: 1
@@ -836,28 +838,28 @@ plusargs on seeds 1 to 5.
      - slc8
      - slc2
    * - ``flush_clean_inv_misses_cycles``
-     - 13,319 cycles
-     - 13,319 cycles
+     - 25,840 cycles
+     - 25,460 cycles
    * - ``flush_clean_inv_misses_miss_wait``
-     - 13,464 cycles
-     - 12,836 cycles
+     - 4,025 cycles
+     - 2,054 cycles
    * - ``flush_release_share_cycles``
-     - 4,845 cycles
-     - 4,313 cycles
+     - 4,199 cycles
+     - 4,427 cycles
    * - ``flush_release_share_stash_write``
-     - 4,180 cycles
-     - 4,526 cycles
+     - 731 cycles
+     - 1,019 cycles
    * - ``flush_walker_flushed_slice_read_wait``
-     - 4,067 cycles
-     - not run
+     - 167 cycles
+     - slc8 only
    * - ``walker_pass_spacing_set0_commit_lag``
-     - 88 cycles
-     - 139 cycles
+     - not measured since the flush wait
+     - 108 cycles
 
-The misses of ``top_flush_clean_inv_misses`` and the stash writes of
-``top_flush_release_share`` wait for about as long as the flush runs, because
-its steps keep the maintenance slot, which goes ahead of new requests. Only
-41 misses committed during the 13,319 cycles of the first.
+The figures of the flush tests come from the design with the flush wait
+(the slc2 column from the CI run, ``make test VARIANT=slc2 SEED=11``). The
+pass and fail rows above were run before the flush wait, and every one of
+these tests passed again in that CI run.
 
 No top-level stimulus has made a pass late, so the rules for a late pass are
 checked only by ``slice_maint_walk``. Holding RREADY low on every port for
