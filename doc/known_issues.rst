@@ -75,6 +75,17 @@ Missed targets
 Weaknesses found
 ----------------
 
+- The walker pass spacing test reaches its case (a walk step of set 0 that
+  commits more than 64 cycles after its offer) at seed 11 in both variants,
+  but not at seed 1 in slc8, where the longest lag was 50 cycles and the
+  test fails its own reach check. A heavier stimulus (16 passes, 12 bursts
+  open per port in slc8 and 16 in slc2) reached it on seeds 1 to 12 but is
+  not in the suite yet.
+- The reference model allows 64 cycles between a WALK_CFG write and the
+  walk step that uses it, and treats a write-back entry as possibly busy for
+  64 cycles after its B response. A walk step can now wait over 100 cycles
+  at T0, and a kept entry lasts until its owner commits, so heavy traffic
+  could raise a false model error. None showed in any run.
 - ``slc_data_info`` keeps 8 x 46 bits on a 32 x 46 regfile macro, which
   costs more silicon than its flops would (design review A6), and the replay
   payload (16 x 13 bits) sits on a macro for the same size. Both were kept on
