@@ -324,14 +324,14 @@ module slc_data_seq
     end
   end
 
-  assign bank_free    = !bank_busy[head_bank] &&
-                        !(a_writes && (a_target == head_target)) &&
-                        !(g_writes && (g_target == head_target)) &&
-                        !(d_writes && (d_target == head_target));
-  assign launch_clear = !bank_busy[launch_i.set[DATA_BANK_W-1:0]] &&
-                        !(a_writes && (a_target == launch_target)) &&
-                        !(g_writes && (g_target == launch_target)) &&
-                        !(d_writes && (d_target == launch_target));
+  // S0 and the launch share one check
+  function automatic logic access_clear(logic [DATA_BANK_W-1:0] bank, logic [TargetW-1:0] target);
+    return !bank_busy[bank] && !(a_writes && (a_target == target)) &&
+           !(g_writes && (g_target == target)) && !(d_writes && (d_target == target));
+  endfunction
+
+  assign bank_free    = access_clear(head_bank, head_target);
+  assign launch_clear = access_clear(launch_i.set[DATA_BANK_W-1:0], launch_target);
 
   assign port_room = use_second ? second_room : front_room;
 
