@@ -479,8 +479,8 @@ at seed 35 had no dropped failed fill to cover, and ``smoke_random`` at seed
    * - ``top_walker_pass_spacing``
      - both
      - misses from every port into one slice at memory latency 60 to 80,
-       32 bursts open over all ports and a quarter of them partial writes,
-       with a scrub on every walk step, for 12 passes. The walk step of set 0 must commit more than 64 cycles
+       12 bursts open per port in slc8 and 16 in slc2, a quarter of them
+       partial writes, with a scrub on every walk step, for 16 passes. The walk step of set 0 must commit more than 64 cycles
        after its offer at least once, the model checks every pass start, and
        WALK_STATUS.LATE and IRQ_STATUS.WALK_LATE must match the model's late
        passes

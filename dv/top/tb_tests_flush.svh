@@ -98,9 +98,9 @@
 
   // WALKER PASS SPACING
   // Every port misses into one slice at memory latency 60 to 80 cycles, with
-  // 32 bursts open over all ports and a quarter of them partial writes so that
-  // victims are dirty, while every walk step scrubs. Installs and the data
-  // queue then hold the walk step of set 0 back.
+  // 12 bursts open per port in slc8 and 16 in slc2 and a quarter of them
+  // partial writes so that victims are dirty, while every walk step scrubs.
+  // Installs and the data queue then hold the walk step of set 0 back.
   bit spacing_stop;
 
   task automatic spacing_misses(int port, int slice, int max_open);
@@ -180,9 +180,9 @@
     set_latency(knob("lat_min", 60), knob("lat_max", 80));
     spacing_stop = 0;
     for (int port = 0; port < NPORTS; port++)
-      spacing_misses(port, slice, knob("max_open", 32 / NPORTS));
+      spacing_misses(port, slice, knob("max_open", (NPORTS == 4) ? 12 : 16));
     start = cycle;
-    wait_cycles(knob("passes", 12) * PASS_CYCLES);
+    wait_cycles(knob("passes", 16) * PASS_CYCLES);
     spacing_stop = 1;
     wait_workers();
     wait_quiet();
@@ -203,7 +203,7 @@
                lag,
                T3_SLACK
                ));
-    if (passes[slice] < knob("passes", 12) - 1)
+    if (passes[slice] < knob("passes", 16) - 1)
       tb_error($sformatf("slice %0d started only %0d passes", slice, passes[slice]));
     if (scrubs_queued[slice] == 0) tb_error("no walk step queued a scrub");
     slc_walk_status(walk_status);
