@@ -775,14 +775,16 @@ entry right behind the head can pass it. Of the 40 racing reads of
 Flush release and walker tests
 ------------------------------
 
-A flush step that needs a write-back entry when none is free commits with
-``again`` and visits its set again at once. The two flush tests make every
-write-back entry of a slice busy with slow B responses while misses that need
-entries compete with the flush, and they fail when the flush or a parked miss
-does not finish, when a write-back never reaches memory, or when memory does
-not hold every line at the end. ``top_flush_release_share`` also needs the
-flush's first write-back to commit before the last parked miss. Each prints
-figures without a target:
+A flush step that finds no free write-back entry waits off the maintenance
+channel until a released entry is kept for it, and releases go in turns to
+the waiting step and to the oldest parked miss that needs an entry
+(Maintenance, Waiting for a write-back entry). The two flush tests make every
+write-back entry of a slice busy with slow B responses while misses that
+need entries compete with the flush. They fail when the flush does not finish
+within its bound or a parked miss never commits, when a write-back never
+reaches memory, or when memory does not hold every line at the end.
+``top_flush_release_share`` also needs the flush's first write-back to commit
+before the last parked miss. Each prints figures without a target:
 
 - ``flush_clean_inv_misses_cycles``, from the flush command to FLUSH_STATUS
   showing it done;
@@ -793,17 +795,17 @@ figures without a target:
 - ``flush_release_share_stash_write``, the longest 512 B stash write.
 
 ``top_walker_pass_spacing`` is about the pass timer. The walk step of set 0
-can wait at T0 for well over 100 cycles, because installs go first and a
-held T4 holds T0 too, so its commit is no measure of the pass start. In its
-stimulus at seed 6 in slc8 the step waited up to 138 cycles at T0, offered
-urgent, with ``data_ready_i`` low in 115 of them and an install offered in
-129. The commits of set 0 came 3,970 to 4,231 cycles apart, while every pass
-started exactly 4,096 cycles after the one before. The model therefore takes the pass start from the offer on the
-maintenance channel.
+can wait at T0 for over 100 cycles, because installs go first and a held T4
+holds T0 too, so its commit is no measure of the pass start. In its stimulus
+at seed 2 in slc8 the step waited up to 117 cycles at T0, offered urgent, with
+``data_ready_i`` low in 98 of them and an install offered in 108. The commits
+of set 0 came 3,976 to 4,204 cycles apart, while every pass started exactly
+4,096 cycles after the one before. The model therefore takes the pass start
+from the offer on the maintenance channel.
 
 We ran ``make test VARIANT=slc8 TESTS='@(top_flush*|top_walker*)'`` and the
-same for slc2 at seed 11, and ran the built testbench with the runner's
-plusargs on seeds 1 to 5.
+same for slc2 at seed 11 on the design with the flush wait, and ran the
+built testbench with the runner's plusargs on seeds 1 to 5.
 
 .. list-table::
    :header-rows: 1
@@ -826,8 +828,8 @@ plusargs on seeds 1 to 5.
      - pass in both
    * - ``top_flush_walker``
      - pass
-     - not run
-     - pass in slc8
+     - slc8 only
+     - pass
 
 .. list-table::
    :header-rows: 1
@@ -836,28 +838,30 @@ plusargs on seeds 1 to 5.
      - slc8
      - slc2
    * - ``flush_clean_inv_misses_cycles``
-     - 13,319 cycles
-     - 13,319 cycles
+     - 25,840 cycles
+     - 25,460 cycles
    * - ``flush_clean_inv_misses_miss_wait``
-     - 13,464 cycles
-     - 12,836 cycles
+     - 4,025 cycles
+     - 2,054 cycles
    * - ``flush_release_share_cycles``
-     - 4,845 cycles
-     - 4,313 cycles
+     - 4,199 cycles
+     - 4,427 cycles
    * - ``flush_release_share_stash_write``
-     - 4,180 cycles
-     - 4,526 cycles
+     - 731 cycles
+     - 1,019 cycles
    * - ``flush_walker_flushed_slice_read_wait``
-     - 4,067 cycles
-     - not run
+     - 167 cycles
+     - slc8 only
    * - ``walker_pass_spacing_set0_commit_lag``
-     - 88 cycles
-     - 139 cycles
+     - 137 cycles
+     - 108 cycles
 
-The misses of ``top_flush_clean_inv_misses`` and the stash writes of
-``top_flush_release_share`` wait for about as long as the flush runs, because
-its steps keep the maintenance slot, which goes ahead of new requests. Only
-41 misses committed during the 13,319 cycles of the first.
+Before the flush wait, a step that found no entry visited its set again at
+once and kept the maintenance slot, which goes ahead of new requests. At
+seed 11 in slc8 the flush under misses then took 13,319 cycles, during which
+only 41 misses committed and one waited 13,464 cycles, the stash writes
+waited up to 4,180 cycles, and the read wait of ``top_flush_walker`` was
+4,067 cycles. With the wait, 351 misses commit during the flush.
 
 No top-level stimulus has made a pass late, so the rules for a late pass are
 checked only by ``slice_maint_walk``. Holding RREADY low on every port for
