@@ -864,9 +864,9 @@ waited up to 4,180 cycles, and the read wait of ``top_flush_walker`` was
 4,067 cycles. With the wait, 351 misses commit during the flush.
 
 No top-level stimulus has made a pass late, so the rules for a late pass are
-checked only by ``slice_maint_walk``. Holding RREADY low on every port for
-6,144 cycles behind 96 hits of one slice did not make one late either (the
-longest pass took 3,938 cycles).
+checked only by ``slice_maint_walk``. On the design before the flush wait,
+holding RREADY low on every port for 6,144 cycles behind 96 hits of one slice
+did not make one late either (the longest pass took 3,938 cycles).
 
 Cover points
 ------------
