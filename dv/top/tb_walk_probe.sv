@@ -1,6 +1,3 @@
-// Walker probe: pass starts, late pulses and walk commits on the maintenance ports of every
-// slc_maint, so that a bench can check the pass timer from the ports the walker drives.
-
 // WALKER EVENTS
 package tb_walk_pkg;
 
@@ -10,7 +7,6 @@ package tb_walk_pkg;
   longint offer_cycle[MAX_SLICES][$];  // first offer of the walk step of set 0
   longint take_cycle[MAX_SLICES][$];  // cycle the tag pipeline took that step
   longint late_cycle[MAX_SLICES][$];  // walk_late_o pulses
-  longint last_commit_cycle[MAX_SLICES][$];  // 1,024th walk commit of a pass, as counted
 
   // Cycles that the walk step of set 0 spent waiting at the tag pipeline, per pass
   typedef struct {
@@ -24,16 +20,6 @@ package tb_walk_pkg;
   } set0_wait_t;
 
   set0_wait_t set0_wait[MAX_SLICES][$];
-
-  function automatic void clear_walk_events();
-    for (int slice = 0; slice < MAX_SLICES; slice++) begin
-      offer_cycle[slice].delete();
-      take_cycle[slice].delete();
-      set0_wait[slice].delete();
-      late_cycle[slice].delete();
-      last_commit_cycle[slice].delete();
-    end
-  endfunction
 
   // Slice index from the instance path, g_slice[N] in the top level
   function automatic int path_slice(string path);
@@ -62,20 +48,17 @@ module tb_walk_probe
   input logic      maint_valid_i,
   input logic      maint_ready_i,
   input maint_op_t maint_i,
-  input logic      walk_late_i,
-  input commit_t   commit_i
+  input logic      walk_late_i
 );
 
-  int     slice;
-  bit     offered;  // the walk step of set 0 is on the channel and not yet taken
-  int     walk_commits;
+  int slice;
+  bit offered;  // the walk step of set 0 is on the channel and not yet taken
 
   initial slice = path_slice($sformatf("%m"));
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offered      <= 0;
-      walk_commits <= 0;
+      offered <= 0;
     end else begin
       if (slice >= 0 && maint_valid_i && maint_i.op == OP_WALK && maint_i.set == '0) begin
         if (!offered) offer_cycle[slice].push_back(cycle);
@@ -83,14 +66,6 @@ module tb_walk_probe
         if (maint_ready_i) take_cycle[slice].push_back(cycle);
       end
       if (slice >= 0 && walk_late_i) late_cycle[slice].push_back(cycle);
-      if (slice >= 0 && commit_i.valid && commit_i.op == OP_WALK) begin
-        if (walk_commits == 1023) begin
-          last_commit_cycle[slice].push_back(cycle);
-          walk_commits <= 0;
-        end else begin
-          walk_commits <= walk_commits + 1;
-        end
-      end
     end
   end
 
@@ -102,8 +77,7 @@ bind slc_maint tb_walk_probe u_walk_probe (
   .maint_valid_i(maint_valid_o),
   .maint_ready_i(maint_ready_i),
   .maint_i      (maint_o),
-  .walk_late_i  (walk_late_o),
-  .commit_i     (commit_i)
+  .walk_late_i  (walk_late_o)
 );
 
 // TAG PIPELINE SIDE
