@@ -479,8 +479,8 @@ at seed 35 had no dropped failed fill to cover, and ``smoke_random`` at seed
    * - ``top_walker_pass_spacing``
      - both
      - misses from every port into one slice at memory latency 60 to 80,
-       32 bursts open over all ports and a quarter of them partial writes,
-       with a scrub on every walk step, for 12 passes. The walk step of set 0 must commit more than 64 cycles
+       12 bursts open per port in slc8 and 16 in slc2, a quarter of them
+       partial writes, with a scrub on every walk step, for 16 passes. The walk step of set 0 must commit more than 64 cycles
        after its offer at least once, the model checks every pass start, and
        WALK_STATUS.LATE and IRQ_STATUS.WALK_LATE must match the model's late
        passes
@@ -782,9 +782,9 @@ the waiting step and to the oldest parked miss that needs an entry
 write-back entry of a slice busy with slow B responses while misses that
 need entries compete with the flush. They fail when the flush does not finish
 within its bound or a parked miss never commits, when a write-back never
-reaches memory, or when memory does not hold every line at the end. ``top_flush_release_share`` also needs the
-flush's first write-back to commit before the last parked miss. Each prints
-figures without a target:
+reaches memory, or when memory does not hold every line at the end.
+``top_flush_release_share`` also needs the flush's first write-back to commit
+before the last parked miss. Each prints figures without a target:
 
 - ``flush_clean_inv_misses_cycles``, from the flush command to FLUSH_STATUS
   showing it done;
@@ -795,17 +795,17 @@ figures without a target:
 - ``flush_release_share_stash_write``, the longest 512 B stash write.
 
 ``top_walker_pass_spacing`` is about the pass timer. The walk step of set 0
-can wait at T0 for well over 100 cycles, because installs go first and a
-held T4 holds T0 too, so its commit is no measure of the pass start. In its
-stimulus at seed 6 in slc8 the step waited up to 138 cycles at T0, offered
-urgent, with ``data_ready_i`` low in 115 of them and an install offered in
-129. The commits of set 0 came 3,970 to 4,231 cycles apart, while every pass
-started exactly 4,096 cycles after the one before. The model therefore takes the pass start from the offer on the
-maintenance channel.
+can wait at T0 for over 100 cycles, because installs go first and a held T4
+holds T0 too, so its commit is no measure of the pass start. In its stimulus
+at seed 2 in slc8 the step waited up to 117 cycles at T0, offered urgent, with
+``data_ready_i`` low in 98 of them and an install offered in 108. The commits
+of set 0 came 3,976 to 4,204 cycles apart, while every pass started exactly
+4,096 cycles after the one before. The model therefore takes the pass start
+from the offer on the maintenance channel.
 
 We ran ``make test VARIANT=slc8 TESTS='@(top_flush*|top_walker*)'`` and the
-same for slc2 at seed 11, and ran the built testbench with the runner's
-plusargs on seeds 1 to 5.
+same for slc2 at seed 11 on the design with the flush wait, and ran the
+built testbench with the runner's plusargs on seeds 1 to 5.
 
 .. list-table::
    :header-rows: 1
@@ -853,18 +853,20 @@ plusargs on seeds 1 to 5.
      - 167 cycles
      - slc8 only
    * - ``walker_pass_spacing_set0_commit_lag``
-     - not measured since the flush wait
+     - 137 cycles
      - 108 cycles
 
-The figures of the flush tests come from the design with the flush wait
-(the slc2 column from the CI run, ``make test VARIANT=slc2 SEED=11``). The
-pass and fail rows above were run before the flush wait, and every one of
-these tests passed again in that CI run.
+Before the flush wait, a step that found no entry visited its set again at
+once and kept the maintenance slot, which goes ahead of new requests. At
+seed 11 in slc8 the flush under misses then took 13,319 cycles, during which
+only 41 misses committed and one waited 13,464 cycles, the stash writes
+waited up to 4,180 cycles, and the read wait of ``top_flush_walker`` was
+4,067 cycles. With the wait, 351 misses commit during the flush.
 
 No top-level stimulus has made a pass late, so the rules for a late pass are
-checked only by ``slice_maint_walk``. Holding RREADY low on every port for
-6,144 cycles behind 96 hits of one slice did not make one late either (the
-longest pass took 3,938 cycles).
+checked only by ``slice_maint_walk``. On the design before the flush wait,
+holding RREADY low on every port for 6,144 cycles behind 96 hits of one slice
+did not make one late either (the longest pass took 3,938 cycles).
 
 Cover points
 ------------
