@@ -33,6 +33,12 @@ export PLACE_DENSITY   ?= 0.60
 export MACRO_ROWS_HALO_X = 3
 export MACRO_ROWS_HALO_Y = 3
 
+# TIMING REPAIR
+# Hold is repaired to 20 ps past zero at clock tree synthesis and after global
+# routing, because detailed routing shifts the fast corner's short paths by
+# about that much and no repair runs after it.
+export HOLD_SLACK_MARGIN = 20
+
 # POWER
 # A unit is a block of the slice, so its grid stops at M5 with its pins there,
 # and the macros' M4 rails are strapped to the M5 stripes.
