@@ -43,6 +43,7 @@ set feed_xbar [expr { $flop + $top + 100 }]
 set feed_mem  [expr { $flop + $top + 100 }]
 set feed_release [expr { $flop + $far + 100 }]
 set feed_ready [expr { $feed_mem + $near + 300 }]
+set feed_keep [expr { $logic + $near + 100 }]
 
 # PORTS OUTSIDE THE CACHE
 # The AXI and APB ports of the cache are budgeted a third of the period on
@@ -141,29 +142,45 @@ switch -glob $::env(DESIGN_NAME) {
     input_budget rsp_ready_i $logic $near
     input_budget wb_ready_i $logic $top
     input_budget {wb_ack_valid_i wb_ack_i} $flop $top
+    # flush wait register in the glue
+    input_budget keep_flush_i $flop $near
+    # oldest parked miss from the tag pipeline's replay queue, keep end from
+    # its commit register
+    input_budget {keep_replay_valid_i keep_replay_entry_i} $logic $near
+    input_budget keep_end_i $flop $near
     output_budget cam_o $cam
     output_budget {free_valid_o free_index_o freed_o wr_ready_o rsp_valid_o rsp_o err_evt_o
       wb_busy_o wb_valid_o} $logic
     # write-back line words leave the line buffer
     output_budget wb_o $macro
+    # kept entry and grants for the tag pipeline and the glue
+    output_budget {kept_valid_o kept_index_o kept_flush_o kept_entry_o grant_flush_o
+      grant_replay_o} $flop
+    # the spare releases pass the tag pipeline's parked miss through the grant
+    output_budget spare_o $feed_keep
   }
   slc_tagpipe {
     # the slice index is tied off in the slice
     input_budget slice_index_i $flop $local
     # glue
-    input_budget {req_valid_i req_i req_fields_i maint_valid_i maint_i flush_sel_i init_done_i} \
-      $logic $near
+    input_budget {req_valid_i req_i req_fields_i maint_valid_i maint_i maint_keeper_i flush_sel_i
+      init_done_i} $logic $near
     # MSHRs and write-backs
     input_budget {install_valid_i install_i mshr_free_valid_i mshr_free_index_i wb_free_valid_i
       wb_free_index_i mshr_freed_i wb_freed_i} $logic $near
     input_budget {mshr_cam_i wb_cam_i} $cam $near
+    # write-back keep registers
+    input_budget {kept_valid_i kept_index_i kept_flush_i kept_entry_i grant_replay_i} $flop $near
+    # spare releases, which pass this unit's parked miss through the
+    # write-back grant
+    input_budget wb_spare_i $feed_keep $near
     # data unit
     input_budget {rcw_valid_i rcw_i data_ready_i} $logic $near
     # partition tables are a registered broadcast
     input_budget tables_i $flop $top
-    output_budget {lookup_line_o lookup_set_o lookup_valid_o commit_o launch_o} $flop
+    output_budget {lookup_line_o lookup_set_o lookup_valid_o commit_o launch_o keep_end_o} $flop
     output_budget {req_ready_o install_ready_o rcw_ready_o maint_ready_o ack_valid_o ack_o
-      err_evt_o pass_start_o occ_evt_o} $logic
+      err_evt_o pass_start_o occ_evt_o keep_replay_valid_o keep_replay_entry_o} $logic
   }
   slc_slice_glue {
     # crossbar pipes end in registers
@@ -181,14 +198,17 @@ switch -glob $::env(DESIGN_NAME) {
     # MSHRs and write-backs
     input_budget {mshr_rsp_valid_i mshr_rsp_i wb_rsp_valid_i wb_rsp_i mshr_marked_i wb_busy_i} \
       $logic $near
+    # flush grant register of the write-backs
+    input_budget flush_grant_i $flop $near
     # registers
     input_budget {flush_i walk_cfg_i} $flop $top
     # crossbar
     output_budget {rd_credit_o rd_rsp_valid_o rd_rsp_o wr_ack_valid_o wr_ack_o} $logic
     output_budget wr_credit_o $feed_release
     # tag pipeline, MSHRs and write-backs
-    output_budget {req_valid_o req_o req_fields_o maint_valid_o maint_o init_done_o
-      mshr_rsp_ready_o wb_rsp_ready_o flush_sel_o flush_mark_o} $logic
+    output_budget {req_valid_o req_o req_fields_o maint_valid_o maint_o maint_keeper_o
+      init_done_o mshr_rsp_ready_o wb_rsp_ready_o flush_sel_o flush_mark_o} $logic
+    output_budget flush_wait_o $flop
     # data unit
     output_budget {wdb_we_o wdb_slot_o wdb_beat_o wdb_o} $feed_xbar
     output_budget {data_room_o data_hold_o} $flop

@@ -30,6 +30,7 @@ module slc_slice_glue
   input  logic                          maint_ready_i,
   output maint_op_t                     maint_o,
   output logic                          init_done_o,
+  output logic                          maint_keeper_o,
   input  commit_t                       commit_i,
   input  logic                          ack_valid_i,
   input  wr_ack_t                       ack_i,
@@ -60,6 +61,8 @@ module slc_slice_glue
   output logic                          flush_mark_o,
   input  logic    [MSHRS-1:0]           mshr_marked_i,
   input  logic    [WBS-1:0]             wb_busy_i,
+  output logic                          flush_wait_o,
+  input  logic                          flush_grant_i,
 
   // ERRORS AND REGISTERS
   input  err_evt_t [ERR_SOURCES-1:0]    err_evt_i,
@@ -116,7 +119,10 @@ module slc_slice_glue
     .flush_mark_o  (flush_mark_o),
     .flush_busy_o  (flush_busy_o),
     .mshr_marked_i (mshr_marked_i),
-    .wb_busy_i     (wb_busy_i)
+    .wb_busy_i     (wb_busy_i),
+    .flush_wait_o  (flush_wait_o),
+    .flush_grant_i (flush_grant_i),
+    .maint_keeper_o (maint_keeper_o)
   );
 
   // RESPONSES AND ACKS

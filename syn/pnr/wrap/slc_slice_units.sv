@@ -1,6 +1,7 @@
 // One slice built from its laid-out units, with the glue as one block.
 module slc_slice_units
   import slc_pkg::*;
+  import slc_data_pkg::DATA_BANK_W;
 #(
   parameter int unsigned NUM_PORTS   = 4,
   parameter int unsigned SLICE_BITS  = 3,
@@ -49,6 +50,27 @@ module slc_slice_units
   output logic                          init_done_o
 );
 
+  // RESET TREE
+  localparam int unsigned BankGroups = 1 << DATA_BANK_W;
+
+  logic rst_n;
+
+  slc_rst_stage u_rst_stage (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
+  logic [BankGroups-1:0] rst_group_n;
+
+  for (genvar group = 0; group < BankGroups; group++) begin : g_group
+    slc_rst_stage u_rst_stage (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .rst_no (rst_group_n[group])
+    );
+  end
+
   // REQUEST SIDE
   logic             req_valid;
   logic             req_ready;
@@ -93,6 +115,19 @@ module slc_slice_units
   logic [MSHRS-1:0]   mshr_marked;
   logic [WBS-1:0]     wb_busy;
   logic               pass_start;
+  logic               maint_keeper;
+  logic               flush_wait;
+  logic               grant_flush;
+  logic               grant_replay;
+  logic [WBS-1:0]     wb_spare;
+  logic               kept_valid;
+  logic [WB_W-1:0]    kept_index;
+  logic               kept_flush;
+  logic [REPLAY_W-1:0] kept_entry;
+  logic               keep_replay_valid;
+  logic [REPLAY_W-1:0] keep_replay_entry;
+  logic               keep_end;
+  data_launch_t       launch;
 
   assign init_done_o  = init_done;
   assign pass_start_o = pass_start;
@@ -105,7 +140,7 @@ module slc_slice_units
     .HAS_STAMP   (HAS_STAMP)
   ) u_tagpipe (
     .clk_i             (clk_i),
-    .rst_ni            (rst_ni),
+    .rst_ni            (rst_n),
     .slice_index_i     (slice_index_i),
     .req_valid_i       (req_valid),
     .req_ready_o       (req_ready),
@@ -120,6 +155,7 @@ module slc_slice_units
     .maint_valid_i     (maint_valid),
     .maint_ready_o     (maint_ready),
     .maint_i           (maint),
+    .maint_keeper_i    (maint_keeper),
     .flush_sel_i       (flush_sel),
     .pass_start_o      (pass_start),
     .lookup_line_o     (lookup_line),
@@ -133,6 +169,15 @@ module slc_slice_units
     .wb_free_index_i   (wb_free_index),
     .mshr_freed_i      (mshr_freed),
     .wb_freed_i        (wb_freed),
+    .wb_spare_i        (wb_spare),
+    .kept_valid_i      (kept_valid),
+    .kept_index_i      (kept_index),
+    .kept_flush_i      (kept_flush),
+    .kept_entry_i      (kept_entry),
+    .grant_replay_i    (grant_replay),
+    .keep_replay_valid_o (keep_replay_valid),
+    .keep_replay_entry_o (keep_replay_entry),
+    .keep_end_o        (keep_end),
     .commit_o          (commit),
     .ack_valid_o       (ack_valid),
     .ack_o             (ack),
@@ -140,7 +185,8 @@ module slc_slice_units
     .occ_evt_o         (occ_evt_o),
     .err_evt_o         (err_evt[0]),
     .data_ready_i      (data_ready),
-    .init_done_i       (init_done)
+    .init_done_i       (init_done),
+    .launch_o          (launch)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -165,7 +211,7 @@ module slc_slice_units
     .SLICE_BITS (SLICE_BITS)
   ) u_mshr (
     .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
+    .rst_ni               (rst_n),
     .lookup_line_i        (lookup_line),
     .lookup_set_i         (lookup_set),
     .cam_o                (mshr_cam),
@@ -215,13 +261,24 @@ module slc_slice_units
     .SLICE_BITS(SLICE_BITS)
   ) u_wb (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (rst_n),
     .lookup_line_i  (lookup_line),
     .cam_o          (wb_cam),
     .free_valid_o   (wb_free_valid),
     .free_index_o   (wb_free_index),
     .commit_i       (commit),
     .freed_o        (wb_freed),
+    .keep_flush_i   (flush_wait),
+    .keep_replay_valid_i (keep_replay_valid),
+    .keep_replay_entry_i (keep_replay_entry),
+    .keep_end_i     (keep_end),
+    .spare_o        (wb_spare),
+    .kept_valid_o   (kept_valid),
+    .kept_index_o   (kept_index),
+    .kept_flush_o   (kept_flush),
+    .kept_entry_o   (kept_entry),
+    .grant_flush_o  (grant_flush),
+    .grant_replay_o (grant_replay),
     .wr_valid_i     (wr_valid),
     .wr_ready_o     (wr_ready),
     .wr_wb_i        (wr_wb),
@@ -254,8 +311,10 @@ module slc_slice_units
     .WDB_LINES (NUM_PORTS * WR_CREDITS)
   ) u_data (
     .clk_i                (clk_i),
-    .rst_ni               (rst_ni),
+    .rst_ni               (rst_n),
+    .rst_group_ni         (rst_group_n),
     .commit_i             (commit),
+    .launch_i             (launch),
     .data_ready_o         (data_ready),
     .wdb_we_i             (wdb_we),
     .wdb_slot_i           (wdb_slot),
@@ -294,16 +353,12 @@ module slc_slice_units
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // RESPONSES AND ACKS
-
-  // ERROR EVENTS
-
   // GLUE
   slc_slice_glue #(
     .NUM_PORTS(NUM_PORTS)
   ) u_glue (
     .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
+    .rst_ni              (rst_n),
     .rd_req_valid_i      (rd_req_valid_i),
     .rd_req_i            (rd_req_i),
     .rd_credit_o         (rd_credit_o),
@@ -324,6 +379,7 @@ module slc_slice_units
     .maint_ready_i       (maint_ready),
     .maint_o             (maint),
     .init_done_o         (init_done),
+    .maint_keeper_o      (maint_keeper),
     .commit_i            (commit),
     .ack_valid_i         (ack_valid),
     .ack_i               (ack),
@@ -350,6 +406,8 @@ module slc_slice_units
     .flush_mark_o        (flush_mark),
     .mshr_marked_i       (mshr_marked),
     .wb_busy_i           (wb_busy),
+    .flush_wait_o        (flush_wait),
+    .flush_grant_i       (grant_flush),
     .err_evt_i           (err_evt),
     .err_evt_o           (err_evt_o),
     .err_lost_o          (err_lost_o),
