@@ -65,8 +65,10 @@ proc put_macro {name x y orientation} {
 # Every pin of these macros is on one long edge. The macros are stacked in
 # columns from y up to top, and the columns go in pairs whose pin edges face
 # each other across a channel of rows. The pairs stand back to back, so the
-# only space left between two macros is a channel that holds cells. Returns
-# the right edge of the last column.
+# only space left between two macros is a channel that holds cells. A macro
+# narrower than its column keeps to the back edge, because a notch at the
+# back would be a gap too narrow for rows. Returns the right edge of the last
+# column.
 proc place_columns {names x y top channel} {
   set left [on_grid $x]
   set column 0
@@ -89,9 +91,9 @@ proc place_columns {names x y top channel} {
     foreach name $members {
       lassign [macro_size $name] macro_width macro_height
       if { $column % 2 == 0 } {
-        put_macro $name [expr { $left + $width - $macro_width }] $bottom MY
+        put_macro $name $left $bottom MY
       } else {
-        put_macro $name $left $bottom R0
+        put_macro $name [expr { $left + $width - $macro_width }] $bottom R0
       }
       set bottom [expr { $bottom + [above_grid $macro_height] }]
     }

@@ -33,7 +33,9 @@ set cam   900
 # that share an edge or a corner are near (100 um of wire), and the glue and
 # the data unit, with the tag pipeline between them, are far (320 um). A
 # top-level unit is 430 um from the slice region it talks to. A reset stage
-# flop sits next to the unit it drives.
+# flop sits next to the unit it drives. The slc8 units come out within 10 um
+# of their slc2 size on the same dies and utilizations, so the same regions
+# and wires serve both variants.
 set near  150
 set far   450
 set top   600

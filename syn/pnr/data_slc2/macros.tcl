@@ -6,6 +6,7 @@ source $::env(SLC_PNR_DIR)/macros.tcl
 set channel 12
 set row_height [above_grid 166.6]
 set groups {{3 3} {475 3} {3 383} {475 383}}
+set group_edge 0
 for {set bank 0} {$bank < 4} {incr bank} {
   lassign [lindex $groups $bank] x y
   for {set part 0} {$part < 4} {incr part} {
@@ -14,9 +15,14 @@ for {set bank 0} {$bank < 4} {incr bank} {
     set row [expr { $part / 2 }]
     set column_x [expr { $x + ($part % 2) * (8 * 20.352 + 4 * 12) }]
     set bottom [expr { $y + $row * $row_height }]
-    place_columns $names $column_x $bottom [expr { $bottom + $row_height }] $channel
+    set right [place_columns $names $column_x $bottom [expr { $bottom + $row_height }] $channel]
+    if { $bank == 0 } {
+      set group_edge [expr { max($group_edge, $right) }]
+    }
   }
 }
 
 # WRITE DATA BUFFER AND OTHER ARRAYS
-place_columns [unplaced_macros] 430 293 430 8
+# The column stands back to back with the left groups, because a gap of a
+# few um would hold no rows.
+place_columns [unplaced_macros] $group_edge 293 430 8
