@@ -487,27 +487,27 @@ parameters that ``slc_top`` gives it in that variant. The runs use the
 OpenROAD flow scripts on ASAP7 at 600 MHz (1667 ps), with the slow (``WC``)
 and fast (``BC``) corners timed together.
 
-==========  ======================  ==============================================  ===================
-Block       Top module              Contents                                        Parameters (slc2)
-==========  ======================  ==============================================  ===================
-data        ``slc_data``            sequencer, write data buffer, four banks of     ``NUM_PORTS`` 2,
-                                    32 ``fakeram7_2048x39``                         ``WDB_LINES`` 8
-mshr        ``slc_mshr``            MSHRs with their line buffer                    ``NUM_PORTS`` 2,
-                                                                                    ``SLICE_BITS`` 1
-wb          ``slc_wb``              write-back entries and line buffers             ``SLICE_BITS`` 1
-tagpipe     ``slc_tagpipe``         tag pipeline with replay queue, exclusive       as the slice
-                                    monitor, tag and PLRU macros
-glue        ``slc_slice_glue``      ``slc_maint``, ``slc_slice_req``,               ``NUM_PORTS`` 2
+==========  ======================  ========================================  ====================  ====================
+Block       Top module              Contents                                  Parameters (slc2)     Parameters (slc8)
+==========  ======================  ========================================  ====================  ====================
+data        ``slc_data``            sequencer, write data buffer, four banks  ``NUM_PORTS`` 2,      ``NUM_PORTS`` 4,
+                                    of 32 ``fakeram7_2048x39``                ``WDB_LINES`` 8       ``WDB_LINES`` 16
+mshr        ``slc_mshr``            MSHRs with their line buffer              ``NUM_PORTS`` 2,      ``NUM_PORTS`` 4,
+                                                                              ``SLICE_BITS`` 1      ``SLICE_BITS`` 3
+wb          ``slc_wb``              write-back entries and line buffers       ``SLICE_BITS`` 1      ``SLICE_BITS`` 3
+tagpipe     ``slc_tagpipe``         tag pipeline with replay queue,           as the slice          as the slice
+                                    exclusive monitor, tag and PLRU macros
+glue        ``slc_slice_glue``      ``slc_maint``, ``slc_slice_req``,         ``NUM_PORTS`` 2       ``NUM_PORTS`` 4
                                     ``slc_slice_rsp``, ``slc_slice_ack``,
                                     ``slc_slice_err``
-port        ``slc_port``            one request port (``PORT_INDEX`` 0)             ``DATA_W`` 128
-xbar        ``slc_xbar``            crossbar                                        2 ports, 2 slices
-mem         ``slc_mem``             one memory port                                 ``DATA_W`` 128,
-                                                                                    2 slices
-part        ``slc_part_csr``        ``slc_part`` and ``slc_csr``                    2 slices
-slice       ``slc_slice_units``     the slice assembled from the abstracts of       as the slice
-                                    data, mshr, wb, tagpipe and glue
-==========  ======================  ==============================================  ===================
+port        ``slc_port``            one request port (``PORT_INDEX`` 0)       ``DATA_W`` 128        ``DATA_W`` 256
+xbar        ``slc_xbar``            crossbar                                  2 ports, 2 slices     4 ports, 8 slices
+mem         ``slc_mem``             one memory port                           ``DATA_W`` 128,       ``DATA_W`` 256,
+                                                                              2 slices              4 slices
+part        ``slc_part_csr``        ``slc_part`` and ``slc_csr``              2 slices              8 slices
+slice       ``slc_slice_units``     the slice assembled from the abstracts    as the slice          not configured
+                                    of data, mshr, wb, tagpipe and glue
+==========  ======================  ========================================  ====================  ====================
 
 Every block takes a different parameter set in slc8, so no block is shared
 between the variants. ``syn/slice_params.mk`` holds the values of both
@@ -520,7 +520,8 @@ groups, with the write credit decode that ``slc_slice`` does in between.
 ``slc_part_csr`` holds the partition tables and the registers, which
 ``slc_top`` connects directly. ``slc_slice_units`` is ``slc_slice`` with the
 glue wrapper in place of its five units, so that the assembled slice places
-exactly the blocks that were laid out.
+exactly the blocks that were laid out. It keeps the reset stages and every
+connection of ``slc_slice``.
 
 Configuration
 ~~~~~~~~~~~~~
@@ -537,10 +538,16 @@ utilization, and its macro placement. The shared settings are:
   in columns and pairs the columns so that their pin edges face each other
   across a 12 um channel, while the pairs stand back to back. Macros in a
   column abut, and origins sit on the 48 nm M4 track grid where the pins
-  land. Rows stop 3 um from every macro, so a channel keeps 6 um of rows and
-  no space between two macros is left without rows. Blocks with a few small
-  arrays use ``syn/pnr/edge_macros.tcl``, which stacks them from the left
-  edge of the core.
+  land. A macro narrower than its column keeps to the back edge, so the
+  difference widens the pin channel. Rows stop 3 um from every macro, so a
+  channel keeps 6 um of rows and no space between two macros is left
+  without rows. Blocks with a few small arrays use
+  ``syn/pnr/edge_macros.tcl``, which stacks them from the left edge of the
+  core.
+- ``syn/pnr/macro_channels.tcl`` reads a floorplan database in OpenROAD and
+  stops on any gap between two facing macros that no row reaches into. A
+  gap below one row height, left where a macro edge is off the grid, counts
+  as abutting.
 - A block power grid (``pdn_block.tcl``) with M1 and M2 rails, M5 stripes at
   2.976 um, an M4 and M5 ring and the M5 shapes as pins, and a macro grid
   that straps the macros' M4 rails to M5. ``pdn_check.tcl`` stops the
@@ -550,12 +557,14 @@ utilization, and its macro placement. The shared settings are:
   corner (``6_corners.rpt``) and counts the signal nets without a wire
   (``6_routed.rpt``).
 
-The data unit's macros are placed by ``syn/pnr/data_slc2/macros.tcl``. Each
-bank is one group of two rows of sixteen macros (two parts side by side in
-each row), 422 x 333 um, and the four groups fill the corners of a
-900 x 720 um die. The unit's logic, its access and read registers and the
-write data buffer macros share the 50 um cross between the groups and the
-rows of the channels inside the groups.
+The data unit's macros are placed by ``syn/pnr/data_<variant>/macros.tcl``,
+which is the same in both variants. Each bank is one group of two rows of
+sixteen macros (two parts side by side in each row), 422 x 333 um, and the
+four groups fill the corners of a 900 x 720 um die. The unit's logic, its
+access and read registers and the write data buffer macros share the 50 um
+cross between the groups and the rows of the channels inside the groups.
+The column of write data buffer macros stands back to back with the two
+left groups.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -574,34 +583,17 @@ edge at which the source unit's output is valid at its pin, and a wire.
 The receiving unit's input delay is the source time plus the wire, and the
 source unit's output delay is the period less the source time, which leaves
 the wire and the logic behind it in the receiving unit. The two runs of a
-channel therefore check exactly the two halves of the assembled path.
-
-=====================================  ========  ==========================================
-Source or wire                          ps        Used for
-=====================================  ========  ==========================================
-flop with its output buffer             100       outputs that leave a register
-logic                                   500       outputs through logic
-RAM macro                               600       line words from a macro's read port
-CAM result                              900       MSHR and write-back lookups answered
-                                                  combinationally from the T2 register
-crossbar or memory port passed on       800       flop, wire from the top level and 100 ps
-data release passed on                  650       flop, far wire and 100 ps
-MSHR ready passed on                    1250      memory fill valid passed on by the MSHRs
-                                                  and then by the data sequencer
-near wire (shared edge or corner)       150       100 um at 1.4 ps per um
-far wire (glue to data unit)            450       320 um
-top-level unit to its slice region      600       430 um
-reset stage flop next to the unit       50
-AXI and APB ports                       1111      a third of the period outside the cache
-=====================================  ========  ==========================================
+channel therefore check exactly the two halves of the assembled path. The
+SDC gives every source time and wire once, and each group of ports names
+its source and the regions its wire crosses. The slc8 units come out within
+10 um of their slc2 size, so the same SDC serves both variants.
 
 The reset input of every block is driven by a stage register of the reset
-tree next to the block, so it is a flop (100 ps) with a local wire (50 ps),
-and its release gets recovery and removal checks at every flop. The
-minimum input delay is 15 ps, a flop at the fast corner with no wire, and
-the minimum output delay is 20 ps, the hold time of a flop right at the
-receiving pin with the skew between two units' trees. Inputs are driven
-by a ``BUFx2``.
+tree next to the block, and its release gets recovery and removal checks at
+every flop. The minimum input delay stands for a flop at the fast corner
+with no wire, and the minimum output delay for the hold time of a flop
+right at the receiving pin with the skew between two units' trees. Inputs
+are driven by a ``BUFx2``.
 
 Flow
 ~~~~
@@ -909,6 +901,50 @@ data unit. The S0 decision would have to be registered centrally before its
 flight to the groups, and S1 split between the decode and the merge, each at
 the cost of a cycle of read-hit latency unless a launch wins it back.
 
+slc8 floorplans
+^^^^^^^^^^^^^^^
+
+Every slc8 block but the slice was run to the floorplan with ``make pnr
+VARIANT=slc8 PNR_BLOCKS=<block> PNR_STEP=floorplan`` on the RTL of commit
+b9e104e, and each macro placement was checked with
+``syn/pnr/macro_channels.tcl`` on ``2_3_floorplan_tapcell.odb``. Cells are
+counted after synthesis and include the macros. Utilization is the flow's
+figure after the floorplan, macros included.
+
+=======  ======  ======  =============  ===========  ================  ======================
+Block    Cells   Macros  Die um         Utilization  Rowless channels  Supplies connected
+=======  ======  ======  =============  ===========  ================  ======================
+data     22,014  136     900 x 720      68%          0                 neither
+mshr     16,351  10      140 x 140      25%          0                 both
+wb       4,986   11      77.7 x 77.7    36%          0                 both
+tagpipe  29,733  46      305.4 x 305.4  35%          0                 both
+glue     10,295  14      102.3 x 102.3  41%          0                 VDD only
+port     31,292  12      131.4 x 131.4  41%          0                 both
+xbar     80,162  0       162.1 x 162.1  40%                            both
+mem      33,443  0       111.8 x 111.8  40%                            both
+part     22,787  0       96.4 x 96.4    42%                            both
+=======  ======  ======  =============  ===========  ================  ======================
+
+The data unit and the MSHRs keep their slc2 dies and macro placements,
+because they hold the same macros and about the same logic as in slc2
+(20,728 and 16,342 cells, from the same runs with ``VARIANT=slc2``). The
+other blocks are sized by utilization, as in slc2, and the wb, tagpipe and
+glue dies come out within 7 um of their slc2 size (78.2, 304.0 and
+95.6 um).
+
+The channel check first found gaps without rows in three slc2 placements: a
+5.35 um gap between the left bank groups of the data unit and the write
+data buffer column, and 2.3 um notches behind a narrow macro in a wider
+column in the tag pipeline and the glue. With the buffer column moved back
+to back with the groups and narrow macros kept to the back of their
+column, the slc2 data, mshr, tagpipe and glue floorplans were run again
+and have none.
+
+The power grid check finds the slc8 glue's VSS stripes to the right of
+x = 24 um, and the shapes under them, not connected. The same happens with
+the earlier macro placement, and the slc2 glue is connected. It was not
+traced.
+
 Not run or not finished
 ^^^^^^^^^^^^^^^^^^^^^^^
 
@@ -921,8 +957,8 @@ Not run or not finished
   um die.
 - xbar, mem, port, part, tagpipe and glue were queued behind it and have no
   figures yet.
-- No block of slc8 was run, and the slice was not assembled, because its
-  units have no abstracts yet.
+- No slc8 block was run past the floorplan, and the slc8 slice has no
+  configuration and was not assembled.
 
 Two channels cannot meet their budgets in this floorplan whatever the
 units do, because a memory port signal crosses the top level and two units
