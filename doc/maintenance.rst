@@ -175,7 +175,7 @@ cycles, long before the sweep ends. The mark of an MSHR whose install commits
 is always current in its commit cycle (MSHRs and write-back entries, Flush
 marks). The sweep starts in the cycle after the mark.
 
-Steps come from two sources, and a revisit goes first:
+Steps come from two sources, and a revisit goes ahead of the sweep pointer:
 
 - the sweep pointer, which runs over sets 0 to 1023 once;
 - the revisit list, a 32-entry FIFO of sets. A flush commit with
@@ -188,13 +188,28 @@ into a list that is empty after this cycle's pop is also kept in a register,
 because the RAM returns the old word at that address in the next cycle. A
 pushed set can therefore be taken in the next cycle, as from a flop FIFO.
 
-The next step waits in an offer register, which is refilled in the cycle its
-step is taken, so flush steps can issue in consecutive cycles. While an urgent
-walk step holds the channel the offer register keeps its step, and the
-revisit list and the sweep pointer stand still. A step never
-waits for the commit of an earlier step, except that a revisit exists only
-once the commit that asked for it has been seen. Two steps on one set are kept
-apart by the tag pipeline's same-set hold.
+The next steps wait in two offer registers, which are offered in the order
+they were loaded. An offer register that is free at the start of a cycle is
+loaded in that cycle, with the head of the revisit list or else the sweep
+pointer. This choice is made from registered state only, and
+``maint_ready_i`` just frees the register on the channel and moves the head
+to the other one. One register is therefore loaded while the other one is
+taken, and flush steps can issue in consecutive cycles. We chose the second
+register because the tag pipeline decides ``maint_ready_i`` late in the cycle
+from the sets in T1 to T4, and it reaches ``slc_maint`` from another block of
+the layout, so it must not feed the choice of the next step. The values that
+a step loads into the walker, initialization and flush registers are built
+without ``maint_ready_i`` as well, and it only selects them. In
+``make synth-slice VARIANT=slc2`` the worst path from the tag pipeline through
+``maint_ready_i`` into ``slc_maint`` has 206 ps of slack.
+
+A revisit does not pass a step that is already in an offer register, so it
+waits behind at most two steps. While an urgent walk step holds the channel
+the offer registers keep their steps, and once both are full the revisit list
+and the sweep pointer stand still. A step never waits for the commit of an
+earlier step, except that a revisit exists only once the commit that asked for
+it has been seen. Two steps on one set are kept apart by the tag pipeline's
+same-set hold.
 
 The sweep pointer only loads a step while the revisit list and the flush steps
 in flight together hold fewer than 7 entries. Every step in flight can push
@@ -209,7 +224,7 @@ tracked set is loaded with every busy write-back entry. While the sweep is
 open it is reloaded each cycle with every busy entry, including one that this
 cycle's commit allocates. Once the sweep is closed, entries only leave the set
 when their B response arrives. The sweep is open while any of the following
-holds: the pointer has not reached 1024, a step is in the offer register or in
+holds: the pointer has not reached 1024, a step is in an offer register or in
 flight, the revisit list is not empty, ``mshr_marked_i`` is not zero, or a step
 waits for a write-back entry or has not yet been sent again.
 
@@ -234,10 +249,10 @@ it.
 parked miss that needs one, in turns when both wait (MSHRs and write-back
 entries, Kept entry). When it keeps one for the flush, ``flush_grant_i``
 pulses, the wait ends, and in the next cycle the waiting set is offered
-ahead of the offer register, with ``maint_keeper_o`` high. The tag pipeline
+ahead of the offer registers, with ``maint_keeper_o`` high. The tag pipeline
 marks that step as the owner of the kept entry, and only the owner can take
 it at T4, so the ops already in T1-T3 cannot. An urgent walk step still goes
-ahead of it. Once it is taken the flush goes on from the offer register, and
+ahead of it. Once it is taken the flush goes on from the offer registers, and
 its next step that finds no entry waits again.
 
 Under slow B responses the flush therefore cleans one line per kept entry,
@@ -271,7 +286,11 @@ Its own reference of the write-back wait and of the keep rule is checked in
 every cycle: ``flush_wait_o``, no flush step on offer while one waits, the
 waiting set sent again first and marked as the owner after its keep, and
 which release is kept for whom. At T4 only the owner may take a kept
-entry.
+entry. The bench also keeps its own copy of the two offer registers, the
+revisit list, the sweep pointer and the steps in flight, loaded by the rules
+above, and in every cycle of every test it checks that a flush step is on
+offer exactly when the copy has one (or an urgent walk step stands in for
+it), and on the set the copy gives.
 
 ================================  ==============================================================
 Test                              What it checks
@@ -283,16 +302,18 @@ Test                              What it checks
 ``slice_maint_flush_r1``          a selected dirty line evicted by a replayed miss, and write-arounds to selected addresses, while the sweep is on its way, with B responses after 2,500 to 3,500 cycles
 ``slice_maint_flush_random``      eight random selectors and operations under 25 percent miss traffic
 ``slice_maint_flush_pressure``    CLEAN_INV of 768 dirty lines under misses with dirty victims in a quarter of the cycles and B responses after 200 to 600 cycles; the flush finishes, every parked miss replays, and keeps went to the flush, to parked misses and in turns
+``slice_maint_flush_ready``       ready held low and high over flush offers in every pattern of six cycles, through a CLEAN_INV of 80 percent dirty lines with revisits and write-back waits and a flush by partition with marked MSHRs; all 64 patterns must occur
 ``slice_maint_walk_flush``        CLEAN_INV of 96 sets of dirty lines with B responses after 200 to 400 cycles, under read hits in every cycle, so the flush runs for several passes; no pass is late, and a flush step withdrawn for an urgent walk step comes back on the same set
 ``slice_maint_init_stall``        no initialization step taken for 300 cycles after reset and then 30 percent refused; every set initialized once, a refused step offered again unchanged, ``init_done_o`` eight cycles after the last step
 ================================  ==============================================================
 
-The bench does not depend on the variant. Its nine tests were run on seeds 1
+The bench does not depend on the variant. Its ten tests were run on seeds 1
 to 20 (``make seeds VARIANT=slc8 TESTS='slice_maint_*' SEEDS="1 2 ... 20"``),
-and all 180 runs passed. In ``slice_maint_flush_pressure`` the flush took
-33,447 to 36,370 cycles over those seeds, and no miss stayed parked longer
-than 993 cycles. A copy of ``slc_maint`` that kept offering flush steps while
-one waited was caught there in its first wait.
+and all 200 runs passed. In ``slice_maint_flush_pressure`` the flush took
+33,287 to 37,438 cycles over those seeds, and no miss stayed parked longer
+than 1,033 cycles. In ``slice_maint_flush_speed`` the two flushes took 1,401
+and 1,033 cycles on every seed. A copy of ``slc_maint`` that kept offering
+flush steps while one waited was caught there in its first wait.
 
 At done every test checks that no line present or pending at the start still
 matches, that no marked MSHR is uninstalled, and that every write-back entry
@@ -303,7 +324,12 @@ Three faults planted in copies of ``slc_maint`` were each caught: tracking
 only the write-backs busy at the start, dropping the revisit of a marked
 MSHR's set (caught by ``slice_maint_flush_marked`` only), and dropping the
 revisit for ``again``. A fourth copy that tracked only the flush's own
-write-backs was caught by ``slice_maint_flush_r1`` alone.
+write-backs was caught by ``slice_maint_flush_r1`` alone. The step reference
+caught two more at seed 1: a copy with a single offer register refilled in
+the cycle its step was taken (in ``slice_maint_flush_way``,
+``slice_maint_flush_ready`` and ``slice_maint_walk_flush``), and a copy that
+loaded an offer register only when both were empty, which halves the step
+rate (in ``slice_maint_flush_speed`` and ``slice_maint_flush_ready``).
 
 The bench stands in for the tag pipeline, so the tag pipeline's own flush and
 walk decisions are covered only by the top-level tests.

@@ -52,9 +52,19 @@ module slc_maint
   init_state_e       state_q;
   logic [SET_W-1:0]  init_set_q;
   logic [DrainW-1:0] drain_q;
+  logic              init_offer;
   logic              init_step;
+  (* keep *)
+  logic [SET_W-1:0]  init_set_next;
+  (* keep *)
+  logic              init_last;
 
-  assign init_step = maint_valid_o && maint_ready_i && state_q == INIT_WALK;
+  assign init_offer    = state_q == INIT_WALK;
+  assign init_step     = init_offer && maint_ready_i;
+  assign init_set_next = init_set_q + 1'b1;
+  assign init_last     = init_set_q == SET_W'(SETS - 1);
+
+  // The drain count is loaded in every walk cycle, so the last step only moves the state.
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -64,12 +74,10 @@ module slc_maint
     end else begin
       case (state_q)
         INIT_WALK: begin
+          drain_q <= DrainW'(DrainCycles);
           if (init_step) begin
-            init_set_q <= init_set_q + 1'b1;
-            if (init_set_q == SET_W'(SETS - 1)) begin
-              state_q <= INIT_DRAIN;
-              drain_q <= DrainW'(DrainCycles);
-            end
+            init_set_q <= init_set_next;
+            if (init_last) state_q <= INIT_DRAIN;
           end
         end
         INIT_DRAIN: begin
@@ -86,15 +94,24 @@ module slc_maint
   assign init_done_o = state_q == INIT_DONE;
 
   // STEP HANDSHAKES
+  // The step on the channel is decoded from registered state and the commit record. Note that
+  // maint_ready_i comes late in the cycle from the tag pipeline's block, so it only gates the
+  // decode and selects values built without it. Those are kept as wires, to stop synthesis from
+  // folding maint_ready_i into their logic.
   logic walk_offer;
   logic flush_offer;
+  logic walk_first;
+  (* keep *)
+  logic walk_select;
+  (* keep *)
+  logic flush_select;
   logic walk_step;
   logic flush_step;
   logic walk_commit;
   logic flush_commit;
 
-  assign walk_step    = maint_valid_o && maint_ready_i && maint_o.op == OP_WALK;
-  assign flush_step   = maint_valid_o && maint_ready_i && maint_o.op == OP_FLUSH;
+  assign walk_step    = walk_select && maint_ready_i;
+  assign flush_step   = flush_select && maint_ready_i;
   assign walk_commit  = commit_i.valid && commit_i.op == OP_WALK;
   assign flush_commit = commit_i.valid && commit_i.op == OP_FLUSH;
 
@@ -112,12 +129,15 @@ module slc_maint
   logic                 pass_finished;
   logic                 pass_start;
   logic                 timer_end;
+  (* keep *)
+  logic [SetCountW-1:0] walk_issued_next;
 
   assign pass_finished = walk_done_q == SetCountW'(SETS);
   assign timer_end     = timer_q == '1 && !late_q;
   assign pass_start    = init_done_o &&
                          (!pass_active_q || (pass_finished && (late_q || timer_end)));
   assign pass_d        = pass_q + PassW'(pass_start && pass_active_q);
+  assign walk_issued_next = walk_issued_q + 1'b1;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -144,7 +164,7 @@ module slc_maint
           late_q       <= 1'b1;
           late_pulse_q <= 1'b1;
         end
-        if (walk_step) walk_issued_q <= walk_issued_q + 1'b1;
+        if (walk_step) walk_issued_q <= walk_issued_next;
         if (walk_commit) walk_done_q <= walk_done_q + 1'b1;
       end
     end
@@ -160,6 +180,10 @@ module slc_maint
 
   logic [ScheduleW-1:0] issued_weight_q;  // 15 x sets issued
   logic                 urgent_q;
+  (* keep *)
+  logic [ScheduleW-1:0] issued_weight_next;
+
+  assign issued_weight_next = issued_weight_q + ScheduleW'(ScheduleCycles * 4 / SETS);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -169,7 +193,7 @@ module slc_maint
       if (pass_start) begin
         issued_weight_q <= '0;
       end else if (walk_step) begin
-        issued_weight_q <= issued_weight_q + ScheduleW'(ScheduleCycles * 4 / SETS);
+        issued_weight_q <= issued_weight_next;
       end
       urgent_q <= late_q || issued_weight_q < {timer_q, 2'b00};
     end
@@ -234,23 +258,31 @@ module slc_maint
   assign flush_busy_o = flush_busy_q;
 
   // FLUSH SWEEP
-  // The offer register holds the next flush step. Revisits go ahead of the sweep pointer, and
-  // the sweep pointer only loads while few revisits can still come back, so the list never
-  // overflows (every marked MSHR pushes once, every step in flight at most once).
-  logic [SetCountW-1:0]     sweep_q;
-  logic                     offer_valid_q;
-  logic [SET_W-1:0]         offer_set_q;
-  logic [StepCountW-1:0]    inflight_q;
-  logic                     offer_load;
-  logic                     revisit_push;
-  logic                     revisit_push_ready;
-  logic [SET_W-1:0]         revisit_push_set;
-  logic                     revisit_valid;
-  logic                     revisit_pop;
-  logic [SET_W-1:0]         revisit_set;
-  logic [RevisitCountW-1:0] revisit_count;
-  logic                     sweep_room;
-  logic                     sweep_load;
+  // Two offer registers hold the next flush steps in order. Revisits go ahead of the sweep
+  // pointer, and the sweep pointer only loads while few revisits can still come back, so the
+  // list never overflows (every marked MSHR pushes once, every step in flight at most once).
+  logic [SetCountW-1:0]       sweep_q;
+  logic [1:0]                 offer_valid_q;
+  logic [1:0][SET_W-1:0]      offer_set_q;
+  logic                       offer_head_q;  // register on the channel
+  logic                       offer_tail_q;  // register loaded next
+  logic [SET_W-1:0]           offer_head_set;
+  logic [StepCountW-1:0]      inflight_q;
+  (* keep *)
+  logic [StepCountW-1:0]      inflight_hold;
+  (* keep *)
+  logic [StepCountW-1:0]      inflight_step;
+  logic                       offer_load;
+  logic                       offer_take;
+  logic                       revisit_push;
+  logic                       revisit_push_ready;
+  logic [SET_W-1:0]           revisit_push_set;
+  logic                       revisit_valid;
+  logic                       revisit_pop;
+  logic [SET_W-1:0]           revisit_set;
+  logic [RevisitCountW-1:0]   revisit_count;
+  logic                       sweep_room;
+  logic                       sweep_load;
 
   // WRITE-BACK WAIT
   // A step that found no free write-back entry commits OUT_SKIP with again. The first such
@@ -314,18 +346,21 @@ module slc_maint
     .count_o      (revisit_count)
   );
 
-  assign offer_load = flush_busy_q && !flush_mark_q && (!offer_valid_q || (flush_step && !resume_q));
-  assign sweep_room = (RevisitCountW + 1)'(revisit_count) + (RevisitCountW + 1)'(inflight_q) <
-                      (RevisitCountW + 1)'(StepLimit - 1);
+  // The next step is chosen from registered state only, so maint_ready_i just clears the
+  // register on the channel and moves the head pointer. A free register is loaded while the
+  // other one is taken, which keeps one flush step per cycle.
+  assign offer_load  = flush_busy_q && !flush_mark_q && !offer_valid_q[offer_tail_q];
+  assign sweep_room  = (RevisitCountW + 1)'(revisit_count) + (RevisitCountW + 1)'(inflight_q) <
+                       (RevisitCountW + 1)'(StepLimit - 1);
   assign revisit_pop = offer_load && revisit_valid;
   assign sweep_load  = offer_load && !revisit_valid && !sweep_q[SET_W] && sweep_room;
+  assign offer_take  = flush_step && !resume_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q       <= SetCountW'(SETS);
-      offer_valid_q <= 1'b0;
-      offer_set_q   <= '0;
-      inflight_q    <= '0;
+      sweep_q      <= SetCountW'(SETS);
+      offer_set_q  <= '0;
+      offer_tail_q <= 1'b0;
     end else begin
       if (flush_mark_q) begin
         sweep_q <= '0;
@@ -333,16 +368,37 @@ module slc_maint
         sweep_q <= sweep_q + 1'b1;
       end
 
-      if (offer_load) begin
-        offer_valid_q <= revisit_pop || sweep_load;
-        offer_set_q   <= revisit_pop ? revisit_set : sweep_q[SET_W-1:0];
+      if (revisit_pop || sweep_load) begin
+        offer_set_q[offer_tail_q] <= revisit_pop ? revisit_set : sweep_q[SET_W-1:0];
+        offer_tail_q              <= !offer_tail_q;
       end
-
-      inflight_q <= inflight_q + StepCountW'(flush_step) - StepCountW'(flush_commit);
     end
   end
 
-  assign flush_offer = resume_q || (offer_valid_q && !wait_q && !wait_start);
+  // Steps taken
+  assign inflight_hold = inflight_q - StepCountW'(flush_commit);
+  assign inflight_step = inflight_hold + 1'b1;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      offer_valid_q <= '0;
+      offer_head_q  <= 1'b0;
+      inflight_q    <= '0;
+    end else begin
+      for (int index = 0; index < 2; index++) begin
+        if ((revisit_pop || sweep_load) && offer_tail_q == 1'(index)) begin
+          offer_valid_q[index] <= 1'b1;
+        end else if (offer_take && offer_head_q == 1'(index)) begin
+          offer_valid_q[index] <= 1'b0;
+        end
+      end
+      if (offer_take) offer_head_q <= !offer_head_q;
+      inflight_q <= flush_step ? inflight_step : inflight_hold;
+    end
+  end
+
+  assign offer_head_set = offer_set_q[offer_head_q];
+  assign flush_offer    = resume_q || (offer_valid_q[offer_head_q] && !wait_q && !wait_start);
 
   // FLUSH COMPLETION
   // Write-back entries busy while the sweep or a marked MSHR is unfinished are tracked to their
@@ -361,7 +417,7 @@ module slc_maint
   end
 
   assign wb_busy_now = wb_busy_i | wb_alloc;
-  assign sweep_open  = flush_mark_q || !sweep_q[SET_W] || offer_valid_q || revisit_valid ||
+  assign sweep_open  = flush_mark_q || !sweep_q[SET_W] || offer_valid_q != '0 || revisit_valid ||
                        inflight_q != '0 || mshr_marked_i != '0 || wait_q || resume_q;
   assign flush_done  = flush_busy_q && !sweep_open && (tracked_q & wb_busy_i) == '0;
 
@@ -377,23 +433,19 @@ module slc_maint
 
   // STEP SELECTION
   // An urgent walk step goes ahead of a flush step, and an offered flush step that is not yet
-  // taken is withdrawn for it. The flush step stays in the offer register and comes back
+  // taken is withdrawn for it. The flush step stays in its offer register and comes back
   // unchanged, because the tag pipeline keeps nothing of an offer it has not taken.
-  logic walk_first;
-
-  assign walk_first = walk_offer && urgent_q;
+  assign walk_first   = walk_offer && urgent_q;
+  assign flush_select = !init_offer && flush_offer && !walk_first;
+  assign walk_select  = !init_offer && walk_offer && !(flush_offer && !walk_first);
 
   always_comb begin
-    maint_valid_o = 1'b0;
+    maint_valid_o = init_offer || flush_select || walk_select;
     maint_o       = '{op: OP_INIT, set: init_set_q, default: '0};
-    if (state_q == INIT_WALK) begin
-      maint_valid_o = 1'b1;
-    end else if (flush_offer && !walk_first) begin
-      maint_valid_o = 1'b1;
-      maint_o.op    = OP_FLUSH;
-      maint_o.set   = resume_q ? wait_set_q : offer_set_q;
-    end else if (walk_offer) begin
-      maint_valid_o     = 1'b1;
+    if (flush_select) begin
+      maint_o.op  = OP_FLUSH;
+      maint_o.set = resume_q ? wait_set_q : offer_head_set;
+    end else if (walk_select) begin
       maint_o.op        = OP_WALK;
       maint_o.set       = walk_set;
       maint_o.urgent    = urgent_q;
@@ -402,7 +454,7 @@ module slc_maint
     end
   end
 
-  assign maint_keeper_o = resume_q && (maint_o.op == OP_FLUSH);
+  assign maint_keeper_o = resume_q && flush_select;
 
   // ASSERTIONS
   // A walk step on schedule gives way to a flush step, and a flush step to an urgent walk step.
@@ -413,8 +465,11 @@ module slc_maint
                               (maint_valid_o &&
                                ($stable(maint_o) || (maint_o.op == OP_WALK && maint_o.urgent))) ||
                               wait_q || wait_start)
-  `SLC_ASSERT(offer_kept_a, offer_valid_q && !(flush_step && !resume_q) |=>
-                            offer_valid_q && $stable(offer_set_q))
+  `SLC_ASSERT(offer_kept_a, offer_valid_q[offer_head_q] && !offer_take |=>
+                            $stable(offer_head_q) && offer_valid_q[offer_head_q] &&
+                            $stable(offer_head_set))
+  `SLC_ASSERT(offer_in_order_a, !offer_valid_q[offer_head_q] |-> offer_valid_q == '0)
+  `SLC_ASSERT(offer_taken_valid_a, offer_take |-> offer_valid_q[offer_head_q])
   `SLC_ASSERT(grant_while_waiting_a, flush_grant_i |-> wait_q && !resume_q)
   `SLC_ASSERT(no_flush_step_while_waiting_a, flush_step |-> !wait_q)
   `SLC_ASSERT(resume_same_set_a, resume_step |-> maint_o.set == wait_set_q)
@@ -434,6 +489,8 @@ module slc_maint
   `SLC_COVER(walk_ahead_of_flush_c, flush_offer && walk_step)
   `SLC_COVER(flush_wb_wait_c, wait_start)
   `SLC_COVER(flush_resume_c, resume_step)
+  `SLC_COVER(offer_load_while_taken_c, offer_load && offer_take)
+  `SLC_COVER(offer_both_full_c, offer_valid_q == '1)
   `SLC_COVER(flush_no_entry_while_waiting_c, no_entry && (wait_q || resume_q))
   `SLC_COVER(flush_tracked_wait_c, flush_busy_q && !sweep_open && (tracked_q & wb_busy_i) != '0)
   // verilog_format: on

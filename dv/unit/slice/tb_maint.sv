@@ -203,6 +203,22 @@ module tb_maint;
   int unsigned flush_timeout;
   int unsigned hit_pct;            // traffic ops that hit
   int unsigned hit_wait_longest;   // cycles a hit waited for its slot
+  bit          ready_patterns;     // ready on flush offers follows every 6-bit pattern
+
+  // Ready patterns: the mask walks through every 6-bit value, one bit per flush offer, and the
+  // bench records which values the ready of six consecutive flush offers actually took.
+  localparam int unsigned PatternBits = 6;
+
+  int unsigned ready_offer_count;
+  bit [PatternBits-1:0] ready_history;
+  int unsigned ready_run;           // consecutive cycles with a flush step on offer
+  bit          ready_seen [2 ** PatternBits];
+
+  function automatic bit ready_mask();
+    int unsigned pattern;
+    pattern = (ready_offer_count / PatternBits) % (2 ** PatternBits);
+    return 1'(pattern >> (ready_offer_count % PatternBits));
+  endfunction
 
   // bench requests for the next slot
   bit          install_want;
@@ -557,6 +573,10 @@ module tb_maint;
                      !held(int'(maint.set)) &&
                      cycles >= stall_until && (maint.op != OP_WALK || maint.urgent || !traffic_want) &&
                      !(maint.op == OP_INIT && $urandom_range(0, 99) < init_refuse_pct);
+    if (ready_patterns && maint_valid && maint.op == OP_FLUSH) begin
+      maint_ready = maint_ready && ready_mask();
+      ready_offer_count++;
+    end
     traffic_go     = rst_n && !install_go && !parked_go &&
                      (replay_go || (!(maint_valid && maint_ready) && traffic_want &&
                                     !held(traffic_op.set) && init_done));
@@ -914,6 +934,75 @@ module tb_maint;
     if (offer_waiting && !m_resume) offer_set = int'(snap_maint.set);
   endtask
 
+  // FLUSH STEP REFERENCE
+  // Two offer registers, in order, take the next step whenever one of them was free at the
+  // start of the cycle: a revisit first, else the sweep pointer while the revisit list and the
+  // steps in flight hold fewer than 7 sets. A resumed step goes ahead of them.
+  localparam int unsigned OfferDepth = 2;
+  localparam int unsigned SweepRoom = 7;
+
+  int          s_sweep = SETS;
+  int          s_offer [$];
+  int          s_revisit [$];
+  int unsigned s_inflight;
+  int unsigned s_steps;
+  int unsigned s_revisits;
+
+  task automatic step_check();
+    bit flush_offered;
+    bit flush_expected;
+    flush_offered  = snap_valid && snap_maint.op == OP_FLUSH;
+    flush_expected = snap_init_done &&
+                     (m_resume || (s_offer.size() > 0 && !m_wait && !wait_start_now));
+    if (flush_offered && !flush_expected) begin
+      fail($sformatf("flush step on set %0d offered, model has none", snap_maint.set));
+    end
+    if (flush_expected && !flush_offered && !(snap_valid && snap_maint.op == OP_WALK &&
+                                              snap_maint.urgent)) begin
+      fail("flush step not offered, and no urgent walk step instead");
+    end
+    if (flush_offered && !m_resume && s_offer.size() > 0 &&
+        int'(snap_maint.set) != s_offer[0]) begin
+      fail($sformatf("flush step on set %0d, model offers set %0d", snap_maint.set, s_offer[0]));
+    end
+
+    // ready patterns seen on consecutive flush offers
+    if (flush_offered) begin
+      ready_history = {ready_history[PatternBits-2:0], maint_ready};
+      ready_run++;
+      if (ready_run >= PatternBits) ready_seen[ready_history] = 1'b1;
+    end else begin
+      ready_run = 0;
+    end
+
+    // next step, from the state at the start of the cycle
+    if (snap_busy && !snap_mark && s_offer.size() < OfferDepth) begin
+      if (s_revisit.size() > 0) begin
+        s_offer.push_back(s_revisit.pop_front());
+      end else if (s_sweep < SETS && s_revisit.size() + s_inflight < SweepRoom) begin
+        s_offer.push_back(s_sweep);
+        s_sweep++;
+      end
+    end
+    if (snap_mark) s_sweep = 0;
+
+    if (flush_offered && maint_ready) begin
+      s_inflight++;
+      s_steps++;
+      if (!m_resume) void'(s_offer.pop_front());
+    end
+    if (commit.valid && commit.op == OP_FLUSH) begin
+      if (s_inflight == 0) fail("flush commit without a step in flight");
+      else s_inflight--;
+    end
+    if (snap_busy && commit.valid &&
+        ((commit.op == OP_FLUSH && commit.again && !wait_start_now) ||
+         (commit.op == OP_INSTALL && mshr_marked[commit.mshr]))) begin
+      s_revisit.push_back(int'(commit.set));
+      s_revisits++;
+    end
+  endtask
+
   // WRITE-BACK WAIT REFERENCE
   // A flush step that finds no entry commits OUT_SKIP with again. If no step waits, it waits
   // from the next cycle, no flush step is offered, and a keep for the flush sends it again as
@@ -1034,6 +1123,7 @@ module tb_maint;
     wait_start_now = commit.valid && commit.op == OP_FLUSH && commit.outcome == OUT_SKIP &&
                      commit.again && !m_wait && !m_resume;
     offer_check();
+    step_check();
     wait_check();
     keep_check();
     if (!running_valid) return;
@@ -1173,6 +1263,15 @@ module tb_maint;
       end
     end
     if (!marks_seen) fail("no flush mark pulse");
+    if (s_offer.size() != 0 || s_revisit.size() != 0 || s_inflight != 0 || s_sweep != SETS) begin
+      fail($sformatf(
+           "flush done with %0d steps on offer, %0d revisits, %0d in flight, sweep at %0d in the model",
+           s_offer.size(),
+           s_revisit.size(),
+           s_inflight,
+           s_sweep
+           ));
+    end
     check_done();
     $display("flush op %0d sel %0d took %0d cycles", cmd.op, cmd.sel, cycles - started_at);
     running_valid = 1'b0;
@@ -1240,6 +1339,7 @@ module tb_maint;
     r1_mode      = 1'b0;
     flush_timeout = 60_000;
     hit_pct      = 0;
+    ready_patterns = 1'b0;
     running      = '0;
     running_valid = 1'b0;
     for (int set = 0; set < SETS; set++) begin
@@ -1491,6 +1591,34 @@ module tb_maint;
           "flush under pressure took %0d cycles; %0d waits, %0d keeps for the flush, %0d for parked ops, %0d with both waiting; longest park %0d cycles, %0d replays",
           cycles - begin_at, waits, keeps_flush, keeps_replay, keep_turns, parked_longest,
           parked_replays);
+      end
+      "flush_ready": begin
+        // Ready on flush offers follows every pattern of six cycles, through a CLEAN_INV with
+        // revisits and write-back waits, then one by partition with marked MSHRs.
+        int unsigned patterns;
+        int unsigned revisits_before;
+        ready_patterns = 1'b1;
+        ack_min = 50;
+        ack_max = 600;
+        populate(80, 90);
+        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
+                  lines: '0, ways: 16'hFFFF});
+        if (waits == 0 || resumes == 0 || s_revisits == 0)
+          fail($sformatf("%0d waits, %0d resumed, %0d revisits", waits, resumes, s_revisits));
+        revisits_before = s_revisits;
+        traffic_pct = 40;
+        populate(60, 70);
+        repeat (500) @(negedge clk);
+        traffic_pct = 15;
+        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd2, base: '0,
+                  lines: '0, ways: '0});
+        if (s_revisits == revisits_before) fail("no revisit in the flush by partition");
+        patterns = 0;
+        foreach (ready_seen[pattern]) if (ready_seen[pattern]) patterns++;
+        if (patterns != 2 ** PatternBits)
+          fail($sformatf("%0d of %0d ready patterns seen", patterns, 2 ** PatternBits));
+        $display("%0d flush steps, %0d revisits, %0d of %0d ready patterns seen", s_steps,
+                 s_revisits, patterns, 2 ** PatternBits);
       end
       "flush_random": begin
         traffic_pct = 25;
