@@ -222,7 +222,7 @@ switch -glob $::env(DESIGN_NAME) {
     input_budget {awvalid_i awid_i awaddr_i awlen_i awsize_i awburst_i awlock_i awcache_i
       awprot_i awqos_i awregion_i awuser_i wvalid_i wdata_i wstrb_i wlast_i wuser_i bready_i
       arvalid_i arid_i araddr_i arlen_i arsize_i arburst_i arlock_i arcache_i arprot_i arqos_i
-      arregion_i aruser_i rready_i} [expr { $clock_period - $external }] 0
+      arregion_i aruser_i rready_i} $external 0
     output_budget {awready_o wready_o bvalid_o bid_o bresp_o arready_o rvalid_o rid_o rdata_o
       rresp_o rlast_o ruser_o} [expr { $clock_period - $external }]
     # crossbar, next to the port
@@ -254,7 +254,7 @@ switch -glob $::env(DESIGN_NAME) {
     output_budget {fill_req_ready_o wb_ready_o} $logic
     # AXI master port
     input_budget {awready_i wready_i bvalid_i bid_i bresp_i arready_i rvalid_i rid_i rdata_i
-      rresp_i rlast_i ruser_i} [expr { $clock_period - $external }] 0
+      rresp_i rlast_i ruser_i} $external 0
     output_budget {awvalid_o awid_o awaddr_o awlen_o awsize_o awburst_o wvalid_o wdata_o
       wstrb_o wlast_o wuser_o bready_o arvalid_o arid_o araddr_o arlen_o arsize_o arburst_o
       rready_o} [expr { $clock_period - $external }]
@@ -262,7 +262,7 @@ switch -glob $::env(DESIGN_NAME) {
   slc_part_csr {
     # APB port and interrupt
     input_budget {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i} \
-      [expr { $clock_period - $external }] 0
+      $external 0
     output_budget {prdata_o pready_o pslverr_o irq_o} [expr { $clock_period - $external }]
     # tag pipelines and glue of the slices, the busy flags through an OR in
     # the top level
