@@ -76,11 +76,10 @@ Weaknesses found
 ----------------
 
 - The walker pass spacing test reaches its case (a walk step of set 0 that
-  commits more than 64 cycles after its offer) at seed 11 in both variants,
-  but not at seed 1 in slc8, where the longest lag was 50 cycles and the
-  test fails its own reach check. A heavier stimulus (16 passes, 12 bursts
-  open per port in slc8 and 16 in slc2) reached it on seeds 1 to 12 but is
-  not in the suite yet.
+  commits more than 64 cycles after its offer) in slc8 at seeds 1 to 8 and
+  11 (Test plan, Flush release and walker tests), but at seed 4 the longest
+  lag was 73 cycles, so a change of the issue order at T0 could make it fail
+  its own reach check.
 - The reference model allows 64 cycles between a WALK_CFG write and the
   walk step that uses it, and treats a write-back entry as possibly busy for
   64 cycles after its B response. A walk step can now wait over 100 cycles

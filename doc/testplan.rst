@@ -480,10 +480,10 @@ at seed 35 had no dropped failed fill to cover, and ``smoke_random`` at seed
      - both
      - misses from every port into one slice at memory latency 60 to 80,
        12 bursts open per port in slc8 and 16 in slc2, a quarter of them
-       partial writes, with a scrub on every walk step, for 16 passes. The walk step of set 0 must commit more than 64 cycles
-       after its offer at least once, the model checks every pass start, and
-       WALK_STATUS.LATE and IRQ_STATUS.WALK_LATE must match the model's late
-       passes
+       partial writes, with a scrub on every walk step, for 16 passes. The
+       walk step of set 0 must commit more than 64 cycles after its offer at
+       least once, the model checks every pass start, and WALK_STATUS.LATE
+       and IRQ_STATUS.WALK_LATE must match the model's late passes
 
 The reference stream test replays the example of Section 2.2 (Figure 1) of
 "A Comparison of Capacity Management Schemes for Shared CMP Caches". Lines A,
@@ -825,7 +825,7 @@ built testbench with the runner's plusargs on seeds 1 to 5.
    * - ``top_walker_pass_spacing``
      - pass
      - pass
-     - pass in both
+     - see below
    * - ``top_flush_walker``
      - pass
      - slc8 only
@@ -855,6 +855,40 @@ built testbench with the runner's plusargs on seeds 1 to 5.
    * - ``walker_pass_spacing_set0_commit_lag``
      - 137 cycles
      - 108 cycles
+
+``top_walker_pass_spacing`` was run again once its stimulus had grown to 16
+passes with 12 bursts open per port in slc8, with ``make test VARIANT=slc8
+SEED=11 TESTS='@(top_walker_pass_spacing)'`` and with the built testbench and
+the runner's plusargs on seeds 1 to 8. Every run passed. Its reach is the
+longest lag from the offer of the walk step of set 0 to its commit
+(``walker_pass_spacing_set0_commit_lag``), which must exceed 64 cycles. A run
+took 35 to 71 s on a shared machine.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - slc8 reach
+   * - 1
+     - 146 cycles
+   * - 2
+     - 132 cycles
+   * - 3
+     - 117 cycles
+   * - 4
+     - 73 cycles
+   * - 5
+     - 113 cycles
+   * - 6
+     - 118 cycles
+   * - 7
+     - 110 cycles
+   * - 8
+     - 138 cycles
+   * - 11
+     - 137 cycles
+
+Seed 4 clears the reach check by only 9 cycles.
 
 Before the flush wait, a step that found no entry visited its set again at
 once and kept the maintenance slot, which goes ahead of new requests. At
