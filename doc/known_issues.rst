@@ -84,7 +84,10 @@ Weaknesses found
   walk step that uses it, and treats a write-back entry as possibly busy for
   64 cycles after its B response. A walk step can now wait over 100 cycles
   at T0, and a kept entry lasts until its owner commits, so heavy traffic
-  could raise a false model error. None showed in any run.
+  could raise a false model error. None showed in any run. Both rules are
+  stated exactly (Maintenance, Walker, and MSHRs and write-back entries,
+  Write-back entries and Kept entry), so the windows can be replaced by
+  checks on when a walk step is offered and when an entry is released.
 - ``slc_data_info`` keeps 8 x 46 bits on a 32 x 46 regfile macro, which
   costs more silicon than its flops would (design review A6), and the replay
   payload (16 x 13 bits) sits on a macro for the same size. Both were kept on
