@@ -76,16 +76,18 @@ Weaknesses found
 ----------------
 
 - The walker pass spacing test reaches its case (a walk step of set 0 that
-  commits more than 64 cycles after its offer) at seed 11 in both variants,
-  but not at seed 1 in slc8, where the longest lag was 50 cycles and the
-  test fails its own reach check. A heavier stimulus (16 passes, 12 bursts
-  open per port in slc8 and 16 in slc2) reached it on seeds 1 to 12 but is
-  not in the suite yet.
+  commits more than 64 cycles after its offer) in slc8 at seeds 1 to 8 and
+  11 (Test plan, Flush release and walker tests), but at seed 4 the longest
+  lag was 73 cycles, so a change of the issue order at T0 could make it fail
+  its own reach check.
 - The reference model allows 64 cycles between a WALK_CFG write and the
   walk step that uses it, and treats a write-back entry as possibly busy for
   64 cycles after its B response. A walk step can now wait over 100 cycles
   at T0, and a kept entry lasts until its owner commits, so heavy traffic
-  could raise a false model error. None showed in any run.
+  could raise a false model error. None showed in any run. Both rules are
+  stated exactly (Maintenance, Walker, and MSHRs and write-back entries,
+  Write-back entries and Kept entry), so the windows can be replaced by
+  checks on when a walk step is offered and when an entry is released.
 - ``slc_data_info`` keeps 8 x 46 bits on a 32 x 46 regfile macro, which
   costs more silicon than its flops would (design review A6), and the replay
   payload (16 x 13 bits) sits on a macro for the same size. Both were kept on
