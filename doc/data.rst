@@ -17,7 +17,7 @@ Module               Work
 ===================  ==========================================================
 ``slc_data_seq``     commit decode, op queue (``slc_data_opq``), beat selection, T4 launch, bank hazards, installs, stage flops of A, G, D and S1
 ``slc_data_info``    S1 fields of the ops in flight
-``slc_data_write``   byte merge and write stage W
+``slc_data_write``   byte merge, merge stage M and write stage W
 ``slc_data_array``   SECDED encode, the four bank groups, central select register, SECDED decode
 ``slc_data_group``   access registers, macros, part select and read register of one bank
 ``slc_data_err``     error events and rewrite requests
@@ -225,15 +225,24 @@ S0          pick the next beat of the oldest op, reserve response room for a hit
 A           macro access from the group registers
 G           part select into the group read register
 D           wire to the centre and 4:1 select into the central select register, write data buffer and op RAM reads
-S1          SECDED decode and correction, push to the response queue, ``slc_wb`` or ``slc_mshr``, byte merge
-W           merged beat (``slc_data_write``) encoded and registered at its group
+S1          SECDED decode and correction, push to the response queue, ``slc_wb`` or ``slc_mshr``, byte select of a write
+M           merged beat registered at the centre (``slc_data_write``)
+W           merged beat encoded and registered at its group
 (W+1)       macro write
 ==========  ================================================================
 
 The access registers moved from the centre to the groups without adding a
 cycle. Two stages were added to every bank read, the group read register (G)
 and the decode stage (D), and the T4 launch wins one cycle back for the first
-beat of an unloaded read hit.
+beat of an unloaded read hit. Every write of a read beat waits one more cycle
+in M, which no read response passes through.
+
+A write beat takes each byte from the write data buffer or from the
+corrected word. The byte selects depend only on the op and the strobes,
+which are known before the decode ends, so the corrected word passes one mux
+on its way to M. Whether a rewrite writes at all depends on the decode and
+goes only to the valid flag of M. M holds 274 flops (the 256-bit word, its
+four poison bits, the bank, the row and a valid flag).
 
 A commit that arrives with the queue empty is issued at S0 in its own cycle,
 so an issued hit read reaches its port queue four cycles after the commit.
@@ -253,8 +262,8 @@ We hold S0 in these cases:
 - The next beat reads a row that a beat in A, G or D will write. That write
   reaches the macros three to five cycles later, after the read.
 - The next beat reads the bank of a beat in S1 that will write, or the bank
-  that W writes next. Both writes load the group registers while the read
-  is in A, where a stall in S1 would make the read repeat. A write in D
+  that M or W writes next. These writes load the group registers while the
+  read is in A, where a stall in S1 would make the read repeat. A write in D
   needs no bank check, because it is in S1 in the next cycle and a write
   never stalls S1, so the read is in G by the time the write leaves W.
 - The next beat is a hit read and its port has no response credit, or the
@@ -268,8 +277,8 @@ needs care:
 
 - S0, A, G and D stand still with S1. The group registers of the beat in A
   repeat its read every cycle, and no write reaches that group, because W
-  holds a beat only in the first stall cycle and that beat was in S1 when
-  the read was issued.
+  holds a beat only in the first two stall cycles, and those beats were in
+  M and S1 when the read was issued.
 - A group read register loads only for a read that was not a repeat. The
   word of the beat in G is therefore taken in the first stall cycle and held
   until the beat moves on, even when the repeated read of the beat in A is
@@ -280,9 +289,9 @@ needs care:
   The word of the beat in D is therefore taken in the first stall cycle, at
   the same edge at which the beat in G may load the same group register,
   and it is still in the register when that beat reaches S1.
-- A victim beat that stalls is copied into the write stage flops in its
-  first S1 cycle, which are idle because nothing leaves S1. Its error event
-  is also taken in that cycle. The select register can then take the word
+- A victim beat that stalls is copied into the M flops in its first S1
+  cycle. A write beat in M moves on to W at the same edge, and nothing
+  enters M while S1 stalls. Its error event is also taken in that cycle. The select register can then take the word
   of the beat in D at the same edge, because the victim no longer needs its
   own.
 - The write data buffer and the op RAM read the beat of S1 again while S1
@@ -341,11 +350,11 @@ Installs
 --------
 
 An install reads the MSHR line buffer through ``inst_rd_*`` and writes both
-beats. The first read is issued from the cycle after the install commit, when
-the MSHR has registered the close, and only with A, G, D, S1 and W empty. Nothing
-else issues until both beats are written. A returned beat goes through W like
-any other write, so the data never waits and never meets another bank
-access. The MSHR's fixed read latency is two cycles, and an install then
+beats. The first read is issued from the cycle after the install commit,
+when the MSHR has registered the close, and only with A, G, D, S1, M and W
+empty. Nothing else issues until both beats are written. A returned beat is
+loaded straight into W, skipping M, so the data never waits and never meets
+another bank access. The MSHR's fixed read latency is two cycles, and an install then
 occupies the data path for about six cycles.
 
 ECC and poison

@@ -91,12 +91,16 @@ module slc_data
   // verilator lint_on UNUSEDSIGNAL
   logic                   seq_busy;
 
+  logic                      m_valid;
+  logic [DATA_BANK_W-1:0]    m_bank;
+  logic [BEAT_W-1:0]         copy_data;
+  logic [WORDS_PER_BEAT-1:0] copy_poison;
   logic                      write_valid;
   logic [DATA_BANK_W-1:0]    write_bank;
   logic [DATA_ROW_W-1:0]     write_row;
   logic [BEAT_W-1:0]         write_data;
   logic [WORDS_PER_BEAT-1:0] write_poison;
-  logic                      s1_copied;  // victim word held in the write stage
+  logic                      s1_copied;  // victim word held in the merge stage
 
   assign inst_write = inst_rd_data_valid_i;
 
@@ -133,6 +137,8 @@ module slc_data
     .read_o               (bank_read),
     .read_bank_o          (read_bank),
     .read_row_o           (read_row),
+    .m_valid_i            (m_valid),
+    .m_bank_i             (m_bank),
     .write_valid_i        (write_valid),
     .write_bank_i         (write_bank),
     .freeze_i             (freeze),
@@ -246,9 +252,9 @@ module slc_data
     wr_beat_o = s1_stage.beat;
     wr_o      = wdb_rdata;
     if (s1_stage.uop == UOP_VICTIM) begin
-      wr_o.data   = s1_copied ? write_data : read_data;
+      wr_o.data   = s1_copied ? copy_data : read_data;
       wr_o.strb   = '1;
-      wr_o.poison = s1_copied ? write_poison : read_poison;
+      wr_o.poison = s1_copied ? copy_poison : read_poison;
     end else if (s1_stage.blank) begin
       wr_o = '0;
     end
@@ -258,7 +264,7 @@ module slc_data
   assign merge_beat_o = s1_stage.beat;
   assign merge_o      = wdb_rdata;
 
-  // WRITE STAGE
+  // MERGE AND WRITE STAGES
   slc_data_write u_write (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
@@ -280,6 +286,10 @@ module slc_data
     .inst_bank_i    (inst_bank),
     .inst_row_i     (inst_row),
     .inst_data_i    (inst_rd_data_i),
+    .merge_valid_o  (m_valid),
+    .merge_bank_o   (m_bank),
+    .copy_data_o    (copy_data),
+    .copy_poison_o  (copy_poison),
     .write_valid_o  (write_valid),
     .write_bank_o   (write_bank),
     .write_row_o    (write_row),
@@ -331,7 +341,7 @@ module slc_data
     .err_evt_o    (err_evt_o)
   );
 
-  assign idle_o = !seq_busy && !s1_valid && !write_valid;
+  assign idle_o = !seq_busy && !s1_valid && !m_valid && !write_valid;
 
   // ASSERTIONS
   // verilog_format: off

@@ -48,6 +48,8 @@ module slc_data_seq
   output logic                   read_o,
   output logic [DATA_BANK_W-1:0] read_bank_o,
   output logic [DATA_ROW_W-1:0]  read_row_o,
+  input  logic                   m_valid_i,       // beat in the merge stage
+  input  logic [DATA_BANK_W-1:0] m_bank_i,
   input  logic                   write_valid_i,
   input  logic [DATA_BANK_W-1:0] write_bank_i,
 
@@ -161,8 +163,8 @@ module slc_data_seq
   // PIPELINE STATE
   // S0 picks a beat and sends its access to the group registers, A is the macro access,
   // G loads the group read register, D loads the central select register, S1 takes the
-  // corrected word, and W hands the merged beat to the array, which writes it in the
-  // cycle after.
+  // corrected word and merges the bytes of a write, M holds the merged beat, and W hands
+  // it to the array, which writes it in the cycle after.
   logic   a_valid_q;
   logic   a_launch_q;    // the beat in A was launched and meets its commit now
   stage_t a_q;
@@ -291,10 +293,10 @@ module slc_data_seq
 
   // BANK HAZARDS
   // A read waits for a write to its row that is still in A, G or D, because that write
-  // reaches the macros after the read. It also stays off the bank of a write in S1 or W,
-  // because that write loads the group registers while the read is in A, where a stalled
-  // S1 would have the read repeat. A write in D cannot meet a repeat, since S1 holds
-  // that write in the next cycle and a write never stalls.
+  // reaches the macros after the read. It also stays off the bank of a write in S1, M or
+  // W, because that write loads the group registers while the read is in A, where a
+  // stalled S1 would have the read repeat. A write in D cannot meet a repeat, since S1
+  // holds that write in the next cycle and a write never stalls.
   localparam int unsigned Banks = 1 << DATA_BANK_W;
   localparam int unsigned TargetW = SET_W + WAY_W + BEAT_IDX_W;
 
@@ -320,6 +322,7 @@ module slc_data_seq
   always_comb begin
     for (int unsigned bank = 0; bank < Banks; bank++) begin
       bank_busy[bank] = (write_valid_i && (write_bank_i == DATA_BANK_W'(bank))) ||
+                        (m_valid_i && (m_bank_i == DATA_BANK_W'(bank))) ||
                         (s1_writes && (s1_q.set[DATA_BANK_W-1:0] == DATA_BANK_W'(bank)));
     end
   end
@@ -378,7 +381,7 @@ module slc_data_seq
                            (inst_sent_q < 2'd2) &&
                            ((inst_sent_q != '0) ||
                             (!a_valid_q && !g_valid_q && !d_valid_q && !s1_valid_q &&
-                             !write_valid_i));
+                             !m_valid_i && !write_valid_i));
   assign inst_rd_mshr_o  = head.mshr;
   assign inst_rd_beat_o  = inst_sent_q[0];
   assign inst_done       = inst_rd_data_valid_i && (inst_got_q == 2'd1);
@@ -510,7 +513,8 @@ module slc_data_seq
               inst_rd_data_valid_i |-> head_valid && (head.kind == DOP_INSTALL) &&
                                        (inst_got_q < inst_sent_q))
   `SLC_ASSERT(inst_write_alone_a,
-              inst_rd_data_valid_i |-> !a_valid_q && !g_valid_q && !d_valid_q && !s1_valid_q)
+              inst_rd_data_valid_i |-> !a_valid_q && !g_valid_q && !d_valid_q && !s1_valid_q &&
+                                       !m_valid_i)
   `SLC_ASSERT(read_has_room_a, rsp_reserve_o |-> port_room && !rsp_hold_i)
   `SLC_ASSERT(read_not_frozen_a, read_o |-> !freeze_i)
   `SLC_ASSERT(read_after_write_a,

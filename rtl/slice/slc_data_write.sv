@@ -1,4 +1,4 @@
-// Byte merge and write stage of the data unit.
+// Byte merge, merge stage and write stage of the data unit.
 module slc_data_write
   import slc_pkg::*;
 #(
@@ -33,19 +33,30 @@ module slc_data_write
   input  beat_t                     inst_data_i,
   // verilator lint_on UNUSEDSIGNAL
 
+  // MERGE STAGE
+  output logic                      merge_valid_o,
+  output logic [BankW-1:0]          merge_bank_o,
+  output logic [BEAT_W-1:0]         copy_data_o,    // victim word held while S1 stalls
+  output logic [WORDS_PER_BEAT-1:0] copy_poison_o,
+
   // WRITE STAGE
   output logic                      write_valid_o,
   output logic [BankW-1:0]          write_bank_o,
   output logic [RowW-1:0]           write_row_o,
   output logic [BEAT_W-1:0]         write_data_o,
   output logic [WORDS_PER_BEAT-1:0] write_poison_o,
-  output logic                      copied_o      // victim word held in the write stage
+  output logic                      copied_o        // victim word held in the merge stage
 );
 
   `include "slc_assert.svh"
 
   localparam int unsigned WordStrbW = BEAT_STRB_W / WORDS_PER_BEAT;
 
+  logic                      m_valid_q;
+  logic [BankW-1:0]          m_bank_q;
+  logic [RowW-1:0]           m_row_q;
+  logic [BEAT_W-1:0]         m_data_q;
+  logic [WORDS_PER_BEAT-1:0] m_poison_q;
   logic                      w_valid_q;
   logic [BankW-1:0]          w_bank_q;
   logic [RowW-1:0]           w_row_q;
@@ -54,10 +65,8 @@ module slc_data_write
   logic                      copied_q;
   logic                      to_write;
   logic                      copy;
-  logic                      load_s1;     // the beat in S1 is written or copied
-  logic                      keep;
-  logic [BEAT_STRB_W-1:0]    take_wdb;    // byte from the write data buffer
-  logic [BEAT_STRB_W-1:0]    take_read;   // byte from the bank
+  logic [BEAT_STRB_W-1:0]    from_wdb;    // byte from the write data buffer
+  logic [BEAT_W-1:0]         merged_data;
   logic [WORDS_PER_BEAT-1:0] merged_poison;
 
   // A rewrite finding the beat clean writes nothing. A scrub also writes a beat with an
@@ -66,30 +75,26 @@ module slc_data_write
                     (full_write_i || rmw_i ||
                      (rewrite_i && ((|read_ce_i) || (scrub_i && (|read_ue_i)))));
 
-  // A stalled victim beat keeps its word in the idle write stage flops, because the
+  // A stalled victim beat keeps its word in the idle merge stage flops, because the
   // bank word is only good in its first cycle.
   assign copy = hold_i && victim_i && !copied_q;
 
-  // BYTE SELECTS
-  // The data flops take one of four sources through one-hot selects made once per byte, so
-  // each bit needs only an AND-OR.
-  assign load_s1 = to_write || copy;
-  assign keep    = !load_s1 && !inst_write_i;
-
+  // BYTE MERGE
+  // The byte selects come from the op and the strobes alone, so the corrected word only
+  // passes one mux to the merge stage. Whether the beat is written at all depends on the
+  // decode and goes to the valid flag only.
   for (genvar byte_index = 0; byte_index < BEAT_STRB_W; byte_index++) begin : g_byte
-    logic from_wdb;
-
-    assign from_wdb              = full_write_i || (rmw_i && wdb_i.strb[byte_index]);
-    assign take_wdb[byte_index]  = load_s1 && from_wdb;
-    assign take_read[byte_index] = load_s1 && !from_wdb;
+    assign from_wdb[byte_index] = full_write_i || (rmw_i && wdb_i.strb[byte_index]);
+    assign merged_data[byte_index*8+:8] = from_wdb[byte_index] ? wdb_i.data[byte_index*8+:8] :
+                                                                 read_data_i[byte_index*8+:8];
   end
 
   // A word keeps its poison unless all eight of its bytes are written.
   always_comb begin
     for (int unsigned word = 0; word < WORDS_PER_BEAT; word++) begin
-      if (&take_wdb[word*WordStrbW+:WordStrbW]) begin
+      if (&from_wdb[word*WordStrbW+:WordStrbW]) begin
         merged_poison[word] = wdb_i.poison[word];
-      end else if (|take_wdb[word*WordStrbW+:WordStrbW]) begin
+      end else if (|from_wdb[word*WordStrbW+:WordStrbW]) begin
         merged_poison[word] = read_poison_i[word] || wdb_i.poison[word];
       end else begin
         merged_poison[word] = read_poison_i[word];
@@ -97,35 +102,54 @@ module slc_data_write
     end
   end
 
-  // WRITE STAGE
+  // MERGE STAGE
+  // The merged word is taken in every cycle except while a copied victim word is held.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_valid_q <= 1'b0;
+      m_valid_q <= 1'b0;
       copied_q  <= 1'b0;
     end else begin
-      w_valid_q <= to_write || inst_write_i;
+      m_valid_q <= to_write;
       copied_q  <= hold_i && (copied_q || copy);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int unsigned byte_index = 0; byte_index < BEAT_STRB_W; byte_index++) begin
-      w_data_q[byte_index*8+:8] <= (w_data_q[byte_index*8+:8] & {8{keep}}) |
-                                   (inst_data_i.data[byte_index*8+:8] & {8{inst_write_i}}) |
-                                   (wdb_i.data[byte_index*8+:8] & {8{take_wdb[byte_index]}}) |
-                                   (read_data_i[byte_index*8+:8] & {8{take_read[byte_index]}});
-    end
-    if (load_s1) begin
-      w_bank_q   <= bank_i;
-      w_row_q    <= row_i;
-      w_poison_q <= merged_poison;
-    end else if (inst_write_i) begin
-      w_bank_q   <= inst_bank_i;
-      w_row_q    <= inst_row_i;
-      w_poison_q <= inst_data_i.poison;
+    if (!copied_q) begin
+      m_data_q   <= merged_data;
+      m_poison_q <= merged_poison;
+      m_bank_q   <= bank_i;
+      m_row_q    <= row_i;
     end
   end
 
+  // WRITE STAGE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_valid_q <= 1'b0;
+    end else begin
+      w_valid_q <= m_valid_q || inst_write_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (inst_write_i) begin
+      w_bank_q   <= inst_bank_i;
+      w_row_q    <= inst_row_i;
+      w_data_q   <= inst_data_i.data;
+      w_poison_q <= inst_data_i.poison;
+    end else if (m_valid_q) begin
+      w_bank_q   <= m_bank_q;
+      w_row_q    <= m_row_q;
+      w_data_q   <= m_data_q;
+      w_poison_q <= m_poison_q;
+    end
+  end
+
+  assign merge_valid_o  = m_valid_q;
+  assign merge_bank_o   = m_bank_q;
+  assign copy_data_o    = m_data_q;
+  assign copy_poison_o  = m_poison_q;
   assign write_valid_o  = w_valid_q;
   assign write_bank_o   = w_bank_q;
   assign write_row_o    = w_row_q;
@@ -135,7 +159,8 @@ module slc_data_write
 
   // ASSERTIONS
   // verilog_format: off
-  `SLC_ASSERT(write_stage_free_a, copy |-> !to_write && !inst_write_i)
+  `SLC_ASSERT(merge_stage_free_a, copy |-> !to_write)
+  `SLC_ASSERT(write_stage_free_a, !(m_valid_q && inst_write_i))
   // verilog_format: on
 
 endmodule

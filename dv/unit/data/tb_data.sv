@@ -755,6 +755,8 @@ module tb_data;
   int unsigned held_same_group;    // stalls with the read in A and the word in G in one group
   int unsigned held_launch;        // stalls meeting a launched beat at its commit
   int unsigned held_select_group;  // stalls with the word of D and the read in G in one group
+  int unsigned refused_merge;      // launches refused on a bank written in M alone
+  int unsigned held_merge_row;     // S0 reads held on the row of the write in M
 
   function automatic bit data_work(commit_t value);
     if (!value.valid) return 0;
@@ -787,6 +789,9 @@ module tb_data;
     stage_t s1_stage;
     bit     row_written;
     bit     bank_written;
+    bit     s1_written;
+    bit     merge_written;
+    bit     w_written;
     a_stage      = dut.u_seq.a_q;
     g_stage      = dut.u_seq.g_q;
     d_stage      = dut.u_seq.d_q;
@@ -794,15 +799,20 @@ module tb_data;
     row_written  = (writes(dut.u_seq.a_valid_q, a_stage) && same_row(a_stage, launch)) ||
                    (writes(dut.u_seq.g_valid_q, g_stage) && same_row(g_stage, launch)) ||
                    (writes(dut.u_seq.d_valid_q, d_stage) && same_row(d_stage, launch));
-    bank_written = (writes(dut.u_seq.s1_valid_q, s1_stage) &&
-                    s1_stage.set[DATA_BANK_W-1:0] == launch.set[DATA_BANK_W-1:0]) ||
-                   (dut.write_valid && dut.write_bank == launch.set[DATA_BANK_W-1:0]);
+    s1_written   = writes(dut.u_seq.s1_valid_q, s1_stage) &&
+                   s1_stage.set[DATA_BANK_W-1:0] == launch.set[DATA_BANK_W-1:0];
+    merge_written = dut.m_valid && dut.m_bank == launch.set[DATA_BANK_W-1:0];
+    w_written    = dut.write_valid && dut.write_bank == launch.set[DATA_BANK_W-1:0];
+    bank_written = s1_written || merge_written || w_written;
     if (!launch.valid) return NO_LAUNCH;
     if (dut.u_seq.opq_count != 0) return REFUSE_QUEUE;
     if (data_work(commit) && !(keep && commit.beat_mask != 2'b11)) return REFUSE_WORK;
     if (frozen) return REFUSE_STALL;
     if (row_written) return REFUSE_ROW;
-    if (bank_written) return REFUSE_BANK;
+    if (bank_written) begin
+      if (merge_written && !s1_written && !w_written) refused_merge++;
+      return REFUSE_BANK;
+    end
     return TAKE;
   endfunction
 
@@ -878,6 +888,12 @@ module tb_data;
     frozen = (wr_valid && !wr_ready) || (merge_valid && !merge_ready);
     check_launch(frozen);
     if (dut.bank_read) bank_reads++;
+    if (dut.u_seq.head_valid && dut.u_seq.uop_valid && dut.u_seq.uop_bank_read && !frozen &&
+        !dut.u_seq.bank_free && dut.m_valid && dut.m_bank == dut.u_seq.head_bank &&
+        dut.u_write.m_row_q == {dut.u_seq.head.set[SET_W-1:DATA_BANK_W], dut.u_seq.head.way,
+                                dut.u_seq.uop_beat}) begin
+      held_merge_row++;
+    end
     if (dut.u_seq.skip_now && dut.u_seq.uop_go) passes++;
     if (rsp_reserve) begin
       if (!rsp_room[rsp_reserve_port]) fail("reservation without room");
@@ -1232,7 +1248,30 @@ module tb_data;
     drain();
     expect_seen("launches refused behind a queued op", verdicts[REFUSE_QUEUE]);
     expect_seen("launches refused on a row written in A or G", verdicts[REFUSE_ROW]);
-    expect_seen("launches refused on a bank written in S1 or W", verdicts[REFUSE_BANK]);
+    expect_seen("launches refused on a bank written in S1, M or W", verdicts[REFUSE_BANK]);
+    expect_seen("launches refused on a bank written in M", refused_merge);
+  endtask
+
+  // Issued and launched reads of the row of a partial write, at every distance, so that
+  // some are held at S0 while the merged beat waits in M
+  task automatic test_rmw_behind();
+    busy_percent  = 0;
+    stall_percent = 0;
+    for (int index = 0; index < 240; index++) begin
+      int set;
+      int way;
+      set = $urandom_range(0, UsedSets - 1);
+      way = $urandom_range(0, UsedWays - 1);
+      drain();
+      force_partial = 1;
+      do_write(OUT_WR_HIT, set, way);
+      force_partial = 0;
+      idle_cycles((index / 2) % 12);
+      do_read(set, way, (index % 2) ? LAUNCH_MATCH : LAUNCH_NONE, $urandom_range(1, 2));
+    end
+    drain();
+    expect_seen("reads held at S0 on the row of the write in M", held_merge_row);
+    expect_seen("launches refused on a bank written in M", refused_merge);
   endtask
 
   // Correctable and uncorrectable words read through the launch
@@ -1302,6 +1341,8 @@ module tb_data;
     launch_prev    = '0;
     held_same_group = 0;
     held_launch    = 0;
+    refused_merge  = 0;
+    held_merge_row = 0;
     held_select_group = 0;
     relaunch       = -1;
     force_partial  = 1'b0;
@@ -1380,6 +1421,7 @@ module tb_data;
       "launch_stall": test_launch_stall();
       "launch_drop": test_launch_drop();
       "launch_behind": test_launch_behind();
+      "rmw_behind": test_rmw_behind();
       "launch_errors": test_launch_errors();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
