@@ -260,7 +260,7 @@ slice and 17 at the AXI port.
 We hold S0 in these cases:
 
 - The next beat reads a row that a beat in A, G or D will write. That write
-  reaches the macros three to five cycles later, after the read.
+  reaches the macros four to six cycles later, after the read.
 - The next beat reads the bank of a beat in S1 that will write, or the bank
   that M or W writes next. These writes load the group registers while the
   read is in A, where a stall in S1 would make the read repeat. A write in D
@@ -290,10 +290,10 @@ needs care:
   the same edge at which the beat in G may load the same group register,
   and it is still in the register when that beat reaches S1.
 - A victim beat that stalls is copied into the M flops in its first S1
-  cycle. A write beat in M moves on to W at the same edge, and nothing
-  enters M while S1 stalls. Its error event is also taken in that cycle. The select register can then take the word
-  of the beat in D at the same edge, because the victim no longer needs its
-  own.
+  cycle, and its error event is taken in that cycle. A write beat in M
+  moves on to W at the same edge, and nothing enters M while S1 stalls. The
+  select register can then take the word of the beat in D at the same edge,
+  because the victim no longer needs its own.
 - The write data buffer and the op RAM read the beat of S1 again while S1
   stalls. A beat in D reads them in the cycle it moves on.
 
@@ -498,6 +498,7 @@ Test                       What it checks
 ``data_launch_drop``       120 unloaded launches with an exact count of launches dropped and kept: T4 holds of one to three cycles with and without a repeated launch, a corrected way whose launched row holds an uncorrectable word, commits with another outcome (exclusive failure, no data work, write hit, victim read), a beat that is not first, and no room or a hold at the commit
 ``data_launch_behind``     360 launched reads of the row of an install, a read-modify-write or a read-correct-write of a planted correctable error, 0 to 11 cycles behind it
 ``data_launch_errors``     120 launched reads of a beat with one or two flips planted in one word, each kept, corrected and logged with a rewrite request, or poisoned with ``SLVERR``
+``data_rmw_behind``        240 partial write hits, each followed 0 to 11 cycles later by an issued or a launched read of its row, which must return the merged data
 ``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
 ``slice_req_random``       ``slc_slice_req`` alone: 4,000 reads and 4,000 line writes from random ports while the tag pipeline is ready in 10 to 100 percent of cycles, every request against a per-port queue of what was sent, buffer data, line reuse and the return of every credit
 ``slice_err_bursts``       ``slc_slice_err`` alone: bursts from one to four sources against a model of the four-entry queues, every event kept or dropped as the queue rule gives, kept events in source order two cycles after their grant, the loss count of each cycle equal to the drops of the cycle before
@@ -515,7 +516,10 @@ stall, a read was held in A while the word of the beat in G waited in the
 same group, the word of a beat in D waited in the group that the beat in G
 loaded, and a launched beat met its commit during a stall.
 ``data_launch_behind`` fails unless launches were refused behind a queued
-op, on a row written in A, G or D and on a bank written in S1 or W.
+op, on a row written in A, G or D, on a bank written in S1, M or W and on a
+bank written in M alone. ``data_rmw_behind`` fails unless a read was held
+at S0 on the row of the write in M and a launch was refused on a bank
+written in M.
 
 These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds
 11, 1 and 2 before scrubs were added, and ``data_errors`` and ``slice_smoke``
@@ -579,3 +583,10 @@ edge, so the group assertions run on state that was never reset. The same
 binary run with zero initial values (``+verilator+rand+reset+0``) passed all
 five tests, and ``top_hit_latency`` measured 16 cycles from the AR handshake
 to the first R beat. The top-level tests were not run in slc2.
+
+With the merge stage M, every ``data_*`` test passed in slc8 and slc2 on
+seed 11 (``make test VARIANT=slc8 TESTS='data_*'``, and the same for slc2),
+and ``make lint`` and ``make elab`` pass in both variants. A copy of the RTL
+without the bank check against M failed ``data_random``,
+``data_launch_behind`` and ``data_rmw_behind`` in slc8, the last with stale
+data returned for the row of the partial write.
