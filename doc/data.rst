@@ -589,4 +589,7 @@ seed 11 (``make test VARIANT=slc8 TESTS='data_*'``, and the same for slc2),
 and ``make lint`` and ``make elab`` pass in both variants. A copy of the RTL
 without the bank check against M failed ``data_random``,
 ``data_launch_behind`` and ``data_rmw_behind`` in slc8, the last with stale
-data returned for the row of the partial write.
+data returned for the row of the partial write. ``slice_smoke`` passed in
+both variants (``make test VARIANT=slc8 TESTS='slice_smoke'``) and found the
+unloaded hit 10 cycles after its request. The top-level tests were not run
+on the merge stage.
