@@ -17,7 +17,7 @@ Module               Work
 ===================  ==========================================================
 ``slc_data_seq``     commit decode, op queue (``slc_data_opq``), beat selection, T4 launch, bank hazards, installs, stage flops of A, G, D and S1
 ``slc_data_info``    S1 fields of the ops in flight
-``slc_data_write``   byte merge and write stage W
+``slc_data_write``   byte merge, merge stage M and write stage W
 ``slc_data_array``   SECDED encode, the four bank groups, central select register, SECDED decode
 ``slc_data_group``   access registers, macros, part select and read register of one bank
 ``slc_data_err``     error events and rewrite requests
@@ -225,15 +225,24 @@ S0          pick the next beat of the oldest op, reserve response room for a hit
 A           macro access from the group registers
 G           part select into the group read register
 D           wire to the centre and 4:1 select into the central select register, write data buffer and op RAM reads
-S1          SECDED decode and correction, push to the response queue, ``slc_wb`` or ``slc_mshr``, byte merge
-W           merged beat (``slc_data_write``) encoded and registered at its group
+S1          SECDED decode and correction, push to the response queue, ``slc_wb`` or ``slc_mshr``, byte select of a write
+M           merged beat registered at the centre (``slc_data_write``)
+W           merged beat encoded and registered at its group
 (W+1)       macro write
 ==========  ================================================================
 
 The access registers moved from the centre to the groups without adding a
 cycle. Two stages were added to every bank read, the group read register (G)
 and the decode stage (D), and the T4 launch wins one cycle back for the first
-beat of an unloaded read hit.
+beat of an unloaded read hit. Every write of a read beat waits one more cycle
+in M, which no read response passes through.
+
+A write beat takes each byte from the write data buffer or from the
+corrected word. The byte selects depend only on the op and the strobes,
+which are known before the decode ends, so the corrected word passes one mux
+on its way to M. Whether a rewrite writes at all depends on the decode and
+goes only to the valid flag of M. M holds 274 flops (the 256-bit word, its
+four poison bits, the bank, the row and a valid flag).
 
 A commit that arrives with the queue empty is issued at S0 in its own cycle,
 so an issued hit read reaches its port queue four cycles after the commit.
@@ -251,10 +260,10 @@ slice and 17 at the AXI port.
 We hold S0 in these cases:
 
 - The next beat reads a row that a beat in A, G or D will write. That write
-  reaches the macros three to five cycles later, after the read.
+  reaches the macros four to six cycles later, after the read.
 - The next beat reads the bank of a beat in S1 that will write, or the bank
-  that W writes next. Both writes load the group registers while the read
-  is in A, where a stall in S1 would make the read repeat. A write in D
+  that M or W writes next. These writes load the group registers while the
+  read is in A, where a stall in S1 would make the read repeat. A write in D
   needs no bank check, because it is in S1 in the next cycle and a write
   never stalls S1, so the read is in G by the time the write leaves W.
 - The next beat is a hit read and its port has no response credit, or the
@@ -268,8 +277,8 @@ needs care:
 
 - S0, A, G and D stand still with S1. The group registers of the beat in A
   repeat its read every cycle, and no write reaches that group, because W
-  holds a beat only in the first stall cycle and that beat was in S1 when
-  the read was issued.
+  holds a beat only in the first two stall cycles, and those beats were in
+  M and S1 when the read was issued.
 - A group read register loads only for a read that was not a repeat. The
   word of the beat in G is therefore taken in the first stall cycle and held
   until the beat moves on, even when the repeated read of the beat in A is
@@ -280,11 +289,11 @@ needs care:
   The word of the beat in D is therefore taken in the first stall cycle, at
   the same edge at which the beat in G may load the same group register,
   and it is still in the register when that beat reaches S1.
-- A victim beat that stalls is copied into the write stage flops in its
-  first S1 cycle, which are idle because nothing leaves S1. Its error event
-  is also taken in that cycle. The select register can then take the word
-  of the beat in D at the same edge, because the victim no longer needs its
-  own.
+- A victim beat that stalls is copied into the M flops in its first S1
+  cycle, and its error event is taken in that cycle. A write beat in M
+  moves on to W at the same edge, and nothing enters M while S1 stalls. The
+  select register can then take the word of the beat in D at the same edge,
+  because the victim no longer needs its own.
 - The write data buffer and the op RAM read the beat of S1 again while S1
   stalls. A beat in D reads them in the cycle it moves on.
 
@@ -341,11 +350,11 @@ Installs
 --------
 
 An install reads the MSHR line buffer through ``inst_rd_*`` and writes both
-beats. The first read is issued from the cycle after the install commit, when
-the MSHR has registered the close, and only with A, G, D, S1 and W empty. Nothing
-else issues until both beats are written. A returned beat goes through W like
-any other write, so the data never waits and never meets another bank
-access. The MSHR's fixed read latency is two cycles, and an install then
+beats. The first read is issued from the cycle after the install commit,
+when the MSHR has registered the close, and only with A, G, D, S1, M and W
+empty. Nothing else issues until both beats are written. A returned beat is
+loaded straight into W, skipping M, so the data never waits and never meets
+another bank access. The MSHR's fixed read latency is two cycles, and an install then
 occupies the data path for about six cycles.
 
 ECC and poison
@@ -489,6 +498,7 @@ Test                       What it checks
 ``data_launch_drop``       120 unloaded launches with an exact count of launches dropped and kept: T4 holds of one to three cycles with and without a repeated launch, a corrected way whose launched row holds an uncorrectable word, commits with another outcome (exclusive failure, no data work, write hit, victim read), a beat that is not first, and no room or a hold at the commit
 ``data_launch_behind``     360 launched reads of the row of an install, a read-modify-write or a read-correct-write of a planted correctable error, 0 to 11 cycles behind it
 ``data_launch_errors``     120 launched reads of a beat with one or two flips planted in one word, each kept, corrected and logged with a rewrite request, or poisoned with ``SLVERR``
+``data_rmw_behind``        240 partial write hits, each followed 0 to 11 cycles later by an issued or a launched read of its row, which must return the merged data
 ``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
 ``slice_req_random``       ``slc_slice_req`` alone: 4,000 reads and 4,000 line writes from random ports while the tag pipeline is ready in 10 to 100 percent of cycles, every request against a per-port queue of what was sent, buffer data, line reuse and the return of every credit
 ``slice_err_bursts``       ``slc_slice_err`` alone: bursts from one to four sources against a model of the four-entry queues, every event kept or dropped as the queue rule gives, kept events in source order two cycles after their grant, the loss count of each cycle equal to the drops of the cycle before
@@ -506,7 +516,10 @@ stall, a read was held in A while the word of the beat in G waited in the
 same group, the word of a beat in D waited in the group that the beat in G
 loaded, and a launched beat met its commit during a stall.
 ``data_launch_behind`` fails unless launches were refused behind a queued
-op, on a row written in A, G or D and on a bank written in S1 or W.
+op, on a row written in A, G or D, on a bank written in S1, M or W and on a
+bank written in M alone. ``data_rmw_behind`` fails unless a read was held
+at S0 on the row of the write in M and a launch was refused on a bank
+written in M.
 
 These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds
 11, 1 and 2 before scrubs were added, and ``data_errors`` and ``slice_smoke``
@@ -570,3 +583,13 @@ edge, so the group assertions run on state that was never reset. The same
 binary run with zero initial values (``+verilator+rand+reset+0``) passed all
 five tests, and ``top_hit_latency`` measured 16 cycles from the AR handshake
 to the first R beat. The top-level tests were not run in slc2.
+
+With the merge stage M, every ``data_*`` test passed in slc8 and slc2 on
+seed 11 (``make test VARIANT=slc8 TESTS='data_*'``, and the same for slc2),
+and ``make lint`` and ``make elab`` pass in both variants. A copy of the RTL
+without the bank check against M failed ``data_random``,
+``data_launch_behind`` and ``data_rmw_behind`` in slc8, the last with stale
+data returned for the row of the partial write. ``slice_smoke`` passed in
+both variants (``make test VARIANT=slc8 TESTS='slice_smoke'``) and found the
+unloaded hit 10 cycles after its request. The top-level tests were not run
+on the merge stage.
