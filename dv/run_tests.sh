@@ -5,13 +5,16 @@ variant=${1:?variant}
 read -r -a seeds <<<"${2:-11}"
 filter=${3:-}
 root=$(cd "$(dirname "$0")/.." && pwd)
-# A coverage run (dv/coverage.sh) passes its own build folder and Verilator flags
+# A coverage run (dv/coverage.sh) passes its own build folder and Verilator
+# flags, and the mutant baseline its own log folder.
 build_root=${SLC_BUILD:-$root/build}
 build=$build_root/$variant
+logs=${SLC_LOGS:-$build}
 common=$build_root/common
 coverage_flags=${SLC_COVERAGE:-}
 jobs=${TEST_JOBS:-$(nproc)}
-mkdir -p "$build" "$common"
+build_slots=${BUILD_SLOTS:-3}
+mkdir -p "$build" "$common" "$logs"
 [ ${#seeds[@]} -gt 0 ] || { echo "no seed given"; echo "0 passed, 1 failed"; exit 1; }
 
 # Known failing tests: bullets of the form "- ``name``: reason" in the known-issues list
@@ -49,9 +52,45 @@ variant_free() {
   ! grep -qs 'SLC_VARIANT' $sources "$root/${dir_of[$bench]}"/*.svh
 }
 
+# Verilator rewrites every file it generates, so make would compile a whole
+# bench again after any change. When Verilator ran and no header or makefile
+# changed, an object whose generated sources (from its dependency file) all
+# came out identical is marked current, after the precompiled headers.
+compile_bench() {
+  local bench=$1 obj=$2 defines=$3 sums=$2.sums current
+  if [ ! -d "$obj" ] && [ -n "${SLC_BUILD_FROM:-}" ] && [ -d "$SLC_BUILD_FROM/${obj#"$build_root"/}" ]; then
+    cp -a "$SLC_BUILD_FROM/${obj#"$build_root"/}" "$obj"
+  fi
+  (cd "$obj" 2>/dev/null && md5sum *.cpp *.h *.mk) >"$sums.old" 2>/dev/null
+  verilator --main --exe --timing --assert --x-assign unique --x-initial unique \
+    -Wno-fatal -Wno-lint -Wno-style -j "$jobs" --output-groups 0 \
+    -CFLAGS -O1 $defines $coverage_flags -I"$root/rtl/include" -Mdir "$obj" -o sim \
+    "$root/rtl/lint/verilator.vlt" -f "$root/${dir_of[$bench]}/${file_of[$bench]}" --top-module "${top_of[$bench]}" || return 1
+  (cd "$obj" && md5sum *.cpp *.h *.mk) >"$sums"
+  if [ "$obj/V${top_of[$bench]}.mk" -nt "$sums.old" ] && cmp -s <(grep -v '\.cpp$' "$sums.old") <(grep -v '\.cpp$' "$sums"); then
+    mapfile -t current < <(cd "$obj" && grep -Fxf "$sums.old" "$sums" | awk '
+      FILENAME == "-" { same[$2] = 1; next }
+      FNR == 1 { target = "" }
+      {
+        for (i = 1; i <= NF; i++) {
+          if ($i == "\\") continue
+          if (target == "") { target = substr($i, 1, length($i) - 1); fresh[target] = 1; continue }
+          if ($i !~ /^\// && !same[$i]) fresh[target] = 0
+        }
+      }
+      END { for (target in fresh) if (fresh[target]) print target }' - *.d 2>/dev/null)
+    [ ${#current[@]} -gt 0 ] && (cd "$obj" && touch -c *.gch && touch -c "${current[@]}")
+  fi
+  make -C "$obj" -f "V${top_of[$bench]}.mk" -j "$jobs" sim
+}
+
+# Benches build side by side, a few at a time.
 declare -A obj_of built
+unique=()
+status_dir=$(mktemp -d)
 for bench in "${benches[@]}"; do
   [ -n "${obj_of[$bench]:-}" ] && continue
+  unique+=("$bench")
   hash=$(echo "${file_of[$bench]}" | md5sum | cut -c1-8)
   if variant_free "$bench"; then
     obj=$common/${top_of[$bench]}_$hash
@@ -62,29 +101,44 @@ for bench in "${benches[@]}"; do
     [ "$variant" = "slc2" ] && defines="+define+SLC_VARIANT_SLC2"
   fi
   obj_of[$bench]=$obj
+  while [ "$(jobs -rp | wc -l)" -ge "$build_slots" ]; do wait -n; done
+  (
+    # A bench that both variants or the mutant baseline share is built by
+    # one run at a time.
+    exec 9>"$obj.lock"
+    flock 9
+    start=$SECONDS
+    if compile_bench "$bench" "$obj" "$defines" >"$obj.build.log" 2>&1; then
+      echo "ok $((SECONDS - start))" >"$status_dir/${obj##*/}"
+    else
+      echo "fail $((SECONDS - start))" >"$status_dir/${obj##*/}"
+    fi
+  ) &
+done
+wait
+for bench in "${unique[@]}"; do
+  obj=${obj_of[$bench]}
+  status=fail
+  seconds=0
+  [ -f "$status_dir/${obj##*/}" ] && read -r status seconds <"$status_dir/${obj##*/}"
+  built[$bench]=$status
   echo "build ${top_of[$bench]} (${file_of[$bench]})"
-  start=$SECONDS
-  if verilator --binary --timing --assert --x-assign unique --x-initial unique \
-       -Wno-fatal -Wno-lint -Wno-style -j "$jobs" --build-jobs "$jobs" \
-       -CFLAGS -O1 $defines $coverage_flags -I"$root/rtl/include" -Mdir "$obj" -o sim \
-       "$root/rtl/lint/verilator.vlt" -f "$root/${dir_of[$bench]}/${file_of[$bench]}" --top-module "${top_of[$bench]}" \
-       >"$obj.build.log" 2>&1; then
-    built[$bench]=ok
-    echo "  built in $((SECONDS - start)) s"
+  if [ "$status" = ok ]; then
+    echo "  built in $seconds s"
   else
-    built[$bench]=fail
     echo "  build failed, see $obj.build.log"
     tail -20 "$obj.build.log"
   fi
 done
+rm -rf "$status_dir"
 
 # RUNS
 # Tests run in parallel, up to one per core. Names that share a bench and
 # plusargs share one run.
 log_of() {
-  if [ ${#seeds[@]} -eq 1 ]; then echo "$build/$1.log"; else echo "$build/seeds/$1.$2.log"; fi
+  if [ ${#seeds[@]} -eq 1 ]; then echo "$logs/$1.log"; else echo "$logs/seeds/$1.$2.log"; fi
 }
-[ ${#seeds[@]} -gt 1 ] && mkdir -p "$build/seeds"
+[ ${#seeds[@]} -gt 1 ] && mkdir -p "$logs/seeds"
 
 declare -A run_log
 for seed in "${seeds[@]}"; do
@@ -111,7 +165,7 @@ wait
 # RESULTS
 passed=0; failed=0; known_failed=0; known_passed=0
 failures=()
-: >"$build/figures.txt"
+: >"$logs/figures.txt"
 for seed in "${seeds[@]}"; do
   for i in "${!names[@]}"; do
     name=${names[$i]}
@@ -129,7 +183,7 @@ for seed in "${seeds[@]}"; do
       if [ "$rc" -eq 0 ] && grep -q '^RESULT: PASS' "$log" && ! grep -q '%Error\|RESULT: FAIL' "$log"; then
         status=PASS
       fi
-      sed -n "s/^FIGURE /$name $variant seed $seed /p" "$log" >>"$build/figures.txt"
+      sed -n "s/^FIGURE /$name $variant seed $seed /p" "$log" >>"$logs/figures.txt"
     fi
     if is_known "$name"; then
       if [ $status = PASS ]; then known_passed=$((known_passed + 1)); echo "KNOWN-ISSUE-PASS $label"
@@ -143,9 +197,9 @@ for seed in "${seeds[@]}"; do
   done
 done
 
-if [ -s "$build/figures.txt" ]; then
+if [ -s "$logs/figures.txt" ]; then
   echo "figures (test, variant, seed, figure):"
-  sed 's/^/  /' "$build/figures.txt"
+  sed 's/^/  /' "$logs/figures.txt"
 fi
 echo "tests in the known-issues list: $known_failed still failing (not counted below), $known_passed now passing"
 [ ${#failures[@]} -gt 0 ] && printf 'failed: %s\n' "${failures[@]}"

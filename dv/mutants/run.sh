@@ -8,7 +8,8 @@ root=$(cd "$(dirname "$0")/../.." && pwd)
 table=$root/dv/mutants/mutants.tsv
 out=$root/build/mutants
 cores=$(nproc)
-jobs=${MUTANT_JOBS:-$(( cores / 4 > 0 ? cores / 4 : 1 ))}
+jobs=${MUTANT_JOBS:-$(( cores / 2 > 0 ? cores / 2 : 1 ))}
+test_jobs=${TEST_JOBS:-2}
 limit=${MUTANT_TIMEOUT:-3600}
 
 [ -f "$table" ] || { echo "no mutant table at $table"; exit 1; }
@@ -93,7 +94,10 @@ run_one() {
     return
   fi
 
-  (cd "$dest" && timeout "$limit" bash dv/run_tests.sh "$variant" "$seed" "$test") >"$dest/run.log" 2>&1
+  # The copy starts from the benches built in the tree, so only the files
+  # that the mutant changes are compiled again.
+  (cd "$dest" && SLC_BUILD_FROM="$root/build" TEST_JOBS=$test_jobs \
+    timeout "$limit" bash dv/run_tests.sh "$variant" "$seed" "$test") >"$dest/run.log" 2>&1
   rc=$?
 
   # A test kills only with a verdict of its own (check, assertion or cycle
@@ -118,6 +122,12 @@ run_one() {
   [ "$at" != "$line" ] && verdict="$verdict, line moved to $at"
   printf '%s\t%s\n' "$id" "$verdict" >"$dest/result"
   find "$dest/build" -mindepth 2 -maxdepth 2 -type d -exec rm -rf {} +
+
+  # A survivor whose row claims equivalence is proved at once, beside the
+  # other mutants.
+  case $verdict in survived*) ;; *) return ;; esac
+  case $(field "$id" note) in equivalent:*) ;; *) return ;; esac
+  EQY_JOBS=${EQY_JOBS:-$cores} EQY_TIMEOUT=$limit bash "$root/dv/mutants/eqy/prove.sh" "$id" >"$dest/proof.log" 2>&1
 }
 
 # SELECTION
@@ -141,10 +151,12 @@ done < <(rows)
 # BASELINE
 # Every named test must pass on the unchanged design before a mutant counts.
 # The baseline runs in the tree itself in one call, so it reuses the benches
-# that make test built there.
+# that make test built there. Its logs go to a folder of their own, because
+# make test may run the same tests at the same time.
 if [ ${#runnable[@]} -gt 0 ]; then
   patterns=$(printf '%s|' "${!baseline_of[@]}")
-  (cd "$root" && timeout "$limit" bash dv/run_tests.sh "$variant" "$seed" "@(${patterns%|})") >"$out/baseline.log" 2>&1
+  (cd "$root" && SLC_LOGS="$out/baseline" timeout "$limit" bash dv/run_tests.sh "$variant" "$seed" "@(${patterns%|})") \
+    >"$out/baseline.log" 2>&1
   declare -A passed_test
   # A listed known issue that passes counts as a pass here.
   for name in $(sed -n 's/^\(KNOWN-ISSUE-\)\{0,1\}PASS \([^ ]*\).*/\2/p' "$out/baseline.log"); do
@@ -192,9 +204,10 @@ while IFS=$'\t' read -r id verdict; do
   case $(field "$id" note) in equivalent:*) claimed+=("$id") ;; esac
 done <"$results"
 if [ ${#claimed[@]} -gt 0 ]; then
-  echo "prove ${claimed[*]} equivalent with eqy"
-  EQY_JOBS=${EQY_JOBS:-$cores} EQY_TIMEOUT=$limit bash "$root/dv/mutants/eqy/prove.sh" "${claimed[@]}" \
-    >"$out/proofs.log" 2>&1
+  echo "proofs of ${claimed[*]} with eqy"
+  for id in "${claimed[@]}"; do
+    cat "$out/$id/proof.log" 2>/dev/null || echo "$id: no proof ran"
+  done >"$out/proofs.log"
   cat "$out/proofs.log"
   while IFS=$'\t' read -r id verdict; do
     if [[ " ${claimed[*]} " == *" $id "* ]]; then
