@@ -13,7 +13,7 @@ logs=${SLC_LOGS:-$build}
 common=$build_root/common
 coverage_flags=${SLC_COVERAGE:-}
 jobs=${TEST_JOBS:-$(nproc)}
-build_slots=${BUILD_SLOTS:-3}
+build_slots=${BUILD_SLOTS:-$(( (jobs + 3) / 4 ))}
 mkdir -p "$build" "$common" "$logs"
 [ ${#seeds[@]} -gt 0 ] || { echo "no seed given"; echo "0 passed, 1 failed"; exit 1; }
 

@@ -81,10 +81,12 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks), then the slc2 slice assembled from the unit abstracts; no block passes yet (see the known issues) |
 | `make gate VARIANT=slc2` | a slice netlist started from X in Icarus, checked for known control outputs after reset, then in the top-level testbench beside the RTL slice for the smoke test and one random test, from random flop values |
 
-`make test` builds each testbench once per variant (the top-level testbench
-holds every top-level test, and the ECC and MSHR unit benches, which do not
-depend on the variant, are shared by both) and then runs the tests in
-parallel, one per core. `TESTS='top_*'` selects tests by name. Logs go to
+`make test` builds each testbench once per variant, up to two at a time (the
+top-level testbench holds every top-level test, and the ECC and MSHR unit
+benches, which do not depend on the variant, are shared by both), and then
+runs the tests in parallel, one per core. A rebuild compiles only the
+generated C++ files that changed, so a one-line RTL change recompiles a few
+files of each bench. `TESTS='top_*'` selects tests by name. Logs go to
 `build/<variant>/`, and the measured figures of a run are collected in
 `build/<variant>/figures.txt`.
 
@@ -100,7 +102,8 @@ from the floorplan, and the slc2 slice is then assembled from the unit
 abstracts to check the wires between units.
 
 CI runs `bash .ci/run`, which runs lint, elab, the proofs, the tests of both
-variants and the mutants, and prints the time of each phase.
+variants and the mutants side by side, each into its own log, and prints the
+time of each phase and the wall time.
 The tools come with the rtl-flow machine image (Verilator 5.052, slang,
 Verible, Yosys with `read_slang`, SymbiYosys with ABC and Yices, and eqy); a missing
 tool fails the run.
