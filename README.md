@@ -145,7 +145,16 @@ spent 64 s in lint, 69 s in elab, 59 s in the proofs, 934 s in the slc8
 tests (152 passed, 0 failed, with `top_epoch_hold` listed), 573 s in the
 slc2 tests (131 passed, 0 failed) and 1,462 s in the mutants (31 rows run:
 26 killed, 5 proved equivalent, 0 waived), 3,161 s in all against the
-half-hour aim, with a synthesis run on the same machine for part of it.
-Most of the test time is the C++ compilation of the top-level testbench,
-once per variant. Five mutants survive their tests, and the mutant run proves each of
-them equivalent with eqy (Mutation testing).
+half-hour aim. That run took the phases one after another, with a synthesis
+run on the same machine for part of it. Most of its time was C++
+compilation, of the top-level testbench once per variant and of the whole
+unit bench in every mutant copy. Five mutants survive their tests, and the
+mutant run proves each of them equivalent with eqy (Mutation testing).
+
+The runner now takes the phases side by side, compiles Verilator's files one
+by one instead of in a few large groups, and starts each mutant copy from
+the objects of its unchanged bench. A whole `.ci/run` has not been timed
+with it yet. On a loaded machine, `MUTANT_JOBS=1 TEST_JOBS=2 EQY_JOBS=2 make
+mutants VARIANT=slc8 SEED=11 UNITS="csr part"` built each of the four copies
+in 10 to 27 s, against 267 to 502 s with the former runner beside it, and
+the four mutant runs took 81 s against 1,523 s.
