@@ -156,5 +156,6 @@ by one instead of in a few large groups, and starts each mutant copy from
 the objects of its unchanged bench. A whole `.ci/run` has not been timed
 with it yet. On a loaded machine, `MUTANT_JOBS=1 TEST_JOBS=2 EQY_JOBS=2 make
 mutants VARIANT=slc8 SEED=11 UNITS="csr part"` built each of the four copies
-in 10 to 27 s, against 267 to 502 s with the former runner beside it, and
-the four mutant runs took 81 s against 1,523 s.
+in 10 to 27 s, against 267 to 502 s with the former runner beside it. The
+four mutant runs took 81 s against 1,523 s, and the whole command 2,199 s
+against 3,183 s, most of it the two eqy proofs with two jobs each.
