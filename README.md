@@ -81,10 +81,12 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks), then the slc2 slice assembled from the unit abstracts; no block passes yet (see the known issues) |
 | `make gate VARIANT=slc2` | a slice netlist started from X in Icarus, checked for known control outputs after reset, then in the top-level testbench beside the RTL slice for the smoke test and one random test, from random flop values |
 
-`make test` builds each testbench once per variant (the top-level testbench
-holds every top-level test, and the ECC and MSHR unit benches, which do not
-depend on the variant, are shared by both) and then runs the tests in
-parallel, one per core. `TESTS='top_*'` selects tests by name. Logs go to
+`make test` builds each testbench once per variant, up to two at a time (the
+top-level testbench holds every top-level test, and the ECC and MSHR unit
+benches, which do not depend on the variant, are shared by both), and then
+runs the tests in parallel, one per core. A rebuild compiles only the
+generated C++ files that changed, so a one-line RTL change recompiles a few
+files of each bench. `TESTS='top_*'` selects tests by name. Logs go to
 `build/<variant>/`, and the measured figures of a run are collected in
 `build/<variant>/figures.txt`.
 
@@ -100,7 +102,8 @@ from the floorplan, and the slc2 slice is then assembled from the unit
 abstracts to check the wires between units.
 
 CI runs `bash .ci/run`, which runs lint, elab, the proofs, the tests of both
-variants and the mutants, and prints the time of each phase.
+variants and the mutants side by side, each into its own log, and prints the
+time of each phase and the wall time.
 The tools come with the rtl-flow machine image (Verilator 5.052, slang,
 Verible, Yosys with `read_slang`, SymbiYosys with ABC and Yices, and eqy); a missing
 tool fails the run.
@@ -142,7 +145,17 @@ spent 64 s in lint, 69 s in elab, 59 s in the proofs, 934 s in the slc8
 tests (152 passed, 0 failed, with `top_epoch_hold` listed), 573 s in the
 slc2 tests (131 passed, 0 failed) and 1,462 s in the mutants (31 rows run:
 26 killed, 5 proved equivalent, 0 waived), 3,161 s in all against the
-half-hour aim, with a synthesis run on the same machine for part of it.
-Most of the test time is the C++ compilation of the top-level testbench,
-once per variant. Five mutants survive their tests, and the mutant run proves each of
-them equivalent with eqy (Mutation testing).
+half-hour aim. That run took the phases one after another, with a synthesis
+run on the same machine for part of it. Most of its time was C++
+compilation, of the top-level testbench once per variant and of the whole
+unit bench in every mutant copy. Five mutants survive their tests, and the
+mutant run proves each of them equivalent with eqy (Mutation testing).
+
+The runner now takes the phases side by side, compiles Verilator's files one
+by one instead of in a few large groups, and starts each mutant copy from
+the objects of its unchanged bench. A whole `.ci/run` has not been timed
+with it yet. On a loaded machine, `MUTANT_JOBS=1 TEST_JOBS=2 EQY_JOBS=2 make
+mutants VARIANT=slc8 SEED=11 UNITS="csr part"` built each of the four copies
+in 10 to 27 s, against 267 to 502 s with the former runner beside it. The
+four mutant runs took 81 s against 1,523 s, and the whole command 2,199 s
+against 3,183 s, most of it the two eqy proofs with two jobs each.
