@@ -64,6 +64,9 @@ module slc_wb
   // the T1 lookup and the commit, so a committed forward never finds the queue full.
   localparam int unsigned FwdSlack = 6;
   localparam int unsigned FwdCountW = $clog2(FwdDepth + 1);
+  // Forwards are numbered in commit order. At most FwdDepth + 1 are open (the queue and the
+  // held beat), so this width never lets two open forwards share a number.
+  localparam int unsigned FwdSeqW = $clog2(FwdDepth + 1);
   // An entry is freed this many cycles after its B response at the earliest, so a forward
   // decided on an older lookup still finds the line buffer intact.
   localparam int unsigned AckDrain = 6;
@@ -93,7 +96,8 @@ module slc_wb
   logic       [WBS-1:0]                sent_q;
   logic       [WBS-1:0]                busy_q;      // B response not yet received
   logic       [WBS-1:0]                drained_q;
-  logic       [WBS-1:0][FwdCountW-1:0] forwards_q;  // forwards queued or in progress
+  logic       [WBS-1:0]                forwards_q;      // forwards queued or in progress
+  logic       [WBS-1:0][FwdSeqW-1:0]   last_forward_q;  // number of the youngest forward
   logic       [WBS-1:0][KeyW-1:0]      line_q;
 
   assign wb_busy_o = busy_q;
@@ -207,30 +211,44 @@ module slc_wb
   );
 
   // SEND SOURCE
-  // A send beat is read when the output register is empty or being taken. A word that
-  // arrives at a full register is dropped and read again, beat 1 from the retry register
-  // because its entry has already left the send queue.
+  // The line buffer address comes from registers only, so wb_ready_i never reaches it. A send
+  // beat is therefore read before the output register is known to have room. A word that
+  // arrives at a full register is dropped, and so is the beat read in that same cycle, which
+  // would land out of order. Reading starts again at the dropped beat, from the retry register
+  // when its entry has already left the send queue.
   logic            retry_valid_q;
   logic [WB_W-1:0] retry_entry_q;
+  logic            retry_beat_q;
   logic            send_beat_q;
   logic            send_ready;
   logic [WB_W-1:0] send_read_entry;
   logic            send_read_beat;
   logic            out_valid_q;
   logic            out_free;
+  logic            stall_q;          // output register held in the previous cycle
   logic            land_valid_q;     // send beat read in the previous cycle
+  logic            land_retry_q;     // from the retry register
+  logic            discard_q;        // read behind a dropped beat
   logic [WB_W-1:0] land_entry_q;
   logic            land_beat_q;
+  logic            arrive;
   logic            land;
   logic            drop;
+  logic            drop_at_head;
+  logic            send_gate;
 
   assign send_ready      = retry_valid_q || send_valid;
   assign send_read_entry = retry_valid_q ? retry_entry_q : send_entry;
-  assign send_read_beat  = retry_valid_q || send_beat_q;
+  assign send_read_beat  = retry_valid_q ? retry_beat_q : send_beat_q;
 
+  assign arrive   = land_valid_q && !discard_q;
   assign out_free = !out_valid_q || wb_ready_i;
-  assign land     = land_valid_q && out_free;
-  assign drop     = land_valid_q && !out_free;
+  assign land     = arrive && out_free;
+  assign drop     = arrive && !out_free;
+
+  // Nothing is read behind a beat that meets an output register held in the previous cycle,
+  // because that beat is likely dropped and the read would be wasted on the port.
+  assign send_gate = !(stall_q && arrive);
 
   // FORWARD SOURCE
   // The forwarded beat goes out straight from the RAM word, so a beat the response queues
@@ -271,7 +289,7 @@ module slc_wb
   logic            read_beat;
   buf_word_t       ram_word;
 
-  assign send_want    = send_ready && out_free;
+  assign send_want    = send_ready && send_gate;
   assign forward_want = forward_again || forward_next;
 
   always_comb begin
@@ -300,6 +318,9 @@ module slc_wb
   assign send_pop    = send_go && !retry_valid_q && send_beat_q;
   assign forward_pop = forward_go && !forward_again && forward_last;
 
+  // A dropped beat 0 of the send queue head stays there unless its beat 1 is read now
+  assign drop_at_head = drop && !land_retry_q && !land_beat_q && !send_pop;
+
   slc_ram_1r1w #(
     .WIDTH($bits(buf_word_t)),
     .DEPTH(WBS * BEATS)
@@ -317,7 +338,10 @@ module slc_wb
     if (!rst_ni) begin
       prefer_forward_q <= 1'b0;
       land_valid_q     <= 1'b0;
+      land_retry_q     <= 1'b0;
+      discard_q        <= 1'b0;
       retry_valid_q    <= 1'b0;
+      retry_beat_q     <= 1'b0;
       send_beat_q      <= 1'b0;
       shown_q          <= 1'b0;
       held_q           <= 1'b0;
@@ -325,16 +349,20 @@ module slc_wb
     end else begin
       if (send_go || forward_go) prefer_forward_q <= send_go;
       land_valid_q <= send_go;
+      land_retry_q <= retry_valid_q;
+      discard_q    <= drop && send_go;
 
-      if (send_go && retry_valid_q) begin
-        retry_valid_q <= 1'b0;
-      end else if (drop && land_beat_q) begin
+      if (drop && !drop_at_head) begin
         retry_valid_q <= 1'b1;
+        retry_beat_q  <= land_beat_q;
+      end else if (send_go && retry_valid_q) begin
+        retry_valid_q <= !retry_beat_q;
+        retry_beat_q  <= 1'b1;
       end
-      if (send_go && !retry_valid_q) begin
-        send_beat_q <= !send_beat_q;
-      end else if (drop && !land_beat_q) begin
+      if (drop) begin
         send_beat_q <= 1'b0;
+      end else if (send_go && !retry_valid_q) begin
+        send_beat_q <= !send_beat_q;
       end
 
       shown_q <= forward_go;
@@ -352,7 +380,7 @@ module slc_wb
       land_entry_q <= send_read_entry;
       land_beat_q  <= send_read_beat;
     end
-    if (drop && land_beat_q) begin
+    if (drop && !drop_at_head) begin
       retry_entry_q <= land_entry_q;
     end
     if (forward_go && !forward_again) begin
@@ -365,39 +393,11 @@ module slc_wb
     end
   end
 
-  // MEMORY BEATS
-  logic [WB_W-1:0] out_entry_q;
-  logic            out_beat_q;
-  buf_word_t       out_word_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      out_valid_q <= 1'b0;
-    end else if (land) begin
-      out_valid_q <= 1'b1;
-    end else if (wb_ready_i) begin
-      out_valid_q <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (land) begin
-      out_entry_q <= land_entry_q;
-      out_beat_q  <= land_beat_q;
-      out_word_q  <= ram_word;
-    end
-  end
-
   // LINE ADDRESS COPIES
   // Two copies of the entry lines, one for the memory beats and one for error events. The
-  // line of the beat on wb_o is read again every cycle while it waits.
-  line_addr_t      send_line;
-  line_addr_t      error_line;
-  logic            send_line_read;
-  logic [WB_W-1:0] send_line_entry;
-
-  assign send_line_read  = land || (out_valid_q && !wb_ready_i);
-  assign send_line_entry = land ? land_entry_q : out_entry_q;
+  // send copy is read with the line buffer, so the line lands with its beat.
+  line_addr_t send_line;
+  line_addr_t error_line;
 
   slc_ram_1r1w #(
     .WIDTH(LA_W),
@@ -408,8 +408,8 @@ module slc_wb
     .we_i   (commit_alloc),
     .waddr_i(commit_i.wb),
     .wdata_i(commit_line),
-    .re_i   (send_line_read),
-    .raddr_i(send_line_entry),
+    .re_i   (send_go),
+    .raddr_i(send_read_entry),
     .rdata_o(send_line)
   );
 
@@ -427,9 +427,38 @@ module slc_wb
     .rdata_o(error_line)
   );
 
+  // MEMORY BEATS
+  logic [WB_W-1:0] out_entry_q;
+  logic            out_beat_q;
+  line_addr_t      out_line_q;
+  buf_word_t       out_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+      stall_q     <= 1'b0;
+    end else begin
+      if (land) begin
+        out_valid_q <= 1'b1;
+      end else if (wb_ready_i) begin
+        out_valid_q <= 1'b0;
+      end
+      stall_q <= out_valid_q && !wb_ready_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (land) begin
+      out_entry_q <= land_entry_q;
+      out_beat_q  <= land_beat_q;
+      out_line_q  <= send_line;
+      out_word_q  <= ram_word;
+    end
+  end
+
   assign wb_valid_o = out_valid_q;
   assign wb_o = '{
-    line:   send_line,
+    line:   out_line_q,
     wb:     out_entry_q,
     beat:   out_beat_q,
     last:   out_beat_q,
@@ -462,6 +491,28 @@ module slc_wb
     poison: ram_word.poison
   };
 
+  // FORWARD NUMBERS
+  // Forwards finish in commit order, so an entry has none left once its youngest forward
+  // has finished. Each entry keeps the number of its youngest forward, and one compare at the
+  // finish of a forward replaces a counter per entry.
+  logic [FwdSeqW-1:0] forward_next_q;    // number of the next forward committed
+  logic [FwdSeqW-1:0] forward_finish_q;  // number of the oldest open forward
+  logic               forward_finish;
+  logic               finish_youngest;
+
+  assign forward_finish  = taken && held_last_q;
+  assign finish_youngest = forward_finish && last_forward_q[held_entry_q] == forward_finish_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      forward_next_q   <= '0;
+      forward_finish_q <= '0;
+    end else begin
+      if (commit_forward) forward_next_q <= forward_next_q + 1'b1;
+      if (forward_finish) forward_finish_q <= forward_finish_q + 1'b1;
+    end
+  end
+
   // ENTRY UPDATE
   logic [AckDrain-1:0]           drain_valid_q;
   logic [AckDrain-1:0][WB_W-1:0] drain_entry_q;
@@ -484,10 +535,10 @@ module slc_wb
 
     assign alloc        = commit_alloc && commit_i.wb == WB_W'(entry);
     assign forward_here = commit_forward && commit_i.wb == WB_W'(entry);
-    assign forward_done = taken && held_last_q && held_entry_q == WB_W'(entry);
+    assign forward_done = finish_youngest && held_entry_q == WB_W'(entry);
 
-    assign release_entry[entry] = valid_q[entry] && drained_q[entry] &&
-                                  forwards_q[entry] == '0 && !forward_here;
+    assign release_entry[entry] = valid_q[entry] && drained_q[entry] && !forwards_q[entry] &&
+                                  !forward_here;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -497,7 +548,7 @@ module slc_wb
         sent_q[entry]     <= 1'b0;
         busy_q[entry]     <= 1'b0;
         drained_q[entry]  <= 1'b0;
-        forwards_q[entry] <= '0;
+        forwards_q[entry] <= 1'b0;
       end else begin
         if (alloc) begin
           valid_q[entry]   <= 1'b1;
@@ -521,14 +572,20 @@ module slc_wb
         if (drain_valid_q[AckDrain-1] && drain_entry_q[AckDrain-1] == WB_W'(entry)) begin
           drained_q[entry] <= 1'b1;
         end
-        forwards_q[entry] <= forwards_q[entry] + FwdCountW'(forward_here) -
-                             FwdCountW'(forward_done);
+        if (forward_here) begin
+          forwards_q[entry] <= 1'b1;
+        end else if (forward_done) begin
+          forwards_q[entry] <= 1'b0;
+        end
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (alloc) begin
         line_q[entry] <= commit_line[LA_W-1:SLICE_BITS];
+      end
+      if (forward_here) begin
+        last_forward_q[entry] <= forward_next_q;
       end
     end
   end
@@ -665,7 +722,6 @@ module slc_wb
                                  busy_q[wb_ack_i.wb])
   `SLC_ASSERT(send_room_a, send_push |-> send_push_ready)
   `SLC_ASSERT(send_count_a, 32'(send_count) <= $countones(valid_q))
-  `SLC_ASSERT(drop_alone_a, drop |-> !send_go)
   `SLC_ASSERT(shown_held_a, shown_q |-> held_q)
   `SLC_ASSERT(busy_valid_a, (busy_q & ~valid_q) == '0)
   `SLC_ASSERT(kept_free_a, kept_valid_q |-> !valid_q[kept_index_q])
@@ -680,6 +736,44 @@ module slc_wb
   `SLC_COVER(keep_replay_c, grant_replay_q)
   `SLC_COVER(keep_returned_c, returned)
   `SLC_COVER(keep_alternate_c, grant && keep_flush_i && keep_replay_valid_i)
+  // verilog_format: on
+
+  // Forward numbers against a counter per entry
+  logic [WBS-1:0][FwdCountW-1:0] open_forwards_q;
+  logic [WBS-1:0]                forwards_counted;
+  logic [FwdSeqW:0]              open_total;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_forwards_q <= '0;
+    end else begin
+      for (int unsigned entry = 0; entry < WBS; entry++) begin
+        open_forwards_q[entry] <= open_forwards_q[entry] +
+          FwdCountW'(commit_forward && commit_i.wb == WB_W'(entry)) -
+          FwdCountW'(forward_finish && held_entry_q == WB_W'(entry));
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned entry = 0; entry < WBS; entry++) begin
+      forwards_counted[entry] = open_forwards_q[entry] != '0;
+    end
+  end
+
+  assign open_total = (FwdSeqW + 1)'(forward_count) + (FwdSeqW + 1)'(held_q && held_last_q);
+
+  // The numbers of two open forwards differ as long as fewer than 2**FwdSeqW are open
+  // verilog_format: off
+  `SLC_ASSERT(forwards_counted_a, forwards_q == forwards_counted)
+  `SLC_ASSERT(forward_numbers_a, forward_next_q - forward_finish_q == FwdSeqW'(open_total))
+  `SLC_ASSERT(forward_open_bound_a, 32'(open_total) < 2 ** FwdSeqW)
+  `SLC_COVER(forward_not_youngest_c, forward_finish && !finish_youngest)
+  `SLC_COVER(forward_commit_finish_c, commit_forward && finish_youngest &&
+                                      commit_i.wb == held_entry_q)
+  `SLC_COVER(drop_behind_read_c, drop && send_go)
+  `SLC_COVER(drop_retry_c, drop && land_retry_q)
+  `SLC_COVER(drop_at_head_c, drop_at_head)
   // verilog_format: on
 
   // Beat 1 of an entry lands right after its beat 0
