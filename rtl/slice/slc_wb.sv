@@ -64,9 +64,6 @@ module slc_wb
   // the T1 lookup and the commit, so a committed forward never finds the queue full.
   localparam int unsigned FwdSlack = 6;
   localparam int unsigned FwdCountW = $clog2(FwdDepth + 1);
-  // Forwards are numbered in commit order. At most FwdDepth + 1 are open (the queue and the
-  // held beat), so this width never lets two open forwards share a number.
-  localparam int unsigned FwdSeqW = $clog2(FwdDepth + 1);
   // An entry is freed this many cycles after its B response at the earliest, so a forward
   // decided on an older lookup still finds the line buffer intact.
   localparam int unsigned AckDrain = 6;
@@ -96,8 +93,7 @@ module slc_wb
   logic       [WBS-1:0]                sent_q;
   logic       [WBS-1:0]                busy_q;      // B response not yet received
   logic       [WBS-1:0]                drained_q;
-  logic       [WBS-1:0]                forwards_q;      // forwards queued or in progress
-  logic       [WBS-1:0][FwdSeqW-1:0]   last_forward_q;  // number of the youngest forward
+  logic       [WBS-1:0][1:0]           forwards_q;  // forwards committed, per generation
   logic       [WBS-1:0][KeyW-1:0]      line_q;
 
   assign wb_busy_o = busy_q;
@@ -491,25 +487,32 @@ module slc_wb
     poison: ram_word.poison
   };
 
-  // FORWARD NUMBERS
-  // Forwards finish in commit order, so an entry has none left once its youngest forward
-  // has finished. Each entry keeps the number of its youngest forward, and one compare at the
-  // finish of a forward replaces a counter per entry.
-  logic [FwdSeqW-1:0] forward_next_q;    // number of the next forward committed
-  logic [FwdSeqW-1:0] forward_finish_q;  // number of the oldest open forward
-  logic               forward_finish;
-  logic               finish_youngest;
+  // FORWARD GENERATIONS
+  // Forwards finish in commit order, so they are tracked in two generations rather than with
+  // a counter per entry. New forwards join the current generation. Once every forward of the
+  // older one has finished, its flags clear in every entry and the current generation becomes
+  // the older one. An entry frees when it holds no flag, which can be up to two generations
+  // after its own last forward, because a generation closes only when all its forwards have.
+  logic                 current_q;       // generation that new forwards join
+  logic [FwdCountW-1:0] older_left_q;    // open forwards of the older generation
+  logic [FwdCountW:0]   forwards_after;  // open forwards after this cycle
+  logic                 forward_finish;
+  logic                 older_done;
 
-  assign forward_finish  = taken && held_last_q;
-  assign finish_youngest = forward_finish && last_forward_q[held_entry_q] == forward_finish_q;
+  assign forward_finish = taken && held_last_q;
+  assign older_done     = older_left_q == '0;
+  assign forwards_after = (FwdCountW + 1)'(forward_count) + (FwdCountW + 1)'(held_q && held_last_q) +
+                          (FwdCountW + 1)'(commit_forward) - (FwdCountW + 1)'(forward_finish);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      forward_next_q   <= '0;
-      forward_finish_q <= '0;
+      current_q    <= 1'b0;
+      older_left_q <= '0;
+    end else if (older_done) begin
+      current_q    <= !current_q;
+      older_left_q <= FwdCountW'(forwards_after);
     end else begin
-      if (commit_forward) forward_next_q <= forward_next_q + 1'b1;
-      if (forward_finish) forward_finish_q <= forward_finish_q + 1'b1;
+      older_left_q <= older_left_q - FwdCountW'(forward_finish);
     end
   end
 
@@ -531,13 +534,11 @@ module slc_wb
   for (genvar entry = 0; entry < WBS; entry++) begin : gen_entry
     logic alloc;
     logic forward_here;
-    logic forward_done;
 
     assign alloc        = commit_alloc && commit_i.wb == WB_W'(entry);
     assign forward_here = commit_forward && commit_i.wb == WB_W'(entry);
-    assign forward_done = finish_youngest && held_entry_q == WB_W'(entry);
 
-    assign release_entry[entry] = valid_q[entry] && drained_q[entry] && !forwards_q[entry] &&
+    assign release_entry[entry] = valid_q[entry] && drained_q[entry] && forwards_q[entry] == '0 &&
                                   !forward_here;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -548,7 +549,7 @@ module slc_wb
         sent_q[entry]     <= 1'b0;
         busy_q[entry]     <= 1'b0;
         drained_q[entry]  <= 1'b0;
-        forwards_q[entry] <= 1'b0;
+        forwards_q[entry] <= '0;
       end else begin
         if (alloc) begin
           valid_q[entry]   <= 1'b1;
@@ -572,10 +573,11 @@ module slc_wb
         if (drain_valid_q[AckDrain-1] && drain_entry_q[AckDrain-1] == WB_W'(entry)) begin
           drained_q[entry] <= 1'b1;
         end
+        if (older_done) begin
+          forwards_q[entry][!current_q] <= 1'b0;
+        end
         if (forward_here) begin
-          forwards_q[entry] <= 1'b1;
-        end else if (forward_done) begin
-          forwards_q[entry] <= 1'b0;
+          forwards_q[entry][current_q] <= 1'b1;
         end
       end
     end
@@ -583,9 +585,6 @@ module slc_wb
     always_ff @(posedge clk_i) begin
       if (alloc) begin
         line_q[entry] <= commit_line[LA_W-1:SLICE_BITS];
-      end
-      if (forward_here) begin
-        last_forward_q[entry] <= forward_next_q;
       end
     end
   end
@@ -738,39 +737,43 @@ module slc_wb
   `SLC_COVER(keep_alternate_c, grant && keep_flush_i && keep_replay_valid_i)
   // verilog_format: on
 
-  // Forward numbers against a counter per entry
+  // Forward generations against a counter per entry
   logic [WBS-1:0][FwdCountW-1:0] open_forwards_q;
   logic [WBS-1:0]                forwards_counted;
-  logic [FwdSeqW:0]              open_total;
+  logic [WBS-1:0]                forwards_flagged;
+  logic [FwdCountW:0]            forwards_open;
+  logic [1:0]                    idle_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       open_forwards_q <= '0;
+      idle_q          <= '0;
     end else begin
       for (int unsigned entry = 0; entry < WBS; entry++) begin
         open_forwards_q[entry] <= open_forwards_q[entry] +
           FwdCountW'(commit_forward && commit_i.wb == WB_W'(entry)) -
           FwdCountW'(forward_finish && held_entry_q == WB_W'(entry));
       end
+      idle_q <= {idle_q[0], forwards_open == '0 && !commit_forward};
     end
   end
 
   always_comb begin
     for (int unsigned entry = 0; entry < WBS; entry++) begin
       forwards_counted[entry] = open_forwards_q[entry] != '0;
+      forwards_flagged[entry] = forwards_q[entry] != '0;
     end
   end
 
-  assign open_total = (FwdSeqW + 1)'(forward_count) + (FwdSeqW + 1)'(held_q && held_last_q);
+  assign forwards_open = (FwdCountW + 1)'(forward_count) + (FwdCountW + 1)'(held_q && held_last_q);
 
-  // The numbers of two open forwards differ as long as fewer than 2**FwdSeqW are open
   // verilog_format: off
-  `SLC_ASSERT(forwards_counted_a, forwards_q == forwards_counted)
-  `SLC_ASSERT(forward_numbers_a, forward_next_q - forward_finish_q == FwdSeqW'(open_total))
-  `SLC_ASSERT(forward_open_bound_a, 32'(open_total) < 2 ** FwdSeqW)
-  `SLC_COVER(forward_not_youngest_c, forward_finish && !finish_youngest)
-  `SLC_COVER(forward_commit_finish_c, commit_forward && finish_youngest &&
-                                      commit_i.wb == held_entry_q)
+  `SLC_ASSERT(forwards_flagged_a, (forwards_counted & ~forwards_flagged) == '0)
+  `SLC_ASSERT(older_left_a, (FwdCountW + 1)'(older_left_q) <= forwards_open)
+  `SLC_ASSERT(forwards_open_a, 32'(forwards_open) <= FwdDepth + 1)
+  `SLC_ASSERT(forwards_clear_a, idle_q == 2'b11 |-> forwards_flagged == '0)
+  `SLC_COVER(release_late_c, |(valid_q & drained_q & forwards_flagged & ~forwards_counted))
+  `SLC_COVER(generations_both_c, forwards_q[commit_i.wb] == 2'b11)
   `SLC_COVER(drop_behind_read_c, drop && send_go)
   `SLC_COVER(drop_retry_c, drop && land_retry_q)
   `SLC_COVER(drop_at_head_c, drop_at_head)
