@@ -495,14 +495,14 @@ module slc_wb
   // after its own last forward, because a generation closes only when all its forwards have.
   logic                 current_q;       // generation that new forwards join
   logic [FwdCountW-1:0] older_left_q;    // open forwards of the older generation
-  logic [FwdCountW:0]   forwards_after;  // open forwards after this cycle
+  logic [FwdCountW-1:0] forwards_after;  // open forwards after this cycle
   logic                 forward_finish;
   logic                 older_done;
 
   assign forward_finish = taken && held_last_q;
   assign older_done     = older_left_q == '0;
-  assign forwards_after = (FwdCountW + 1)'(forward_count) + (FwdCountW + 1)'(held_q && held_last_q) +
-                          (FwdCountW + 1)'(commit_forward) - (FwdCountW + 1)'(forward_finish);
+  assign forwards_after = forward_count + FwdCountW'(held_q && held_last_q) +
+                          FwdCountW'(commit_forward) - FwdCountW'(forward_finish);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -510,7 +510,7 @@ module slc_wb
       older_left_q <= '0;
     end else if (older_done) begin
       current_q    <= !current_q;
-      older_left_q <= FwdCountW'(forwards_after);
+      older_left_q <= forwards_after;
     end else begin
       older_left_q <= older_left_q - FwdCountW'(forward_finish);
     end
