@@ -7,6 +7,8 @@ module tb_wb;
   localparam int unsigned Watchdog = 200000;
   localparam int unsigned LookupDelay = 4;  // T1 lookup to commit_i
   localparam int unsigned SliceBits = 3;
+  localparam int unsigned AckToFree = 7;  // B response to the earliest freed_o
+  localparam int unsigned PatternCycles = 150;  // cycles of each wb_ready pattern
 
   logic clk_i = 1'b0;
   logic rst_ni = 1'b0;
@@ -97,6 +99,8 @@ module tb_wb;
     int         sent;
     bit         acked;
     int         ack_cycle;
+    int         forwarded;
+    int         last_finish;
     beat_t      beats [2];
   endclass
 
@@ -142,6 +146,29 @@ module tb_wb;
   int committed;
   int cov_victim, cov_around_single, cov_forward, cov_forward_after_ack, cov_b_error, cov_poison;
   int cov_send_drop, cov_forward_again;
+  int hot_lines;
+  int ready_mode;  // 0 random, 1 every 5-cycle pattern in turn
+  int rate_lines;
+  int cov_not_youngest, cov_release_late, cov_commit_at_finish, cov_both_generations;
+  int cov_drop_behind, cov_drop_retry, cov_drop_head, cov_drop_beat1, cov_discard;
+  int ready_cycles, beats_taken;
+
+  // FORWARD GENERATIONS
+  // An entry frees only when no generation it took a forward in is open. New forwards join
+  // the current generation. When the older generation has no open forward left, its flags
+  // clear and the current generation becomes the older one, holding every open forward.
+  bit          m_current;
+  int          m_older_left;
+  bit [1:0]    m_flags [WBS];
+  bit [WBS-1:0] want_freed;
+  int          forward_entry;  // entry of the forward committed in this cycle, or -1
+
+  // RATE PHASE
+  // With wb_ready high and lines completing back to back, every beat leaves one cycle after
+  // the one before.
+  int          rate_allocated;
+  int          rate_beats;
+  int          rate_last;
   int cov_keep_flush, cov_keep_replay, cov_keep_taken, cov_keep_returned, cov_keep_turn;
 
   // KEEP MODEL
@@ -177,6 +204,23 @@ module tb_wb;
     int busy = 0;
     foreach (entries[i]) if (entries[i] != null) busy++;
     return busy;
+  endfunction
+
+  function automatic int open_forwards(int index);
+    int open = 0;
+    foreach (forwards[key]) if (forwards[key].entry.index == index) open++;
+    return open;
+  endfunction
+
+  function automatic bit rate_phase();
+    return rate_beats < 2 * rate_lines;
+  endfunction
+
+  function automatic bit ready_now();
+    int pattern;
+    if (ready_mode == 0) return $urandom_range(0, 9) < 7;
+    pattern = (cycle / PatternCycles) % 32;
+    return pattern[cycle%5];
   endfunction
 
   function automatic int free_key();
@@ -299,6 +343,9 @@ module tb_wb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("rsp_pct=%d", rsp_pct)) rsp_pct = 70;
     if (!$value$plusargs("forward_pct=%d", forward_pct)) forward_pct = 50;
+    if (!$value$plusargs("hot_lines=%d", hot_lines)) hot_lines = 0;
+    if (!$value$plusargs("ready_mode=%d", ready_mode)) ready_mode = 0;
+    if (!$value$plusargs("rate_lines=%d", rate_lines)) rate_lines = 0;
     void'($urandom(seed));
     // Lines of slice 0, as the slice hash routes them
     for (int i = 0; i < Lines; i++) begin
@@ -324,6 +371,11 @@ module tb_wb;
     m_last_flush = 1'b0;
     m_grant_flush  = 1'b0;
     m_grant_replay = 1'b0;
+    m_current    = 1'b0;
+    m_older_left = 0;
+    foreach (m_flags[i]) m_flags[i] = '0;
+    rate_beats   = 0;
+    rate_last    = -1;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
 
@@ -334,8 +386,9 @@ module tb_wb;
       commit    = '0;
       keep_end  = 1'b0;
       keep_took = 1'b0;
-      keep_flush = !draining && $urandom_range(0, 99) < 40;
-      keep_replay_valid = !draining && $urandom_range(0, 99) < 40;
+      keep_flush = !draining && !rate_phase() && $urandom_range(0, 99) < 40;
+      keep_replay_valid = !draining && !rate_phase() && $urandom_range(0, 99) < 40;
+      forward_entry = -1;
       keep_replay_entry = REPLAY_W'($urandom);
 
       // The owner commits when due, unless a forward is due, and takes the entry or not.
@@ -365,12 +418,13 @@ module tb_wb;
         end
         commit = c;
       end
-      candidate = pool[$urandom_range(0, Lines - 1)];
+      candidate = pool[$urandom_range(0, (hot_lines != 0 ? hot_lines : Lines) - 1)];
       lookup_line = candidate;
       rsp_ready = draining || $urandom_range(0, 99) < rsp_pct;
-      wb_ready  = draining || $urandom_range(0, 9) < 7;
+      wb_ready  = draining || rate_phase() || ready_now();
 
-      if (!wr_valid) wr_on = wr_items.size() != 0 && $urandom_range(0, 9) < 7;
+      if (rate_phase()) wr_on = wr_items.size() != 0;
+      else if (!wr_valid) wr_on = wr_items.size() != 0 && $urandom_range(0, 9) < 7;
       wr_valid = wr_on;
       if (wr_on) begin
         wr_wb   = WB_W'(wr_items[0].index);
@@ -406,7 +460,9 @@ module tb_wb;
           if (cam.index != WB_W'(entry.index)) fail("cam index");
           if (cam.full_line && (entry.around || entry.got != 2'b11 || entry.acked))
             fail("cam full_line");
-          if (cam.full_line && !draining && $urandom_range(0, 99) < forward_pct) begin
+          if (cam.full_line && !draining && !rate_phase() && $urandom_range(
+              0, 99
+            ) < forward_pct) begin
             lookup_item_t item;
             item.due   = cycle + LookupDelay;
             item.line  = candidate;
@@ -453,10 +509,27 @@ module tb_wb;
           f.crit  = c.crit_beat;
           f.excl  = c.excl;
           forwards[key] = f;
+          forward_entry = item.index;
+          entry.forwarded++;
           if (entry.acked) cov_forward_after_ack++;
           cov_forward++;
         end
-      end else if (!draining && free_valid && $urandom_range(0, 9) < 3) begin
+      end else if (rate_phase() && rate_allocated < rate_lines) begin
+        if (free_valid) begin
+          c = '0;
+          c.valid       = 1'b1;
+          c.wb          = free_index;
+          c.op          = OP_READ;
+          c.outcome     = OUT_RD_MISS;
+          c.line        = pool[0] ^ 34'h1_0000_0000;
+          c.victim      = 1'b1;
+          c.victim_line = pool[rate_allocated];
+          commit = c;
+          allocate(c);
+          committed++;
+          rate_allocated++;
+        end
+      end else if (!draining && !rate_phase() && free_valid && $urandom_range(0, 9) < 3) begin
         automatic line_addr_t line = pool[$urandom_range(0, Lines-1)];
         if (entry_of(line) == null) begin
           c = '0;
@@ -481,9 +554,22 @@ module tb_wb;
       end
       #1;
 
+      // releases expected in this cycle
+      for (int i = 0; i < WBS; i++) begin
+        want_freed[i] = entries[i] != null && entries[i].acked &&
+                        cycle >= entries[i].ack_cycle + AckToFree && m_flags[i] == '0 &&
+                        forward_entry != i;
+      end
+
       // read port retries inside the unit
       if (u_dut.drop) cov_send_drop++;
       if (u_dut.forward_go && u_dut.forward_again) cov_forward_again++;
+      if (u_dut.drop && u_dut.send_go) cov_drop_behind++;
+      if (u_dut.drop && u_dut.land_retry_q) cov_drop_retry++;
+      if (u_dut.drop_at_head) cov_drop_head++;
+      if (u_dut.drop && !u_dut.land_retry_q && u_dut.land_beat_q) cov_drop_beat1++;
+      if (u_dut.land_valid_q && u_dut.discard_q) cov_discard++;
+      if (wb_ready) ready_cycles++;
 
       // handshakes at the coming edge
       if (wr_valid && wr_ready) begin
@@ -510,6 +596,18 @@ module tb_wb;
 
       if (wb_valid && wb_ready) begin
         automatic entry_m entry = entries[wb.wb];
+        beats_taken++;
+        if (rate_phase()) begin
+          if (rate_last >= 0 && cycle != rate_last + 1) begin
+            fail($sformatf(
+                 "rate phase: beat %0d left %0d cycles after the one before",
+                 rate_beats,
+                 cycle - rate_last
+                 ));
+          end
+          rate_last = cycle;
+          rate_beats++;
+        end
         if (entry == null || entry.got != 2'b11)
           fail("write-back beat before the line is buffered");
         else begin
@@ -549,8 +647,27 @@ module tb_wb;
           if (rsp.data != expected.data || rsp.poison != expected.poison) fail("forward data");
           if (rsp.resp != resp) fail("forward response code");
           f.sent++;
-          if (rsp.last) forwards.delete(key);
+          if (rsp.last) begin
+            forwards.delete(key);
+            f.entry.last_finish = cycle;
+            if (open_forwards(f.entry.index) != 0) cov_not_youngest++;
+            if (forward_entry == f.entry.index) cov_commit_at_finish++;
+          end
         end
+      end
+
+      // generation step
+      begin
+        automatic int finished = (rsp_valid && rsp_ready && rsp.last) ? 1 : 0;
+        if (forward_entry >= 0) m_flags[forward_entry][m_current] = 1'b1;
+        if (m_older_left == 0) begin
+          foreach (m_flags[i]) m_flags[i][!m_current] = 1'b0;
+          m_older_left = forwards.num();
+          m_current    = !m_current;
+        end else begin
+          m_older_left -= finished;
+        end
+        foreach (m_flags[i]) if (entries[i] != null && m_flags[i] == 2'b11) cov_both_generations++;
       end
 
       if (err_evt.valid) begin
@@ -562,10 +679,18 @@ module tb_wb;
       end
 
       for (int i = 0; i < WBS; i++) begin
+        if (freed[i] != want_freed[i]) begin
+          fail($sformatf("entry %0d freed %b, model %b", i, freed[i], want_freed[i]));
+        end
         if (freed[i]) begin
           if (entries[i] == null || !entries[i].acked)
             fail($sformatf("entry %0d freed before its B response", i));
-          else entries[i] = null;
+          else begin
+            if (entries[i].forwarded != 0 &&
+                cycle > entries[i].ack_cycle + AckToFree && cycle > entries[i].last_finish + 1)
+              cov_release_late++;
+            entries[i] = null;
+          end
         end
       end
 
@@ -581,6 +706,12 @@ module tb_wb;
       cov_victim, cov_around_single, cov_forward, cov_forward_after_ack, cov_b_error, cov_poison);
     $display("coverage: send_drop %0d forward_again %0d", cov_send_drop, cov_forward_again);
     $display(
+      "coverage: not_youngest %0d release_late %0d commit_at_finish %0d both_generations %0d",
+      cov_not_youngest, cov_release_late, cov_commit_at_finish, cov_both_generations);
+    $display("coverage: drop_behind %0d drop_retry %0d drop_head %0d drop_beat1 %0d discard %0d",
+             cov_drop_behind, cov_drop_retry, cov_drop_head, cov_drop_beat1, cov_discard);
+    $display("wb_ready high in %0d cycles, %0d beats taken", ready_cycles, beats_taken);
+    $display(
       "coverage: keep_flush %0d keep_replay %0d keep_taken %0d keep_returned %0d keep_turn %0d",
       cov_keep_flush, cov_keep_replay, cov_keep_taken, cov_keep_returned, cov_keep_turn);
     if (cov_victim == 0 || cov_around_single == 0 || cov_forward == 0 || cov_forward_after_ack == 0 ||
@@ -589,6 +720,15 @@ module tb_wb;
         cov_keep_returned == 0 || cov_keep_turn == 0) begin
       fail("a required case was not reached");
     end
+    if (hot_lines != 0 && (cov_not_youngest == 0 || cov_release_late == 0 ||
+                           cov_commit_at_finish == 0 || cov_both_generations == 0)) begin
+      fail("a required forward generation case was not reached");
+    end
+    if (ready_mode != 0 && (cov_drop_behind == 0 || cov_drop_retry == 0 || cov_drop_head == 0 ||
+                            cov_drop_beat1 == 0 || cov_discard == 0)) begin
+      fail("a required backpressure case was not reached");
+    end
+    if (rate_beats < 2 * rate_lines) fail("rate phase did not finish");
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL (%0d errors)", errors);
     $finish;
