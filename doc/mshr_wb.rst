@@ -313,10 +313,11 @@ buffer is a 32 x 292 bit RAM with data, strobes and poison per beat.
 #. **B response.** ``wb_ack_i`` marks the entry acked. SLVERR or DECERR
    raises an ``ERR_WB_RESP`` event with the line address in the next cycle,
    because the only copy of the line is lost.
-#. **Free.** The entry frees six cycles after its B response at the
-   earliest, and only when no forward is left for it. ``freed_o`` pulses in
-   the last valid cycle. The freed entry may then be kept for one op (Kept
-   entry, below) before it returns to the free list.
+#. **Free.** The entry frees seven cycles after its B response at the
+   earliest, and only once no forward can be left for it (Forward
+   generations, below). ``freed_o`` pulses in the last valid cycle. The
+   freed entry may then be kept for one op (Kept entry, below) before it
+   returns to the free list.
 
 ``wb_busy_o[i]`` is high from the cycle after the allocating commit until the
 cycle of the B response, for victims, flush write-backs and write-arounds
@@ -339,11 +340,12 @@ State               Kept in      Read by
 line (CAM copy)     flops        the T1 lookup
 entry state         flops        CAM, free index, release
 line buffer         32 x 292     sends and forwards, one read per cycle
-line (send copy)    16 x 34      the line of the beat on ``wb_o``
+line (send copy)    16 x 34      each send beat, read with its line buffer word
 line (error copy)   16 x 34      the ``ERR_WB_RESP`` event
 send queue          16 x 4       entries in completion order
 forward queue       8 x 16       committed forwards
-memory beat         flops        ``wb_o`` except its line
+memory beat         flops        ``wb_o``
+forward flags       flops        release, two per entry
 ==================  ===========  ====================================================
 
 The CAM copy keeps only the line bits above the low ``SLICE_BITS`` (31 bits in
@@ -359,9 +361,8 @@ entry, so the entry is at its head in the next cycle.
 
 Every output that ``slc_data`` or ``slc_slice_rsp`` decides on is a register:
 ``wb_valid_o``, ``rsp_valid_o``, ``rsp_o.port`` and ``wb_busy_o``. The data
-and response code of a forwarded beat come from the line buffer word, and
-the line on ``wb_o`` comes from the send copy, which is read again while the
-beat waits.
+and response code of a forwarded beat come from the line buffer word. The
+whole of ``wb_o``, its line included, comes from the memory beat register.
 
 Read port
 ~~~~~~~~~
@@ -369,19 +370,30 @@ Read port
 The line buffer has one read port. Sends and forwards alternate when both
 wait.
 
-- A send beat is read when the memory beat register is empty or is being
-  taken. Its word lands in the register in the next cycle. If memory did not
-  take the previous beat in that cycle, the word is dropped and the beat is
-  read again later. A dropped beat 1 waits in a retry register, because its
-  entry has already left the send queue, and it goes ahead of the queue so
-  that beat 1 always follows beat 0.
+- The read address comes from registers only. ``wb_ready_i`` arrives late
+  from the memory port, so it must not reach the line buffer address. A send
+  beat is therefore read whenever one waits, before the memory beat register
+  is known to have room, and its word and line land in that register in the
+  next cycle if it is empty or being taken.
+- A word that finds the register still held is dropped, and so is the beat
+  read in that same cycle, because it would land out of order. Reading
+  starts again at the dropped beat. A dropped beat 0 of the send queue head
+  is read from the head again. Any other dropped beat goes to a retry
+  register with its entry and beat, because its entry has already left the
+  send queue, and the retry register goes ahead of the queue until beat 1 of
+  that entry is read.
+- No send beat is read in a cycle in which a word arrives at a register that
+  was held in the previous cycle, because that word is likely dropped and
+  the read would take the port from a forward for nothing.
 - A forwarded beat is shown on ``rsp_o`` in the cycle after its read. A beat
   that ``slc_slice_rsp`` does not take is read again before the next one, so
   ``rsp_valid_o`` can drop for a cycle when a send has the port.
 
 With empty queues and a free port, the first beat of a forward is on
 ``rsp_o`` three cycles after its commit, and beat 0 of a line is on ``wb_o``
-three cycles after the ``wr_*`` beat that completes the line.
+three cycles after the ``wr_*`` beat that completes the line. With
+``wb_ready_i`` high and no forward waiting, the beats of lines that complete
+back to back leave one per cycle, across lines as well.
 
 Forwarding
 ~~~~~~~~~~
@@ -395,10 +407,41 @@ poisoned, EXOKAY for an exclusive read, OKAY otherwise.
 ``full_line`` is withheld while the forward queue holds more than two reads,
 so the up to five reads between a T1 lookup and ``commit_i`` always fit, and
 from the B response on. A read that finds ``full_line`` low parks until the
-entry frees. The six-cycle delay before freeing covers the lookup-to-commit
-latency, so a forward decided on a lookup before the B response still finds
-the line in the buffer. A forward counts against its entry until its last
-beat is taken.
+entry frees. The delay between the B response and the release covers the
+lookup-to-commit latency, so a forward decided on a lookup before the B
+response still finds the line in the buffer.
+
+Forward generations
+~~~~~~~~~~~~~~~~~~~
+
+An entry must not free while a forward still reads its line. Forwards finish
+in commit order (the forward queue and the held beat are one FIFO), so we
+track them in two generations instead of with a counter per entry:
+
+- Each entry has one flag per generation, set when a forward to the entry
+  commits in that generation. New forwards join the current generation.
+- A shared count holds the open forwards of the older generation. While it
+  is not zero, every forward that finishes belongs to the older generation
+  and decrements it.
+- When it is zero, the older generation's flags clear in every entry, the
+  current generation becomes the older one, and the count takes every
+  forward open after that cycle.
+- ``freed_o[i]`` is asserted in cycle *c* exactly when entry *i* is valid,
+  its B response came at least seven cycles before *c*, both its flags are
+  clear, and no forward to entry *i* commits in cycle *c*.
+
+The limit of the sharing is that an entry frees when its generations close,
+not when its own last forward finishes. It can wait for the forwards of
+other entries that committed in the same two generations, at most
+``FwdDepth + 1`` open forwards (nine) each. A stream of forwards to other
+entries cannot hold it longer, because a generation takes no forward after
+it becomes the older one. The hazard is a forward that finishes while its
+entry holds no flag, for example if forwards finished out of commit order
+or the count lost one. ``forwards_flagged_a`` guards it: a counter per entry,
+kept for simulation only, must be zero wherever both flags are clear.
+``older_left_a`` checks that the count never exceeds the open forwards, and
+``forwards_clear_a`` that two cycles with no forward open or committing clear
+every flag. The cells saved are given in Synthesis, Slice area budget.
 
 Kept entry
 ~~~~~~~~~~
@@ -458,11 +501,25 @@ Verification notes
   included.
 - The write-back testbench covers victims, write-arounds with strobes,
   forwards committed four cycles after their lookup (some after the B
-  response), B errors and poison. It compares ``wb_busy_o`` with the model
-  every cycle and checks the line of every ``ERR_WB_RESP`` event. A stress run with a slow response side
+  response), B errors and poison. It compares ``wb_busy_o`` and ``freed_o``
+  with the model every cycle, the release by the rule of the forward
+  generations, and checks the line of every ``ERR_WB_RESP`` event. A stress run with a slow response side
   checks that committed forwards always fit the forward queue. Both runs fail
   unless a send beat was dropped at the memory beat register and a forwarded
   beat was read again.
+- ``mshr_wb_forward_shared`` looks up only three lines, forwards every read
+  that finds the full line and lets the response side take 30% of beats. It
+  fails unless a forward finished while a younger one to its entry was open,
+  a forward committed to an entry in the cycle a forward of that entry
+  finished, an entry held flags in both generations, and an entry freed
+  later than the cycle after its own last forward.
+- ``mshr_wb_ready_patterns`` drives ``wb_ready_i`` with each of the 32
+  patterns of period five in turn, 150 cycles each. It first sends 12 lines
+  that complete back to back with ``wb_ready_i`` high and fails unless
+  their 24 beats leave in consecutive cycles. It fails unless a word was
+  dropped with a read behind it, a dropped beat came from the retry
+  register, a dropped beat 0 stayed at the send queue head, a beat 1 from
+  the queue was dropped, and a discarded word arrived.
 - The write-back testbench also drives random waiters and plays the owner,
   which commits 2 to 30 cycles after its keep and takes the entry or not. Its
   model of the keep rule is compared every cycle with ``kept_*_o``,

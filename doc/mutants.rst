@@ -450,8 +450,8 @@ The table below is rewritten from the mutant table after every run.
      - ``sent_q[entry] <= 1'b1;``
      - ``sent_q[entry] <= 1'b0;``
      - ``mshr_wb_random``
-     - killed by mshr_wb_random, line moved to 516
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by mshr_wb_random, line moved to 568
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="wb"``
    * - m18
      - csr
      - datapath
@@ -620,8 +620,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign send_ready      = retry_valid_q || send_valid;``
      - ``assign send_ready      = retry_valid_q && send_valid;``
      - ``mshr_wb_*``
-     - killed by mshr_wb_random mshr_wb_forward_stress, line moved to 227
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by mshr_wb_random mshr_wb_forward_stress mshr_wb_forward_shared mshr_wb_ready_patterns, line moved to 236
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="wb"``
    * - m39
      - maint
      - control
@@ -640,8 +640,8 @@ The table below is rewritten from the mutant table after every run.
      - ``around_q[entry]   <= 1'b0;``
      - ``around_q[entry]   <= 1'b1;``
      - ``mshr_wb_*``
-     - survived, line moved to 495, proved equivalent by eqy (equivalent: around_q is read only in the full-line flag of forwarding, which also needs busy_q, and busy_q is set only by the allocation that loads around_q, so the reset value is never read. Every output compared from reset with free inputs, proved by dv/mutants/eqy/m40.eqy (bash dv/mutants/eqy/prove.sh m40))
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - survived, line moved to 547, proved equivalent by eqy (equivalent: around_q is read only in the full-line flag of forwarding, which also needs busy_q, and busy_q is set only by the allocation that loads around_q, so the reset value is never read. Every output compared from reset with free inputs, proved by dv/mutants/eqy/m40.eqy (bash dv/mutants/eqy/prove.sh m40))
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="wb"``
    * - m41
      - mshr
      - datapath

@@ -288,7 +288,7 @@ slc_replay                         6,511   6,753   4,000  CAM on 16 line address
 slc_excl                           1,585   1,585   1,500  eight reservations, all compared at T4
 slc_mshr and parts                14,418  14,456   9,000  CAM on 24 line addresses, per-entry state, free index
 slc_mshr_buf                       3,441   3,441   3,000  merge of one beat with its strobes, one output register
-slc_wb                             4,800   4,940   4,000  16 line addresses with a CAM for forwarding, entry state,
+slc_wb                             4,800   4,878   4,000  16 line addresses with a CAM for forwarding, entry state,
                                                           the kept entry
 slc_data and parts                 5,753   6,501   6,000  op queue, strobe merge and stage registers of one beat,
                                                           launch, G and D stage records
@@ -309,8 +309,8 @@ cells. Each group maps to 3,206 cells, of which 633 are flops (its own
 288-bit write word and 288-bit read register among them) and most of the
 rest the four-part read select and the load enables of those registers.
 The array's central part shrank by 2,587 cells with the 16-part select gone.
-The cuts that cost no figure (the shared write-back forward counters among
-them) have not been applied yet.
+The shared write-back forward counters are applied (``slc_wb`` below). The
+other cuts that cost no figure have not been applied yet.
 
 ``make synth-slice VARIANT=slc2`` maps the slc2 slice to 82,289 cells with
 217 macros, so 82,072 cells of logic, with a worst setup slack of -26 ps
@@ -462,9 +462,20 @@ requirements.
 ``slc_mshr_buf``, 3,441 against 3,000: the merge of one beat with its
 strobes and poison and the output register.
 
-``slc_wb``, 4,800 against 4,000: the 16 line addresses in flops for the
-forwarding CAM and the entry state. Sharing the per-entry forward counters
-would save about 150 to 200 cells.
+``slc_wb``, 4,878 against 4,000: the 16 line addresses in flops for the
+forwarding CAM and the entry state. The row comes from a ``make synth-slice
+VARIANT=slc8`` run on the RTL with the two changes below, where the same run
+on the RTL before them gave 4,940. The other units of the two runs, with
+unchanged RTL, differ by up to 125 cells from mapping alone, so only this
+row was updated.
+
+- The 16 four-bit forward counters gave way to two generation flags per
+  entry and one shared count (MSHRs and write-back entries, Forward
+  generations). It costs no figure. An entry that took a forward can free
+  a little later, waiting for forwards of other entries.
+- The memory beat register now also holds the line of its beat (34 flops),
+  so that ``wb_ready_i`` only loads registers and no longer reaches the line
+  buffer address (MSHRs and write-back entries, Read port).
 
 ``slc_data_array``, 6,661 against 6,000: the read AND-OR over 16 macro parts
 of 288 bits (about 2,900 cells), four SECDED decoders and their encoders
@@ -835,6 +846,10 @@ BC hold violations (worst -18.3 ps, total -3,605 ps) were not traced. Note
 that the 200 ps source latency of ``clk_io`` is the slow corner's insertion
 delay, so at the fast corner the minimum delays are off by the difference
 between the two trees, which a per-corner latency would remove.
+
+The send path has since been changed so that ``wb_ready_i`` only loads
+registers (MSHRs and write-back entries, Read port). The wb block was not
+laid out again.
 
 Data unit
 ^^^^^^^^^
