@@ -441,7 +441,7 @@ or the count lost one. ``forwards_flagged_a`` guards it: a counter per entry,
 kept for simulation only, must be zero wherever both flags are clear.
 ``older_left_a`` checks that the count never exceeds the open forwards, and
 ``forwards_clear_a`` that two cycles with no forward open or committing clear
-every flag. The cells saved are given in Synthesis, Slice area budget.
+every flag. Its area is given in Synthesis, Slice area budget.
 
 Kept entry
 ~~~~~~~~~~
