@@ -1282,7 +1282,7 @@ items, called nine times over every selector, shows 0 on each of them.
      - ``legal_burst`` is called only by the assertions ``ar_legal_a`` and
        ``aw_legal_a``, and its case items return.
    * - ``rtl/slice/slc_wb.sv``
-     - 545 (``if`` arm)
+     - 701 (``if`` arm)
      - ``line_shared`` is assertion-only. The arm is the failure of
        ``lines_unique_a``.
    * - ``rtl/pkg/slc_pkg.sv``
