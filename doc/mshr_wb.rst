@@ -28,10 +28,13 @@ Line buffer         48 x 300  One word per entry and beat (below)
 
 We keep three copies of the place because the install request, the error
 event and the flush mark compare read it at unrelated times. The install
-place and the head of the fill queue are read again in every cycle, so their
-words stay valid while the request waits. A fill request pushed into the word
-that is being read in the same cycle is taken from a bypass register instead,
-because that read returns the old word.
+place is read again in every cycle, so its word stays valid while the request
+waits. The fill queue keeps its head request in a register and reads the word
+after the head in every cycle, so its read address never waits for
+``fill_req_ready_i``, which comes from the memory port. A fill request pushed
+into the word that is being read in the same cycle is taken from a bypass
+register instead, because that read returns the old word, and one pushed into
+an empty queue goes straight to the head register.
 
 ``slc_mshr`` decodes the commit record, arbitrates the line buffer port and
 connects these units:
@@ -82,7 +85,8 @@ Life cycle
    entry dirty and adds the beats of ``commit_i.beat_mask`` to the merges owed.
    A partial write miss owes its own beats the same way.
 #. **Fill.** Fill beats are accepted in either order, every cycle. Each beat
-   is a read-modify-write of its buffer word.
+   is registered on arrival and takes the line buffer port in the next cycle
+   for a read-modify-write of its buffer word.
 #. **Serve.** Once both fill beats are in and no merge is owed, the targets
    are answered in list order from the line buffer.
 #. **Install.** An allocating entry requests an install op once both fill
@@ -158,7 +162,7 @@ Error fills
 
 The first SLVERR or DECERR on either fill beat marks the entry failed and is
 kept as its response code. One ``ERR_FILL`` event with line, set and way is
-raised in the cycle after the last fill beat.
+raised two cycles after the last fill beat arrives.
 
 - Without merged writes the install carries ``error = 1, dirty = 0`` and the
   tag pipeline drops the way.
@@ -179,10 +183,11 @@ A target gets only the beats in its beat mask, critical beat first, and
 robin, one beat at a time. The beat order of every target is in flops because
 it picks the buffer address. Port, slot and exclusive flag are read from the
 target array together with the buffer word and join the beat in the buffer's
-access stage. The line buffer read port goes to a fill beat first, then a
-merge, then an install read, then a response. Merges and install reads are
-therefore held off (``merge_ready_o``, ``inst_rd_ready_o``) only in a cycle
-with a fill beat, or, for install reads, a merge.
+access stage. The line buffer read port goes to a registered fill beat
+first, then a merge, then an install read, then a response. Merges are
+therefore held off (``merge_ready_o`` low) only in the cycle after a fill beat
+arrives, and install reads (``inst_rd_ready_o`` low) in that cycle or in a
+cycle with a merge.
 
 A response beat goes to one output register, which drives ``rsp_o``. A beat
 is read only in a cycle in which that register is empty or is being taken,
@@ -214,7 +219,8 @@ holds the entry back. A cycle is not counted while:
 - ``rsp_valid_o`` is held by a low ``rsp_ready_i``, or a beat that the held
   output dropped is read again (a beat is dropped at most once, because its
   second read always lands);
-- the line buffer port is taken by a fill beat, a merge or an install read;
+- the line buffer port is taken by a fill beat (in the cycle after it
+  arrives), a merge or an install read;
 - ``install_valid_o`` is held by a low ``install_ready_i``;
 - the entry's install op is in the tag pipeline, or its install reads have
   not all been asked for by the data array;
@@ -276,6 +282,11 @@ The compare obeys these rules, which the testbench checks:
 Timing relations the slice relies on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
+- ``merge_ready_o`` comes straight from the fill register, and
+  ``inst_rd_ready_o`` from it and ``merge_valid_i``. No input from the memory
+  port reaches an output or a RAM address in its own cycle, because fill
+  beats and ``fill_req_ready_i`` end in registers. The data sequencer can
+  therefore issue on the readies without the memory port's wire in the path.
 - ``freed_o`` comes straight from a register, so the commit record does not
   reach the replay wake through the MSHR. ``freed_o[i]`` is asserted in the
   last cycle entry *i* is valid, one cycle after the entry became ready. A
@@ -456,6 +467,13 @@ Verification notes
   install commit. It fails if any of these cases is not reached, marks at an
   install commit during the compare and a read merge in the release cycle
   included.
+- The MSHR testbench checks ``merge_ready_o`` and ``inst_rd_ready_o`` every
+  cycle against the port order above. A second run (``mshr_fill_trains``)
+  holds the fill beats back and delivers them in trains every 64 cycles, with
+  merges and install reads offered nine cycles in ten. It fails unless a
+  train of four beats, a merge and an install read held off by a fill beat,
+  an install read held off by a merge, and a cycle with a fill beat, a merge
+  and an install read all waiting were reached.
 - The write-back testbench covers victims, write-arounds with strobes,
   forwards committed four cycles after their lookup (some after the B
   response), B errors and poison. It compares ``wb_busy_o`` with the model

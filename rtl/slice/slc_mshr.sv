@@ -53,9 +53,7 @@ module slc_mshr
   input  logic              fill_req_ready_i,
   output fill_req_t         fill_req_o,
   input  logic              fill_valid_i,
-  // verilator lint_off UNUSEDSIGNAL
-  input  fill_beat_t        fill_i,     // beats are counted, last is not needed
-  // verilator lint_on UNUSEDSIGNAL
+  input  fill_beat_t        fill_i,
 
   output err_evt_t          err_evt_o,
 
@@ -129,6 +127,28 @@ module slc_mshr
                               (commit_i.valid && commit_i.outcome == OUT_PARK);
   assign commit_beats = OwedW'(commit_i.beat_mask[0]) + OwedW'(commit_i.beat_mask[1]);
 
+  // FILL REGISTER
+  // Fill beats are registered on arrival and take the line buffer port in the next cycle. The
+  // data array issues on merge_ready_o within its cycle, and fill_valid_i arrives late over the
+  // wire from the memory port, so the readies are decoded from this register.
+  logic       fill_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  fill_beat_t fill_q;   // beats are counted, last is not needed
+  // verilator lint_on UNUSEDSIGNAL
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fill_valid_q <= 1'b0;
+    end else begin
+      fill_valid_q <= fill_valid_i;
+    end
+  end
+
+  // Loads in every cycle and is used only behind fill_valid_q
+  always_ff @(posedge clk_i) begin
+    fill_q <= fill_i;
+  end
+
   // LINE BUFFER PORT ARBITRATION
   // Fills are always accepted, so they take the read port first; merges and install reads come
   // from the in-order data queue and go ahead of target responses.
@@ -143,15 +163,15 @@ module slc_mshr
   logic              retry_last;
   logic              retry_go;
 
-  assign merge_ready_o   = !fill_valid_i;
-  assign inst_rd_ready_o = !fill_valid_i && !merge_valid_i;
+  assign merge_ready_o   = !fill_valid_q;
+  assign inst_rd_ready_o = !fill_valid_q && !merge_valid_i;
 
-  assign fill_go     = fill_valid_i;
+  assign fill_go     = fill_valid_q;
   assign merge_go    = merge_valid_i && merge_ready_o;
   assign inst_go     = inst_rd_valid_i && inst_rd_ready_o;
-  assign retry_go    = retry_valid && rsp_free && !fill_valid_i && !merge_valid_i &&
+  assign retry_go    = retry_valid && rsp_free && !fill_valid_q && !merge_valid_i &&
                        !inst_rd_valid_i;
-  assign rsp_allowed = !retry_valid && rsp_free && !fill_valid_i && !merge_valid_i &&
+  assign rsp_allowed = !retry_valid && rsp_free && !fill_valid_q && !merge_valid_i &&
                        !inst_rd_valid_i;
 
   // ENTRY STATE
@@ -203,9 +223,9 @@ module slc_mshr
     .names_entry_i      (commit_names_entry),
     .commit_count_o     (commit_count),
     .fill_i             (fill_go),
-    .fill_index_i       (fill_i.mshr),
-    .fill_beat_i        (fill_i.beat),
-    .fill_resp_i        (fill_i.resp),
+    .fill_index_i       (fill_q.mshr),
+    .fill_beat_i        (fill_q.beat),
+    .fill_resp_i        (fill_q.resp),
     .merge_i            (merge_go),
     .merge_index_i      (merge_mshr_i),
     .merge_beat_i       (merge_beat_i),
@@ -398,8 +418,8 @@ module slc_mshr
     .we_i   (commit_alloc),
     .waddr_i(commit_i.mshr[EntryW-1:0]),
     .wdata_i(alloc_place),
-    .re_i   (fill_valid_i),
-    .raddr_i(fill_i.mshr[EntryW-1:0]),
+    .re_i   (fill_valid_q),
+    .raddr_i(fill_q.mshr[EntryW-1:0]),
     .rdata_o(error_place)
   );
 
@@ -407,7 +427,7 @@ module slc_mshr
     if (!rst_ni) begin
       err_valid_q <= 1'b0;
     end else begin
-      err_valid_q <= fill_valid_i && fill_complete && fill_failed;
+      err_valid_q <= fill_valid_q && fill_complete && fill_failed;
     end
   end
 
@@ -465,11 +485,11 @@ module slc_mshr
   always_comb begin
     access_entry  = rsp_entry;
     access_beat   = rsp_beat;
-    access_data   = fill_i.data;
-    access_poison = fill_i.poison;
+    access_data   = fill_q.data;
+    access_poison = fill_q.poison;
     if (fill_go) begin
-      access_entry = fill_i.mshr;
-      access_beat  = fill_i.beat;
+      access_entry = fill_q.mshr;
+      access_beat  = fill_q.beat;
     end else if (merge_go) begin
       access_entry  = merge_mshr_i;
       access_beat   = merge_beat_i;
@@ -539,7 +559,7 @@ module slc_mshr
   end
 
   assign rsp_held   = rsp_valid_o && !rsp_ready_i;
-  assign port_taken = fill_valid_i || merge_valid_i || inst_rd_valid_i;
+  assign port_taken = fill_valid_q || merge_valid_i || inst_rd_valid_i;
 
   // RETIREMENT BOUND
   // Cycles are counted from the last fill beat, leaving out those in which the entry waits on

@@ -21,19 +21,23 @@ module slc_mshr_fill_queue
 
   logic [PtrW-1:0] head_q;
   logic [PtrW-1:0] tail_q;
-  logic [PtrW-1:0] head_next;
+  logic [PtrW-1:0] after_head;
   logic            pop;
+  logic            popped_q;
   fill_req_t       ram_word;
+  fill_req_t       next_word;
+  fill_req_t       head_word_q;
   fill_req_t       bypass_q;
   logic            bypass_valid_q;
 
   assign req_valid_o = head_q != tail_q;
   assign pop         = req_valid_o && req_ready_i;
-  assign head_next   = head_q + PtrW'(pop);
+  assign after_head  = head_q + 1'b1;
 
   // STORAGE
-  // The head is read every cycle. A push into the word being read is taken from a register,
-  // because that read returns the old word.
+  // The word after the head is read in every cycle and the head is held in a register, so the
+  // read address does not wait for req_ready_i, which comes from the memory port. A push into
+  // the word being read is taken from a register, because that read returns the old word.
   slc_ram_1r1w #(
     .WIDTH($bits(fill_req_t)),
     .DEPTH(DEPTH),
@@ -44,7 +48,7 @@ module slc_mshr_fill_queue
     .waddr_i(tail_q),
     .wdata_i(push_req_i),
     .re_i   (1'b1),
-    .raddr_i(head_next),
+    .raddr_i(after_head),
     .rdata_o(ram_word)
   );
 
@@ -53,19 +57,26 @@ module slc_mshr_fill_queue
     if (!rst_ni) begin
       head_q         <= '0;
       tail_q         <= '0;
+      popped_q       <= 1'b0;
       bypass_valid_q <= 1'b0;
     end else begin
-      head_q         <= head_next;
+      head_q         <= head_q + PtrW'(pop);
       tail_q         <= tail_q + PtrW'(push_i);
-      bypass_valid_q <= push_i && tail_q == head_next;
+      popped_q       <= pop;
+      bypass_valid_q <= push_i && tail_q == after_head;
     end
   end
 
+  // HEAD
+  assign next_word = bypass_valid_q ? bypass_q : ram_word;
+  assign req_o     = popped_q ? next_word : head_word_q;
+
+  // A push into an empty queue is the next head
   always_ff @(posedge clk_i) begin
-    bypass_q <= push_req_i;
+    bypass_q    <= push_req_i;
+    head_word_q <= (push_i && tail_q == head_q) ? push_req_i : req_o;
   end
 
-  assign req_o   = bypass_valid_q ? bypass_q : ram_word;
   assign count_o = tail_q - head_q;
 
   // ASSERTIONS

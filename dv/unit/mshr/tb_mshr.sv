@@ -201,12 +201,18 @@ module tb_mshr;
   int seed;
   int committed;
   int error_pct;
+  bit fill_burst;  // fill beats held back and delivered in trains
+  int merge_tenths;
+  int inst_tenths;
 
   // coverage of the cases the brief names
   int cov_rd_merge, cov_wr_merge, cov_targets_full, cov_noalloc, cov_single_beat;
   int cov_merge_before_fill, cov_merge_after_fill, cov_reverse_fill;
   int cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw;
   int cov_rsp_drop;
+  int cov_fill_train, cov_merge_held, cov_inst_held_fill, cov_inst_held_merge, cov_port_contest;
+  int fill_run;
+  bit fill_last;  // a fill beat arrived in the previous cycle and has the line buffer port now
 
   // A response beat that lands on a held output is dropped and read again
   always @(posedge clk_i) begin
@@ -416,12 +422,12 @@ module tb_mshr;
   function automatic void schedule_fill(int index);
     entry_m entry = entries[index];
     bit     first = ($urandom_range(0, 3) == 0) ? !entry.crit : entry.crit;
-    int     due = cycle + $urandom_range(2, 40);
+    int     due = fill_burst ? (cycle / 64 + 1) * 64 : cycle + $urandom_range(2, 40);
     bit     failing = $urandom_range(0, 99) < error_pct;
     if (first != entry.crit) cov_reverse_fill++;
     for (int k = 0; k < 2; k++) begin
       fill_item_t item;
-      item.due   = due + k * $urandom_range(0, 4);
+      item.due   = due + (fill_burst ? 0 : k * $urandom_range(0, 4));
       item.index = index;
       item.beat  = first ^ 1'(k);
       item.data  = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
@@ -556,6 +562,9 @@ module tb_mshr;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("error_pct=%d", error_pct)) error_pct = 20;
+    fill_burst   = $test$plusargs("fill_burst");
+    merge_tenths = fill_burst ? 9 : 6;
+    inst_tenths  = fill_burst ? 9 : 7;
     void'($urandom(seed));
     // two tags in each of four sets, so lines share sets and fill-pending ways matter
     for (int i = 0; i < Lines; i++) pool[i] = {22'($urandom), 2'(i / 4), 10'(i % 4)};
@@ -615,7 +624,7 @@ module tb_mshr;
         end
       end
 
-      if (!merge_valid) merge_on = merges.size() != 0 && $urandom_range(0, 9) < 6;
+      if (!merge_valid) merge_on = merges.size() != 0 && $urandom_range(0, 9) < merge_tenths;
       merge_valid = merge_on;
       if (merge_on) begin
         merge_mshr  = MSHR_W'(merges[0].index);
@@ -627,7 +636,7 @@ module tb_mshr;
       // The data array reads an install only after the merges committed ahead of it
       if (!inst_rd_valid) begin
         inst_on = inst_reads.size() != 0 && entries[inst_reads[0].index].owed == 0 &&
-                  $urandom_range(0, 9) < 7;
+                  $urandom_range(0, 9) < inst_tenths;
       end
       inst_rd_valid = inst_on;
       if (inst_on) begin
@@ -642,6 +651,20 @@ module tb_mshr;
       #1;
       check_cam();
       check_marks();
+
+      // A fill beat takes the line buffer port in the cycle after it arrives. Merges are held
+      // off only then, and install reads then or behind a merge.
+      if (merge_ready != !fill_last) fail($sformatf("merge_ready %0b", merge_ready));
+      if (inst_rd_ready != (!fill_last && !merge_valid)) begin
+        fail($sformatf("inst_rd_ready %0b", inst_rd_ready));
+      end
+      if (merge_valid && fill_last) cov_merge_held++;
+      if (inst_rd_valid && fill_last) cov_inst_held_fill++;
+      if (inst_rd_valid && merge_valid && !fill_last) cov_inst_held_merge++;
+      if (fill_last && fill_valid && merge_valid && inst_rd_valid) cov_port_contest++;
+      fill_run = fill_valid ? fill_run + 1 : 0;
+      if (fill_run == 4) cov_fill_train++;
+      fill_last = fill_valid;
 
       // commit of this cycle: a due install first, else a request op
       if (install_due.size() != 0 && install_due[0] <= cycle) begin
@@ -804,12 +827,19 @@ module tb_mshr;
       cov_marked);
     $display("coverage: marked_install %0d release_merge %0d rsp_drop %0d park %0d",
              cov_marked_install, cov_release_merge, cov_rsp_drop, cov_park);
+    $display(
+      "coverage: fill_train %0d merge_held %0d inst_held_fill %0d inst_held_merge %0d contest %0d",
+      cov_fill_train, cov_merge_held, cov_inst_held_fill, cov_inst_held_merge, cov_port_contest);
     if (cov_rd_merge == 0 || cov_wr_merge == 0 || cov_targets_full == 0 || cov_noalloc == 0 ||
         cov_single_beat == 0 || cov_merge_before_fill == 0 || cov_merge_after_fill == 0 ||
         cov_reverse_fill == 0 || cov_error_drop == 0 || cov_error_dirty == 0 ||
         cov_closed_realloc == 0 || cov_poison_rsp == 0 || cov_marked == 0 || cov_marked_install == 0 ||
         cov_release_merge == 0 || cov_rsp_drop == 0 || cov_park == 0) begin
       fail("a required case was not reached");
+    end
+    if (fill_burst && (cov_fill_train == 0 || cov_merge_held == 0 || cov_inst_held_fill == 0 ||
+                       cov_inst_held_merge == 0 || cov_port_contest == 0)) begin
+      fail("a required case of the fill trains was not reached");
     end
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL (%0d errors)", errors);
