@@ -421,7 +421,7 @@ The table below is rewritten from the mutant table after every run.
      - ``inst_valid_q <= 1'b1;``
      - ``mshr_random``
      - killed by mshr_random, line moved to 274
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr"``
    * - m14
      - tagpipe
      - control
@@ -510,8 +510,8 @@ The table below is rewritten from the mutant table after every run.
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b1;``
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b0;``
      - ``mshr_random``
-     - killed by mshr_random, line moved to 105
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by mshr_random, line moved to 103
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr"``
    * - m27
      - tagpipe
      - datapath
@@ -601,7 +601,7 @@ The table below is rewritten from the mutant table after every run.
      - ``retry_valid_q <= 1'b1;``
      - ``@(mshr_random|mshr_fill_errors)``
      - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr"``
    * - m37
      - mshr
      - control
@@ -610,8 +610,8 @@ The table below is rewritten from the mutant table after every run.
      - ``(commit_i.valid && commit_i.outcome == OUT_PARK);``
      - ``(commit_i.valid && commit_i.outcome != OUT_PARK);``
      - ``@(mshr_random|mshr_fill_errors)``
-     - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by mshr_random mshr_fill_errors, line moved to 127
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr"``
    * - m38
      - wb
      - control
@@ -651,7 +651,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign drop       = rsp_access || !out_free;``
      - ``@(mshr_random|mshr_fill_errors)``
      - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr"``
    * - m42
      - port
      - datapath
