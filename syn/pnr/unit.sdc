@@ -14,13 +14,14 @@ set_clock_latency -source $io_latency [get_clocks clk_io]
 
 # SOURCE TIMES
 # Time after the clock edge at which a unit's output is valid at its own
-# pin. A flop with its output buffer is 100 ps. An output through logic has
-# 500 ps, and one through a RAM macro's read port and its select 600 ps. A
-# CAM result is a lookup that arrived from the tag pipeline's flop and was
-# compared in the unit, 900 ps. An output that passes an input of the unit
-# through a gate or two is the far source's time, the wire to the unit and
-# 100 ps.
-set flop  100
+# pin. A flop with its output buffer is 160 ps, the 120 ps clock to Q and
+# 40 ps buffer of the memory port's fill outputs after global routing at the
+# slow corner. An output through logic has 500 ps, and one through a RAM
+# macro's read port and its select 600 ps. A CAM result is a lookup that
+# arrived from the tag pipeline's flop and was compared in the unit, 900 ps.
+# An output that passes an input of the unit through a gate or two is the far
+# source's time, the wire to the unit and 100 ps.
+set flop  160
 set logic 500
 set macro 600
 set cam   900
