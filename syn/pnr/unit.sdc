@@ -1,14 +1,15 @@
 # 600 MHz, times in ps
 set clock_period 1667
-set io_latency 200
+set io_latency 250
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
 # I/O CLOCK
 # The flops on the far side of a port hang on the same depth of clock tree as
 # the flops inside, so the ports are timed against a virtual clock with an
-# estimate of the insertion delay. It is a source latency because a plain
-# latency on a virtual clock is dropped once clocks are propagated.
+# estimate of the insertion delay, 250 ps (the trees of the port, crossbar
+# and memory port came out at 200 to 280 ps). It is a source latency because
+# a plain latency on a virtual clock is dropped once clocks are propagated.
 create_clock -name clk_io -period $clock_period
 set_clock_latency -source $io_latency [get_clocks clk_io]
 
