@@ -46,7 +46,7 @@ set local 50
 set feed_xbar [expr { $flop + $top + 100 }]
 set feed_mem  [expr { $flop + $top + 100 }]
 set feed_release [expr { $flop + $far + 100 }]
-set feed_ready [expr { $feed_mem + $near + 300 }]
+set feed_install [expr { $logic + $near + 100 }]
 set feed_keep [expr { $logic + $near + 100 }]
 
 # PORTS OUTSIDE THE CACHE
@@ -95,8 +95,10 @@ switch -glob $::env(DESIGN_NAME) {
     input_budget {wdb_we_i wdb_slot_i wdb_beat_i wdb_i} $feed_xbar $far
     # response room and hold from the glue's registers
     input_budget {rsp_room_i rsp_hold_i} $flop $far
-    # MSHR ready is decoded from the fill valid of the memory port
-    input_budget {merge_ready_i inst_rd_ready_i} $feed_mem $near
+    # MSHR readies, from its fill register and, for the install read, the
+    # merge valid passed on
+    input_budget merge_ready_i $flop $near
+    input_budget inst_rd_ready_i $feed_install $near
     # MSHR line buffer read word
     input_budget {inst_rd_data_valid_i inst_rd_data_i} $macro $near
     input_budget wr_ready_i $logic $near
@@ -106,9 +108,7 @@ switch -glob $::env(DESIGN_NAME) {
     # glue
     output_budget {release_valid_o release_slot_o release_port_o} $flop
     output_budget {rsp_valid_o rsp_o err_evt_o idle_o} $logic
-    # the sequencer issues on the MSHR ready, which is decoded from the fill
-    # valid of the memory port
-    output_budget {rsp_reserve_o rsp_reserve_port_o inst_rd_valid_o inst_rd_mshr_o} $feed_ready
+    output_budget {rsp_reserve_o rsp_reserve_port_o inst_rd_valid_o inst_rd_mshr_o} $logic
     # MSHRs and write-backs, where the line words come from the write data
     # buffer or the banks
     output_budget {merge_valid_o merge_mshr_o merge_beat_o inst_rd_beat_o wr_valid_o wr_wb_o
@@ -121,7 +121,7 @@ switch -glob $::env(DESIGN_NAME) {
     input_budget install_ready_i $logic $near
     # data unit, whose merge words come from its write data buffer
     input_budget {merge_valid_i merge_mshr_i merge_beat_i inst_rd_beat_i} $logic $near
-    input_budget {inst_rd_valid_i inst_rd_mshr_i} $feed_ready $near
+    input_budget {inst_rd_valid_i inst_rd_mshr_i} $logic $near
     input_budget merge_i $macro $near
     # glue
     input_budget {rsp_ready_i flush_mark_i flush_sel_i} $logic $near
@@ -132,7 +132,8 @@ switch -glob $::env(DESIGN_NAME) {
     output_budget cam_o $cam
     output_budget {free_valid_o free_index_o install_valid_o install_o freed_o} $logic
     # data unit
-    output_budget {merge_ready_o inst_rd_ready_o} $feed_mem
+    output_budget merge_ready_o $flop
+    output_budget inst_rd_ready_o $feed_install
     output_budget inst_rd_data_valid_o $logic
     output_budget inst_rd_data_o $macro
     # glue and memory port
@@ -196,7 +197,7 @@ switch -glob $::env(DESIGN_NAME) {
     # data unit, across the tag pipeline
     input_budget {release_valid_i release_slot_i release_port_i} $flop $far
     input_budget {data_rsp_valid_i data_rsp_i} $logic $far
-    input_budget {data_reserve_i data_reserve_port_i} $feed_ready $far
+    input_budget {data_reserve_i data_reserve_port_i} $logic $far
     # error events of every unit, the data unit's the farthest
     input_budget err_evt_i $logic $far
     # MSHRs and write-backs
