@@ -75,7 +75,7 @@ pnr:
 
 .PHONY: gate
 gate:
-	bash dv/gate/gate.sh $(VARIANT) $(GATE_NETLIST)
+	GATE_BLOCK=$(GATE_BLOCK) bash dv/gate/gate.sh $(VARIANT) $(GATE_NETLIST)
 
 clean:
 	rm -rf build

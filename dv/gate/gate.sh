@@ -31,18 +31,167 @@ for tool in verilator iverilog vvp; do
   command -v $tool >/dev/null || fail "$tool not found"
 done
 
-# NETLIST
-# The routed slice if there is one, else the slice layout's synthesis netlist.
-if [ -z "$netlist" ]; then
-  results=$root/build/pnr/slice_$variant/results/asap7/slice_$variant/base
-  for candidate in 6_final.v 1_2_yosys.v; do
-    if [ -f "$results/$candidate" ]; then
-      netlist=$results/$candidate
-      break
-    fi
+# The combinational cell models, read by both simulators
+logic_cells="$cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v
+  $cells/asap7sc7p5t_OA_RVT_TT_201020.v $cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v"
+icarus_cells="$logic_cells $cells/asap7sc7p5t_SEQ_RVT_TT_220101.v $cells/empty.v"
+
+# The cell models have no delay. Every flop output gets 10 ps in the Icarus
+# copy, because a flop on a later branch of a clock tree would otherwise take
+# the new value of a flop that its zero-delay buffers clocked first.
+delay_flops() {
+  perl -0pe '
+    my @outputs;
+    s{\.(QN?)\(((?:\\\S+\s+|[\w\[\]:]+)(?:\s*\[\d+\])?\s*)\)}{push @outputs, $2; ".$1(gate_flop_q$#outputs)"}ge;
+    my $assigns = join "", map { "  assign #0.01 $outputs[$_] = gate_flop_q$_;\n" } 0 .. $#outputs;
+    s/endmodule\s*\z/${assigns}endmodule\n/ or die "no endmodule\n";
+  ' "$1" >"$2" || fail "flop outputs not found in $1"
+  echo "gate $variant: $(grep -c '^  assign #0.01 ' "$2") flop outputs delayed for Icarus"
+}
+
+# Reads a finished Icarus run and prints its result line
+reset_result() {
+  local log=$1 rc=$2 start=$3 label=$4
+  sed -n "s/^\(PASS\|FAIL\) reset_x /\1 $label /p" "$log"
+  if [ "$rc" -eq 0 ] && grep -q '^RESULT: PASS' "$log" && ! grep -q '^FAIL\|^ERROR\|RESULT: FAIL' "$log"; then
+    echo "PASS $label ($(sed -n 's/^RESULT: PASS reset_x, //p' "$log"), $((SECONDS - start)) s)"
+    return 0
+  fi
+  echo "FAIL $label (exit $rc), see $log"
+  grep -m 3 '^ERROR\|RESULT: FAIL\|FATAL\|fatal' "$log" | sed 's/^/  /'
+  return 1
+}
+
+# ROUTED UNIT
+# GATE_BLOCK runs reset_x alone on one block of make pnr, by default its
+# routed netlist.
+block=${GATE_BLOCK:-}
+if [ -n "$block" ]; then
+  case $block in
+    port) top=slc_port ;;
+    xbar) top=slc_xbar ;;
+    mem) top=slc_mem ;;
+    part) top=slc_part_csr ;;
+    data) top=slc_data ;;
+    mshr) top=slc_mshr ;;
+    wb) top=slc_wb ;;
+    tagpipe) top=slc_tagpipe ;;
+    glue) top=slc_slice_glue ;;
+    *) fail "unknown block $block" ;;
+  esac
+  label="gate $variant $block reset_x"
+  [ -n "$netlist" ] || netlist=$root/build/pnr/${block}_$variant/results/asap7/${block}_$variant/base/6_final.v
+  [ -f "$netlist" ] || fail "no $block netlist at $netlist, run make pnr or name one"
+  [[ " $tests " == *" reset_x "* ]] || fail "a block runs reset_x only"
+  for test in $tests; do
+    [ "$test" = reset_x ] || echo "gate $variant: $test runs on the slice only, not run on $block"
   done
+  unit=$root/build/gate/$variant/${block}_$(basename "$netlist" .v)
+  mkdir -p "$unit"
+  echo "gate $variant: $block netlist $netlist ($(md5sum <"$netlist" | cut -c1-12))"
+
+  # Inputs idle at zero, except that every ready is high and the enables
+  # rise after the release of reset, as the top's initialization does.
+  # Valid, ready, credit, interrupt, busy and done outputs and the part's
+  # commands are the control outputs, and no valid or interrupt may rise.
+  perl -ne '
+    BEGIN { $top = shift @ARGV }
+    $inside = 1 if /^\s*module\s+\Q$top\E\s*\(/;
+    next unless $inside;
+    last if /^\s*endmodule/;
+    next unless /^\s*(input|output)\s+(?:wire\s+)?(\[\d+:\d+\]\s*)?([A-Za-z_]\w*)\s*;/;
+    ($direction, $range, $name) = ($1, $2 // "", $3);
+    $range =~ s/\s+//g;
+    if ($direction eq "input") {
+      if ($name eq "clk_i") { push @connections, "clk" }
+      elsif ($name eq "rst_ni") { push @connections, "rst_n" }
+      else {
+        $idle = $name =~ /^(enable|init_done)_i$/ ? "enable" : $name =~ /ready_i$/ ? "\x271" : "\x270";
+        push @declarations, "  logic $range $name;\n  assign $name = $idle;\n";
+        push @connections, $name;
+      }
+    } else {
+      push @declarations, "  wire $range $name;\n";
+      push @connections, $name;
+      if ($name =~ /(valid|ready|credit|irq|busy|done)\w*_o$/ || $name =~ /^(tables|flush|walk_cfg)_o$/) {
+        push @controls, "    if (^$name === 1\x27bx) list = {list, \$sformatf(\" $name=%b\", $name)};\n";
+        push @busy, "    if ($name !== \x270) list = {list, \$sformatf(\" $name=%b\", $name)};\n"
+          if $name =~ /(valid\w*|irq)_o$/;
+      } else {
+        push @data, "    if (^$name === 1\x27bx) list = {list, \" $name\"};\n";
+      }
+    }
+    END {
+      die "no module $top\n" unless $inside && @connections;
+      print "  localparam string UnitName = \"$top\";\n";
+      printf "  localparam int ControlCount = %d;\n\n", scalar @controls;
+      print @declarations, "\n  $top u_unit (\n";
+      print join(",\n", map { my $port = $_ =~ /^(clk|rst_n)$/ ? ($_ eq "clk" ? "clk_i" : "rst_ni") : $_; "    .$port($_)" } @connections), "\n  );\n\n";
+      print "  function automatic string unknown_controls();\n    string list;\n    list = \"\";\n", @controls, "    return list;\n  endfunction\n\n";
+      print "  function automatic string busy_controls();\n    string list;\n    list = \"\";\n", @busy, "    return list;\n  endfunction\n\n";
+      print "  function automatic string unknown_data();\n    string list;\n    list = \"\";\n", @data, "    return list;\n  endfunction\n";
+    }
+  ' "$top" "$netlist" >"$unit/gate_unit_ports.svh" || fail "ports of $top not found in $netlist"
+
+  delay_flops "$netlist" "$unit/netlist.v"
+  log=$unit/reset_x.log
+  start=$SECONDS
+  if ! iverilog -g2012 -o "$unit/tb_gate_unit.vvp" -s tb_gate_unit -I"$unit" \
+       dv/gate/tb_gate_unit.sv $icarus_cells dv/gate/slc_gate_macros.sv "$unit/netlist.v" \
+       >"$unit/build.log" 2>&1; then
+    grep -v 'sorry: ifnone' "$unit/build.log" | head -10 | sed 's/^/  /'
+    fail "Icarus build failed, see $unit/build.log"
+  fi
+  timeout 3600 vvp -n "$unit/tb_gate_unit.vvp" >"$log" 2>&1
+  reset_result "$log" $? $start "$label"
+  exit
 fi
-[ -n "$netlist" ] && [ -f "$netlist" ] || fail "no slice netlist, run make pnr or name one"
+
+# NETLIST
+# The default is the slice netlist of the current RTL from make synth-slice.
+# It is synthesized here when it is missing or older than the slice RTL, and
+# flattened, because synthesis keeps the slice's units as modules whose names
+# the RTL slice beside it also uses.
+if [ -z "$netlist" ]; then
+  synth_netlist=$root/build/syn/synth_$variant/results/asap7/slc_slice/base/1_2_yosys.v
+  files=()
+  incdirs=()
+  source "$root/syn/filelist.sh"
+  expand "$root/syn/slice.f" "$root"
+  reason=""
+  if [ ! -f "$synth_netlist" ]; then
+    reason="no slice netlist from make synth-slice"
+  else
+    for file in "${files[@]}" "$root"/rtl/include/*.svh; do
+      if [ "$file" -nt "$synth_netlist" ]; then
+        reason="slice netlist older than $(realpath --relative-to="$root" "$file")"
+        break
+      fi
+    done
+  fi
+  if [ -n "$reason" ]; then
+    echo "gate $variant: $reason, running synthesis (make synth-slice)"
+    bash syn/synth.sh "$variant" slc_slice syn/slice.f || fail "slice synthesis failed"
+  fi
+  [ -f "$synth_netlist" ] || fail "no slice netlist at $synth_netlist"
+
+  flat=$root/build/gate/$variant/synth
+  mkdir -p "$flat"
+  if [ ! -f "$flat/slc_slice.v" ] || [ "$synth_netlist" -nt "$flat/slc_slice.v" ]; then
+    echo "gate $variant: flattening $synth_netlist"
+    if ! TMPDIR=/tmp yosys -q -l "$flat/flatten.log" -p "
+         read_verilog -noattr $synth_netlist
+         hierarchy -top slc_slice
+         flatten
+         write_verilog -noattr -noexpr $flat/slc_slice.v.new" >/dev/null 2>&1; then
+      tail -5 "$flat/flatten.log"
+      fail "flattening the slice netlist failed, see $flat/flatten.log"
+    fi
+    mv "$flat/slc_slice.v.new" "$flat/slc_slice.v"
+  fi
+  netlist=$flat/slc_slice.v
+fi
+[ -f "$netlist" ] || fail "no slice netlist at $netlist"
 for test in $tests; do
   case $test in reset_x | smoke | random_mix) ;; *) fail "unknown test $test" ;; esac
 done
@@ -95,10 +244,6 @@ update "$build/tb_top.sv"
 
 status=0
 
-# The combinational cell models, read by both simulators
-logic_cells="$cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT_TT_201020.v
-  $cells/asap7sc7p5t_OA_RVT_TT_201020.v $cells/asap7sc7p5t_SIMPLE_RVT_TT_201020.v"
-
 # RESET FROM X
 # Icarus keeps X, and the PDK's flops are UDPs that start at X, so only the
 # reset brings them to a known value. The package copy drops
@@ -106,18 +251,8 @@ logic_cells="$cells/asap7sc7p5t_AO_RVT_TT_201020.v $cells/asap7sc7p5t_INVBUF_RVT
 icarus=$build/icarus
 if selected reset_x; then
   sed '/PART_ENTRY_RESET/d' rtl/pkg/slc_pkg.sv >"$icarus/slc_pkg.sv"
-  icarus_cells="$logic_cells $cells/asap7sc7p5t_SEQ_RVT_TT_220101.v $cells/empty.v"
 
-  # The cell models have no delay. Every flop output gets 10 ps in the Icarus
-  # copy, because a flop on a later branch of a clock tree would otherwise take
-  # the new value of a flop that its zero-delay buffers clocked first.
-  perl -0pe '
-    my @outputs;
-    s{\.(QN?)\(((?:\\\S+\s+|[\w\[\]:]+)(?:\s*\[\d+\])?\s*)\)}{push @outputs, $2; ".$1(gate_flop_q$#outputs)"}ge;
-    my $assigns = join "", map { "  assign #0.01 $outputs[$_] = gate_flop_q$_;\n" } 0 .. $#outputs;
-    s/endmodule\s*\z/${assigns}endmodule\n/ or die "no endmodule\n";
-  ' "$build/slc_slice_netlist.v" >"$icarus/slc_slice_netlist.v" || fail "flop outputs not found in the netlist"
-  echo "gate $variant: $(grep -c '^  assign #0.01 ' "$icarus/slc_slice_netlist.v") flop outputs delayed for Icarus"
+  delay_flops "$build/slc_slice_netlist.v" "$icarus/slc_slice_netlist.v"
 
   log=$icarus/reset_x.log
   start=$SECONDS
@@ -130,15 +265,7 @@ if selected reset_x; then
     status=1
   else
     timeout 3600 vvp -n "$icarus/tb_gate_reset.vvp" >"$log" 2>&1
-    rc=$?
-    sed -n "s/^\(PASS\|FAIL\) reset_x /\1 gate $variant reset_x /p" "$log"
-    if [ $rc -eq 0 ] && grep -q '^RESULT: PASS' "$log" && ! grep -q '^FAIL\|^ERROR\|RESULT: FAIL' "$log"; then
-      echo "PASS gate $variant reset_x ($(sed -n 's/^RESULT: PASS reset_x, //p' "$log"), $((SECONDS - start)) s)"
-    else
-      echo "FAIL gate $variant reset_x (exit $rc), see $log"
-      grep -m 3 '^ERROR\|RESULT: FAIL\|FATAL\|fatal' "$log" | sed 's/^/  /'
-      status=1
-    fi
+    reset_result "$log" $? $start "gate $variant reset_x" || status=1
   fi
 else
   echo "gate $variant: reset_x not selected, not run"
