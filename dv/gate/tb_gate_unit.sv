@@ -107,8 +107,12 @@ module tb_gate_unit;
 
     problem = "";
     if (first_unknown_cycle >= 0) begin
-      problem = $sformatf("unknown in %0d cycles, first at cycle %0d:%s", unknown_cycles,
-                          first_unknown_cycle, first_unknown);
+      problem = $sformatf(
+        "unknown in %0d cycles, first at cycle %0d:%s",
+        unknown_cycles,
+        first_unknown_cycle,
+        first_unknown
+      );
     end
     report("every_cycle", problem);
     problem = "";
@@ -122,7 +126,7 @@ module tb_gate_unit;
     if (failures == 0) $display("RESULT: PASS reset_x, %0d checks, %0d cycles", checks, cycle);
     else
       $display(
-          "RESULT: FAIL reset_x, %0d of %0d checks failed, %0d cycles", failures, checks, cycle
+        "RESULT: FAIL reset_x, %0d of %0d checks failed, %0d cycles", failures, checks, cycle
       );
     $finish;
   end
