@@ -82,6 +82,7 @@ if [ -n "$block" ]; then
   label="gate $variant $block reset_x"
   [ -n "$netlist" ] || netlist=$root/build/pnr/${block}_$variant/results/asap7/${block}_$variant/base/6_final.v
   [ -f "$netlist" ] || fail "no $block netlist at $netlist, run make pnr or name one"
+  [ "$(grep -c '^ *module ' "$netlist")" = 1 ] || fail "$netlist is not one flat module"
   [[ " $tests " == *" reset_x "* ]] || fail "a block runs reset_x only"
   for test in $tests; do
     [ "$test" = reset_x ] || echo "gate $variant: $test runs on the slice only, not run on $block"
@@ -149,9 +150,9 @@ fi
 
 # NETLIST
 # The default is the slice netlist of the current RTL from make synth-slice.
-# It is synthesized here when it is missing or older than the slice RTL, and
-# flattened, because synthesis keeps the slice's units as modules whose names
-# the RTL slice beside it also uses.
+# It is synthesized here when it is missing or older than the slice RTL.
+# Synthesis keeps the slice's units as modules, and the copy is flattened
+# because the steps below edit the netlist as the one module slc_slice.
 if [ -z "$netlist" ]; then
   synth_netlist=$root/build/syn/synth_$variant/results/asap7/slc_slice/base/1_2_yosys.v
   files=()
@@ -180,7 +181,8 @@ if [ -z "$netlist" ]; then
   if [ ! -f "$flat/slc_slice.v" ] || [ "$synth_netlist" -nt "$flat/slc_slice.v" ]; then
     echo "gate $variant: flattening $synth_netlist"
     if ! TMPDIR=/tmp yosys -q -l "$flat/flatten.log" -p "
-         read_verilog -noattr $synth_netlist
+         read_verilog $synth_netlist
+         setattr -mod -unset keep_hierarchy
          hierarchy -top slc_slice
          flatten
          write_verilog -noattr -noexpr $flat/slc_slice.v.new" >/dev/null 2>&1; then
