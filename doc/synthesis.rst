@@ -631,6 +631,7 @@ Target                                               What it does
 ``python3 syn/pnr_report.py build/pnr``              the table of every laid-out block
 ``make gate VARIANT=slc2``                           gate-level run of the slice netlist in the top-level
                                                      testbench
+``make gate VARIANT=slc2 GATE_BLOCK=port``           reset from X on the routed netlist of one block
 ===================================================  =====================================================
 
 The report
@@ -653,11 +654,17 @@ Gate-level run
 three steps. Icarus first takes the netlist alone from X through reset, and
 then Verilator runs the smoke test (``+test=smoke``) and one random test
 (``+test=random_mix``) in the top-level testbench with seed 11, or ``SEED``.
-The netlist is the routed slice (``6_final.v``) when the slice has been laid
-out, and otherwise the netlist that the layout flow synthesized
-(``1_2_yosys.v``). Another netlist can be named with ``GATE_NETLIST`` or as
-the second argument of the script, and ``dv/gate/write_netlist.tcl`` writes
-one from a layout database (``3_place.odb``, ``4_cts.odb``) with OpenROAD.
+The netlist is the one ``make synth-slice`` writes for the variant
+(``build/syn/synth_<variant>/results/asap7/slc_slice/base/1_2_yosys.v``).
+When it is missing or older than a file of the slice RTL, the script says so
+and runs that synthesis itself, and a failed synthesis fails the run.
+Synthesis keeps the slice units as modules, and the script edits the
+netlist as the one module ``slc_slice``, so it flattens a copy with Yosys
+into ``build/gate/<variant>/synth/slc_slice.v``. The layout assembles the
+slice from unit abstracts and writes no flat slice netlist. Another netlist
+can be named with ``GATE_NETLIST`` or as the second argument of the script,
+and ``dv/gate/write_netlist.tcl`` writes one from a layout database with
+OpenROAD. A named netlist that does not exist fails the run.
 The script prints the path of the netlist and the first 12 digits of its MD5
 sum, and one ``PASS`` or ``FAIL`` line per check and test.
 
@@ -759,6 +766,38 @@ Top-level tests
   RTL instances that the netlist does not have. The script builds from a
   copy of that file without them, in which a back-door access stops the run.
   The smoke and random tests do not use them.
+
+Unit netlists
+^^^^^^^^^^^^^
+
+``make gate VARIANT=slc2 GATE_BLOCK=port`` runs only the reset check from X,
+on one block of ``make pnr``. The netlist is the block's routed netlist
+(``build/pnr/<block>_<variant>/results/asap7/<block>_<variant>/base/6_final.v``)
+or the file named by ``GATE_NETLIST``, and a missing one fails the run. The
+block names are those of ``make pnr``, and the netlist must be one flat
+module. ``dv/gate/tb_gate_unit.sv`` holds the unit alone. The script reads
+the unit's ports from the netlist and writes their declarations, the
+instance and the checks into ``gate_unit_ports.svh`` in the build folder.
+Icarus reads it with the cell models, macro models and delayed flop outputs
+of the slice run.
+
+- ``rst_ni`` of a unit is driven by a stage of the top's reset tree. It is
+  low from the start and is released 20 ps after the fifth rising edge, as
+  that flop would release it, and the unit's own stage releases its logic
+  one cycle later.
+- Every input is 0 except every ready, which is high, and ``enable_i`` of
+  the port and ``init_done_i`` of the part block, which rise 16 cycles
+  after the release in place of the top's initialization flag.
+- The valid, ready, credit, interrupt, busy and done outputs, and
+  ``tables_o``, ``flush_o`` and ``walk_cfg_o`` of the part block, are
+  control outputs. None may be X or Z at a falling edge from the first one
+  after the release to 1,216 cycles later, and no valid or interrupt output
+  may be high. The other outputs are payload. The bench counts the cycles
+  in which one of them has an unknown bit but does not fail on them.
+
+With ``rst_ni`` held high from the start, in a copy of the bench run once on
+the port's synthesis netlist, ``bvalid_o``, ``rvalid_o``, ``rd_req_valid_o``
+and ``wr_valid_o`` were X in every cycle and the run failed.
 
 Results
 ^^^^^^^

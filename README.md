@@ -79,7 +79,7 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
 | `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks), then the slc2 slice assembled from the unit abstracts; no block passes yet (see the known issues) |
-| `make gate VARIANT=slc2` | a slice netlist started from X in Icarus, checked for known control outputs after reset, then in the top-level testbench beside the RTL slice for the smoke test and one random test, from random flop values |
+| `make gate VARIANT=slc2` | the flat slice netlist of `make synth-slice` (synthesized first when missing or older than the RTL) started from X in Icarus, checked for known control outputs after reset, then in the top-level testbench beside the RTL slice for the smoke test and one random test, from random flop values; `GATE_BLOCK=port` runs only the check from X, on the routed netlist of that block |
 
 `make test` builds each testbench once per variant (the top-level testbench
 holds every top-level test, and the ECC and MSHR unit benches, which do not
