@@ -69,8 +69,13 @@ Missed targets
     does not leave.
   - xbar, mem, port, part with csr, tagpipe and the slice glue have not been
     run, nor any slc8 block, nor the assembled slc2 slice.
-  - The gate-level run (``make gate``) has not been made on the current
-    RTL, and its script still expects the whole-slice layout folder.
+  - ``make gate`` runs the top-level tests on the slice netlist of
+    ``make synth-slice`` only, because the layout assembles the slice from
+    unit abstracts and writes no flat routed slice netlist. In slc8 the
+    smoke and random tests have not run on that netlist yet. The check from
+    X on a routed unit (``GATE_BLOCK``) has run on the slc2 port up to its
+    clock tree netlist, because its routing had not finished, and on no
+    slc8 block.
 
 Weaknesses found
 ----------------

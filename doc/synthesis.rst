@@ -802,52 +802,56 @@ and ``wr_valid_o`` were X in every cycle and the run failed.
 Results
 ^^^^^^^
 
-The runs below are on slc2 slice netlists, with seed 11 and
-``TEST_JOBS=2``. The MD5 sum identifies the netlist file. The first block of
-rows is the layout flow's synthesis netlist of the current slice RTL
-(``make pnr VARIANT=slc2 PNR_BLOCKS=slice PNR_STEP=synth``, 65,923 cells
-with the 217 macros), run with ``TEST_JOBS=3``. The other rows are netlists
-of the second layout run, on the slice RTL of commit b175b41, before the
-slices reported their lost errors as a count. Its ``1_2_yosys.v`` has
-65,903 cells with the 217 macros and 6,352 buffers. The two placed netlists were written
-from ``3_3_place_gp.odb`` (after global placement, 97,045 cells besides
-56,621 tap cells, 31,372 of them buffers, and the ties split per pin) and
-``3_4_place_resized.odb`` (after the repair that follows placement, 103,167
-cells besides the tap cells, 37,494 of them buffers) with
-``dv/gate/write_netlist.tcl``. In both the clock net is still ideal and the
-reset net is buffered. Detailed placement of that run had not finished, so
-there was no ``3_place.odb`` and no clock tree netlist.
+The runs below are on the RTL of commit b9e104e with seed 11 and
+``TEST_JOBS=2``. The slice netlists are those of ``make synth-slice`` (slc2
+82,217 cells and slc8 87,419, each with its 217 macros), run with
+``make gate VARIANT=slc2`` and ``VARIANT=slc8`` in two parts
+(``GATE_TESTS=reset_x`` and ``GATE_TESTS="smoke random_mix"``). The MD5 sum
+is that of the flattened file.
 
-==========================  ==============  ===================================================
-Netlist                     Test            Result
-==========================  ==============  ===================================================
-``1_2_yosys.v``             ``reset_x``     passed, 13 of 13 checks in 5,232 cycles,
-(``429f22320546``,                          ``init_done_o`` 1,032 cycles after the release,
-current RTL)                                214 s
-\                           ``smoke``       passed, 1,611 cycles, 3,152 commit records, 1 s
-\                           ``random_mix``  passed, 6,735 cycles, 8,474 commit records, 4 s
-``1_2_yosys.v``             ``reset_x``     passed, 13 of 13 checks in 5,232 cycles,
-(``6fe750f4434b``)                          ``init_done_o`` 1,032 cycles after the release,
-                                            186 s
-\                           ``smoke``       passed, 1,611 cycles, 3,152 commit records, 1 s
-\                           ``random_mix``  passed, 6,735 cycles, 8,474 commit records, 2 s
-``3_3_place_gp.v``          ``reset_x``     passed, 13 of 13 checks in 5,232 cycles,
-(``3d1a462638a7``)                          ``init_done_o`` 1,032 cycles after the release,
-                                            235 s
-``3_4_place_resized.v``     ``reset_x``     passed, 13 of 13 checks in 5,232 cycles,
-(``c926ed0bb1e7``)                          ``init_done_o`` 1,032 cycles after the release,
-                                            249 s
-==========================  ==============  ===================================================
+========  ===========================  ==============  ==========================================
+Variant   Netlist                      Test            Result
+========  ===========================  ==============  ==========================================
+slc2      ``slc_slice.v``              ``reset_x``     passed, 13 of 13 checks in 5,233 cycles,
+          (``d5d63224010f``)                           ``init_done_o`` at cycle 1,033, 180 s
+\                                      ``smoke``       passed, 1,619 cycles, 3,166 trace
+                                                       records, 1 s
+\                                      ``random_mix``  passed, 7,097 cycles, 8,451 trace
+                                                       records, 2 s
+slc8      ``slc_slice.v``              ``reset_x``     passed, 13 of 13 checks in 5,233 cycles,
+          (``a0d31c361940``)                           ``init_done_o`` at cycle 1,033, two
+                                                       ``pass_start_o`` pulses, 150 s
+\                                      ``smoke``       not run
+\                                      ``random_mix``  not run
+========  ===========================  ==============  ==========================================
 
-The placed netlists ran with ``GATE_TESTS=reset_x``. ``smoke`` and
-``random_mix`` were not run on them, because a Verilator build of the bench
-takes about 23 minutes and the placed netlists came too late for it.
+In slc2 both slice netlists matched the RTL slice in every compare, 27,226
+and 27,236 in ``smoke`` and 122,764 and 123,157 in ``random_mix``. The
+Verilator bench took 2,177 s to build on a loaded machine. The slc8 build
+had not finished, so ``smoke`` and ``random_mix`` have not run on the slc8
+netlist.
 
-The Verilator bench took 1,352 s to build on the older netlist and 1,031 s
-on the current one, and a whole ``make gate`` run about 26 minutes with a
-peak of 4.0 GB. On both synthesis netlists the netlists of both slices
-matched the RTL slice in every compare of both tests (116,915 and 116,761
-compares per slice in ``random_mix``).
+The unit check ran on the slc2 port (``make gate VARIANT=slc2
+GATE_BLOCK=port``), whose RTL is that of b9e104e. Besides the synthesis
+netlist of its layout run, two netlists were written from copies of its
+layout databases with ``dv/gate/write_netlist.tcl``: after the repair that
+follows placement (``3_4_place_resized.odb``) and after clock tree synthesis
+(``4_cts.odb``). Each of them ran from ``GATE_NETLIST``. In every run the
+seven control outputs of the port were known in every cycle and its four
+valids stayed low, while its payload outputs had an unknown bit in every
+cycle.
+
+==================================  ================  =====================================
+Netlist                             MD5               Result
+==================================  ================  =====================================
+``1_2_yosys.v``                     ``a7affe489e11``  passed, 8 of 8 checks in 1,216 cycles
+written from ``3_4_place_resized``  ``316261e872b6``  passed, 8 of 8 checks in 1,216 cycles
+written from ``4_cts``              ``09481555334b``  passed, 8 of 8 checks in 1,216 cycles
+==================================  ================  =====================================
+
+The routed port netlist (``6_final.v``) had not been written, so the
+default run of ``GATE_BLOCK=port`` has not been made, and no other block
+has run.
 
 Layout results
 ~~~~~~~~~~~~~~

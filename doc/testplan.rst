@@ -1025,6 +1025,18 @@ Each test prints its figure with that make target.
      - 512 and 512 hits, 0 evictions
      - 128 and 128 hits, 0 evictions
 
+Gate-level runs
+---------------
+
+``make gate`` puts the slice netlist of ``make synth-slice`` in place of
+every slice of the top-level testbench, beside the RTL slice, and runs
+``smoke`` and ``random_mix``. The netlist's outputs drive the design and are
+compared with the RTL slice's outputs every cycle, and the model checks the
+RTL slice's commits. Before that, Icarus takes the netlist alone from X
+through reset and checks that every control output is known. With
+``GATE_BLOCK`` only that check runs, on the routed netlist of one block. The
+checks and the results are in the Synthesis notes (Gate-level run).
+
 Open questions
 --------------
 

@@ -128,7 +128,7 @@ them in `build/<variant>/figures.txt`.
 | RTL line and branch coverage | | 90% of lines and of branches | 98.3% of lines (3,102 of 3,155) and 99.6% of branches (958 of 962), over every test of both variants and three unit tests added after them, on commit 43e4e49, before the crossbar read queue and the loss count change; every line not hit is an exclusion with its reason in the test plan | `make coverage` |
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
-| gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | not run on the current RTL; the last run, on the slc2 slice before the bank groups and the reset tree, passed 13 of 13 reset checks from X and `smoke` and `random_mix` | `make gate VARIANT=slc2 GATE_NETLIST=...` |
+| gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | slice netlists of `make synth-slice` on commit b9e104e: 13 of 13 reset checks from X in both variants; `smoke` and `random_mix` passed in slc2 with no output difference from the RTL slice and have not run in slc8; slc2 port: 8 of 8 reset checks from X on its synthesis, placed and clock tree netlists, routed netlist not finished | `make gate VARIANT=slc2`, `make gate VARIANT=slc8`, `make gate VARIANT=slc2 GATE_BLOCK=port GATE_NETLIST=...` |
 | unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | none passes yet: slc2 `wb` routed with 0 DRC violations and -219 ps setup at WC, -18 ps hold at BC; `mshr` -644 ps after global routing, detailed routing ran out of memory; `data` with the bank groups placed with -2,162 ps; the other blocks, slc8 and the assembled slice not run | `make pnr VARIANT=slc2 PNR_BLOCKS=wb`, `PNR_BLOCKS=mshr`, `PNR_BLOCKS=data PNR_STEP=place` |
 
 The test figures come from `make test` with seed 11 on the current RTL
