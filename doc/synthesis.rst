@@ -825,8 +825,8 @@ slc8      ``slc_slice.v``              ``reset_x``     passed, 13 of 13 checks i
 \                                      ``random_mix``  not run
 ========  ===========================  ==============  ==========================================
 
-In slc2 both slice netlists matched the RTL slice in every compare, 27,226
-and 27,236 in ``smoke`` and 122,764 and 123,157 in ``random_mix``. The
+In slc2 the netlists of both slices matched the RTL slice in every compare,
+27,226 and 27,236 in ``smoke`` and 122,764 and 123,157 in ``random_mix``. The
 Verilator bench took 2,177 s to build on a loaded machine. The slc8 build
 had not finished, so ``smoke`` and ``random_mix`` have not run on the slc8
 netlist.
