@@ -43,32 +43,55 @@ Missed targets
   the flush engine's sweep register. The whole designs meet it
   (``make synth VARIANT=slc8`` +90 ps, ``VARIANT=slc2`` +127 ps), and so
   does the slc8 slice alone (+8 ps).
-- Layout: ``make pnr`` now lays out each variant unit by unit (Synthesis,
-  Layout). No block passes yet, so the release is not made.
+- Layout: ``make pnr`` lays out each variant unit by unit (Synthesis,
+  Layout). No block passes yet, and no block has had two runs on its
+  current RTL, so the release is not made. The runs so far, all slc2:
 
-  - ``make pnr VARIANT=slc2 PNR_BLOCKS=wb``: routed with no DRC violation,
-    but -219 ps of setup slack at WC (``wb_ready_i`` from the memory port
-    into the line buffer address) and -18 ps of hold slack at BC.
-  - ``make pnr VARIANT=slc2 PNR_BLOCKS=mshr``: -644 ps of setup slack at WC
-    after global routing (total -67,899 ps). The memory port's fill valid
-    becomes the MSHR ready, which the data sequencer issues on within the
-    same cycle, so no budget fits that chain; a register on the fill valid
-    or the ready in ``slc_mshr`` would be needed. Detailed routing was
-    stopped by the machine running out of memory (9.6 GB peak beside other
-    runs), so there is no DRC count.
-  - ``make pnr VARIANT=slc2 PNR_BLOCKS=data`` on the central access flops
-    (before the bank groups) placed with -3,382 ps at WC, which is the wire
-    measurement that set the decode stage (Synthesis, Data array wires).
-    With the bank groups and the launch, before the decode stage, placement
-    (``PNR_STEP=place``) left -2,162 ps into the group access registers
-    (the S0 issue decision crossing the die) and -2,068 ps from the group
-    read registers through decode and merge to the write stage. The decode
-    stage removes about 650 ps of the second path. Neither has been routed,
-    and closing the unit needs the S0 decision registered before its flight
-    and S1 split, which would cost read-hit latency that the 16-cycle limit
-    does not leave.
-  - xbar, mem, port, part with csr, tagpipe and the slice glue have not been
-    run, nor any slc8 block, nor the assembled slc2 slice.
+  - ``port`` (before the SDC gave the far side of the AXI inputs a third of
+    the period instead of two thirds): -378 ps of setup slack at WC after
+    global routing, from the AR fields through the burst split into the
+    read issue queue. Detailed routing was stopped by the machine running
+    out of memory (9.5 GB beside test builds).
+  - ``xbar``: the first run stopped at pin placement (3,372 pins on too
+    small a die), the second reached -846 ps at WC after global routing,
+    from ``slice_rsp_valid_i`` through the response arbiter to
+    ``slice_rsp_ready_o`` (total -58.6 ns), with hold met. Detailed routing
+    ran out of memory (7.8 GB). Readies from flops fix it, with a landing
+    register per slice and port and no added cycle. That change exists but
+    has not passed the top-level tests, grows the slc8 crossbar from 80,162
+    to 92,729 cells, and doubles the response fairness bound. The request
+    side has the same pattern (``port_wr_valid_i`` to ``port_wr_ready_o``).
+  - ``mem``: -107 ps at WC after global routing, only on flop outputs
+    (``fill_o``, ``wb_ack_o``), with every internal path at +179 ps or more
+    and hold at +18 ps. The SDC's flop source time (100 ps) and clock
+    estimate (200 ps) were below what this run measured, and both now take
+    the measured values, which would close these outputs. Not rerun, and
+    stopped before detailed routing to leave memory to the tests.
+  - ``tagpipe``: -749 ps at placement on the T0 readies (``req_ready_o``,
+    ``maint_ready_o``, ``install_ready_o``, ``rcw_ready_o``), which come
+    from the T0 arbitration within the cycle, -345 ps into the replay
+    queue's offer register, -310 ps into the T3 set words and -230 ps on
+    the wide ``commit_o`` flop outputs. After clock tree synthesis the
+    readies were at -1,082 ps. Closing it needs the readies registered, or
+    taken as credits by the glue. Stopped before detailed routing.
+  - ``mshr``, ``wb`` and ``data`` ran before the RTL changes that their
+    failing paths asked for: the MSHRs now register the fill beat, so the
+    fill valid no longer becomes the merge ready (was -644 ps), the
+    write-back unit reads its send beats from registers, so ``wb_ready_i``
+    no longer reaches the line buffer address (was -219 ps routed, with
+    -18 ps of hold, and the units now repair hold with a 20 ps margin),
+    and the data unit merges a partial write in a stage of its own behind
+    S1 (the decode to write path was -2,068 ps placed before the decode
+    stage). The data unit's other path, the S0 issue decision crossing the
+    die to the group access registers (-2,162 ps placed), remains. A
+    central register before the flight fixes it, keeps the unloaded
+    read-hit latency at 16 cycles and the beat rate, but adds a cycle to
+    a loaded read's first beat, and was not taken yet. None of the three
+    has been laid out again.
+  - ``part`` with csr and the slice glue have not been run, nor any slc8
+    block (each has a configuration and a floorplan checked for rowless
+    channels), nor the assembled slc2 slice. The slc8 crossbar synthesizes
+    to 80,162 cells, past what one run on this machine routes.
   - ``make gate`` runs the top-level tests on the slice netlist of
     ``make synth-slice`` only, because the layout assembles the slice from
     unit abstracts and writes no flat routed slice netlist. In slc8 the
@@ -93,6 +116,30 @@ Weaknesses found
   stated exactly (Maintenance, Walker, and MSHRs and write-back entries,
   Write-back entries and Kept entry), so the windows can be replaced by
   checks on when a walk step is offered and when an entry is released.
+- The write-back entry's free time after a B response can now reach about
+  72 cycles without backpressure, because an entry that took a forward
+  waits for the older forward generation to empty. That is past the
+  model's 64-cycle window above, and no run has hit it. The epoch checks
+  use a third window of the same kind, 64 cycles from an op's T3 read to
+  its commit, while T4 can be held by the data op queue.
+- The flush engine's revisit list holds 32 sets. A count of what can be in
+  it at once (up to 8 steps in flight, the waiting set and 24 marked
+  MSHRs) gives 33. ``revisit_room_a`` has never fired, but the bound in
+  the Maintenance notes is not proved.
+- ``slc_xbar``'s unit test fails at seeds 2, 3 and 6 with a transfer taken
+  during or right after reset in cycle 0, because the bench's reset gives
+  the reset stage no edge at time zero. CI runs it at seed 11, where it
+  passes.
+- Paths that the unit layouts will meet next, found by synthesis with the
+  unit SDC: ``slc_wb``'s ``spare_o`` depends on ``keep_end_i`` within the
+  cycle, a path from the tag pipeline through the write-back unit and back
+  (about -480 ps at floorplan). ``slc_mshr``'s ``mshr_marked_o`` runs from
+  the mark RAM through the range compare to the output, and ``commit_i``
+  reaches ``install_o`` and ``free_index_o`` within the cycle. In the data
+  unit the S1 stall reaches the group hold inputs from ``wr_ready_i`` and
+  ``merge_ready_i``. The SDC budgets the glue to write-back and glue to
+  MSHR wires as near, while the slc2 slice floorplan puts them about 475 um
+  and 204 um apart.
 - ``slc_data_info`` keeps 8 x 46 bits on a 32 x 46 regfile macro, which
   costs more silicon than its flops would (design review A6), and the replay
   payload (16 x 13 bits) sits on a macro for the same size. Both were kept on
@@ -106,14 +153,6 @@ Weaknesses found
   repeats the connections of ``slc_slice`` with the glue as one block. Making
   the glue an RTL module of its own, instantiated by ``slc_slice``, would let
   the assembly use ``slc_slice`` itself.
-- The ports added for the flush wait (``slc_maint``, ``slc_wb`` and
-  ``slc_tagpipe``) have no budget in the unit SDC yet, and the layout-only
-  wrappers of the slice glue and the assembled slice do not connect them.
-  The SDC stops on a port without a budget, so the wb, tagpipe and glue
-  layouts would stop at their first timing step on the current RTL until
-  both are brought up to date. The wb figures above are from the RTL
-  before the flush wait.
-
 Flow
 ----
 

@@ -575,7 +575,8 @@ entry that still answers targets or waits for its install reads can share
 its line with a newer entry, for example when the line is dropped or evicted
 soon after the install, or when a no-allocate entry takes a read merge in its
 release cycle. This is harmless because only open entries take merges and the
-newer entry fetches the line again. The write-back buffer
-  asserts line uniqueness, queue room, the protocol of ``wr_*`` and
-  ``wb_ack_i``, and that beat 1 of a line reaches the memory beat register
-  right after its beat 0.
+newer entry fetches the line again.
+
+The write-back buffer asserts line uniqueness, queue room, the protocol of
+``wr_*`` and ``wb_ack_i``, and that beat 1 of a line reaches the memory beat
+register right after its beat 0.

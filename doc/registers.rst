@@ -66,27 +66,27 @@ Identification and configuration
 
 ID (0x000, RO, reset 0x534C4301)
 
-=======  ========  =======  ==========================================
-Bits     Field     Reset    Description
-=======  ========  =======  ==========================================
-31:8     CODE      0x534C43 ASCII "SLC"
-7:0      REVISION  0x01     Register map revision
-=======  ========  =======  ==========================================
+=======  ========  ========  ==========================================
+Bits     Field     Reset     Description
+=======  ========  ========  ==========================================
+31:8     CODE      0x534C43  ASCII "SLC"
+7:0      REVISION  0x01      Register map revision
+=======  ========  ========  ==========================================
 
 CONFIG (0x004, RO, reset 0x10102482 in slc8 and 0x10101221 in slc2)
 
-=======  =========  =====  ====  ==============================================
-Bits     Field      slc8   slc2  Description
-=======  =========  =====  ====  ==============================================
-31:24    WAYS       16     16    Ways per set
-23:16    PARTS      16     16    Hardware partitions
-15:12    MEM_PORTS  2      1     AXI4 memory ports
-11:8     PORTS      4      2     AXI4 request ports
-7:4      SLICES     8      2     1 MiB slices
-3:2      (reserved) 0      0
-1        DECAY      1      0     Epoch stamps and line decay are present
-0        VARIANT    0      1     0 for slc8, 1 for slc2
-=======  =========  =====  ====  ==============================================
+=======  ==========  =====  ====  ==============================================
+Bits     Field       slc8   slc2  Description
+=======  ==========  =====  ====  ==============================================
+31:24    WAYS        16     16    Ways per set
+23:16    PARTS       16     16    Hardware partitions
+15:12    MEM_PORTS   2      1     AXI4 memory ports
+11:8     PORTS       4      2     AXI4 request ports
+7:4      SLICES      8      2     1 MiB slices
+3:2      (reserved)  0      0
+1        DECAY       1      0     Epoch stamps and line decay are present
+0        VARIANT     0      1     0 for slc8, 1 for slc2
+=======  ==========  =====  ====  ==============================================
 
 Partition tables
 ----------------

@@ -293,7 +293,7 @@ slc_wb                             4,800   4,878   4,000  16 line addresses with
 slc_data and parts                 5,753   6,501   6,000  op queue, strobe merge and stage registers of one beat,
                                                           launch, G and D stage records
 slc_data_array                     6,661   4,074   6,000  data decoder and encoder, 4:1 select and its register
-slc_data_group (four)                      12,696         access registers, write word, part select and read
+slc_data_group (four)                     12,696          access registers, write word, part select and read
                                                           register of each bank group
 slc_slice_rsp                      6,085   6,085   5,500  per-port response heads over one 1R1W array
 slc_slice_ack                        475     475     500  per-port ack heads, ack payload in a 1R1W array
@@ -1003,26 +1003,60 @@ x = 24 um, and the shapes under them, not connected. The same happens with
 the earlier macro placement, and the slc2 glue is connected. It was not
 traced.
 
-Not run or not finished
-^^^^^^^^^^^^^^^^^^^^^^^
+Second round of unit runs
+^^^^^^^^^^^^^^^^^^^^^^^^^
 
-- The MSHR unit's first run on a 110 x 110 um die stopped in global routing
-  with congestion (``GRT-0116``) after timing repair, with a worst setup
-  slack of -697 ps after clock tree synthesis. Its inputs
-  ``inst_rd_valid_i`` and ``inst_rd_mshr_i`` carry the MSHR ready back from
-  the data sequencer, and their 1,400 ps input delay does not fit the read
-  address of the line buffer behind them. The second run is on a 140 x 140
-  um die.
-- xbar, mem, port, part, tagpipe and glue were queued behind it and have no
-  figures yet.
-- No slc8 block was run past the floorplan, and the slc8 slice has no
-  configuration and was not assembled.
+The runs below are ``make pnr VARIANT=slc2 PNR_BLOCKS=<block>``, one block
+at a time, on the RTL before the fill register, the write-back send path,
+the merge stage and the two flush offer registers (commits b9e104e for the
+port, 95bb29f for the crossbar, e61561b for the memory port and the tag
+pipeline). Slack is at WC, in ps, from ``report_checks`` on the saved
+database with placement or global routing parasitics.
 
-Two channels cannot meet their budgets in this floorplan whatever the
-units do, because a memory port signal crosses the top level and two units
-in one cycle. The MSHR ready (``merge_ready_o``, ``inst_rd_ready_o``) is
-decoded from the fill valid of the memory port, and the data sequencer
-issues on it and returns the issue to the MSHRs (``inst_rd_valid_o``) and
-to the glue (``rsp_reserve_o``). The glue's ``data_reserve_i`` is budgeted
-at 1,700 ps, more than the period. Registering the fill valid at the MSHRs
-before the ready is decoded, or the ready itself, would cut the chain.
+=======  ================  ======  ============================================
+Block    Last step done    Setup   Worst path
+=======  ================  ======  ============================================
+port     global route      -378    ``arsize_i`` through the burst split into
+                                   the read issue queue
+xbar     global route      -846    ``slice_rsp_valid_i`` through the response
+                                   arbiter to ``slice_rsp_ready_o``
+mem      global route      -107    ``fill_o`` and ``wb_ack_o``, flop outputs
+tagpipe  placement         -749    T0 arbitration to ``req_ready_o`` and the
+                                   other T0 readies
+=======  ================  ======  ============================================
+
+- The port and crossbar runs reached detailed routing and were stopped by
+  the machine running out of memory, at 9.5 GB and 7.8 GB, while testbench
+  builds ran beside them. The memory port and the tag pipeline were stopped
+  before detailed routing for the same reason.
+- The port ran with the far side of its AXI inputs given two thirds of the
+  period, against the third that the SDC's comment states and that
+  ``make synth`` uses (30%). The SDC now gives a third. The path is about
+  1,000 ps of logic after the input, which a third leaves room for.
+- The crossbar's first run stopped at pin placement, because its 3,372 pins
+  did not fit around a die at 40% utilization. Its die is now sized at 30%.
+  Hold was met (+4 ps) after repair. A ready decided from a valid of the
+  same cycle cannot meet any budget once units are apart, so the response
+  and ack readies need to come from flops. The request side has the same
+  pattern from ``port_wr_valid_i`` to ``port_wr_ready_o``.
+- The memory port's internal paths have +179 ps and its hold +18 ps. Its
+  fill outputs left their flops at 407 ps (246 ps of clock tree, 120 ps
+  clock to Q and a 40 ps output buffer) against the 300 ps that a 200 ps
+  clock estimate and a 100 ps flop source time allowed. The SDC now uses
+  250 ps and 160 ps, which leave 410 ps.
+- The tag pipeline at placement also misses by 345 ps into the replay
+  queue's offer register, by 310 ps into the T3 set words, and by 230 ps on
+  the wide ``commit_o`` flop outputs. After clock tree synthesis its readies
+  were at -1,082 ps.
+- The MSHR unit's earlier runs, before the fill register: on a 110 x 110 um
+  die it stopped in global routing with congestion (``GRT-0116``), and on
+  140 x 140 um it reached -644 ps after global routing and ran out of
+  memory (9.6 GB) in detailed routing.
+- ``part`` with csr and the slice glue have not been run. No slc8 block
+  was run past the floorplan, and the assembled slice was not run.
+
+The chain from the memory port's fill valid through the MSHR ready to the
+data sequencer is now cut by the fill register at the MSHRs, and the SDC
+budgets the MSHR readies from it (``merge_ready_o`` leaves a flop, and
+``inst_rd_ready_o`` passes the data unit's merge valid on). The MSHR,
+write-back and data units have not been laid out on their changed RTL.

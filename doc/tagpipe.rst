@@ -507,7 +507,21 @@ compare:
 
 This puts the following bounds on throughput:
 
-=============================================  ============================
+=============================================  ===================================
+Case                                           Earliest offer
+=============================================  ===================================
+Woken by a release in cycle *c*                *c* + 1
+Woken or released by a commit in cycle *c*     *c* + 2
+Next replay after an issue in cycle *c*        *c* + 2
+Next parked miss after a miss issued in *c*    *c* + 6, with T4 not held
+=============================================  ===================================
+
+Parked misses therefore replay at most once every six cycles. New requests
+still allocate directly at their own commit, so the bound applies only to
+misses that have already parked. Both rules are proved with four entries and
+free inputs by the ``replay_age`` proof, and the same properties are
+assertions in ``slc_replay``.
+
 Request fields
 --------------
 

@@ -53,10 +53,13 @@ are built from one RTL.
 
 Release 1.0 is not made. Every feature of the specification is built, and no
 data corruption or hang is known, but a release also passes `make pnr`, and
-no block has been laid out to the end with every net routed, no router DRC
-violation and no negative slack at both corners. The design also misses
-600 MHz in the placed data unit, and the slice logic is above its
-60,000-cell budget.
+no block has yet been laid out to the end with every net routed, no router
+DRC violation and no negative slack at both corners. The unit layouts run so
+far fail setup on paths between units that leave no room for the wire (a
+ready decided from a late valid within the cycle, the data unit's issue
+decision crossing its die), and several runs were stopped by the machine's
+memory in detailed routing. The slice logic is also above its 60,000-cell
+budget.
 The table under Measured results gives each figure against its target, and
 `doc/known_issues.rst` lists every miss with its best figure.
 
@@ -78,7 +81,7 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make mutants` | runs the drawn one-line mutants (deliberate test bugs, applied to copies, 31 rows) against their tests, then proves the survivors that the table calls equivalent with eqy, and prints the counts |
 | `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
-| `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks), then the slc2 slice assembled from the unit abstracts; no block passes yet (see the known issues) |
+| `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks, `PNR_STEP` stops at a step), then the slc2 slice assembled from the unit abstracts; no block passes yet (see the known issues) |
 | `make gate VARIANT=slc2` | the flat slice netlist of `make synth-slice` (synthesized first when missing or older than the RTL) started from X in Icarus, checked for known control outputs after reset, then in the top-level testbench beside the RTL slice for the smoke test and one random test, from random flop values; `GATE_BLOCK=port` runs only the check from X, on the routed netlist of that block |
 
 `make test` builds each testbench once per variant, up to two at a time (the
@@ -132,7 +135,7 @@ them in `build/<variant>/figures.txt`.
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
 | gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | slice netlists of `make synth-slice` on commit b9e104e: 13 of 13 reset checks from X in both variants; `smoke` and `random_mix` passed in slc2 with no output difference from the RTL slice and have not run in slc8; slc2 port: 8 of 8 reset checks from X on its synthesis, placed and clock tree netlists, routed netlist not finished | `make gate VARIANT=slc2`, `make gate VARIANT=slc8`, `make gate VARIANT=slc2 GATE_BLOCK=port GATE_NETLIST=...` |
-| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | none passes yet: slc2 `wb` routed with 0 DRC violations and -219 ps setup at WC, -18 ps hold at BC; `mshr` -644 ps after global routing, detailed routing ran out of memory; `data` with the bank groups placed with -2,162 ps; the other blocks, slc8 and the assembled slice not run | `make pnr VARIANT=slc2 PNR_BLOCKS=wb`, `PNR_BLOCKS=mshr`, `PNR_BLOCKS=data PNR_STEP=place` |
+| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | none passes yet; worst setup at WC on slc2: `port` -378 ps and `xbar` -846 ps after global routing (detailed routing out of memory), `mem` -107 ps after global routing on flop outputs only, `tagpipe` -749 ps placed; `mshr`, `wb` and `data` were last run before the RTL changes for their failing paths; `part`, the glue, every slc8 block and the assembled slice not run (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=port` (and `xbar`, `mem`, `tagpipe`) |
 
 The test figures come from `make test` with seed 11 on the current RTL
 (the figures of both variants from the selected tests of the latency,
