@@ -30,19 +30,19 @@ Missed targets
 --------------
 
 - Slice area: ``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to
-  87,450 cells, of which 217 are macros, so 87,233 cells of logic against
+  89,153 cells, of which 217 are macros, so 88,936 cells of logic against
   the target of 60,000, and the slc2 slice (``make synth-slice
-  VARIANT=slc2``) holds 82,072. The best figure was 75,643 after three
+  VARIANT=slc2``) holds 83,905. The best figure was 75,643 after three
   passes (168,006 before them), before the data array was split into bank
-  groups; the four groups add 12,696 cells. The per-unit table, with the
-  groups on their own line, and for each unit over its budget what would
-  remove the rest, are in the Synthesis notes (Slice area budget). The cuts
-  that cost no figure have not been applied yet.
-- Timing of the slc2 slice alone: ``make synth-slice VARIANT=slc2`` misses
-  1667 ps by 26 ps over 3 endpoints, from the tag store's T3 set entries to
-  the flush engine's sweep register. The whole designs meet it
-  (``make synth VARIANT=slc8`` +90 ps, ``VARIANT=slc2`` +127 ps), and so
-  does the slc8 slice alone (+8 ps).
+  groups; the four groups add 12,696 cells, and the RTL fixes for the unit
+  layouts (the MSHR fill register, the data merge stage, the flush offer
+  registers) a further 1,703. The per-unit table, with the groups on their
+  own line, and for each unit over its budget what would remove the rest,
+  are in the Synthesis notes (Slice area budget).
+- Whole-design timing on the current RTL: ``make synth`` met 1667 ps in
+  both variants (slc8 +90 ps, slc2 +127 ps) on the RTL before the layout
+  fixes, and has not been run since. The slices alone meet it on the
+  current RTL (slc8 +118 ps, slc2 +138 ps).
 - Layout: ``make pnr`` lays out each variant unit by unit (Synthesis,
   Layout). No block passes yet, and no block has had two runs on its
   current RTL, so the release is not made. The runs so far, all slc2:

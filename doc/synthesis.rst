@@ -166,8 +166,12 @@ stood with decay, walker and flush in place and before the slice was
 restructured for area and timing. The "first pass" rows follow the first
 restructuring and the "second pass" rows the second. The rows without a
 label are the RTL after the third pass (Slice area budget), and the "bank
-groups" rows the RTL as it is now, with the data array in bank groups, its
-decode stage, the T4 launch, the reset tree and the flush wait.
+groups" rows the RTL with the data array in bank groups, its decode stage,
+the T4 launch, the reset tree and the flush wait. The "layout fixes" rows
+are the RTL as it is now (commit 7154df5), which adds the fill register at
+the MSHRs, the write-back unit's registered send path and forward
+generations, the data unit's merge stage and the two flush offer registers.
+The whole designs were not synthesized again on it.
 
 =================================  ===========================================================  ==================================
 Run                                Result                                                       Make target
@@ -204,6 +208,10 @@ slc8 slice, bank groups            87,450 cells (217 macros), worst slack +8, no
                                    endpoint
 slc2 slice, bank groups            82,289 cells (217 macros), worst slack -26, total negative   ``make synth-slice VARIANT=slc2``
                                    slack -48 over 3 endpoints
+slc8 slice, layout fixes           89,153 cells (217 macros), worst slack +118, no failing      ``make synth-slice VARIANT=slc8``
+                                   endpoint
+slc2 slice, layout fixes           84,122 cells (217 macros), worst slack +138, no failing      ``make synth-slice VARIANT=slc2``
+                                   endpoint
 =================================  ===========================================================  ==================================
 
 The whole design synthesizes the slice once. A slc8 run takes about half an
@@ -259,11 +267,14 @@ only the address step of the read.
 Slice area budget
 -----------------
 
-``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 87,450 cells, of
-which 217 are macros, so the slice holds 87,233 cells of logic against the
+``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 89,153 cells, of
+which 217 are macros, so the slice holds 88,936 cells of logic against the
 requirement of under 60,000. After the third pass, before the data array
 was split into bank groups, it held 75,644 (75,861 cells with 217 macros),
-and before that pass 88,365. The table gives the cells of each kept unit
+and before that pass 88,365. With the bank groups it held 87,233, and the
+fixes for the unit layouts since then added 1,703: the MSHRs' fill register
+and fill queue head (743), the data unit's merge stage (1,215) and the two
+flush offer registers (161), against small savings elsewhere. The table gives the cells of each kept unit
 without its kept children and without macros: after the third pass, now,
 and the budget of the architecture plan, whose lines add up to 60,000 with
 no margin. Rows that name several modules add up their kept modules (the tag
@@ -281,27 +292,27 @@ setup slack of +8 ps and no failing endpoint.
 ======================  ================  ======  ======  ==========================================================
 Unit                    Third pass        Now     Budget  What it must hold
 ======================  ================  ======  ======  ==========================================================
-tag pipeline                      21,860  22,193  17,000  three copies of the set, 16 syndromes, per-way tag, range
+tag pipeline                      21,860  22,202  17,000  three copies of the set, 16 syndromes, per-way tag, range
                                                           and stamp tests, stage records, field table control,
                                                           critical beats of the read slots
-slc_replay                         6,511   6,753   4,000  CAM on 16 line addresses, age order, wake, payload array
+slc_replay                         6,511   6,734   4,000  CAM on 16 line addresses, age order, wake, payload array
 slc_excl                           1,585   1,585   1,500  eight reservations, all compared at T4
-slc_mshr and parts                14,418  14,456   9,000  CAM on 24 line addresses, per-entry state, free index
+slc_mshr and parts                14,418  15,199   9,000  CAM on 24 line addresses, per-entry state, free index
 slc_mshr_buf                       3,441   3,441   3,000  merge of one beat with its strobes, one output register
-slc_wb                             4,800   4,878   4,000  16 line addresses with a CAM for forwarding, entry state,
+slc_wb                             4,800   4,890   4,000  16 line addresses with a CAM for forwarding, entry state,
                                                           the kept entry
-slc_data and parts                 5,753   6,501   6,000  op queue, strobe merge and stage registers of one beat,
-                                                          launch, G and D stage records
-slc_data_array                     6,661   4,074   6,000  data decoder and encoder, 4:1 select and its register
+slc_data and parts                 5,753   7,716   6,000  op queue, strobe merge and stage registers of one beat,
+                                                          launch, G, D and M stage records
+slc_data_array                     6,661   4,015   6,000  data decoder and encoder, 4:1 select and its register
 slc_data_group (four)                     12,696          access registers, write word, part select and read
                                                           register of each bank group
-slc_slice_rsp                      6,085   6,085   5,500  per-port response heads over one 1R1W array
+slc_slice_rsp                      6,085   5,806   5,500  per-port response heads over one 1R1W array
 slc_slice_ack                        475     475     500  per-port ack heads, ack payload in a 1R1W array
-slc_slice_err                        853     809     500  error event queues
-slc_maint                          1,489   1,509   1,500  reset initialization, walker and flush engine
-slc_slice_req                      1,707   1,699   1,500  per-port read queues and write headers in 1R1W arrays
+slc_slice_err                        853     792     500  error event queues
+slc_maint                          1,489   1,670   1,500  reset initialization, walker and flush engine
+slc_slice_req                      1,707   1,698   1,500  per-port read queues and write headers in 1R1W arrays
 slc_slice                              6      17          glue and reset leaves
-Total                             75,644  87,233  60,000
+Total                             75,644  88,936  60,000
 ======================  ================  ======  ======  ==========================================================
 
 The bank groups cost more than the plan's estimate of 1,300 to 2,200
@@ -312,11 +323,11 @@ The array's central part shrank by 2,587 cells with the 16-part select gone.
 The shared write-back forward counters are applied (``slc_wb`` below). The
 other cuts that cost no figure have not been applied yet.
 
-``make synth-slice VARIANT=slc2`` maps the slc2 slice to 82,289 cells with
-217 macros, so 82,072 cells of logic, with a worst setup slack of -26 ps
-over 3 endpoints (total -48 ps). The worst path runs from the tag store's
-T3 set entries to the flush engine's sweep register in ``slc_maint``. The
-same slice inside ``make synth VARIANT=slc2`` meets 1667 ps with +127 ps.
+``make synth-slice VARIANT=slc2`` maps the slc2 slice to 84,122 cells with
+217 macros, so 83,905 cells of logic, with a worst setup slack of +138 ps.
+Before the two flush offer registers it missed by 26 ps over 3 endpoints,
+from the tag store's T3 set entries through the tag pipeline's maintenance
+ready to the flush engine's sweep register.
 
 The tag pipeline, ``slc_excl`` and ``slc_slice_req`` were restructured as
 described below. The other units changed in these ways:
