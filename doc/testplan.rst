@@ -479,7 +479,7 @@ at seed 35 had no dropped failed fill to cover, and ``smoke_random`` at seed
    * - ``top_walker_pass_spacing``
      - both
      - misses from every port into one slice at memory latency 60 to 80,
-       12 bursts open per port in slc8 and 16 in slc2, a quarter of them
+       12 bursts open per port in slc8 and 20 in slc2, a quarter of them
        partial writes, with a scrub on every walk step, for 16 passes. The
        walk step of set 0 must commit more than 64 cycles after its offer at
        least once, the model checks every pass start, and WALK_STATUS.LATE
@@ -583,7 +583,10 @@ A test fails when its stimulus did not reach the limit it is about.
      - CPU, GPU and I/O stash traffic with 25% gaps on every channel, stall
        runs, memory latency 10 to 400, 1% fill and write-back errors, poison,
        held B waves and partition 1 switching between 2 and 4 ways; a CLEAN
-       flush of every way at the end and every CPU line compared with memory
+       flush of every way at the end and every CPU line compared with memory.
+       The first port sends 1,000 bursts in slc8 and 1,500 in slc2, where
+       1,000 no longer met a failed fill of a line without writes at seed 11
+       once fills were registered at the MSHRs
    * - ``top_error_flood``
      - both
      - 64 sets of the last slice each hold a dirty line with uncorrectable
@@ -888,7 +891,12 @@ took 35 to 71 s on a shared machine.
    * - 11
      - 137 cycles
 
-Seed 4 clears the reach check by only 9 cycles.
+Seed 4 clears the reach check by only 9 cycles. Those slc8 runs were made
+before the fixes for the unit layouts. On the current RTL the CI run gave
+142 cycles in slc8 at seed 11, and 61 cycles in slc2 with 16 bursts open
+per port, which failed the check. With 20 bursts open per port, now the slc2
+default, the built slc2 testbench reached 73, 96, 103, 116 and 122 cycles at
+seeds 1 to 5 and 125 at seed 11, and every run passed.
 
 Before the flush wait, a step that found no entry visited its set again at
 once and kept the maintenance slot, which goes ahead of new requests. At

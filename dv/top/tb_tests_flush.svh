@@ -180,7 +180,7 @@
     set_latency(knob("lat_min", 60), knob("lat_max", 80));
     spacing_stop = 0;
     for (int port = 0; port < NPORTS; port++)
-      spacing_misses(port, slice, knob("max_open", (NPORTS == 4) ? 12 : 16));
+      spacing_misses(port, slice, knob("max_open", (NPORTS == 4) ? 12 : 20));
     start = cycle;
     wait_cycles(knob("passes", 16) * PASS_CYCLES);
     spacing_stop = 1;

@@ -1490,7 +1490,7 @@
     wait_init();
     cover_start();
     clear_peaks();
-    count = knob("bursts", 1000);
+    count = knob("bursts", (NPORTS == 4) ? 1000 : 1500);
     for (int slice = 0; slice < NSLICES; slice++) begin
       set_lines(slice, 40, 24, 3, cpu_pool);
       set_lines(slice, 41, 8, 3, cpu_pool);
