@@ -421,7 +421,7 @@ The table below is rewritten from the mutant table after every run.
      - ``inst_valid_q <= 1'b1;``
      - ``mshr_random``
      - killed by mshr_random, line moved to 274
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m14
      - tagpipe
      - control
@@ -451,7 +451,7 @@ The table below is rewritten from the mutant table after every run.
      - ``sent_q[entry] <= 1'b0;``
      - ``mshr_wb_random``
      - killed by mshr_wb_random, line moved to 568
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="wb"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m18
      - csr
      - datapath
@@ -511,7 +511,7 @@ The table below is rewritten from the mutant table after every run.
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b0;``
      - ``mshr_random``
      - killed by mshr_random, line moved to 103
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m27
      - tagpipe
      - datapath
@@ -580,7 +580,7 @@ The table below is rewritten from the mutant table after every run.
      - ``pass_active_q <= 1'b0;``
      - ``pass_active_q <= 1'b1;``
      - ``@(slice_smoke|slice_maint_walk|slice_maint_flush_way|slice_maint_flush_speed|slice_maint_flush_marked|slice_maint_flush_r1|slice_maint_flush_random)``
-     - killed by slice_maint_walk slice_maint_flush_way slice_maint_flush_speed slice_maint_flush_marked slice_maint_flush_r1 slice_maint_flush_random, line moved to 130
+     - killed by slice_maint_walk slice_maint_flush_way slice_maint_flush_speed slice_maint_flush_marked slice_maint_flush_r1 slice_maint_flush_random, line moved to 150
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m35
      - port
@@ -601,7 +601,7 @@ The table below is rewritten from the mutant table after every run.
      - ``retry_valid_q <= 1'b1;``
      - ``@(mshr_random|mshr_fill_errors)``
      - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m37
      - mshr
      - control
@@ -611,7 +611,7 @@ The table below is rewritten from the mutant table after every run.
      - ``(commit_i.valid && commit_i.outcome != OUT_PARK);``
      - ``@(mshr_random|mshr_fill_errors)``
      - killed by mshr_random mshr_fill_errors, line moved to 127
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m38
      - wb
      - control
@@ -621,7 +621,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign send_ready      = retry_valid_q && send_valid;``
      - ``mshr_wb_*``
      - killed by mshr_wb_random mshr_wb_forward_stress mshr_wb_forward_shared mshr_wb_ready_patterns, line moved to 236
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="wb"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m39
      - maint
      - control
@@ -630,7 +630,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign wb_busy_now = wb_busy_i | wb_alloc;``
      - ``assign wb_busy_now = wb_busy_i & wb_alloc;``
      - ``@(slice_smoke|slice_maint_walk|slice_maint_flush_way|slice_maint_flush_speed|slice_maint_flush_marked|slice_maint_flush_r1|slice_maint_flush_random|slice_maint_walk_flush)``
-     - killed by slice_maint_flush_way slice_maint_flush_marked slice_maint_flush_r1 slice_maint_flush_random slice_maint_walk_flush, line moved to 363
+     - killed by slice_maint_flush_way slice_maint_flush_marked slice_maint_flush_r1 slice_maint_flush_random slice_maint_walk_flush, line moved to 419
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m40
      - wb
@@ -641,7 +641,7 @@ The table below is rewritten from the mutant table after every run.
      - ``around_q[entry]   <= 1'b1;``
      - ``mshr_wb_*``
      - survived, line moved to 547, proved equivalent by eqy (equivalent: around_q is read only in the full-line flag of forwarding, which also needs busy_q, and busy_q is set only by the allocation that loads around_q, so the reset value is never read. Every output compared from reset with free inputs, proved by dv/mutants/eqy/m40.eqy (bash dv/mutants/eqy/prove.sh m40))
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="wb"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m41
      - mshr
      - datapath
@@ -651,7 +651,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign drop       = rsp_access || !out_free;``
      - ``@(mshr_random|mshr_fill_errors)``
      - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m42
      - port
      - datapath
