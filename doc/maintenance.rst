@@ -259,7 +259,10 @@ Under slow B responses the flush therefore cleans one line per kept entry,
 and while parked misses wait as well it gets every other one. In
 ``top_flush_walker`` (``make test VARIANT=slc8 TESTS='top_flush*'``, seed 11)
 the CLEAN_INV of 480 dirty lines took 47,312 cycles, and the longest read of
-the flushed slice during the flush took 65 cycles. We had first tried a
+the flushed slice during the flush took 65 cycles, on the RTL with the two
+offer registers and before the MSHR fill register, the write-back send path
+and the data merge stage. With those, the CI run gave a longest read of 397
+cycles. We had first tried a
 revisit that waited for a release without keeping it. Its entries were taken
 by misses that reached T4 first, and a CLEAN_INV under misses in a quarter of
 the cycles did not finish.

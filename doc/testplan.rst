@@ -834,6 +834,8 @@ built testbench with the runner's plusargs on seeds 1 to 5.
      - slc8 only
      - pass
 
+The figures below come from the CI run of the current RTL (commit 7154df5).
+
 .. list-table::
    :header-rows: 1
 
@@ -841,23 +843,23 @@ built testbench with the runner's plusargs on seeds 1 to 5.
      - slc8
      - slc2
    * - ``flush_clean_inv_misses_cycles``
-     - 25,840 cycles
-     - 25,460 cycles
+     - 25,973 cycles
+     - 25,156 cycles
    * - ``flush_clean_inv_misses_miss_wait``
-     - 4,025 cycles
-     - 2,054 cycles
+     - 4,139 cycles
+     - 2,126 cycles
    * - ``flush_release_share_cycles``
-     - 4,199 cycles
+     - 4,275 cycles
      - 4,427 cycles
    * - ``flush_release_share_stash_write``
-     - 731 cycles
-     - 1,019 cycles
+     - 733 cycles
+     - 1,020 cycles
    * - ``flush_walker_flushed_slice_read_wait``
-     - 167 cycles
+     - 397 cycles
      - slc8 only
    * - ``walker_pass_spacing_set0_commit_lag``
-     - 137 cycles
-     - 108 cycles
+     - 142 cycles
+     - 61 cycles (16 bursts open per port)
 
 ``top_walker_pass_spacing`` was run again once its stimulus had grown to 16
 passes with 12 bursts open per port in slc8, with ``make test VARIANT=slc8
