@@ -143,21 +143,23 @@ bandwidth, isolation, flush and reset runs). The timing figures before placement
 RTL. The slice area comes from `make synth-slice` on the current RTL. The layout
 figures name the RTL they were run on in the Synthesis notes.
 
-`.ci/run` on a clean clone of the current RTL with 8 cores and an empty HOME
-spent 64 s in lint, 69 s in elab, 59 s in the proofs, 934 s in the slc8
-tests (152 passed, 0 failed, with `top_epoch_hold` listed), 573 s in the
-slc2 tests (131 passed, 0 failed) and 1,462 s in the mutants (31 rows run:
-26 killed, 5 proved equivalent, 0 waived), 3,161 s in all against the
-half-hour aim. That run took the phases one after another, with a synthesis
-run on the same machine for part of it. Most of its time was C++
-compilation, of the top-level testbench once per variant and of the whole
-unit bench in every mutant copy. Five mutants survive their tests, and the
-mutant run proves each of them equivalent with eqy (Mutation testing).
-
-The runner now takes the phases side by side, compiles Verilator's files one
+`.ci/run` now takes the phases side by side, compiles Verilator's files one
 by one instead of in a few large groups, and starts each mutant copy from
-the objects of its unchanged bench. A whole `.ci/run` has not been timed
-with it yet. On a loaded machine, `MUTANT_JOBS=1 TEST_JOBS=2 EQY_JOBS=2 make
+the objects of its unchanged bench. Its first whole run, on a clean clone of
+commit 7154df5 with 8 cores and an empty HOME, took 3,704 s of wall time:
+lint 313 s, elab 2,004 s, proofs 177 s, slc8 tests 2,944 s (157 passed,
+0 failed, with `top_epoch_hold` listed), slc2 tests 3,319 s (134 passed,
+2 failed) and mutants 3,704 s (31 rows run: 26 killed, 5 proved equivalent,
+0 waived). The two slc2 failures were reach checks of `top_stress_mix` and
+`top_walker_pass_spacing`, whose slc2 stimulus was raised after the run
+(Test plan). The machine was running a layout, two syntheses and a coverage
+run beside it, at a load of about 20 on 8 cores, so these times do not
+measure the half-hour aim. The run before, with the phases one after
+another on a quieter machine, took 3,161 s. Five mutants survive their
+tests, and the mutant run proves each of them equivalent with eqy (Mutation
+testing).
+
+On a loaded machine, `MUTANT_JOBS=1 TEST_JOBS=2 EQY_JOBS=2 make
 mutants VARIANT=slc8 SEED=11 UNITS="csr part"` built each of the four copies
 in 10 to 27 s, against 267 to 502 s with the former runner beside it. The
 four mutant runs took 81 s against 1,523 s, and the whole command 2,199 s
