@@ -153,6 +153,7 @@ Weaknesses found
   repeats the connections of ``slc_slice`` with the glue as one block. Making
   the glue an RTL module of its own, instantiated by ``slc_slice``, would let
   the assembly use ``slc_slice`` itself.
+
 Flow
 ----
 
