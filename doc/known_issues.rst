@@ -39,10 +39,6 @@ Missed targets
   registers) a further 1,703. The per-unit table, with the groups on their
   own line, and for each unit over its budget what would remove the rest,
   are in the Synthesis notes (Slice area budget).
-- Whole-design timing on the current RTL: ``make synth`` met 1667 ps in
-  both variants (slc8 +90 ps, slc2 +127 ps) on the RTL before the layout
-  fixes, and has not been run since. The slices alone meet it on the
-  current RTL (slc8 +118 ps, slc2 +138 ps).
 - Layout: ``make pnr`` lays out each variant unit by unit (Synthesis,
   Layout). No block passes yet, and no block has had two runs on its
   current RTL, so the release is not made. The runs so far, all slc2:

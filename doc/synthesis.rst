@@ -171,7 +171,6 @@ the T4 launch, the reset tree and the flush wait. The "layout fixes" rows
 are the RTL as it is now (commit 7154df5), which adds the fill register at
 the MSHRs, the write-back unit's registered send path and forward
 generations, the data unit's merge stage and the two flush offer registers.
-The whole designs were not synthesized again on it.
 
 =================================  ===========================================================  ==================================
 Run                                Result                                                       Make target
@@ -208,6 +207,10 @@ slc8 slice, bank groups            87,450 cells (217 macros), worst slack +8, no
                                    endpoint
 slc2 slice, bank groups            82,289 cells (217 macros), worst slack -26, total negative   ``make synth-slice VARIANT=slc2``
                                    slack -48 over 3 endpoints
+slc8, whole design, layout fixes   953,428 cells (1,784 macros), worst slack +90, no failing    ``make synth VARIANT=slc8``
+                                   endpoint
+slc2, whole design, layout fixes   264,879 cells (461 macros), worst slack +111, no failing     ``make synth VARIANT=slc2``
+                                   endpoint
 slc8 slice, layout fixes           89,153 cells (217 macros), worst slack +118, no failing      ``make synth-slice VARIANT=slc8``
                                    endpoint
 slc2 slice, layout fixes           84,122 cells (217 macros), worst slack +138, no failing      ``make synth-slice VARIANT=slc2``

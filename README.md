@@ -129,8 +129,8 @@ them in `build/<variant>/figures.txt`.
 | memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.3 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
 | isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 0 hits apart, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
 | read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.7 B/cycle, no late pass | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
-| slice area without macros | | under 60,000 cells | slc8 87,233 cells of logic (87,450 with 217 macros), slc2 82,072 (82,289), missed; best figure 75,644 before the bank groups | `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
-| timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 +90 ps and slc2 +127 ps, no failing endpoint; slice alone slc8 +8 ps, slc2 -26 ps over 3 endpoints (missed) | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
+| slice area without macros | | under 60,000 cells | slc8 88,936 cells of logic (89,153 with 217 macros), slc2 83,905 (84,122), missed; best figure 75,644 before the bank groups | `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
+| timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 +90 ps and slc2 +111 ps, no failing endpoint; slice alone slc8 +118 ps, slc2 +138 ps | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
 | RTL line and branch coverage | | 90% of lines and of branches | 98.3% of lines (3,102 of 3,155) and 99.6% of branches (958 of 962), over every test of both variants and three unit tests added after them, on commit 43e4e49, before the crossbar read queue and the loss count change; every line not hit is an exclusion with its reason in the test plan | `make coverage` |
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
