@@ -122,6 +122,11 @@ Weaknesses found
   it at once (up to 8 steps in flight, the waiting set and 24 marked
   MSHRs) gives 33. ``revisit_room_a`` has never fired, but the bound in
   the Maintenance notes is not proved.
+- A cut that costs no figure was found in the crossbar and not applied: its
+  wire stages never stall, so their payload registers need no load enable.
+  Without the enables the slc8 crossbar maps to 64,713 cells instead of
+  80,162 (``make pnr VARIANT=slc8 PNR_BLOCKS=xbar PNR_STEP=synth``). It was
+  not applied because it has not been run through the top-level tests.
 - ``slc_xbar``'s unit test fails at seeds 2, 3 and 6 with a transfer taken
   during or right after reset in cycle 0, because the bench's reset gives
   the reset stage no edge at time zero. CI runs it at seed 11, where it
