@@ -161,8 +161,3 @@ Flow
 - ``dv/top/tb_model_pkg.sv`` is not checked by the formatter, because
   Verible cannot parse a select on a function result in it. ``make lint``
   prints it as not checked.
-- CI's time against its half-hour aim is not known. The runner now takes
-  the phases side by side and reuses unchanged objects, but its only whole
-  run (3,704 s) shared the machine with a layout, two syntheses and a
-  coverage run, at a load of about 20 on 8 cores. The run before, phases
-  one after another on a quieter machine, took 3,161 s.

@@ -143,21 +143,20 @@ bandwidth, isolation, flush and reset runs). The timing figures before placement
 RTL. The slice area comes from `make synth-slice` on the current RTL. The layout
 figures name the RTL they were run on in the Synthesis notes.
 
-`.ci/run` now takes the phases side by side, compiles Verilator's files one
-by one instead of in a few large groups, and starts each mutant copy from
-the objects of its unchanged bench. Its first whole run, on a clean clone of
-commit 7154df5 with 8 cores and an empty HOME, took 3,704 s of wall time:
-lint 313 s, elab 2,004 s, proofs 177 s, slc8 tests 2,944 s (157 passed,
-0 failed, with `top_epoch_hold` listed), slc2 tests 3,319 s (134 passed,
-2 failed) and mutants 3,704 s (31 rows run: 26 killed, 5 proved equivalent,
-0 waived). The two slc2 failures were reach checks of `top_stress_mix` and
-`top_walker_pass_spacing`, whose slc2 stimulus was raised after the run
-(Test plan). The machine was running a layout, two syntheses and a coverage
-run beside it, at a load of about 20 on 8 cores, so these times do not
-measure the half-hour aim. The run before, with the phases one after
-another on a quieter machine, took 3,161 s. Five mutants survive their
-tests, and the mutant run proves each of them equivalent with eqy (Mutation
-testing).
+`.ci/run` takes the phases side by side, compiles Verilator's files one by
+one instead of in a few large groups, and starts each mutant copy from the
+objects of its unchanged bench. On a clean clone of commit f7377c1 with 8
+cores and an empty HOME it took 977 s of wall time, against the half-hour
+aim: lint 108 s, elab 140 s, proofs 39 s, slc8 tests 601 s (157 passed,
+0 failed, with `top_epoch_hold` listed), slc2 tests 796 s (136 passed,
+0 failed) and mutants 977 s (31 rows run: 26 killed, 5 proved equivalent,
+0 waived). The phases overlap, so their times add up to more than the wall
+time. An earlier run of the same RTL on a machine busy with a layout, two
+syntheses and a coverage run took 3,704 s, and there two slc2 tests missed
+their reach checks (`top_stress_mix`, `top_walker_pass_spacing`), whose
+slc2 stimulus was raised before this run (Test plan). Five mutants survive
+their tests, and the mutant run proves each of them equivalent with eqy
+(Mutation testing).
 
 On a loaded machine, `MUTANT_JOBS=1 TEST_JOBS=2 EQY_JOBS=2 make
 mutants VARIANT=slc8 SEED=11 UNITS="csr part"` built each of the four copies
