@@ -37,11 +37,16 @@ set cam   900
 # top-level unit is 430 um from the slice region it talks to. A reset stage
 # flop sits next to the unit it drives. The slc8 units come out within 10 um
 # of their slc2 size on the same dies and utilizations, so the same regions
-# and wires serve both variants.
+# and wires serve both variants. The glue meets the MSHRs and the
+# write-backs only at a corner, and the pins of those channels come out
+# about 204 um and 475 um apart on the slc2 slice floorplan, so those two
+# channels have wires of their own.
 set near  150
 set far   450
 set top   600
 set local 50
+set glue_mshr 300
+set glue_wb   670
 
 set feed_xbar [expr { $flop + $top + 100 }]
 set feed_mem  [expr { $flop + $top + 100 }]
@@ -124,7 +129,7 @@ switch -glob $::env(DESIGN_NAME) {
     input_budget {inst_rd_valid_i inst_rd_mshr_i} $logic $near
     input_budget merge_i $macro $near
     # glue
-    input_budget {rsp_ready_i flush_mark_i flush_sel_i} $logic $near
+    input_budget {rsp_ready_i flush_mark_i flush_sel_i} $logic $glue_mshr
     # memory port, whose fill beats leave a register
     input_budget fill_req_ready_i $logic $top
     input_budget {fill_valid_i fill_i} $flop $top
@@ -144,11 +149,11 @@ switch -glob $::env(DESIGN_NAME) {
     # line words from the data unit's banks
     input_budget {wr_valid_i wr_wb_i wr_beat_i} $logic $near
     input_budget wr_i $macro $near
-    input_budget rsp_ready_i $logic $near
+    input_budget rsp_ready_i $logic $glue_wb
     input_budget wb_ready_i $logic $top
     input_budget {wb_ack_valid_i wb_ack_i} $flop $top
     # flush wait register in the glue
-    input_budget keep_flush_i $flop $near
+    input_budget keep_flush_i $flop $glue_wb
     # oldest parked miss from the tag pipeline's replay queue, keep end from
     # its commit register
     input_budget {keep_replay_valid_i keep_replay_entry_i} $logic $near
@@ -201,10 +206,10 @@ switch -glob $::env(DESIGN_NAME) {
     # error events of every unit, the data unit's the farthest
     input_budget err_evt_i $logic $far
     # MSHRs and write-backs
-    input_budget {mshr_rsp_valid_i mshr_rsp_i wb_rsp_valid_i wb_rsp_i mshr_marked_i wb_busy_i} \
-      $logic $near
+    input_budget {mshr_rsp_valid_i mshr_rsp_i mshr_marked_i} $logic $glue_mshr
+    input_budget {wb_rsp_valid_i wb_rsp_i wb_busy_i} $logic $glue_wb
     # flush grant register of the write-backs
-    input_budget flush_grant_i $flop $near
+    input_budget flush_grant_i $flop $glue_wb
     # registers
     input_budget {flush_i walk_cfg_i} $flop $top
     # crossbar
