@@ -2,16 +2,24 @@
 set clock_period 1667
 set io_latency 250
 
-create_clock -name clk -period $clock_period [get_ports clk_i]
-
 # I/O CLOCK
 # The flops on the far side of a port hang on the same depth of clock tree as
-# the flops inside, so the ports are timed against a virtual clock with an
-# estimate of the insertion delay, 250 ps (the trees of the port, crossbar
-# and memory port came out at 200 to 280 ps). It is a source latency because
-# a plain latency on a virtual clock is dropped once clocks are propagated.
+# the flops inside, so the port delays count from the clock's arrival at one
+# flop of the unit. Any leaf serves, because the tree holds its leaves within
+# its skew, and the arrival follows the tree at each corner. A virtual clock
+# with a fixed latency cannot do that: with the slow corner's 250 ps on it,
+# every flop output failed hold by about 90 ps at the fast corner. Before
+# clock tree synthesis the arrival is zero on both sides. A block with no
+# flop of its own keeps a virtual clock with the 250 ps estimate.
+create_clock -name clk -period $clock_period [get_ports clk_i]
 create_clock -name clk_io -period $clock_period
 set_clock_latency -source $io_latency [get_clocks clk_io]
+set io_reference [lindex [all_registers -edge_triggered -clock_pins] 0]
+if { $io_reference eq "" } {
+  set io_clock [list -clock clk_io]
+} else {
+  set io_clock [list -clock clk -reference_pin $io_reference]
+}
 
 # SOURCE TIMES
 # Time after the clock edge at which a unit's output is valid at its own
@@ -322,11 +330,11 @@ foreach direction {in out} {
     dict set used $base 1
     set max [dict get $budget $direction $base]
     if { $direction eq "in" } {
-      set_input_delay -clock clk_io -max $max $port
-      set_input_delay -clock clk_io -min $input_min $port
+      set_input_delay {*}$io_clock -max $max $port
+      set_input_delay {*}$io_clock -min $input_min $port
     } else {
-      set_output_delay -clock clk_io -max $max $port
-      set_output_delay -clock clk_io -min $output_min $port
+      set_output_delay {*}$io_clock -max $max $port
+      set_output_delay {*}$io_clock -min $output_min $port
     }
   }
   foreach base [dict keys [dict get $budget $direction]] {
