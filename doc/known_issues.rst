@@ -20,11 +20,9 @@ Failing tests
 Features not yet built
 ----------------------
 
-- Coverage (``make coverage``) runs outside CI, because one run of both
-  variants takes about an hour. Its last run covered every test of both
-  variants, and the gap tests ``slice_err_bursts``, ``tagpipe_rcw`` and
-  ``slice_maint_init_stall`` were run with coverage on their own after it
-  (Test plan, Coverage).
+- Coverage (``make coverage``) runs outside CI, because its last run of
+  both variants took about 100 minutes. That run covered every test of both
+  variants on the RTL of this release (Test plan, Coverage).
 
 Missed targets
 --------------

@@ -1143,10 +1143,10 @@ table, and ``COVERAGE_REPORT_ONLY=1`` merges and prints the data of an
 earlier run without running anything. The target is 90% of the lines and
 90% of the branches of ``rtl/``, with every exclusion given a reason below.
 
-Coverage runs outside CI. On the shared machine the coverage build of the
-top-level testbench took 18 to 33 minutes per variant, and a whole run takes
-about an hour, which is more than the half hour CI aims at for all of its
-phases.
+Coverage runs outside CI. Its last run, of both variants side by side with
+``TEST_JOBS=4`` on a machine that was laying out two units at the same time,
+took about 100 minutes, which is more than the half hour CI aims at for all
+of its phases.
 
 Verilator's figures mean the following:
 
@@ -1165,28 +1165,26 @@ Verilator's figures mean the following:
 Results
 ~~~~~~~
 
-We ran ``TEST_JOBS=2 make coverage`` on commit 43e4e49, which ran every test
-of both variants at seed 11. The two failing slc8 tests are those of the
-known-issues list. Both end normally and their data are merged. Two names in
-each variant share the run of another name with the same plusargs
-(``top_hit_latency`` and ``perf_isolation``), so slc8 has 122 runs and slc2
-100.
+We ran ``make coverage`` on commit 1093fae, the RTL of this release (the
+commits after it change the layout constraints only), every test of both
+variants at seed 11, the two variants in two folders side by side with
+``TEST_JOBS=4``, and merged the two folders with ``COVERAGE_REPORT_ONLY=1``
+and ``COVERAGE_ALSO``. ``top_epoch_hold`` failed as the known-issues list
+says; it ends normally and its data are merged.
 
 .. list-table::
    :header-rows: 1
-   :widths: 20 20 20 40
+   :widths: 20 20 60
 
    * - Variant
-     - Tests
      - Passed
      - Failed
    * - slc8
-     - 124
-     - 122
-     - 2, ``perf_read_bw_offset`` and ``top_epoch_hold``
+     - 157
+     - none outside the known-issues list; ``top_epoch_hold`` failed as
+       listed
    * - slc2
-     - 102
-     - 102
+     - 136
      - none
 
 .. list-table::
@@ -1197,16 +1195,15 @@ each variant share the run of another name with the same plusargs
      - Lines
      - Branches
    * - all of ``rtl/``
-     - 3102 of 3155 (98.3%)
-     - 956 of 962 (99.4%)
+     - 3,328 of 3,379 (98.5%)
+     - 1,051 of 1,056 (99.5%)
    * - all of ``rtl/``, without the exclusions below
-     - 3102 of 3102 (100%)
-     - 956 of 958 (99.8%)
+     - every line
+     - every branch
 
-Cover properties: 7 of the 8 ``SLC_COVER`` points were hit. The cover point
-``event_lost_c`` of the slice error queue was not.
+Cover properties: all 25 ``SLC_COVER`` points were hit.
 
-Files below 95% in lines or branches:
+Files below 95% in lines or branches, and ``slc_replay`` at 95.0%:
 
 .. list-table::
    :header-rows: 1
@@ -1216,43 +1213,41 @@ Files below 95% in lines or branches:
      - Lines
      - Branches
    * - ``rtl/port/slc_port.sv``
-     - 6 of 10 (60.0%)
+     - 11 of 15 (73.3%)
      - none
    * - ``rtl/csr/slc_csr.sv``
-     - 174 of 205 (84.9%)
-     - 53 of 54 (98.1%)
+     - 85.2%
+     - all but one
    * - ``rtl/slice/slc_mshr_mark.sv``
      - 52 of 56 (92.9%)
-     - 16 of 16
+     - all
    * - ``rtl/port/slc_port_bresp.sv``
      - 69 of 73 (94.5%)
-     - 30 of 30
+     - all
    * - ``rtl/slice/slc_replay.sv``
-     - 112 of 118 (94.9%)
-     - 34 of 34
+     - 114 of 120 (95.0%)
+     - all
    * - ``rtl/pkg/slc_pkg.sv``
-     - 47 of 49 (95.9%)
-     - 3 of 4 (75.0%)
+     - all but two
+     - all but one
    * - ``rtl/csr/slc_csr_errors.sv``
-     - 60 of 60
+     - all
      - 13 of 14 (92.9%)
-   * - ``rtl/slice/slc_slice_err.sv``
-     - 29 of 29
-     - 15 of 16 (93.8%)
+   * - ``rtl/slice/slc_wb.sv``
+     - all
+     - 97.6%, all but two
 
-Every line that was not hit is an exclusion below. Two branches that were
-not hit are not excluded: the saturation of the slice's loss count
-(``slc_slice_err``, line 137) and a stalled step of the initialization walk
-(``slc_maint``, line 64). The ``OP_RCW`` arm that gives ``OUT_SKIP``
-(``slc_tagpipe_decide``, line 278) was hit. The decision is combinational
-and is also evaluated while T4 holds an old op, so that count does not show
-that a rewrite committed ``OUT_SKIP``.
+Every line and every branch that was not hit is an exclusion below. The
+points that an earlier run missed and that the gap tests below were written
+for (the saturation of the slice's loss count, now gone from the RTL, the
+stalled initialization step of ``slc_maint``, ``event_lost_c``) and the
+default item of ``slc_tagpipe_decide`` were hit in this run.
 
 Gap tests
 ~~~~~~~~~
 
-The following unit tests reach these three points directly. They were added
-after the run above and are not part of it.
+The following unit tests reach three points that an earlier run (commit
+43e4e49) missed. They are in the run above.
 
 .. list-table::
    :header-rows: 1
@@ -1290,29 +1285,18 @@ that branch is gone. The slice now reports the number of events dropped in
 each cycle, which ``slice_err_bursts`` checks in every phase (Data array and
 slice assembly, Error events).
 
-We ran the three tests alone with coverage in both variants, into their own
-folder, and merged their data with that of the run above:
-
-.. code-block:: text
-
-   COVERAGE_DIR=build/coverage_new COVERAGE_ALSO=build/coverage TEST_JOBS=2 \
-     make coverage TESTS='@(slice_err_bursts|tagpipe_rcw|slice_maint_init_stall)'
-
-All six runs passed. The merged table gives 3102 of 3155 lines (98.3%) and
-958 of 962 branches (99.6%), which is every branch outside the exclusions,
-and all 8 cover points hit.
-
 Exclusions
 ~~~~~~~~~~
 
 The following points are never hit by design or by the way Verilator
-counts. Line numbers are those of commit 43e4e49, and a new run gives the
+counts. Line numbers are those of commit 1093fae, and a new run gives the
 current ones in its annotated sources.
 
 Verilator 5.052 never counts a block that ends in ``return``, although the
-function runs. The first lines of ``decode`` in ``slc_csr`` count 1,697,888
-calls in the run above, and a small function with three returning case
-items, called nine times over every selector, shows 0 on each of them.
+function runs. The first lines of ``decode`` in ``slc_csr`` counted
+1,697,888 calls in the run on commit 43e4e49, and a small function with
+three returning case items, called nine times over every selector, shows 0
+on each of them.
 
 .. list-table::
    :header-rows: 1
@@ -1322,7 +1306,7 @@ items, called nine times over every selector, shows 0 on each of them.
      - Lines
      - Reason
    * - ``rtl/csr/slc_csr.sv``
-     - 89 to 110, 111 (``if`` arm), 112 and 113, 115 to 120
+     - 98 to 129, with the ``if`` arm of 119 and 120
      - Returning case items of ``decode``.
    * - ``rtl/slice/slc_mshr_mark.sv``
      - 61 to 64
@@ -1331,16 +1315,21 @@ items, called nine times over every selector, shows 0 on each of them.
      - 44 to 47
      - Returning case items of ``rank``.
    * - ``rtl/slice/slc_replay.sv``
-     - 65 to 70
+     - 75 to 80
      - Returning case items of ``wait_met``.
    * - ``rtl/port/slc_port.sv``
-     - 167 to 169, 171
+     - 188 to 190, 192
      - ``legal_burst`` is called only by the assertions ``ar_legal_a`` and
        ``aw_legal_a``, and its case items return.
    * - ``rtl/slice/slc_wb.sv``
      - 701 (``if`` arm)
      - ``line_shared`` is assertion-only. The arm is the failure of
        ``lines_unique_a``.
+   * - ``rtl/slice/slc_wb.sv``
+     - 693 (``else`` arm)
+     - Saturation of the simulation-only age of a kept write-back entry
+       at 4,096 cycles, which is the failure of ``keep_window_a``. The
+       longest keep in the run is not printed by any test.
    * - ``rtl/pkg/slc_pkg.sv``
      - 22 and 23
      - ``port_data_width`` sets a parameter of ``slc_top`` and is evaluated
@@ -1350,16 +1339,10 @@ items, called nine times over every selector, shows 0 on each of them.
      - ``slice_hash`` would take it only with no slice bits. Both variants
        have slice bits (3 and 1).
    * - ``rtl/csr/slc_csr.sv``
-     - 273
+     - 298
      - Default item of the flush state machine. Its three states are all
        listed and the fourth encoding is never loaded.
    * - ``rtl/csr/slc_csr_errors.sv``
      - 135 (``?:`` arm)
      - Saturation of the 32-bit lost-event count, which needs 2\ :sup:`32`
        lost events.
-   * - ``rtl/slice/slc_tagpipe_decide.sv``
-     - 290 and 291
-     - Default item of the decision for ops that are not requests. Every
-       op kind but ``OP_NONE`` has its own item, and no issue path loads
-       ``OP_NONE``. The T4 op register has no reset, so the item runs only
-       when its random initial value is ``OP_NONE``.
