@@ -38,8 +38,37 @@ Missed targets
   own line, and for each unit over its budget what would remove the rest,
   are in the Synthesis notes (Slice area budget).
 - Layout: ``make pnr`` lays out each variant unit by unit (Synthesis,
-  Layout). No block passes yet, and no block has had two runs on its
-  current RTL, so the release is not made. The runs so far, all slc2:
+  Layout). One block passes, so the release is not made. The port delays
+  are now timed from the clock's arrival at one of the unit's flops, so
+  that they follow the clock tree at each corner, and the glue to MSHR and
+  glue to write-back wires are budgeted at their floorplan lengths (300 ps
+  and 670 ps). The runs on the current RTL, all slc2:
+
+  - ``part`` with csr passes: 17,527 cells, 2,391 um2, routed, no DRC
+    violation, setup slack +1.6 ps at WC and +85.9 ps at BC, hold +24.6 ps
+    and +15.9 ps (``make pnr VARIANT=slc2 PNR_BLOCKS=part``). Its first run,
+    before the port delays followed the clock tree, had -86.1 ps of hold
+    at BC on flop outputs.
+  - ``mem`` misses after two runs: routed, no DRC violation, 19,302 cells,
+    3 macros, 3,484 um2, setup -7.1 ps at WC and +78.7 ps at BC, hold
+    +33.3 ps and +16.0 ps (``make pnr VARIANT=slc2 PNR_BLOCKS=mem``). The
+    only failing paths are flop outputs such as ``fill_o``: the launch
+    flop's clock to output and the output buffer take about 165 ps, against
+    the 160 ps the SDC gives a flop output. Its first run, on the former
+    port delays, met setup (+13.3 ps at WC) and missed hold at BC
+    (-59.3 ps). Output flops placed at the pins, or a flop budget that
+    holds the output buffer, would close it.
+  - the slice glue misses on its first run: routed, no DRC violation,
+    13,577 cells, 14 macros, 3,898 um2, setup -911.0 ps at WC and
+    -782.4 ps at BC, hold +35.1 ps and +15.9 ps (``make pnr VARIANT=slc2
+    PNR_BLOCKS=glue``). The failing path is ``wb_rsp_valid_i`` through the
+    response arbiter to ``wb_rsp_ready_o`` within the cycle, which now
+    carries the 670 ps glue to write-back wire twice. A landing register for
+    the write-back response in the glue, with its ready from a flop, would
+    remove it. ``wb`` and ``port`` were started again and stopped before
+    routing to leave the machine to the tests.
+
+  Earlier runs of the other slc2 blocks:
 
   - ``port`` (before the SDC gave the far side of the AXI inputs a third of
     the period instead of two thirds): -378 ps of setup slack at WC after
@@ -55,12 +84,6 @@ Missed targets
     has not passed the top-level tests, grows the slc8 crossbar from 80,162
     to 92,729 cells, and doubles the response fairness bound. The request
     side has the same pattern (``port_wr_valid_i`` to ``port_wr_ready_o``).
-  - ``mem``: -107 ps at WC after global routing, only on flop outputs
-    (``fill_o``, ``wb_ack_o``), with every internal path at +179 ps or more
-    and hold at +18 ps. The SDC's flop source time (100 ps) and clock
-    estimate (200 ps) were below what this run measured, and both now take
-    the measured values, which would close these outputs. Not rerun, and
-    stopped before detailed routing to leave memory to the tests.
   - ``tagpipe``: -749 ps at placement on the T0 readies (``req_ready_o``,
     ``maint_ready_o``, ``install_ready_o``, ``rcw_ready_o``), which come
     from the T0 arbitration within the cycle, -345 ps into the replay
@@ -82,8 +105,7 @@ Missed targets
     read-hit latency at 16 cycles and the beat rate, but adds a cycle to
     a loaded read's first beat, and was not taken yet. None of the three
     has been laid out again.
-  - ``part`` with csr and the slice glue have not been run, nor any slc8
-    block (each has a configuration and a floorplan checked for rowless
+  - No slc8 block has been run (each has a configuration and a floorplan checked for rowless
     channels), nor the assembled slc2 slice. The slc8 crossbar synthesizes
     to 80,162 cells, past what one run on this machine routes.
   - ``make gate`` runs the top-level tests on the slice netlist of
@@ -136,9 +158,7 @@ Weaknesses found
   the mark RAM through the range compare to the output, and ``commit_i``
   reaches ``install_o`` and ``free_index_o`` within the cycle. In the data
   unit the S1 stall reaches the group hold inputs from ``wr_ready_i`` and
-  ``merge_ready_i``. The SDC budgets the glue to write-back and glue to
-  MSHR wires as near, while the slc2 slice floorplan puts them about 475 um
-  and 204 um apart.
+  ``merge_ready_i``.
 - ``slc_data_info`` keeps 8 x 46 bits on a 32 x 46 regfile macro, which
   costs more silicon than its flops would (design review A6), and the replay
   payload (16 x 13 bits) sits on a macro for the same size. Both were kept on

@@ -81,7 +81,7 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make mutants` | runs the drawn one-line mutants (deliberate test bugs, applied to copies, 31 rows) against their tests, then proves the survivors that the table calls equivalent with eqy, and prints the counts |
 | `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
-| `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks, `PNR_STEP` stops at a step), then the slc2 slice assembled from the unit abstracts; no block passes yet (see the known issues) |
+| `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks, `PNR_STEP` stops at a step), then the slc2 slice assembled from the unit abstracts; of the slc2 blocks only `part` passes yet (see the known issues) |
 | `make gate VARIANT=slc2` | the flat slice netlist of `make synth-slice` (synthesized first when missing or older than the RTL) started from X in Icarus, checked for known control outputs after reset, then in the top-level testbench beside the RTL slice for the smoke test and one random test, from random flop values; `GATE_BLOCK=port` runs only the check from X, on the routed netlist of that block |
 
 `make test` builds each testbench once per variant, up to two at a time (the
@@ -135,7 +135,7 @@ them in `build/<variant>/figures.txt`.
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
 | gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | slice netlists of `make synth-slice` on commit b9e104e: 13 of 13 reset checks from X in both variants; `smoke` and `random_mix` passed in slc2 with no output difference from the RTL slice and have not run in slc8; slc2 port: 8 of 8 reset checks from X on its synthesis, placed and clock tree netlists, routed netlist not finished | `make gate VARIANT=slc2`, `make gate VARIANT=slc8`, `make gate VARIANT=slc2 GATE_BLOCK=port GATE_NETLIST=...` |
-| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | none passes yet; worst setup at WC on slc2: `port` -378 ps and `xbar` -846 ps after global routing (detailed routing out of memory), `mem` -107 ps after global routing on flop outputs only, `tagpipe` -749 ps placed; `mshr`, `wb` and `data` were last run before the RTL changes for their failing paths; `part`, the glue, every slc8 block and the assembled slice not run (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=port` (and `xbar`, `mem`, `tagpipe`) |
+| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | slc2 `part` passes (WC setup +1.6 ps, hold +24.6 ps; BC setup +85.9 ps, hold +15.9 ps; routed, 0 DRC); slc2 `mem` routed, 0 DRC, WC setup -7.1 ps on flop outputs after two runs, missed; slc2 glue routed, 0 DRC, WC setup -911 ps, missed; worst setup at WC on slc2 before routing: `port` -378 ps and `xbar` -846 ps, `tagpipe` -749 ps placed; `mshr`, `wb` and `data` last run before the RTL changes for their failing paths; every slc8 block and the assembled slice not run (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=part` (and `mem`, `glue`, `port`, `xbar`, `tagpipe`) |
 
 The test figures come from `make test` with seed 11 on the current RTL
 (the figures of both variants from the selected tests of the latency,
