@@ -105,8 +105,8 @@ Missed targets
     read-hit latency at 16 cycles and the beat rate, but adds a cycle to
     a loaded read's first beat, and was not taken yet. None of the three
     has been laid out again.
-  - No slc8 block has been run (each has a configuration and a floorplan checked for rowless
-    channels), nor the assembled slc2 slice. The slc8 crossbar synthesizes
+  - No slc8 block has been run (each has a configuration and a floorplan
+    checked for rowless channels), nor the assembled slc2 slice. The slc8 crossbar synthesizes
     to 80,162 cells, past what one run on this machine routes.
   - ``make gate`` runs the top-level tests on the slice netlist of
     ``make synth-slice`` only, because the layout assembles the slice from

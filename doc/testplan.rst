@@ -1166,8 +1166,8 @@ Results
 ~~~~~~~
 
 We ran ``make coverage`` on commit 1093fae, the RTL of this release (the
-commits after it change the layout constraints only), every test of both
-variants at seed 11, the two variants in two folders side by side with
+commits after it change layout constraints and documents only), every test
+of both variants at seed 11, the two variants in two folders side by side with
 ``TEST_JOBS=4``, and merged the two folders with ``COVERAGE_REPORT_ONLY=1``
 and ``COVERAGE_ALSO``. ``top_epoch_hold`` failed as the known-issues list
 says; it ends normally and its data are merged.
@@ -1237,11 +1237,12 @@ Files below 95% in lines or branches, and ``slc_replay`` at 95.0%:
      - all
      - 97.6%, all but two
 
-Every line and every branch that was not hit is an exclusion below. The
+Every line and every branch that was not hit is an exclusion below. Of the
 points that an earlier run missed and that the gap tests below were written
-for (the saturation of the slice's loss count, now gone from the RTL, the
-stalled initialization step of ``slc_maint``, ``event_lost_c``) and the
-default item of ``slc_tagpipe_decide`` were hit in this run.
+for, the stalled initialization step of ``slc_maint`` and ``event_lost_c``
+were hit in this run; the third, the saturation of the slice's loss count,
+is gone from the RTL. The default item of ``slc_tagpipe_decide`` was hit
+too.
 
 Gap tests
 ~~~~~~~~~
