@@ -168,10 +168,6 @@ Weaknesses found
   places them by their loads, but the unit-by-unit layout places them in
   the slice glue, so the group reset nets cross from the glue to the data
   unit.
-- The assembled slc2 slice for layout (``syn/pnr/wrap/slc_slice_units.sv``)
-  repeats the connections of ``slc_slice`` with the glue as one block. Making
-  the glue an RTL module of its own, instantiated by ``slc_slice``, would let
-  the assembly use ``slc_slice`` itself.
 
 Flow
 ----

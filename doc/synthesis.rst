@@ -530,7 +530,7 @@ xbar        ``slc_xbar``            crossbar                                  2 
 mem         ``slc_mem``             one memory port                           ``DATA_W`` 128,       ``DATA_W`` 256,
                                                                               2 slices              4 slices
 part        ``slc_part_csr``        ``slc_part`` and ``slc_csr``              2 slices              8 slices
-slice       ``slc_slice_units``     the slice assembled from the abstracts    as the slice          not configured
+slice       ``slc_slice``           the slice assembled from the abstracts    as the slice          not configured
                                     of data, mshr, wb, tagpipe and glue
 ==========  ======================  ========================================  ====================  ====================
 
@@ -539,14 +539,12 @@ between the variants. ``syn/slice_params.mk`` holds the values of both
 variants for the layout and for ``make synth-slice``. The request ports of a
 variant differ only in ``PORT_INDEX``, so port 0 stands for all of them.
 
-Three wrappers exist for the layout only and live in ``syn/pnr/wrap/``.
-``slc_slice_glue`` holds the five small slice units that no RTL module
-groups, with the write credit decode that ``slc_slice`` does in between.
-``slc_part_csr`` holds the partition tables and the registers, which
-``slc_top`` connects directly. ``slc_slice_units`` is ``slc_slice`` with the
-glue wrapper in place of its five units, so that the assembled slice places
-exactly the blocks that were laid out. It keeps the reset stages and every
-connection of ``slc_slice``.
+The slice glue is an RTL module of its own, ``slc_slice_glue``, which
+``slc_slice`` instantiates beside its four other units, so the assembled
+slice is ``slc_slice`` itself and places exactly the blocks that were laid
+out. One wrapper exists for the layout only and lives in
+``syn/pnr/wrap/``: ``slc_part_csr`` holds the partition tables and the
+registers, which ``slc_top`` connects directly.
 
 Configuration
 ~~~~~~~~~~~~~

@@ -40,12 +40,12 @@ block_top() {
     mshr) echo "slc_mshr syn/slice.f" ;;
     wb) echo "slc_wb syn/slice.f" ;;
     tagpipe) echo "slc_tagpipe syn/slice.f" ;;
-    glue) echo "slc_slice_glue syn/slice.f syn/pnr/wrap/slc_slice_glue.sv" ;;
+    glue) echo "slc_slice_glue syn/slice.f" ;;
     port) echo "slc_port rtl/$variant.f" ;;
     xbar) echo "slc_xbar rtl/$variant.f" ;;
     mem) echo "slc_mem rtl/$variant.f" ;;
     part) echo "slc_part_csr rtl/$variant.f syn/pnr/wrap/slc_part_csr.sv" ;;
-    slice) echo "slc_slice_units syn/slice.f syn/pnr/wrap/slc_slice_glue.sv syn/pnr/wrap/slc_slice_units.sv" ;;
+    slice) echo "slc_slice syn/slice.f" ;;
     *) return 1 ;;
   esac
 }

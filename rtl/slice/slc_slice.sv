@@ -1,4 +1,4 @@
-// One 1 MiB cache slice: request queues, tag pipeline, MSHRs, write-backs and data array.
+// One 1 MiB cache slice: slice glue, tag pipeline, MSHRs, write-backs and data array.
 module slc_slice
   import slc_pkg::*;
   import slc_data_pkg::DATA_BANK_W;
@@ -53,8 +53,8 @@ module slc_slice
   `include "slc_assert.svh"
 
   // RESET TREE
-  // The slice logic and each data bank group have their own leaf, so that no
-  // reset net crosses the slice.
+  // The tag pipeline, MSHRs, write-backs and each data bank group have their own leaf, and the
+  // glue holds its own, so that no reset net crosses the slice.
   localparam int unsigned BankGroups = 1 << DATA_BANK_W;
 
   logic rst_n;
@@ -87,35 +87,6 @@ module slc_slice
   logic             release_valid;
   logic [WDB_W-1:0] release_slot;
   logic [PORT_W-1:0] release_port;
-
-  slc_slice_req #(
-    .NUM_PORTS(NUM_PORTS)
-  ) u_req (
-    .clk_i           (clk_i),
-    .rst_ni          (rst_n),
-    .rd_req_valid_i  (rd_req_valid_i),
-    .rd_req_i        (rd_req_i),
-    .rd_credit_o     (rd_credit_o),
-    .wr_valid_i      (wr_valid_i),
-    .wr_i            (wr_i),
-    .wdb_we_o        (wdb_we),
-    .wdb_slot_o      (wdb_slot),
-    .wdb_beat_o      (wdb_beat),
-    .wdb_o           (wdb_data),
-    .release_valid_i (release_valid),
-    .release_slot_i  (release_slot),
-    .req_valid_o     (req_valid),
-    .req_ready_i     (req_ready),
-    .req_o           (req),
-    .fields_o        (req_fields)
-  );
-
-  // Write credits return when the buffer line is free again
-  always_comb begin
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      wr_credit_o[port] = release_valid && (release_port == PORT_W'(port));
-    end
-  end
 
   // TAG PIPELINE AND MAINTENANCE
   logic               install_valid;
@@ -160,33 +131,10 @@ module slc_slice
   logic               keep_replay_valid;
   logic [REPLAY_W-1:0] keep_replay_entry;
   logic               keep_end;
-
-  slc_maint u_maint (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .maint_valid_o (maint_valid),
-    .maint_ready_i (maint_ready),
-    .maint_o       (maint),
-    .init_done_o   (init_done),
-    .commit_i      (commit),
-    .walk_cfg_i    (walk_cfg_i),
-    .walk_late_o   (walk_late_o),
-    .flush_i       (flush_i),
-    .flush_sel_o   (flush_sel),
-    .flush_mark_o  (flush_mark),
-    .flush_busy_o  (flush_busy_o),
-    .mshr_marked_i (mshr_marked),
-    .wb_busy_i     (wb_busy),
-    .flush_wait_o  (flush_wait),
-    .flush_grant_i (grant_flush),
-    .maint_keeper_o (maint_keeper)
-  );
+  data_launch_t       launch;
 
   assign init_done_o  = init_done;
   assign pass_start_o = pass_start;
-
-  // TAG PIPELINE
-  data_launch_t launch;
 
   // The lookup is answered combinationally, so the valid qualifier is not needed here.
   // verilator lint_off PINCONNECTEMPTY
@@ -409,50 +357,68 @@ module slc_slice
   );
   // verilator lint_on PINCONNECTEMPTY
 
-  // RESPONSES AND ACKS
-  slc_slice_rsp #(
+  // GLUE
+  slc_slice_glue #(
     .NUM_PORTS(NUM_PORTS)
-  ) u_rsp (
+  ) u_glue (
     .clk_i               (clk_i),
-    .rst_ni              (rst_n),
+    .rst_ni              (rst_ni),
+    .rd_req_valid_i      (rd_req_valid_i),
+    .rd_req_i            (rd_req_i),
+    .rd_credit_o         (rd_credit_o),
+    .wr_valid_i          (wr_valid_i),
+    .wr_i                (wr_i),
+    .wr_credit_o         (wr_credit_o),
+    .rd_rsp_valid_o      (rd_rsp_valid_o),
+    .rd_rsp_o            (rd_rsp_o),
+    .rd_rsp_ready_i      (rd_rsp_ready_i),
+    .wr_ack_valid_o      (wr_ack_valid_o),
+    .wr_ack_o            (wr_ack_o),
+    .wr_ack_ready_i      (wr_ack_ready_i),
+    .req_valid_o         (req_valid),
+    .req_ready_i         (req_ready),
+    .req_o               (req),
+    .req_fields_o        (req_fields),
+    .maint_valid_o       (maint_valid),
+    .maint_ready_i       (maint_ready),
+    .maint_o             (maint),
+    .init_done_o         (init_done),
+    .maint_keeper_o      (maint_keeper),
+    .commit_i            (commit),
+    .ack_valid_i         (ack_valid),
+    .ack_i               (ack),
+    .wdb_we_o            (wdb_we),
+    .wdb_slot_o          (wdb_slot),
+    .wdb_beat_o          (wdb_beat),
+    .wdb_o               (wdb_data),
+    .release_valid_i     (release_valid),
+    .release_slot_i      (release_slot),
+    .release_port_i      (release_port),
     .data_reserve_i      (data_reserve),
     .data_reserve_port_i (data_reserve_port),
     .data_room_o         (data_room),
-    .data_valid_i        (data_rsp_valid),
+    .data_rsp_valid_i    (data_rsp_valid),
     .data_rsp_i          (data_rsp),
     .data_hold_o         (data_hold),
-    .mshr_valid_i        (mshr_rsp_valid),
-    .mshr_ready_o        (mshr_rsp_ready),
+    .mshr_rsp_valid_i    (mshr_rsp_valid),
+    .mshr_rsp_ready_o    (mshr_rsp_ready),
     .mshr_rsp_i          (mshr_rsp),
-    .wb_valid_i          (wb_rsp_valid),
-    .wb_ready_o          (wb_rsp_ready),
+    .wb_rsp_valid_i      (wb_rsp_valid),
+    .wb_rsp_ready_o      (wb_rsp_ready),
     .wb_rsp_i            (wb_rsp),
-    .rd_rsp_valid_o      (rd_rsp_valid_o),
-    .rd_rsp_o            (rd_rsp_o),
-    .rd_rsp_ready_i      (rd_rsp_ready_i)
-  );
-
-  slc_slice_ack #(
-    .NUM_PORTS(NUM_PORTS)
-  ) u_ack (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .ack_valid_i    (ack_valid),
-    .ack_i          (ack),
-    .wr_ack_valid_o (wr_ack_valid_o),
-    .wr_ack_o       (wr_ack_o),
-    .wr_ack_ready_i (wr_ack_ready_i)
-  );
-
-  // ERROR EVENTS
-  slc_slice_err #(
-    .SOURCES(ERR_SOURCES)
-  ) u_err (
-    .clk_i  (clk_i),
-    .rst_ni (rst_n),
-    .evt_i  (err_evt),
-    .evt_o  (err_evt_o),
-    .lost_o (err_lost_o)
+    .flush_sel_o         (flush_sel),
+    .flush_mark_o        (flush_mark),
+    .mshr_marked_i       (mshr_marked),
+    .wb_busy_i           (wb_busy),
+    .flush_wait_o        (flush_wait),
+    .flush_grant_i       (grant_flush),
+    .err_evt_i           (err_evt),
+    .err_evt_o           (err_evt_o),
+    .err_lost_o          (err_lost_o),
+    .flush_i             (flush_i),
+    .flush_busy_o        (flush_busy_o),
+    .walk_cfg_i          (walk_cfg_i),
+    .walk_late_o         (walk_late_o)
   );
 
   // ASSERTIONS

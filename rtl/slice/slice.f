@@ -33,4 +33,5 @@ slc_slice_req.sv
 slc_slice_rsp.sv
 slc_slice_ack.sv
 slc_slice_err.sv
+slc_slice_glue.sv
 slc_slice.sv

@@ -287,7 +287,7 @@ switch -glob $::env(DESIGN_NAME) {
     input_budget init_done_i $flop $top
     output_budget {tables_o flush_o walk_cfg_o} $flop
   }
-  slc_slice_units {
+  slc_slice {
     # the slice assembled from its units keeps their budgets towards the top
     # level
     input_budget slice_index_i $flop $local

@@ -1,11 +1,11 @@
-// Slice glue laid out as one block: maintenance, request, response, ack and error units.
+// Slice glue: maintenance, request, response, ack and error units of one slice.
 module slc_slice_glue
   import slc_pkg::*;
 #(
   parameter int unsigned NUM_PORTS = 4
 ) (
   input  logic                          clk_i,
-  input  logic                          rst_ni,
+  input  logic                          rst_ni,  // slice reset, before the glue's own leaf
 
   // CROSSBAR
   input  logic                          rd_req_valid_i,
@@ -74,12 +74,23 @@ module slc_slice_glue
   output logic                          walk_late_o
 );
 
+  `include "slc_assert.svh"
+
+  // RESET LEAF
+  logic rst_n;
+
+  slc_rst_stage u_rst_stage (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
+
   // REQUESTS
   slc_slice_req #(
     .NUM_PORTS(NUM_PORTS)
   ) u_req (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .rd_req_valid_i  (rd_req_valid_i),
     .rd_req_i        (rd_req_i),
     .rd_credit_o     (rd_credit_o),
@@ -106,7 +117,7 @@ module slc_slice_glue
   // MAINTENANCE
   slc_maint u_maint (
     .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
+    .rst_ni        (rst_n),
     .maint_valid_o (maint_valid_o),
     .maint_ready_i (maint_ready_i),
     .maint_o       (maint_o),
@@ -130,7 +141,7 @@ module slc_slice_glue
     .NUM_PORTS(NUM_PORTS)
   ) u_rsp (
     .clk_i               (clk_i),
-    .rst_ni              (rst_ni),
+    .rst_ni              (rst_n),
     .data_reserve_i      (data_reserve_i),
     .data_reserve_port_i (data_reserve_port_i),
     .data_room_o         (data_room_o),
@@ -152,7 +163,7 @@ module slc_slice_glue
     .NUM_PORTS(NUM_PORTS)
   ) u_ack (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (rst_n),
     .ack_valid_i    (ack_valid_i),
     .ack_i          (ack_i),
     .wr_ack_valid_o (wr_ack_valid_o),
@@ -165,10 +176,13 @@ module slc_slice_glue
     .SOURCES(ERR_SOURCES)
   ) u_err (
     .clk_i  (clk_i),
-    .rst_ni (rst_ni),
+    .rst_ni (rst_n),
     .evt_i  (err_evt_i),
     .evt_o  (err_evt_o),
     .lost_o (err_lost_o)
   );
+
+  // ASSERTIONS
+  `SLC_ASSERT(one_write_credit_a, $onehot0(wr_credit_o))
 
 endmodule
