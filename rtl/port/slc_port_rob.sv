@@ -70,6 +70,7 @@ module slc_port_rob
   logic [Slots-1:0][6:0]             op_count_q;
   logic [Slots-1:0][5:0]             op_walk_q;
   logic [Slots-1:0]                  op_last_q;
+  logic [Slots-1:0]                  op_single_q;  // one transfer left at the start
   logic [Slots-1:0][BEATS-1:0]       op_mask_q;
 
   // DRAIN
@@ -100,6 +101,7 @@ module slc_port_rob
   logic [5:0]            sel_walk;
   logic [S_ID_W-1:0]     sel_id;
   logic                  sel_last;
+  logic                  sel_single;
   logic                  sel_beat;
   logic                  from_ram;
   logic                  from_rsp;
@@ -145,13 +147,15 @@ module slc_port_rob
     end
   end
 
+  // A pick with room at the output is exactly a go without an op in progress. The pointer
+  // moves on that form so that the response from the crossbar stays off the arbiter.
   slc_rr_arb #(
     .N(Slots)
   ) u_start_arb (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .req_i       (start_req),
-    .advance_i   (go && pick_valid),
+    .advance_i   (pick_valid && out_space),
     // verilator lint_off PINCONNECTEMPTY
     .gnt_o       (),
     // verilator lint_on PINCONNECTEMPTY
@@ -175,6 +179,7 @@ module slc_port_rob
   assign sel_walk      = cur_valid_q ? cur_walk_q : op_walk_q[start_slot];
   assign sel_id        = cur_valid_q ? cur_id_q : op_id_q[start_slot];
   assign sel_last      = cur_valid_q ? cur_last_q : op_last_q[start_slot];
+  assign sel_single    = cur_valid_q ? (cur_remaining_q == 7'd1) : op_single_q[start_slot];
   assign sel_beat      = sel_offset[5];
 
   // The buffer copy is preferred. The live beat is taken only when no RAM read is in flight,
@@ -192,7 +197,7 @@ module slc_port_rob
 
   assign out_space = (out_count + OutCountW'(pending_q)) < OutCountW'(OutDepth);
   assign go        = sel_valid && out_space && (from_ram || from_rsp);
-  assign complete  = go && (sel_remaining == 7'd1);
+  assign complete  = go && sel_single;
 
   assign aligned_offset = sel_offset & (6'h3F << sel_size);
   assign next_offset    = (aligned_offset & ~sel_walk) |
@@ -300,6 +305,7 @@ module slc_port_rob
       op_walk_q[free_slot_o]   <= alloc_walk_i;
       op_last_q[free_slot_o]   <= alloc_last_i;
       op_mask_q[free_slot_o]   <= alloc_mask_i;
+      op_single_q[free_slot_o] <= (alloc_count_i == 7'd1);
     end
     cur_size_q <= cur_size_d;
     cur_walk_q <= cur_walk_d;
@@ -401,6 +407,8 @@ module slc_port_rob
   `SLC_ASSERT(slot_count_a, used_q == $countones(busy_q))
   `SLC_ASSERT(slot_limit_a, used_q <= (RB_SLOT_W + 1)'(Slots))
   `SLC_ASSERT(drain_head_a, cur_valid_q |-> busy_q[cur_slot_q] && head_q[cur_slot_q])
+  `SLC_ASSERT(pick_advance_a, (pick_valid && out_space) == (go && pick_valid))
+  `SLC_ASSERT(single_count_a, !cur_valid_q && sel_valid |-> sel_single == (sel_remaining == 7'd1))
   `SLC_ASSERT(one_head_per_id_a, alloc_i && !link_tail |-> !tail_valid_q[alloc_id_i] || complete)
   // verilog_format: on
 
