@@ -6,7 +6,6 @@ module slc_xbar_merge #(
 ) (
   input  logic         clk_i,
   input  logic         rst_ni,
-  input  logic         enable_i,
   input  logic [N-1:0] valid_i,
   input  T     [N-1:0] data_i,
   output logic [N-1:0] ready_o,
@@ -18,13 +17,48 @@ module slc_xbar_merge #(
 
   localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1;
 
+  logic [N-1:0]    ready_q;
+  logic [N-1:0]    land_valid_q, land_valid_d;
+  T     [N-1:0]    land_q;
+  logic [N-1:0]    offer;
   logic [N-1:0]    request;
+  T     [N-1:0]    candidate;
   logic [N-1:0]    grant;
   logic [IdxW-1:0] grant_index;
   logic            granted;
 
-  assign request = enable_i ? valid_i : '0;
+  // LANDING
+  // A beat taken from a slice goes straight to the arbiter and lands only if it loses. The ready
+  // is low in reset and in the cycle after it, and otherwise says the landing entry is empty.
+  assign offer   = valid_i & ready_q;
+  assign request = land_valid_q | offer;
 
+  for (genvar source = 0; source < N; source++) begin : g_candidate
+    assign candidate[source] = land_valid_q[source] ? land_q[source] : data_i[source];
+  end
+
+  assign land_valid_d = request & ~grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q      <= '0;
+      land_valid_q <= '0;
+    end else begin
+      ready_q      <= ~land_valid_d;
+      land_valid_q <= land_valid_d;
+    end
+  end
+
+  // An empty entry samples its input every cycle, which keeps the arbiter off the load enables.
+  always_ff @(posedge clk_i) begin
+    for (int unsigned source = 0; source < N; source++) begin
+      if (!land_valid_q[source]) land_q[source] <= data_i[source];
+    end
+  end
+
+  assign ready_o = ready_q;
+
+  // ARBITER AND STAGES
   slc_rr_arb #(
     .N(N)
   ) u_arb (
@@ -37,8 +71,6 @@ module slc_xbar_merge #(
     .gnt_valid_o (granted)
   );
 
-  assign ready_o = grant;
-
   slc_xbar_pipe #(
     .T      (T),
     .STAGES (STAGES)
@@ -46,7 +78,7 @@ module slc_xbar_merge #(
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .valid_i (granted),
-    .data_i  (data_i[grant_index]),
+    .data_i  (candidate[grant_index]),
     .valid_o (valid_o),
     .data_o  (data_o)
   );
@@ -56,6 +88,10 @@ module slc_xbar_merge #(
     // verilog_format: off
     `SLC_ASSERT(source_hold_a,
                 valid_i[source] && !ready_o[source] |=> valid_i[source] && $stable(data_i[source]))
+    `SLC_ASSERT(ready_when_empty_a, ready_q[source] |-> !land_valid_q[source])
+    `SLC_ASSERT(ready_after_empty_a, $past(rst_ni) && !land_valid_q[source] |-> ready_q[source])
+    `SLC_COVER(landed_c, offer[source] && !grant[source])
+    `SLC_COVER(landing_granted_c, land_valid_q[source] && grant[source])
     // verilog_format: on
   end
 

@@ -25,11 +25,11 @@ module slc_xbar_pipe #(
     end
   end
 
-  // Payload is not reset
+  // The stages never stall, so the payload loads every cycle without an enable and is not reset.
   always_ff @(posedge clk_i) begin
-    if (valid_i) data_q[0] <= data_i;
+    data_q[0] <= data_i;
     for (int unsigned stage = 1; stage < STAGES; stage++) begin
-      if (valid_q[stage-1]) data_q[stage] <= data_q[stage-1];
+      data_q[stage] <= data_q[stage-1];
     end
   end
 

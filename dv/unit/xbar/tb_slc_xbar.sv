@@ -16,13 +16,28 @@ module tb_slc_xbar;
   localparam int StreamCycles = 3000;
   localparam int ResetCycle = 5000;
   localparam int SaturateCycles = 1500;
+  localparam int SkewCycles = 4000;
   localparam int Watchdog = 60000;
 
   // CLOCK, RESET, DUT
   logic clk = 1'b0;
   logic rst_n = 1'b1;
+  int   released = 0;     // rising edges since reset was released
+  bit   active;           // the crossbar may take transfers
+  bit   reset_seen = 1'b0;
 
   always #1 clk = ~clk;
+
+  // A release in cycle r passes the crossbar's reset stage, and every ready stays low through
+  // cycle r + 1.
+  always @(posedge clk) released <= rst_n ? released + 1 : 0;
+
+  assign active = rst_n && released >= 2;
+
+  // The reset at time zero can come before the flops wait on its edge, and the flops below the
+  // crossbar's reset stage then keep their initial values up to the first rising edge in reset.
+  // Checks on reset start after that edge.
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   logic     [P-1:0]              port_rd_valid;
   logic     [P-1:0]              port_rd_ready;
@@ -87,6 +102,12 @@ module tb_slc_xbar;
     int      cycle;  // handshake at the port
   } queued_rd_t;
 
+  typedef struct {
+    int slice;
+    int cycle;  // handshake at the port
+    bit start;  // first beat of a line op
+  } held_wr_t;
+
   // MODEL STATE
   int          cycle;
   int          errors;
@@ -96,6 +117,10 @@ module tb_slc_xbar;
   int unsigned wr_rate;
   int unsigned rsp_rate;
   int unsigned credit_rate;
+  bit          skew;          // every source has a rate of its own
+  int unsigned rd_rate_of [P];
+  int unsigned wr_rate_of [P];
+  int unsigned rsp_rate_of [S][P];
 
   rd_req_t  exp_rd  [P][S][$];
   wr_beat_t exp_wr  [P][S][$];
@@ -115,9 +140,15 @@ module tb_slc_xbar;
   bit       rd_offer_hist [P][4];    // port valid, ready and crossbar active by cycle mod 4
   bit       rd_ready_hist [P][4];
   bit       active_hist [4];
+  held_wr_t wr_held [P][$];          // taken from the port, not yet seen at a slice
+  bit       wr_locked [S];           // as of the grant cycle being checked
+  bit       wr_ready_hist [P][4];
   int       wr_wait [P];
-  int       rsp_wait [S][P];
-  int       ack_wait [S][P];
+  longint   wr_landed [P];
+  int       rsp_held [2][S][P][$];   // take cycles of beats not yet at the port, responses then acks
+  bit       rsp_ready_hist [2][S][P][4];
+  int       rsp_wait [2][S][P];
+  longint   rsp_landed [2][S][P];
   int       port_wr_beats_left [P];
   int       rsp_seq [S][P];
   int       ack_seq [S][P];
@@ -125,7 +156,7 @@ module tb_slc_xbar;
   longint rd_sent, wr_sent, rsp_sent, ack_sent;
   longint rd_got, wr_got, rsp_got, ack_got;
   longint rd_two_taken, rd_second_ahead, rd_queue_full;
-  int max_rd_wait, max_wr_wait, max_rsp_wait;
+  int max_rd_wait, max_wr_wait, max_rsp_wait, max_ack_wait;
   int sat_busy[P];
 
   function automatic bit chance(int unsigned percent);
@@ -151,15 +182,21 @@ module tb_slc_xbar;
         wr_sure[p][s]  = WR_CREDITS;
         rd_ret_stamp[p][s].delete();
         wr_ret_stamp[p][s].delete();
-        rsp_wait[s][p] = 0;
-        ack_wait[s][p] = 0;
+        for (int channel = 0; channel < 2; channel++) begin
+          rsp_held[channel][s][p].delete();
+          rsp_wait[channel][s][p] = 0;
+        end
       end
       rd_wait[p] = 0;
       wr_wait[p] = 0;
       rd_queued[p].delete();
+      wr_held[p].delete();
       port_wr_beats_left[p] = 0;
     end
-    for (int s = 0; s < S; s++) wr_open[s] = 1'b0;
+    for (int s = 0; s < S; s++) begin
+      wr_open[s]   = 1'b0;
+      wr_locked[s] = 1'b0;
+    end
   endfunction
 
   function automatic rd_req_t random_rd(int p);
@@ -199,6 +236,10 @@ module tb_slc_xbar;
   always @(posedge clk) begin
     for (int p = 0; p < P; p++) begin
       int s;
+      int unsigned rd_chance;
+      int unsigned wr_chance;
+      rd_chance = skew ? rd_rate_of[p] : rd_rate;
+      wr_chance = skew ? wr_rate_of[p] : wr_rate;
 
       // read requests
       if (rst_n && port_rd_valid[p] && port_rd_ready[p]) begin
@@ -207,12 +248,12 @@ module tb_slc_xbar;
         rd_queued[p].push_back('{req: port_rd[p], slice: s, cycle: cycle});
         rd_sent++;
         port_rd_valid[p] <= 1'b0;
-        if (traffic && chance(rd_rate)) begin
+        if (traffic && chance(rd_chance)) begin
           port_rd[p]       <= random_rd(p);
           port_rd_slice[p] <= SLICE_W'($urandom_range(S - 1));
           port_rd_valid[p] <= 1'b1;
         end
-      end else if (!port_rd_valid[p] && traffic && chance(rd_rate)) begin
+      end else if (!port_rd_valid[p] && traffic && chance(rd_chance)) begin
         port_rd[p]       <= random_rd(p);
         port_rd_slice[p] <= SLICE_W'($urandom_range(S - 1));
         port_rd_valid[p] <= 1'b1;
@@ -222,12 +263,8 @@ module tb_slc_xbar;
       if (rst_n && port_wr_valid[p] && port_wr_ready[p]) begin
         s = int'(port_wr_slice[p]);
         exp_wr[p][s].push_back(port_wr[p]);
+        wr_held[p].push_back('{slice: s, cycle: cycle, start: port_wr_beats_left[p] == 0});
         wr_sent++;
-        if (port_wr_beats_left[p] == 0) begin
-          wr_sure[p][s]--;
-          if (wr_sure[p][s] < 0)
-            fail($sformatf("port %0d took a write credit for slice %0d it cannot hold", p, s));
-        end
         port_wr_valid[p] <= 1'b0;
         if (!port_wr[p].last) begin
           wr_beat_t next;
@@ -241,13 +278,13 @@ module tb_slc_xbar;
           port_wr_beats_left[p] = 1;
         end else begin
           port_wr_beats_left[p] = 0;
-          if (traffic && chance(wr_rate)) begin
+          if (traffic && chance(wr_chance)) begin
             port_wr[p]       <= random_wr_first(p, chance(70));
             port_wr_slice[p] <= SLICE_W'($urandom_range(S - 1));
             port_wr_valid[p] <= 1'b1;
           end
         end
-      end else if (!port_wr_valid[p] && traffic && chance(wr_rate)) begin
+      end else if (!port_wr_valid[p] && traffic && chance(wr_chance)) begin
         port_wr[p]       <= random_wr_first(p, chance(70));
         port_wr_slice[p] <= SLICE_W'($urandom_range(S - 1));
         port_wr_valid[p] <= 1'b1;
@@ -256,34 +293,107 @@ module tb_slc_xbar;
     end
   end
 
-  // WRITE FAIRNESS AND CREDIT TIMING
-  // A pulse driven in cycle k is usable by a request in cycle k + CreditDelay, which this block
-  // samples at the edge where cycle reads k + CreditDelay + 1.
+  // WRITE LANDINGS
+  // A beat taken from a port in cycle t is accepted by its slice in some cycle g >= t and seen
+  // there in g + WireStages, and it landed if g > t. This block checks the grants of cycle g: the
+  // credit of each op start, a slice that stays idle while an op start for it holds a credit,
+  // the lock, the wait of a landed op start and the port's ready in cycle g + 1, which must be
+  // high exactly when no beat taken by cycle g is left over. A credit pulse stamped k is usable
+  // by a grant in cycle k + CreditDelay + 1.
   always @(posedge clk) begin
+    int g;
+    g = cycle - WireStages;
+    for (int p = 0; p < P; p++) wr_ready_hist[p][cycle%4] = rst_n && port_wr_ready[p];
+
     for (int p = 0; p < P; p++) begin
       for (int s = 0; s < S; s++) begin
-        while (wr_ret_stamp[p][s].size() > 0 && wr_ret_stamp[p][s][0] + CreditDelay + 1 <= cycle) begin
+        while (wr_ret_stamp[p][s].size() > 0 &&
+               wr_ret_stamp[p][s][0] + CreditDelay + 1 + WireStages <= cycle) begin
           void'(wr_ret_stamp[p][s].pop_front());
           wr_sure[p][s]++;
         end
       end
     end
-    if (rst_n) begin
-      for (int p = 0; p < P; p++) begin
-        int s;
-        s = int'(port_wr_slice[p]);
-        if (port_wr_valid[p] && !port_wr_ready[p] && port_wr_beats_left[p] == 0 && wr_sure[p][s] > 0) begin
-          for (int q = 0; q < P; q++) begin
-            if (q != p && port_wr_valid[q] && port_wr_ready[q] && port_wr_beats_left[q] == 0 &&
-                int'(port_wr_slice[q]) == s)
-              wr_wait[p]++;
+
+    if (rst_n && g >= 0) begin
+      bit arrived [S];
+      int arrived_port [S];
+      bit arrived_start [S];
+      bit arrived_last [S];
+      bit port_arrived [P];
+
+      // grants against the beats taken
+      for (int p = 0; p < P; p++) port_arrived[p] = 1'b0;
+      for (int s = 0; s < S; s++) begin
+        int p;
+        arrived[s]       = slice_wr_valid[s];
+        arrived_port[s]  = int'(slice_wr[s].hdr.port);
+        arrived_start[s] = 1'b0;
+        arrived_last[s]  = slice_wr[s].last;
+        p                = arrived_port[s];
+        if (arrived[s] && p < P && wr_held[p].size() > 0) begin
+          held_wr_t held;
+          held = wr_held[p].pop_front();
+          port_arrived[p] = 1'b1;
+          if (held.slice != s)
+            fail($sformatf("write beat of port %0d for slice %0d reached slice %0d", p,
+                           held.slice, s));
+          if (held.cycle > g)
+            fail($sformatf("port %0d write beat granted before it was taken", p));
+          if (held.cycle < g) wr_landed[p]++;
+          if (held.start) begin
+            arrived_start[s] = 1'b1;
+            if (wr_locked[s])
+              fail($sformatf("slice %0d took an op start of port %0d while locked", s, p));
+            if (wr_sure[p][s] <= 0)
+              fail($sformatf("port %0d took a write credit for slice %0d it cannot hold", p, s));
+            wr_sure[p][s]--;
           end
-          if (wr_wait[p] > max_wr_wait) max_wr_wait = wr_wait[p];
-          if (wr_wait[p] > P - 1)
-            fail($sformatf("port %0d write passed over %0d times", p, wr_wait[p]));
-        end else begin
           wr_wait[p] = 0;
         end
+      end
+
+      // idle slices, the lock and the wait of op starts left over
+      for (int s = 0; s < S; s++) begin
+        bit eligible;
+        eligible = 1'b0;
+        for (int p = 0; p < P; p++) begin
+          if (wr_held[p].size() > 0 && wr_held[p][0].cycle <= g && wr_held[p][0].start &&
+              wr_held[p][0].slice == s && wr_sure[p][s] > 0)
+            eligible = 1'b1;
+        end
+        if (wr_locked[s] && !arrived[s])
+          fail($sformatf("slice %0d is locked and took no beat", s));
+        if (!wr_locked[s] && eligible && !arrived[s])
+          fail($sformatf("slice %0d took no write with an op start holding a credit", s));
+      end
+      for (int p = 0; p < P; p++) begin
+        int s;
+        if (!port_arrived[p] && wr_held[p].size() > 0 && wr_held[p][0].cycle <= g) begin
+          s = wr_held[p][0].slice;
+          if (!wr_held[p][0].start)
+            fail($sformatf("port %0d second beat was not taken behind its first", p));
+          if (wr_sure[p][s] > 0) begin
+            if (arrived_start[s]) wr_wait[p]++;
+            if (wr_wait[p] > max_wr_wait) max_wr_wait = wr_wait[p];
+            if (wr_wait[p] > P - 1)
+              fail($sformatf("port %0d write passed over %0d times", p, wr_wait[p]));
+          end else begin
+            wr_wait[p] = 0;
+          end
+        end
+      end
+      for (int s = 0; s < S; s++) begin
+        if (arrived[s]) wr_locked[s] = !arrived_last[s];
+      end
+
+      // ready in cycle g + 1
+      for (int p = 0; p < P; p++) begin
+        bit left_over;
+        left_over = wr_held[p].size() > 0 && wr_held[p][0].cycle <= g;
+        if (wr_ready_hist[p][(g+1)%4] != (active_hist[(g+1)%4] && !left_over))
+          fail($sformatf("port %0d write ready in cycle %0d is %0b with %0s beat left over", p,
+                         g + 1, wr_ready_hist[p][(g+1)%4], left_over ? "a" : "no"));
       end
     end
   end
@@ -302,7 +412,7 @@ module tb_slc_xbar;
       rd_offer_hist[p][index] = rst_n && port_rd_valid[p];
       rd_ready_hist[p][index] = rst_n && port_rd_ready[p];
     end
-    active_hist[index] = rst_n && dut.active_q;
+    active_hist[index] = active;
 
     for (int p = 0; p < P; p++) begin
       for (int s = 0; s < S; s++) begin
@@ -518,6 +628,8 @@ module tb_slc_xbar;
       for (int p = 0; p < P; p++) begin
         bit rsp_free;
         bit ack_free;
+        int unsigned rate;
+        rate     = skew ? rsp_rate_of[s][p] : rsp_rate;
         rsp_free = !slice_rsp_valid[s][p];
         ack_free = !slice_ack_valid[s][p];
         if (rst_n && slice_rsp_valid[s][p] && slice_rsp_ready[s][p]) begin
@@ -532,36 +644,84 @@ module tb_slc_xbar;
           ack_free = 1'b1;
           slice_ack_valid[s][p] <= 1'b0;
         end
-        if (rsp_free && traffic && (saturate || chance(rsp_rate))) begin
+        if (rsp_free && traffic && (saturate || chance(rate))) begin
           slice_rsp[s][p]       <= make_rsp(s, p);
           slice_rsp_valid[s][p] <= 1'b1;
         end
-        if (ack_free && traffic && (saturate || chance(rsp_rate / 2))) begin
+        if (ack_free && traffic && (saturate || chance(rate / 2))) begin
           slice_ack[s][p]       <= make_ack(s, p);
           slice_ack_valid[s][p] <= 1'b1;
         end
+      end
+    end
+  end
 
-        // response fairness at the port
-        if (rst_n && slice_rsp_valid[s][p] && !slice_rsp_ready[s][p] && dut.active_q) begin
-          for (int t = 0; t < S; t++) begin
-            if (t != s && slice_rsp_valid[t][p] && slice_rsp_ready[t][p]) rsp_wait[s][p]++;
+  // RESPONSE LANDINGS
+  // As for the write beats, a beat taken from a slice in cycle t is granted in some cycle
+  // g >= t and seen at the port in g + WireStages. It waits for at most S - 1 grants to other
+  // slices from cycle t, a port takes a beat in every cycle in which one is waiting, and the
+  // slice's ready in cycle g + 1 is high exactly when no beat taken by cycle g is left over.
+  always @(posedge clk) begin
+    int  g;
+    bit  got [2][P];
+    int  from [2][P];
+    g = cycle - WireStages;
+    for (int s = 0; s < S; s++) begin
+      for (int p = 0; p < P; p++) begin
+        rsp_ready_hist[0][s][p][cycle%4] = rst_n && slice_rsp_ready[s][p];
+        rsp_ready_hist[1][s][p][cycle%4] = rst_n && slice_ack_ready[s][p];
+      end
+    end
+    for (int p = 0; p < P; p++) begin
+      got[0][p]  = port_rsp_valid[p];
+      from[0][p] = int'(port_rsp[p].data[63:56]);
+      got[1][p]  = port_ack_valid[p];
+      from[1][p] = int'(port_ack[p].slot[2:0]);
+    end
+
+    if (rst_n && g >= 0) begin
+      for (int channel = 0; channel < 2; channel++) begin
+        for (int p = 0; p < P; p++) begin
+          int s;
+          s = from[channel][p];
+          if (got[channel][p] && s < S && rsp_held[channel][s][p].size() > 0) begin
+            int taken;
+            taken = rsp_held[channel][s][p].pop_front();
+            if (taken > g)
+              fail($sformatf("slice %0d beat to port %0d granted before it was taken", s, p));
+            if (taken < g) rsp_landed[channel][s][p]++;
+            rsp_wait[channel][s][p] = 0;
           end
-          if (rsp_wait[s][p] > max_rsp_wait) max_rsp_wait = rsp_wait[s][p];
-          if (rsp_wait[s][p] > S - 1)
-            fail($sformatf(
-                 "slice %0d response to port %0d passed over %0d times", s, p, rsp_wait[s][p]));
-        end else begin
-          rsp_wait[s][p] = 0;
+          for (int t = 0; t < S; t++) begin
+            bit left_over;
+            left_over = rsp_held[channel][t][p].size() > 0 && rsp_held[channel][t][p][0] <= g;
+            if (left_over) begin
+              if (!got[channel][p])
+                fail($sformatf("port %0d took no %0s with slice %0d waiting", p,
+                               channel == 0 ? "response" : "ack", t));
+              rsp_wait[channel][t][p]++;
+              if (channel == 0 && rsp_wait[channel][t][p] > max_rsp_wait)
+                max_rsp_wait = rsp_wait[channel][t][p];
+              if (channel == 1 && rsp_wait[channel][t][p] > max_ack_wait)
+                max_ack_wait = rsp_wait[channel][t][p];
+              if (rsp_wait[channel][t][p] > S - 1)
+                fail($sformatf("slice %0d %0s to port %0d passed over %0d times", t,
+                               channel == 0 ? "response" : "ack", p, rsp_wait[channel][t][p]));
+            end
+            if (rsp_ready_hist[channel][t][p][(g+1)%4] != (active_hist[(g+1)%4] && !left_over))
+              fail($sformatf("slice %0d %0s ready to port %0d in cycle %0d is %0b", t,
+                             channel == 0 ? "response" : "ack", p, g + 1,
+                             rsp_ready_hist[channel][t][p][(g+1)%4]));
+          end
         end
-        if (rst_n && slice_ack_valid[s][p] && !slice_ack_ready[s][p] && dut.active_q) begin
-          for (int t = 0; t < S; t++) begin
-            if (t != s && slice_ack_valid[t][p] && slice_ack_ready[t][p]) ack_wait[s][p]++;
-          end
-          if (ack_wait[s][p] > S - 1)
-            fail($sformatf("slice %0d ack to port %0d passed over %0d times", s, p, ack_wait[s][p]
-                 ));
-        end else begin
-          ack_wait[s][p] = 0;
+      end
+    end
+
+    if (rst_n) begin
+      for (int s = 0; s < S; s++) begin
+        for (int p = 0; p < P; p++) begin
+          if (slice_rsp_valid[s][p] && slice_rsp_ready[s][p]) rsp_held[0][s][p].push_back(cycle);
+          if (slice_ack_valid[s][p] && slice_ack_ready[s][p]) rsp_held[1][s][p].push_back(cycle);
         end
       end
     end
@@ -608,7 +768,7 @@ module tb_slc_xbar;
 
   // RESET CHECK
   always @(posedge clk) begin
-    if (!rst_n || !dut.active_q) begin
+    if (reset_seen && !active) begin
       if (port_rd_ready != '0 || port_wr_ready != '0 || slice_rsp_ready != '0 || slice_ack_ready != '0)
         fail("a transfer was taken during or right after reset");
     end
@@ -636,7 +796,6 @@ module tb_slc_xbar;
   // SEQUENCE
   initial begin
     int seed;
-    // a falling edge at time zero resets the flops before the first clock
     rst_n = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
@@ -644,11 +803,20 @@ module tb_slc_xbar;
     cycle = 0;
     traffic = 1'b0;
     saturate = 1'b0;
+    skew = 1'b0;
     rd_rate = 60;
     wr_rate = 50;
     rsp_rate = 50;
     credit_rate = 40;
-    for (int p = 0; p < P; p++) rd_seq[p] = 0;
+    for (int p = 0; p < P; p++) begin
+      rd_seq[p]    = 0;
+      wr_landed[p] = 0;
+      for (int s = 0; s < S; s++) begin
+        rsp_landed[0][s][p] = 0;
+        rsp_landed[1][s][p] = 0;
+      end
+    end
+    max_ack_wait = 0;
     for (int s = 0; s < S; s++) begin
       for (int p = 0; p < P; p++) begin
         rsp_seq[s][p] = 0;
@@ -676,6 +844,7 @@ module tb_slc_xbar;
     // requests presented during reset must wait for it to end
     traffic = 1'b1;
     repeat (5) @(posedge clk);
+    @(negedge clk);
     rst_n = 1'b1;
 
     // random traffic with a reset in the middle
@@ -696,6 +865,19 @@ module tb_slc_xbar;
     credit_rate = 90;
     repeat (StreamCycles) @(posedge clk);
     rd_rate = 60;
+    credit_rate = 40;
+
+    // a rate of its own for every source, so that the landing entries fill and drain in
+    // uneven patterns
+    for (int p = 0; p < P; p++) begin
+      rd_rate_of[p] = $urandom_range(5, 100);
+      wr_rate_of[p] = $urandom_range(5, 100);
+      for (int s = 0; s < S; s++) rsp_rate_of[s][p] = $urandom_range(5, 100);
+    end
+    credit_rate = $urandom_range(20, 90);
+    skew = 1'b1;
+    repeat (SkewCycles) @(posedge clk);
+    skew = 1'b0;
     credit_rate = 40;
 
     // saturated responses: every port must take a beat every cycle
@@ -723,14 +905,38 @@ module tb_slc_xbar;
 
     $display("reads %0d/%0d, write beats %0d/%0d, responses %0d/%0d, acks %0d/%0d", rd_got,
              rd_sent, wr_got, wr_sent, rsp_got, rsp_sent, ack_got, ack_sent);
-    $display("worst waits: read %0d, write %0d, response %0d grants", max_rd_wait, max_wr_wait,
-             max_rsp_wait);
+    $display("worst waits: read %0d, write %0d, response %0d, ack %0d grants", max_rd_wait,
+             max_wr_wait, max_rsp_wait, max_ack_wait);
     $display("read queue: two taken %0d, second ahead of the head %0d, full %0d port cycles",
              rd_two_taken, rd_second_ahead, rd_queue_full);
     if (rd_two_taken == 0 || rd_second_ahead == 0 || rd_queue_full == 0)
       fail("the read queue never took two requests, passed its head or filled");
     if (rd_got == 0 || wr_got == 0 || rsp_got == 0 || ack_got == 0)
       fail("a channel carried no traffic");
+
+    // every landing entry must have held a beat
+    begin
+      longint fewest_wr;
+      longint fewest_rsp;
+      longint fewest_ack;
+      fewest_wr  = wr_landed[0];
+      fewest_rsp = rsp_landed[0][0][0];
+      fewest_ack = rsp_landed[1][0][0];
+      for (int p = 0; p < P; p++) begin
+        if (wr_landed[p] < fewest_wr) fewest_wr = wr_landed[p];
+        if (wr_landed[p] == 0) fail($sformatf("port %0d write landing never filled", p));
+        for (int s = 0; s < S; s++) begin
+          if (rsp_landed[0][s][p] < fewest_rsp) fewest_rsp = rsp_landed[0][s][p];
+          if (rsp_landed[1][s][p] < fewest_ack) fewest_ack = rsp_landed[1][s][p];
+          if (rsp_landed[0][s][p] == 0)
+            fail($sformatf("response landing of slice %0d and port %0d never filled", s, p));
+          if (rsp_landed[1][s][p] == 0)
+            fail($sformatf("ack landing of slice %0d and port %0d never filled", s, p));
+        end
+      end
+      $display("landings, fewest per entry: write %0d, response %0d, ack %0d", fewest_wr,
+               fewest_rsp, fewest_ack);
+    end
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL (%0d errors)", errors);
     $finish;
