@@ -18,7 +18,8 @@ module slc_xbar_merge #(
   localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1;
 
   logic [N-1:0]    ready_q;
-  logic [N-1:0]    land_valid_q, land_valid_d;
+  logic [N-1:0]    land_valid_q;
+  logic [N-1:0]    land_valid_d;
   T     [N-1:0]    land_q;
   logic [N-1:0]    offer;
   logic [N-1:0]    request;

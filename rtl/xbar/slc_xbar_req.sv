@@ -190,7 +190,8 @@ module slc_xbar_req
   // not accepted. The ready is low in reset and in the cycle after it, and otherwise says the
   // landing entry is empty, so a landed beat holds the port until it has left.
   logic     [NUM_PORTS-1:0]              wr_ready_q;
-  logic     [NUM_PORTS-1:0]              wr_land_valid_q, wr_land_valid_d;
+  logic     [NUM_PORTS-1:0]              wr_land_valid_q;
+  logic     [NUM_PORTS-1:0]              wr_land_valid_d;
   wr_beat_t [NUM_PORTS-1:0]              wr_land_q;
   logic     [NUM_PORTS-1:0][SLICE_W-1:0] wr_land_slice_q;
   logic     [NUM_PORTS-1:0]              wr_offer;

@@ -336,10 +336,9 @@ module tb_slc_xbar;
           held = wr_held[p].pop_front();
           port_arrived[p] = 1'b1;
           if (held.slice != s)
-            fail($sformatf("write beat of port %0d for slice %0d reached slice %0d", p,
-                           held.slice, s));
-          if (held.cycle > g)
-            fail($sformatf("port %0d write beat granted before it was taken", p));
+            fail($sformatf(
+                 "write beat of port %0d for slice %0d reached slice %0d", p, held.slice, s));
+          if (held.cycle > g) fail($sformatf("port %0d write beat granted before it was taken", p));
           if (held.cycle < g) wr_landed[p]++;
           if (held.start) begin
             arrived_start[s] = 1'b1;
@@ -362,8 +361,7 @@ module tb_slc_xbar;
               wr_held[p][0].slice == s && wr_sure[p][s] > 0)
             eligible = 1'b1;
         end
-        if (wr_locked[s] && !arrived[s])
-          fail($sformatf("slice %0d is locked and took no beat", s));
+        if (wr_locked[s] && !arrived[s]) fail($sformatf("slice %0d is locked and took no beat", s));
         if (!wr_locked[s] && eligible && !arrived[s])
           fail($sformatf("slice %0d took no write with an op start holding a credit", s));
       end
@@ -392,8 +390,7 @@ module tb_slc_xbar;
         bit left_over;
         left_over = wr_held[p].size() > 0 && wr_held[p][0].cycle <= g;
         if (wr_ready_hist[p][(g+1)%4] != (active_hist[(g+1)%4] && !left_over))
-          fail($sformatf("port %0d write ready in cycle %0d is %0b with %0s beat left over", p,
-                         g + 1, wr_ready_hist[p][(g+1)%4], left_over ? "a" : "no"));
+          fail($sformatf("port %0d write ready wrong last cycle", p));
       end
     end
   end
@@ -681,6 +678,8 @@ module tb_slc_xbar;
 
     if (rst_n && g >= 0) begin
       for (int channel = 0; channel < 2; channel++) begin
+        string kind;
+        kind = (channel == 0) ? "response" : "ack";
         for (int p = 0; p < P; p++) begin
           int s;
           s = from[channel][p];
@@ -694,24 +693,20 @@ module tb_slc_xbar;
           end
           for (int t = 0; t < S; t++) begin
             bit left_over;
+            int waited;
             left_over = rsp_held[channel][t][p].size() > 0 && rsp_held[channel][t][p][0] <= g;
             if (left_over) begin
               if (!got[channel][p])
-                fail($sformatf("port %0d took no %0s with slice %0d waiting", p,
-                               channel == 0 ? "response" : "ack", t));
+                fail($sformatf("port %0d took no %0s with slice %0d waiting", p, kind, t));
               rsp_wait[channel][t][p]++;
-              if (channel == 0 && rsp_wait[channel][t][p] > max_rsp_wait)
-                max_rsp_wait = rsp_wait[channel][t][p];
-              if (channel == 1 && rsp_wait[channel][t][p] > max_ack_wait)
-                max_ack_wait = rsp_wait[channel][t][p];
-              if (rsp_wait[channel][t][p] > S - 1)
-                fail($sformatf("slice %0d %0s to port %0d passed over %0d times", t,
-                               channel == 0 ? "response" : "ack", p, rsp_wait[channel][t][p]));
+              waited = rsp_wait[channel][t][p];
+              if (channel == 0 && waited > max_rsp_wait) max_rsp_wait = waited;
+              if (channel == 1 && waited > max_ack_wait) max_ack_wait = waited;
+              if (waited > S - 1)
+                fail($sformatf("slice %0d %0s to port %0d waited %0d grants", t, kind, p, waited));
             end
             if (rsp_ready_hist[channel][t][p][(g+1)%4] != (active_hist[(g+1)%4] && !left_over))
-              fail($sformatf("slice %0d %0s ready to port %0d in cycle %0d is %0b", t,
-                             channel == 0 ? "response" : "ack", p, g + 1,
-                             rsp_ready_hist[channel][t][p][(g+1)%4]));
+              fail($sformatf("slice %0d %0s ready to port %0d wrong last cycle", t, kind, p));
           end
         end
       end

@@ -106,10 +106,10 @@ module tb_slc_xbar_sweep;
         bit accepted;
         accepted = port_rd_valid[p] && port_rd_ready[p];
         if (cycle >= Warmup && cycle < Warmup + Window) begin
-          taken[p] += int'(dut.first_take[p]) + int'(dut.second_take[p]);
-          if (dut.first_take[p] && dut.second_take[p]) two_taken[p]++;
-          if (dut.first_valid[p] && !dut.first_take[p]) begin
-            if (dut.rd_credit_ok[dut.first_slice[p]][p]) lost[p]++;
+          taken[p] += int'(dut.u_req.first_take[p]) + int'(dut.u_req.second_take[p]);
+          if (dut.u_req.first_take[p] && dut.u_req.second_take[p]) two_taken[p]++;
+          if (dut.u_req.first_valid[p] && !dut.u_req.first_take[p]) begin
+            if (dut.u_req.rd_credit_ok[dut.u_req.first_slice[p]][p]) lost[p]++;
             else no_credit[p]++;
           end
           if (!port_rd_valid[p]) empty[p]++;
