@@ -336,7 +336,7 @@ the synchronizer, so that every unit leaves reset in the same cycle.
      - ``u_rst_stage`` in ``slc_port``
    * - crossbar
      - ``u_rst_xbar``
-     - ``u_rst_stage`` in ``slc_xbar``
+     - ``u_rst_stage`` in ``slc_xbar_req`` and in ``slc_xbar_rsp``
    * - memory port m
      - ``g_mem[m].u_rst_stage``
      - ``u_rst_stage`` in ``slc_mem``

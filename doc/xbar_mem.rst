@@ -10,6 +10,29 @@ channel crosses the die through two register stages, because ports and slices
 sit about 2 mm apart. The same RTL serves slc8 (4 ports, 8 slices) and slc2
 (2 ports, 2 slices) through ``NUM_PORTS`` and ``NUM_SLICES``.
 
+``slc_xbar`` only wraps two halves that share no signal, so that each can be
+checked and laid out on its own at full width:
+
+================  ======================================================
+Module            Channels
+================  ======================================================
+``slc_xbar_req``  read requests and write beats, with their credits
+``slc_xbar_rsp``  read responses and write acks
+================  ======================================================
+
+Each half takes the crossbar's reset input and holds its own reset stage, so
+the wrapper has no flop. Every output leaves a flop, with at most one gate
+after it, and no input reaches an output in the same cycle. The wire stages
+never stall, so their payload registers load every cycle and have no enable.
+
+Where a receiver arbitrates, it sits at the near end of its wire and takes a
+transfer straight into the arbiter. A transfer that wins goes into the first
+wire stage in the same cycle. Only a transfer that loses is written into a
+landing entry of its source, and the source's ``ready`` is the registered
+state of that entry. A landing therefore adds no cycle to a transfer that
+wins at once and costs no bandwidth, because the source would have waited for
+the same grant with its own valid held.
+
 Request channels
 ~~~~~~~~~~~~~~~~
 
@@ -33,9 +56,11 @@ that has to wait is written into the queue. At each slice arbiter the heads
 of the queues go ahead of second candidates, so a second candidate takes only
 a cycle that no head can use and a head never waits for one.
 
-A write beat gets ``ready`` only when it wins the arbiter of the slice it
-addresses or that slice is locked to its port (see below), so the write
-channel has no queue.
+Write beats land in one entry per port. A beat taken from the port goes to
+the arbiter of the slice it addresses, or is accepted at once when that slice
+is locked to its port (see below), and lands if neither happens. While the
+entry is full, ``port_wr_ready_o`` is low and the landed beat competes in
+every cycle in place of the port.
 
 We hold one credit counter per (port, slice) and channel at the port end:
 
@@ -54,20 +79,28 @@ stages, so it is usable from the third cycle after the pulse.
 Once a write op has its first beat accepted, the slice is locked to that port
 until the beat marked ``last``. The lock is granted without a credit and
 without arbitration, so beats of two ops never interleave at a slice. The port
-must present the beats of one op on consecutive cycles, which is asserted.
+must present the next beat of an op in the cycle after the crossbar accepts
+the previous one, which is asserted. The landing entry is empty in that
+cycle, so a locked beat never lands.
 
 Response channels
 ~~~~~~~~~~~~~~~~~
 
 Each slice keeps one read response queue and one write ack queue per port.
 For every port and channel a round-robin arbiter over the slices takes one
-beat per cycle (valid/ready at the slice boundary) and sends it through the
-two stages. The port always accepts, since its read return slot or write slot
-was reserved before the request left, so the response channels carry no
-credits. The arbiter advances per beat, and a slice that has nothing for one
-port never holds up beats for another. The arbiters are placed with the
-slices, so ``slice_rsp_ready_o`` is a short combinational path from the
-valids of the same port's queues, which should come straight from flops.
+beat per cycle and sends it through the two stages. The port always accepts,
+since its read return slot or write slot was reserved before the request
+left, so the response channels carry no credits. The arbiter advances per
+beat, and a slice that has nothing for one port never holds up beats for
+another.
+
+The arbiters sit at the slice end of the wires, and every (slice, port) pair
+has a landing entry per channel (``slc_xbar_merge``). A beat taken at the
+slice boundary either wins at once or lands, and ``slice_rsp_ready_o`` and
+``slice_ack_ready_o`` come from flops that say the entry is empty. An empty
+entry samples its input in every cycle, so the arbiter's result drives no
+load enable. A port still takes a beat in every cycle in which any beat for
+it is waiting.
 
 Latency and fairness
 ~~~~~~~~~~~~~~~~~~~~
@@ -84,9 +117,9 @@ write ack, slice to port         ``port_ack_valid_o`` in cycle 2
 credit pulse, slice to port      usable by a request in cycle 3
 ===============================  ========================================
 
-The read request figure holds for a request taken in its handshake cycle. A
-request that waits in its read queue reaches the slice two cycles after its
-arbiter takes it.
+The figures hold for a transfer that wins in its handshake cycle. A read
+request that waits in its read queue, or a beat that lands, reaches the other
+side two cycles after its arbiter takes it.
 
 In the read-hit budget the port issues in cycle 1, the request passes the
 empty read queue, and the slice sees it in cycle 3 and takes it into T0 in
@@ -95,8 +128,8 @@ in time for the R bypass in cycle 14.
 The first R beat is then seen in cycle 15. The data unit's bank access stage
 (Data array, Pipeline) adds the cycle that takes the budget from 14 to 15.
 
-The bounds below hold as long as the waiting source keeps its request up and,
-on the request side, holds a credit:
+The bounds below hold as long as a request holds a credit. A landed transfer
+counts its wait from the cycle in which the crossbar took it from its source:
 
 - a read request at the head of its port's read queue waits for at most
   ``NUM_PORTS - 1`` requests of other ports at its slice,
@@ -104,6 +137,11 @@ on the request side, holds a credit:
   plus the remaining beat of the op that holds the lock,
 - a response beat or ack waits for at most ``NUM_SLICES - 1`` beats of other
   slices at its port.
+
+A source sees its next transfer taken only after its landed one has left.
+Counted from the cycle in which a slice first presents a beat, a response
+beat or ack can therefore wait for up to ``2 x (NUM_SLICES - 1)`` beats of
+other slices, and a write op start for twice its bound in the same way.
 
 Order is kept per (port, slice) on every channel. Nothing is ordered across
 slices.
@@ -154,9 +192,10 @@ Reset
 ~~~~~
 
 Every ``ready`` output is low in reset and in the first cycle after it, so a
-transfer presented in that cycle is taken one cycle later. Stage valids, read
-queue counts, locks and arbiter pointers are reset, and credit counters
-return to their full value. The payload flops are not reset.
+transfer presented in that cycle is taken one cycle later. Stage valids,
+landing entry valids, read queue counts, locks and arbiter pointers are
+reset, and credit counters return to their full value. The payload flops are
+not reset.
 
 Memory ports
 ------------
@@ -275,11 +314,19 @@ Verification notes
   oldest queued request of its port or the one behind it on another slice,
   that a port is refused if and only if its queue is full, that no slice
   stays idle while a candidate for it holds a credit, and that no second
-  candidate is taken while a head for the same slice holds a credit. A phase of reads in
-  every cycle makes the queues drain two at a time, and the test fails if no
-  queue ever took two requests, passed its head or filled. It also checks the
-  write lock, slice FIFO occupancy against the credits, the credit latency
-  above, the fairness bounds, and that every port takes a response beat per
+  candidate is taken while a head for the same slice holds a credit. A phase
+  of reads in every cycle makes the queues drain two at a time, and the test
+  fails if no queue ever took two requests, passed its head or filled.
+- For the write beats, responses and acks the test derives each transfer's
+  grant cycle from its arrival. It checks that the source's ``ready`` in the
+  cycle after a grant cycle is high exactly when nothing taken by then is
+  left over, that no arbiter stays idle while a transfer for it waits (with a
+  credit, for an op start), and that no landed transfer waits longer than
+  the bounds above. A phase gives every source a random rate of its own, and
+  the test fails if any landing entry never held a transfer. The modules
+  also carry a cover point for every landing entry.
+- It also checks the write lock, slice FIFO occupancy against the credits,
+  the credit latency above, and that every port takes a response beat per
   cycle when all response queues are full.
 - The memory port test runs an AXI memory model with random latency,
   reordering and R interleaving across IDs, backpressure on AR, AW and W, and
