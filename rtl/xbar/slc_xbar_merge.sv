@@ -50,11 +50,10 @@ module slc_xbar_merge #(
     end
   end
 
-  // An empty entry samples its input every cycle, which keeps the arbiter off the load enables.
+  // The entry reloads from its own candidate every cycle, so it holds while full, samples the
+  // input while empty and shares one select per bit with the arbiter's input.
   always_ff @(posedge clk_i) begin
-    for (int unsigned source = 0; source < N; source++) begin
-      if (!land_valid_q[source]) land_q[source] <= data_i[source];
-    end
+    land_q <= candidate;
   end
 
   assign ready_o = ready_q;

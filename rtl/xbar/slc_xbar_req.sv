@@ -219,14 +219,11 @@ module slc_xbar_req
     end
   end
 
-  // An empty entry samples the port every cycle, which keeps the arbiters off the load enables.
+  // The entry reloads from its own candidate every cycle, so it holds while full, samples the
+  // port while empty and shares one select per bit with the arbiters' input.
   always_ff @(posedge clk_i) begin
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (!wr_land_valid_q[port]) begin
-        wr_land_q[port]       <= port_wr_i[port];
-        wr_land_slice_q[port] <= port_wr_slice_i[port];
-      end
-    end
+    wr_land_q       <= wr_beat;
+    wr_land_slice_q <= wr_slice;
   end
 
   assign port_wr_ready_o = wr_ready_q;
