@@ -185,6 +185,7 @@ module slc_xbar_req
       second_take |= second_grant[slice];
     end
   end
+
   // WRITE LANDING
   // A beat taken from the port goes straight to the arbiter of its slice and lands only if it is
   // not accepted. The ready is low in reset and in the cycle after it, and otherwise says the
