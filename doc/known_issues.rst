@@ -79,11 +79,11 @@ Missed targets
     small a die), the second reached -846 ps at WC after global routing,
     from ``slice_rsp_valid_i`` through the response arbiter to
     ``slice_rsp_ready_o`` (total -58.6 ns), with hold met. Detailed routing
-    ran out of memory (7.8 GB). Readies from flops fix it, with a landing
-    register per slice and port and no added cycle. That change exists but
-    has not passed the top-level tests, grows the slc8 crossbar from 80,162
-    to 92,729 cells, and doubles the response fairness bound. The request
-    side has the same pattern (``port_wr_valid_i`` to ``port_wr_ready_o``).
+    ran out of memory (7.8 GB). The crossbar now takes the response, ack
+    and write readies from flops of landing entries that hold only a
+    transfer that lost its arbiter, with no added cycle and the same
+    fairness bounds, and is split into ``slc_xbar_req`` and ``slc_xbar_rsp``
+    (Crossbar and memory ports, Crossbar). Neither half has been laid out.
   - ``tagpipe``: -749 ps at placement on the T0 readies (``req_ready_o``,
     ``maint_ready_o``, ``install_ready_o``, ``rcw_ready_o``), which come
     from the T0 arbitration within the cycle, -345 ps into the replay
@@ -106,8 +106,17 @@ Missed targets
     a loaded read's first beat, and was not taken yet. None of the three
     has been laid out again.
   - No slc8 block has been run (each has a configuration and a floorplan
-    checked for rowless channels), nor the assembled slc2 slice. The slc8 crossbar synthesizes
-    to 80,162 cells, past what one run on this machine routes.
+    checked for rowless channels), nor the assembled slc2 slice. The slc8
+    crossbar synthesizes to 92,647 cells, past what one run on this machine
+    routes. Its halves come to 47,699 (``slc_xbar_req``) and 48,044
+    (``slc_xbar_rsp``) when each is synthesized alone. The landing entries
+    add 10,404 flops with their selects, and the wire stages have lost their
+    load enables. These counts come from the flow's synthesis step with the
+    slc8 crossbar settings, as ``make pnr VARIANT=slc8 PNR_BLOCKS=xbar
+    PNR_STEP=synth`` runs it (80,162 cells on the RTL before the change).
+    The halves have no port budgets in the unit SDC yet, so their runs used
+    the crossbar's budgets with every ready and every slice and port output
+    leaving a flop.
   - ``make gate`` runs the top-level tests on the slice netlist of
     ``make synth-slice`` only, because the layout assembles the slice from
     unit abstracts and writes no flat routed slice netlist. In slc8 the
@@ -142,15 +151,6 @@ Weaknesses found
   it at once (up to 8 steps in flight, the waiting set and 24 marked
   MSHRs) gives 33. ``revisit_room_a`` has never fired, but the bound in
   the Maintenance notes is not proved.
-- A cut that costs no figure was found in the crossbar and not applied: its
-  wire stages never stall, so their payload registers need no load enable.
-  Without the enables the slc8 crossbar maps to 64,713 cells instead of
-  80,162 (``make pnr VARIANT=slc8 PNR_BLOCKS=xbar PNR_STEP=synth``). It was
-  not applied because it has not been run through the top-level tests.
-- ``slc_xbar``'s unit test fails at seeds 2, 3 and 6 with a transfer taken
-  during or right after reset in cycle 0, because the bench's reset gives
-  the reset stage no edge at time zero. CI runs it at seed 11, where it
-  passes.
 - Paths that the unit layouts will meet next, found by synthesis with the
   unit SDC: ``slc_wb``'s ``spare_o`` depends on ``keep_end_i`` within the
   cycle, a path from the tag pipeline through the write-back unit and back

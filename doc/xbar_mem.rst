@@ -97,10 +97,11 @@ another.
 The arbiters sit at the slice end of the wires, and every (slice, port) pair
 has a landing entry per channel (``slc_xbar_merge``). A beat taken at the
 slice boundary either wins at once or lands, and ``slice_rsp_ready_o`` and
-``slice_ack_ready_o`` come from flops that say the entry is empty. An empty
-entry samples its input in every cycle, so the arbiter's result drives no
-load enable. A port still takes a beat in every cycle in which any beat for
-it is waiting.
+``slice_ack_ready_o`` come from flops that say the entry is empty. Every
+entry, on this side and for the write beats, reloads in every cycle from the
+same select that feeds its source into the arbiter, so it needs no load
+enable and the arbiter's result reaches none. A port still takes a beat in
+every cycle in which any beat for it is waiting.
 
 Latency and fairness
 ~~~~~~~~~~~~~~~~~~~~
