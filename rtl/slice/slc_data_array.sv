@@ -6,21 +6,26 @@ module slc_data_array
   localparam int unsigned Banks = 1 << DATA_BANK_W
 ) (
   input  logic                                        clk_i,
-  input  logic                                        rst_ni,
-  input  logic [Banks-1:0]                            rst_group_ni,
+  input  logic                                        rst_ni,         // centre leaf
+  input  logic                                        rst_group_ni,   // slice reset, for the group leaves
 
-  // ACCESS, AT THE MACROS IN THE NEXT CYCLE
+  // S0 DECISION, REGISTERED HERE IN THE FLIGHT REGISTER
   input  logic                                        read_i,
   input  logic [DATA_BANK_W-1:0]                      read_bank_i,
   input  logic [DATA_ROW_W-1:0]                       read_row_i,
-  input  logic                                        hold_i,         // repeat the held read
+
+  // T4 LAUNCH, TAKEN AT THE GROUP ACCESS REGISTERS
+  input  logic                                        launch_enable_i,
+  input  data_launch_t                                launch_i,
+
+  // WRITE STAGE, AT THE MACROS IN THE NEXT CYCLE
   input  logic                                        write_i,
   input  logic [DATA_BANK_W-1:0]                      write_bank_i,
   input  logic [DATA_ROW_W-1:0]                       write_row_i,
   input  logic [BEAT_W-1:0]                           write_data_i,
   input  logic [WORDS_PER_BEAT-1:0]                   write_poison_i,
 
-  // WORD OF THE SELECT REGISTER, CORRECTED
+  // SELECT REGISTER, DECODED
   output logic [BEAT_W-1:0]                           data_o,
   output logic [WORDS_PER_BEAT-1:0][DATA_CHECK_W-1:0] syndrome_o,
   output logic [WORDS_PER_BEAT-1:0]                   ce_o,
@@ -46,44 +51,75 @@ module slc_data_array
     );
   end
 
+  // FLIGHT REGISTER
+  // The S0 decision is registered here and crosses to the groups in the next cycle, one
+  // copy per group so that no flop drives the row pins of all four.
+  logic [Banks-1:0][Parts-1:0]             flight_read_q;
+  logic [Banks-1:0][DATA_PART_ROW_W-1:0]   flight_row_q;
+  logic [Banks-1:0]                        launch_enable_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flight_read_q   <= '0;
+      launch_enable_q <= '0;
+    end else begin
+      launch_enable_q <= {Banks{launch_enable_i}};
+      for (int unsigned bank = 0; bank < Banks; bank++) begin
+        for (int unsigned part = 0; part < Parts; part++) begin
+          flight_read_q[bank][part] <= read_i && (read_bank_i == DATA_BANK_W'(bank)) &&
+                                       (read_row_i[DATA_ROW_W-1-:DATA_PART_W] ==
+                                        DATA_PART_W'(part));
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned bank = 0; bank < Banks; bank++) begin
+      if (read_i && (read_bank_i == DATA_BANK_W'(bank))) begin
+        flight_row_q[bank] <= read_row_i[DATA_PART_ROW_W-1:0];
+      end
+    end
+  end
+
   // GROUPS
-  logic [Banks-1:0][Parts-1:0]     read_part;
   logic [Banks-1:0][Parts-1:0]     write_part;
   logic [Banks-1:0]                group_load;
   logic [Banks-1:0][BankWordW-1:0] group_word;
 
   for (genvar bank = 0; bank < Banks; bank++) begin : g_bank
     for (genvar part = 0; part < Parts; part++) begin : g_select
-      assign read_part[bank][part]  = read_i && (read_bank_i == DATA_BANK_W'(bank)) &&
-                                      (read_row_i[DATA_ROW_W-1-:DATA_PART_W] == DATA_PART_W'(part));
       assign write_part[bank][part] = write_i && (write_bank_i == DATA_BANK_W'(bank)) &&
                                       (write_row_i[DATA_ROW_W-1-:DATA_PART_W] == DATA_PART_W'(part));
     end
 
-    slc_data_group u_group (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_group_ni[bank]),
-      .read_i       (read_part[bank]),
-      .read_row_i   (read_row_i[DATA_PART_ROW_W-1:0]),
-      .hold_i       (hold_i),
-      .write_i      (write_part[bank]),
-      .write_row_i  (write_row_i[DATA_PART_ROW_W-1:0]),
-      .write_word_i (write_word),
-      .load_o       (group_load[bank]),
-      .word_o       (group_word[bank])
+    slc_data_group #(
+      .BANK(bank)
+    ) u_group (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_group_ni),
+      .read_i          (flight_read_q[bank]),
+      .read_row_i      (flight_row_q[bank]),
+      .launch_enable_i (launch_enable_q[bank]),
+      .launch_i        (launch_i),
+      .write_i         (write_part[bank]),
+      .write_row_i     (write_row_i[DATA_PART_ROW_W-1:0]),
+      .write_word_i    (write_word),
+      .load_o          (group_load[bank]),
+      .word_o          (group_word[bank])
     );
   end
 
   // READ SELECT
-  // At most one read enters the groups per cycle, so at most one group register loads
-  // at an edge, and the last one loaded holds the word of the beat in D.
+  // Nothing past the flight register stalls, and at most one read enters the groups per
+  // cycle, so exactly the group loaded at the last edge holds the word of the beat in D.
   logic [Banks-1:0]     select_q;
   logic [BankWordW-1:0] read_word;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       select_q <= '0;
-    end else if (|group_load) begin
+    end else begin
       select_q <= group_load;
     end
   end
@@ -95,59 +131,47 @@ module slc_data_array
     end
   end
 
-  // SELECT REGISTER
-  // The register takes the word of the beat in D in its first D cycle only, like the
-  // group registers. The victim in a stalled S1 has its word copied in that cycle, and
-  // the group word of the beat in D may be overwritten by the beat in G at the same edge.
-  logic                 select_hold_q;  // the stages stood still in the last cycle
-  logic [BankWordW-1:0] select_word_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      select_hold_q <= 1'b0;
-    end else begin
-      select_hold_q <= hold_i;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (!select_hold_q) select_word_q <= read_word;
-  end
-
   // DECODE
+  // The decoders sit behind the select in D, so that every S1 output leaves the select
+  // register. The select is done about 650 ps after the group register in the placed unit.
+  logic [BEAT_W-1:0]                           decoded_data;
+  logic [WORDS_PER_BEAT-1:0][DATA_CHECK_W-1:0] decoded_syndrome;
+  logic [WORDS_PER_BEAT-1:0]                   decoded_ce;
+  logic [WORDS_PER_BEAT-1:0]                   decoded_ue;
+  logic [WORDS_PER_BEAT-1:0]                   decoded_poison;
+
   for (genvar word = 0; word < WORDS_PER_BEAT; word++) begin : g_decode
     slc_ecc_data_dec u_decode (
-      .word_i     (select_word_q[word*DATA_WORD_W+:DATA_WORD_W]),
-      .data_o     (data_o[word*WordW+:WordW]),
-      .syndrome_o (syndrome_o[word]),
-      .ce_o       (ce_o[word]),
-      .ue_o       (ue_o[word]),
-      .poison_o   (poison_o[word])
+      .word_i     (read_word[word*DATA_WORD_W+:DATA_WORD_W]),
+      .data_o     (decoded_data[word*WordW+:WordW]),
+      .syndrome_o (decoded_syndrome[word]),
+      .ce_o       (decoded_ce[word]),
+      .ue_o       (decoded_ue[word]),
+      .poison_o   (decoded_poison[word])
     );
   end
 
-  // ASSERTIONS
-`ifndef SYNTHESIS
-  // Group words not yet taken by the select register. A launch that met an issued read
-  // would leave two of them.
-  logic [Banks-1:0] waiting_q;
+  // SELECT REGISTER
+  logic select_valid;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      waiting_q <= '0;
-    end else begin
-      waiting_q <= (select_hold_q ? waiting_q : '0) | group_load;
+  assign select_valid = |select_q;
+
+  always_ff @(posedge clk_i) begin
+    if (select_valid) begin
+      data_o     <= decoded_data;
+      syndrome_o <= decoded_syndrome;
+      ce_o       <= decoded_ce;
+      ue_o       <= decoded_ue;
+      poison_o   <= decoded_poison;
     end
   end
 
+  // ASSERTIONS
   // verilog_format: off
   `SLC_ASSERT(one_group_load_a, $onehot0(group_load))
   `SLC_ASSERT(select_one_hot_a, $onehot0(select_q))
-  `SLC_ASSERT(one_word_waiting_a, $onehot0(waiting_q))
-  `SLC_ASSERT(no_word_lost_a, select_hold_q && (|group_load) |-> !(|waiting_q))
-  `SLC_ASSERT(select_follows_word_a, !select_hold_q && (|waiting_q) |-> select_q == waiting_q)
-  `SLC_ASSERT(one_access_a, read_i && write_i |-> read_bank_i != write_bank_i)
+  `SLC_ASSERT(one_flight_a, $onehot0(flight_read_q))
+  `SLC_ASSERT(flight_not_written_a, (flight_read_q & write_part) == '0)
   // verilog_format: on
-`endif
 
 endmodule

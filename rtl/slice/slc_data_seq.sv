@@ -5,7 +5,9 @@ module slc_data_seq
 #(
   parameter int unsigned NUM_PORTS = 4,
   parameter int unsigned OPQ_DEPTH = 4,
-  parameter int unsigned WDB_LINES = WDB_SLOTS
+  parameter int unsigned WDB_LINES = WDB_SLOTS,
+  parameter int unsigned RSP_DEPTH = 8,         // beats of a port response queue
+  parameter int unsigned MERGE_SLOTS = 2        // merge landing entries
 ) (
   input  logic                   clk_i,
   input  logic                   rst_ni,
@@ -13,6 +15,7 @@ module slc_data_seq
   // COMMITS
   input  commit_t                commit_i,
   input  data_launch_t           launch_i,        // read hit in T4, for the cycle before its commit
+  output logic                   launch_enable_o, // next value of the launch flag
   output logic                   data_ready_o,
   output logic                   alloc_o,         // the commit takes an op field entry
   output logic                   alloc_victim_o,
@@ -29,11 +32,11 @@ module slc_data_seq
   input  logic                   wdb_beat_i,
   input  logic                   wdb_full_i,
 
-  // HIT RESPONSE ROOM
-  input  logic [NUM_PORTS-1:0]   rsp_room_i,
-  output logic                   rsp_reserve_o,
-  output logic [PORT_W-1:0]      rsp_reserve_port_o,
+  // RESPONSE QUEUE CREDITS AND MERGE LANDING ROOM
+  input  logic [NUM_PORTS-1:0]   rsp_credit_i,
   input  logic                   rsp_hold_i,
+  input  logic                   merge_pop_i,     // a merge beat leaves the landing
+  input  logic                   merge_idle_i,    // the merge landing is empty
 
   // INSTALL BEATS FROM THE MSHR LINE BUFFER
   output logic                   inst_rd_valid_o,
@@ -45,24 +48,23 @@ module slc_data_seq
   output logic [DATA_ROW_W-1:0]  inst_row_o,
 
   // BANK READS AND WRITES
-  output logic                   read_o,
+  output logic                   read_o,          // S0 decision, to the flight register
   output logic [DATA_BANK_W-1:0] read_bank_o,
   output logic [DATA_ROW_W-1:0]  read_row_o,
   input  logic                   m_valid_i,       // beat in the merge stage
   input  logic [DATA_BANK_W-1:0] m_bank_i,
-  input  logic                   write_valid_i,
-  input  logic [DATA_BANK_W-1:0] write_bank_i,
 
   // STAGES
-  // The write data buffer and the op fields are read in D for S1, and read again for S1
-  // while it stands still, because a read word is good for one cycle only.
-  input  logic                   freeze_i,
   output logic                   wdb_re_o,
   output logic [WDB_W-1:0]       wdb_rslot_o,
   output logic                   wdb_rbeat_o,
   output logic                   info_re_o,
   output logic [DATA_TAG_W-1:0]  info_rtag_o,
   output logic                   s1_valid_o,
+  output logic                   s1_read_o,       // hit read beat for the response queue
+  output logic                   s1_wb_o,         // victim or write-around beat for slc_wb
+  output logic                   s1_merge_o,      // merge beat for the landing
+  output logic                   s1_victim_o,
   output stage_t                 s1_o,
   output logic                   busy_o           // an op or a beat ahead of S1
 );
@@ -71,6 +73,8 @@ module slc_data_seq
 
   localparam int unsigned WdbLineW = (WDB_LINES > 1) ? $clog2(WDB_LINES) : 1;
   localparam int unsigned OpqCountW = $clog2(OPQ_DEPTH + 1);
+  localparam int unsigned CreditW = $clog2(RSP_DEPTH + 1);
+  localparam int unsigned MergeCountW = $clog2(MERGE_SLOTS + 1);
 
   // SEQUENCER STATE
   logic       victim_done_q;  // victim beats of the head op have issued
@@ -80,6 +84,7 @@ module slc_data_seq
 
   // OP QUEUE
   logic [OpqCountW-1:0] opq_count;
+  logic [OpqCountW-1:0] opq_count_next;
   data_op_t             queued;
   data_op_t             incoming;
   logic                 incoming_valid;
@@ -97,6 +102,7 @@ module slc_data_seq
   logic                 head_valid;
   logic                 op_done;
   logic                 uop_go;
+  logic                 data_ready_q;
 
   always_comb begin
     incoming     = decode_commit(commit_i);
@@ -112,18 +118,49 @@ module slc_data_seq
   assign front       = (opq_count != '0) ? queued : incoming;
   assign front_valid = (opq_count != '0) || incoming_valid;
 
+  // RESPONSE CREDITS
+  // A hit beat takes a credit of its port at S0, or when its commit keeps a launched beat,
+  // and the response queue returns one from a flop when the entry is free again.
+  logic [NUM_PORTS-1:0][CreditW-1:0] credit_q;
+  logic [NUM_PORTS-1:0][CreditW-1:0] credit_d;
+  logic [NUM_PORTS-1:0]              room_q;     // at least one credit
+  logic [NUM_PORTS-1:0]              room_d;
+  logic                              hold_q;     // the response queues ask for a free slot
+  logic                              reserve;
+  logic [PORT_W-1:0]                 reserve_port;
+
+  always_comb begin
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      credit_d[port] = credit_q[port] + CreditW'(rsp_credit_i[port]) -
+                       CreditW'(reserve && (reserve_port == PORT_W'(port)));
+      room_d[port]   = (credit_d[port] != '0);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credit_q <= '0;
+      room_q   <= '0;
+      hold_q   <= 1'b0;
+    end else begin
+      credit_q <= credit_d;
+      room_q   <= room_d;
+      hold_q   <= rsp_hold_i;
+    end
+  end
+
   // A hit read waiting for room in its port queue lets a hit read for another port pass.
   // Two reads can swap without changing what either returns.
   always_comb begin
     front_room  = 1'b0;
     second_room = 1'b0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (front.port == PORT_W'(port)) front_room = rsp_room_i[port];
-      if (second.port == PORT_W'(port)) second_room = rsp_room_i[port];
+      if (front.port == PORT_W'(port)) front_room = room_q[port];
+      if (second.port == PORT_W'(port)) second_room = room_q[port];
     end
   end
 
-  assign skip_now   = !alt_q && (opq_count >= OpqCountW'(2)) && !step_q && !rsp_hold_i &&
+  assign skip_now   = !alt_q && (opq_count >= OpqCountW'(2)) && !step_q && !hold_q &&
                       (front.kind == DOP_READ) && !front.victim && !front_room &&
                       (second.kind == DOP_READ) && !second.victim && second_room;
   assign use_second = alt_q || skip_now;
@@ -132,18 +169,24 @@ module slc_data_seq
   assign opq_push   = incoming_valid && !((opq_count == '0) && op_done);
   assign opq_pop    = (opq_count != '0) && op_done;
 
-  // Registered so the tag pipeline's hold does not depend on this cycle's commit.
-  assign data_ready_o = (opq_count < OpqCountW'(OPQ_DEPTH - 1));
+  assign opq_count_next = opq_count + OpqCountW'(opq_push) - OpqCountW'(opq_pop);
 
+  // The tag pipeline commits on this flag, so it must not depend on this cycle's commit.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      alt_q <= 1'b0;
-    end else if (op_done) begin
-      alt_q <= 1'b0;
-    end else if (use_second && uop_go) begin
-      alt_q <= 1'b1;
+      alt_q        <= 1'b0;
+      data_ready_q <= 1'b0;
+    end else begin
+      data_ready_q <= (opq_count_next < OpqCountW'(OPQ_DEPTH - 1));
+      if (op_done) begin
+        alt_q <= 1'b0;
+      end else if (use_second && uop_go) begin
+        alt_q <= 1'b1;
+      end
     end
   end
+
+  assign data_ready_o = data_ready_q;
 
   slc_data_opq #(
     .T     (data_op_t),
@@ -160,11 +203,33 @@ module slc_data_seq
     .second_o     (second)
   );
 
+  // MERGE LANDING ROOM
+  logic [MergeCountW-1:0] merge_room_count_q;
+  logic [MergeCountW-1:0] merge_room_count_d;
+  logic                   merge_room_q;
+  logic                   merge_take;
+
+  assign merge_room_count_d = merge_room_count_q + MergeCountW'(merge_pop_i) -
+                              MergeCountW'(merge_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      merge_room_count_q <= MergeCountW'(MERGE_SLOTS);
+      merge_room_q       <= 1'b1;
+    end else begin
+      merge_room_count_q <= merge_room_count_d;
+      merge_room_q       <= (merge_room_count_d != '0);
+    end
+  end
+
   // PIPELINE STATE
-  // S0 picks a beat and sends its access to the group registers, A is the macro access,
-  // G loads the group read register, D loads the central select register, S1 takes the
-  // corrected word and merges the bytes of a write, M holds the merged beat, and W hands
-  // it to the array, which writes it in the cycle after.
+  // S0 picks a beat and registers its access in the flight register F, which sends it to
+  // the group registers. A is the macro access, G loads the group read register, D selects
+  // and decodes into the central select register, S1 drives the outputs and merges the
+  // bytes of a write, M holds the merged beat, and W hands it to the array, which writes
+  // it in the cycle after. Nothing past S0 stalls.
+  logic   f_valid_q;
+  stage_t f_q;
   logic   a_valid_q;
   logic   a_launch_q;    // the beat in A was launched and meets its commit now
   stage_t a_q;
@@ -173,11 +238,16 @@ module slc_data_seq
   logic   d_valid_q;
   stage_t d_q;
   logic   s1_valid_q;
+  logic   s1_read_q;
+  logic   s1_wb_q;
+  logic   s1_merge_q;
+  logic   s1_victim_q;
   stage_t s1_q;
   stage_t s0_stage;
   stage_t launch_stage;
   logic   a_beat_valid;
   stage_t a_beat;
+  logic   f_writes;
   logic   a_writes;
   logic   g_writes;
   logic   d_writes;
@@ -185,6 +255,9 @@ module slc_data_seq
   logic   beat_go;       // S0 issues a beat
   logic   launch_keep;
   logic   launch_take;
+  logic   launch_enable_d;
+  logic   launch_enable_q;
+  logic   data_op_q;     // the commit of the last cycle had data work
 
   // UOP SELECTION
   logic                   in_victim;
@@ -292,101 +365,121 @@ module slc_data_seq
   end
 
   // BANK HAZARDS
-  // A read waits for a write to its row that is still in A, G or D, because that write
-  // reaches the macros after the read. It also stays off the bank of a write in S1, M or
-  // W, because that write loads the group registers while the read is in A, where a
-  // stalled S1 would have the read repeat. A write in D cannot meet a repeat, since S1
-  // holds that write in the next cycle and a write never stalls.
-  localparam int unsigned Banks = 1 << DATA_BANK_W;
+  // A read issued now reaches its macro two cycles later. It waits for a write to its row
+  // that is still in F, A, G, D or S1, because that write reaches the macros after it. A
+  // write in M loads the group registers in the same cycle as the read in F, so the read
+  // also stays off the bank of M. Nothing stalls, so no read is ever repeated.
   localparam int unsigned TargetW = SET_W + WAY_W + BEAT_IDX_W;
 
   logic [TargetW-1:0] head_target;
-  logic [TargetW-1:0] launch_target;
+  logic [TargetW-1:0] f_target;
   logic [TargetW-1:0] a_target;
   logic [TargetW-1:0] g_target;
   logic [TargetW-1:0] d_target;
-  logic [Banks-1:0]   bank_busy;
-  logic               launch_clear;
+  logic [TargetW-1:0] s1_target;
 
+  assign f_writes  = f_valid_q && (f_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   assign a_writes  = a_valid_q && (a_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   assign g_writes  = g_valid_q && (g_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   assign d_writes  = d_valid_q && (d_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   assign s1_writes = s1_valid_q && (s1_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
 
-  assign head_target   = {head.set, head.way, uop_beat};
-  assign launch_target = {launch_i.set, launch_i.way, launch_i.beat};
-  assign a_target      = {a_q.set, a_q.way, a_q.beat};
-  assign g_target      = {g_q.set, g_q.way, g_q.beat};
-  assign d_target      = {d_q.set, d_q.way, d_q.beat};
+  assign head_target = {head.set, head.way, uop_beat};
+  assign f_target    = {f_q.set, f_q.way, f_q.beat};
+  assign a_target    = {a_q.set, a_q.way, a_q.beat};
+  assign g_target    = {g_q.set, g_q.way, g_q.beat};
+  assign d_target    = {d_q.set, d_q.way, d_q.beat};
+  assign s1_target   = {s1_q.set, s1_q.way, s1_q.beat};
 
-  always_comb begin
-    for (int unsigned bank = 0; bank < Banks; bank++) begin
-      bank_busy[bank] = (write_valid_i && (write_bank_i == DATA_BANK_W'(bank))) ||
-                        (m_valid_i && (m_bank_i == DATA_BANK_W'(bank))) ||
-                        (s1_writes && (s1_q.set[DATA_BANK_W-1:0] == DATA_BANK_W'(bank)));
-    end
-  end
-
-  // S0 and the launch share one check
-  function automatic logic access_clear(logic [DATA_BANK_W-1:0] bank, logic [TargetW-1:0] target);
-    return !bank_busy[bank] && !(a_writes && (a_target == target)) &&
-           !(g_writes && (g_target == target)) && !(d_writes && (d_target == target));
-  endfunction
-
-  assign bank_free    = access_clear(head_bank, head_target);
-  assign launch_clear = access_clear(launch_i.set[DATA_BANK_W-1:0], launch_target);
+  assign bank_free = !(m_valid_i && (m_bank_i == head_bank)) &&
+                     !(f_writes && (f_target == head_target)) &&
+                     !(a_writes && (a_target == head_target)) &&
+                     !(g_writes && (g_target == head_target)) &&
+                     !(d_writes && (d_target == head_target)) &&
+                     !(s1_writes && (s1_target == head_target));
 
   assign port_room = use_second ? second_room : front_room;
 
   // T4 LAUNCH
-  // The launch is taken only in a cycle in which S0 has nothing to issue, so no other
-  // read meets it in A, G, D or at the central select. Its commit arrives while the beat is
-  // in A. The beat becomes the op's first beat if the commit is that read hit with that
-  // beat first and its port has room, and is dropped otherwise. A kept beat takes this
-  // cycle's reservation, so S0 issues nothing in that cycle.
-  logic s0_work;
+  // The flag for the next cycle needs the queue empty with no commit arriving, so that F is
+  // empty, no write anywhere between F and M and no install beat, so that no older write
+  // meets the launched read, a credit in every port queue and no request for a free slot.
+  // The beat is kept if the commit of the next cycle is that read hit with that beat first.
+  // A commit with data work in the launch cycle itself drops it, because that op is older.
+  assign launch_enable_d = (opq_count == '0) && !incoming_valid && !f_writes && !a_writes &&
+                           !g_writes && !d_writes && !s1_writes && !m_valid_i &&
+                           !inst_rd_data_valid_i && (&room_d) && !hold_q;
 
-  assign launch_keep = a_launch_q && (incoming.kind == DOP_READ) &&
-                       (incoming.set == a_q.set) && (incoming.way == a_q.way) &&
-                       (incoming.crit_beat == a_q.beat) && incoming.beat_mask[a_q.beat] &&
-                       front_room && !rsp_hold_i;
-  assign s0_work     = head_valid && !(launch_keep && uop_done);
-  assign launch_take = launch_i.valid && (opq_count == '0) && !s0_work && !freeze_i &&
-                       launch_clear;
-
-  always_comb begin
-    uop_go = head_valid && !freeze_i && (head.kind != DOP_INSTALL || in_victim) && !launch_keep;
-    if (uop_valid) begin
-      if (uop_bank_read && !bank_free) uop_go = 1'b0;
-      if (uop == UOP_READ && (!port_room || rsp_hold_i)) uop_go = 1'b0;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      launch_enable_q <= 1'b0;
+      data_op_q       <= 1'b0;
+    end else begin
+      launch_enable_q <= launch_enable_d;
+      data_op_q       <= incoming_valid;
     end
   end
 
-  assign beat_go = uop_go && uop_valid;
+  assign launch_enable_o = launch_enable_d;
+  assign launch_take     = launch_enable_q && launch_i.valid;
 
-  assign read_o      = (uop_go && uop_bank_read) || launch_take;
-  assign read_bank_o = launch_take ? launch_i.set[DATA_BANK_W-1:0] : head_bank;
-  assign read_row_o  = launch_take ? {launch_i.set[SET_W-1:DATA_BANK_W], launch_i.way, launch_i.beat} :
-                                     {head.set[SET_W-1:DATA_BANK_W], head.way, uop_beat};
+  always_comb begin
+    launch_keep = a_launch_q && !data_op_q && (incoming.kind == DOP_READ) &&
+                  (incoming.set == a_q.set) && (incoming.way == a_q.way) &&
+                  (incoming.crit_beat == a_q.beat) && incoming.beat_mask[a_q.beat];
+    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+      if (incoming.port == PORT_W'(port) && !room_q[port]) launch_keep = 1'b0;
+    end
+  end
 
-  assign rsp_reserve_o      = (beat_go && (uop == UOP_READ)) || launch_keep;
-  assign rsp_reserve_port_o = head.port;
+  always_comb begin
+    uop_go = head_valid && (head.kind != DOP_INSTALL || in_victim) && !launch_keep;
+    if (uop_valid) begin
+      if (uop_bank_read && !bank_free) uop_go = 1'b0;
+      if (uop == UOP_READ && (!port_room || hold_q)) uop_go = 1'b0;
+      if (uop == UOP_MERGE && !merge_room_q) uop_go = 1'b0;
+    end
+  end
+
+  assign beat_go    = uop_go && uop_valid;
+  assign merge_take = beat_go && (uop == UOP_MERGE);
+
+  assign read_o      = uop_go && uop_bank_read;
+  assign read_bank_o = head_bank;
+  assign read_row_o  = {head.set[SET_W-1:DATA_BANK_W], head.way, uop_beat};
+
+  assign reserve      = (beat_go && (uop == UOP_READ)) || launch_keep;
+  assign reserve_port = head.port;
 
   // INSTALL
-  logic inst_done;
-
   // The line buffer is read from the cycle after the install commit, when the MSHR has
-  // registered the close.
-  assign inst_rd_valid_o = (opq_count != '0) && (head.kind == DOP_INSTALL) && !in_victim &&
-                           (inst_sent_q < 2'd2) &&
-                           ((inst_sent_q != '0) ||
-                            (!a_valid_q && !g_valid_q && !d_valid_q && !s1_valid_q &&
-                             !m_valid_i && !write_valid_i));
-  assign inst_rd_mshr_o  = head.mshr;
+  // registered the close, and only with no beat between F and M and no merge still
+  // landed for the MSHRs. The request leaves a flop.
+  logic       inst_done;
+  logic       inst_head;
+  logic       inst_rd_valid_q;
+  logic [1:0] inst_sent_d;
+
+  assign inst_head   = front_valid && (front.kind == DOP_INSTALL) && !front.victim;
+  assign inst_sent_d = inst_sent_q + 2'(inst_rd_valid_q && inst_rd_ready_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inst_rd_valid_q <= 1'b0;
+    end else begin
+      inst_rd_valid_q <= inst_head && !op_done && (inst_sent_d < 2'd2) &&
+                         ((inst_sent_d != '0) ||
+                          (!f_valid_q && !a_valid_q && !g_valid_q && !d_valid_q && !s1_valid_q &&
+                           !m_valid_i && merge_idle_i));
+    end
+  end
+
+  assign inst_rd_valid_o = inst_rd_valid_q;
+  assign inst_rd_mshr_o  = queued.mshr;
   assign inst_rd_beat_o  = inst_sent_q[0];
   assign inst_done       = inst_rd_data_valid_i && (inst_got_q == 2'd1);
-  assign inst_bank_o     = head_bank;
-  assign inst_row_o      = {head.set[SET_W-1:DATA_BANK_W], head.way, inst_got_q[0]};
+  assign inst_bank_o     = queued.set[DATA_BANK_W-1:0];
+  assign inst_row_o      = {queued.set[SET_W-1:DATA_BANK_W], queued.way, inst_got_q[0]};
 
   // OP COMPLETION
   always_comb begin
@@ -420,7 +513,7 @@ module slc_data_seq
           step_q <= 1'b1;
         end
       end
-      if (inst_rd_valid_o && inst_rd_ready_i) inst_sent_q <= inst_sent_q + 1'b1;
+      inst_sent_q <= inst_sent_d;
       if (inst_rd_data_valid_i) inst_got_q <= inst_got_q + 1'b1;
     end
   end
@@ -451,55 +544,64 @@ module slc_data_seq
     launch_stage.way  = launch_i.way;
   end
 
-  // STAGES A, G, D AND S1
-  // A launched beat gets the fields of its op from S0 in the cycle its commit arrives,
-  // also while the stages stand still.
+  // STAGES F, A, G, D AND S1
+  // A launched beat enters A straight from T4 and gets the fields of its op from S0 in the
+  // cycle its commit arrives. A launch finds F empty.
   assign a_beat_valid = a_launch_q ? launch_keep : a_valid_q;
   assign a_beat       = a_launch_q ? s0_stage : a_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      f_valid_q  <= 1'b0;
       a_valid_q  <= 1'b0;
       a_launch_q <= 1'b0;
       g_valid_q  <= 1'b0;
       d_valid_q  <= 1'b0;
       s1_valid_q <= 1'b0;
+      s1_read_q  <= 1'b0;
+      s1_wb_q    <= 1'b0;
+      s1_merge_q <= 1'b0;
+      s1_victim_q <= 1'b0;
     end else begin
+      f_valid_q  <= beat_go;
+      a_valid_q  <= f_valid_q || launch_take;
       a_launch_q <= launch_take;
-      if (!freeze_i) begin
-        a_valid_q  <= beat_go || launch_take;
-        g_valid_q  <= a_beat_valid;
-        d_valid_q  <= g_valid_q;
-        s1_valid_q <= d_valid_q;
-      end else begin
-        a_valid_q <= a_beat_valid;
-      end
+      g_valid_q  <= a_beat_valid;
+      d_valid_q  <= g_valid_q;
+      s1_valid_q <= d_valid_q;
+      s1_read_q  <= d_valid_q && (d_q.uop == UOP_READ);
+      s1_wb_q    <= d_valid_q && (d_q.uop inside {UOP_VICTIM, UOP_AROUND});
+      s1_merge_q <= d_valid_q && (d_q.uop == UOP_MERGE);
+      s1_victim_q <= d_valid_q && (d_q.uop == UOP_VICTIM);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!freeze_i) begin
-      if (beat_go) begin
-        a_q <= s0_stage;
-      end else if (launch_take) begin
-        a_q <= launch_stage;
-      end
-      if (a_beat_valid) g_q <= a_beat;
-      if (g_valid_q) d_q <= g_q;
-      if (d_valid_q) s1_q <= d_q;
-    end else if (a_launch_q) begin
-      a_q <= s0_stage;
+    if (beat_go) f_q <= s0_stage;
+    if (f_valid_q) begin
+      a_q <= f_q;
+    end else if (launch_take) begin
+      a_q <= launch_stage;
     end
+    if (a_beat_valid) g_q <= a_beat;
+    if (g_valid_q) d_q <= g_q;
+    if (d_valid_q) s1_q <= d_q;
   end
 
-  assign wdb_re_o    = freeze_i ? s1_q.wdb_read : (d_valid_q && d_q.wdb_read);
-  assign wdb_rslot_o = freeze_i ? s1_q.wdb_slot : d_q.wdb_slot;
-  assign wdb_rbeat_o = freeze_i ? s1_q.beat : d_q.beat;
-  assign info_re_o   = freeze_i ? s1_valid_q : d_valid_q;
-  assign info_rtag_o = freeze_i ? s1_q.tag : d_q.tag;
+  // The op fields are read in G and the write data buffer in D, both for S1.
+  assign info_re_o   = g_valid_q;
+  assign info_rtag_o = g_q.tag;
+  assign wdb_re_o    = d_valid_q && d_q.wdb_read;
+  assign wdb_rslot_o = d_q.wdb_slot;
+  assign wdb_rbeat_o = d_q.beat;
   assign s1_valid_o  = s1_valid_q;
+  assign s1_read_o   = s1_read_q;
+  assign s1_wb_o     = s1_wb_q;
+  assign s1_merge_o  = s1_merge_q;
+  assign s1_victim_o = s1_victim_q;
   assign s1_o        = s1_q;
-  assign busy_o      = head_valid || a_valid_q || g_valid_q || d_valid_q;
+  assign busy_o      = head_valid || f_valid_q || a_valid_q || g_valid_q || d_valid_q ||
+                       inst_rd_valid_q;
 
   // ASSERTIONS
   logic [TargetW-1:0] read_target;
@@ -513,22 +615,32 @@ module slc_data_seq
               inst_rd_data_valid_i |-> head_valid && (head.kind == DOP_INSTALL) &&
                                        (inst_got_q < inst_sent_q))
   `SLC_ASSERT(inst_write_alone_a,
-              inst_rd_data_valid_i |-> !a_valid_q && !g_valid_q && !d_valid_q && !s1_valid_q &&
-                                       !m_valid_i)
-  `SLC_ASSERT(read_has_room_a, rsp_reserve_o |-> port_room && !rsp_hold_i)
-  `SLC_ASSERT(read_not_frozen_a, read_o |-> !freeze_i)
+              inst_rd_data_valid_i |-> !f_valid_q && !a_valid_q && !g_valid_q && !d_valid_q &&
+                                       !s1_valid_q && !m_valid_i)
+  `SLC_ASSERT(read_has_room_a, reserve |-> port_room && (launch_keep || !hold_q))
+  `SLC_ASSERT(merge_has_room_a, merge_take |-> merge_room_count_q != '0)
   `SLC_ASSERT(read_after_write_a,
-              read_o |-> !(a_writes && (a_target == read_target)) &&
+              read_o |-> !(f_writes && (f_target == read_target)) &&
+                         !(a_writes && (a_target == read_target)) &&
                          !(g_writes && (g_target == read_target)) &&
-                         !(d_writes && (d_target == read_target)))
-  `SLC_ASSERT(read_bank_free_a, read_o |-> !bank_busy[read_bank_o])
-  `SLC_ASSERT(launch_alone_a, launch_take |-> !beat_go && (opq_count == '0))
-  `SLC_ASSERT(launch_queue_empty_a, a_launch_q |-> (opq_count == '0))
+                         !(d_writes && (d_target == read_target)) &&
+                         !(s1_writes && (s1_target == read_target)))
+  `SLC_ASSERT(read_bank_free_a, read_o |-> !(m_valid_i && (m_bank_i == read_bank_o)))
+  `SLC_ASSERT(launch_alone_a, launch_take |-> !f_valid_q && (opq_count == '0))
+  `SLC_ASSERT(launch_no_write_a, launch_take |-> !a_writes && !g_writes && !d_writes &&
+                                                 !s1_writes && !m_valid_i)
+  `SLC_ASSERT(launch_queue_empty_a, launch_keep |-> (opq_count == '0))
   `SLC_ASSERT(launch_first_beat_a,
               launch_keep |-> (uop == UOP_READ) && (uop_beat == a_q.beat) && !step_q && !use_second)
   `SLC_ASSERT(one_reservation_a, launch_keep |-> !beat_go)
   `SLC_ASSERT(pass_reads_only_a, use_second |-> (front.kind == DOP_READ) && (second.kind == DOP_READ))
   `SLC_ASSERT(read_mask_set_a, head_valid && (head.kind == DOP_READ) |-> head.beat_mask != '0)
+  `SLC_ASSERT(inst_not_beside_merge_a, inst_rd_valid_q |-> merge_idle_i)
   // verilog_format: on
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_assert
+    // verilog_format: off
+    `SLC_ASSERT(credit_in_range_a, 32'(credit_q[port]) + 32'(rsp_credit_i[port]) <= RSP_DEPTH)
+    // verilog_format: on
+  end
 
 endmodule

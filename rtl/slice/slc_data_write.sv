@@ -9,9 +9,7 @@ module slc_data_write
   input  logic                      rst_ni,
 
   // BEAT IN S1
-  input  logic                      fire_i,       // beat leaves S1
-  input  logic                      hold_i,       // S1 stalls
-  input  logic                      victim_i,
+  input  logic                      valid_i,
   input  logic                      full_write_i, // whole beat from the write data buffer
   input  logic                      rmw_i,
   input  logic                      rewrite_i,
@@ -36,16 +34,13 @@ module slc_data_write
   // MERGE STAGE
   output logic                      merge_valid_o,
   output logic [BankW-1:0]          merge_bank_o,
-  output logic [BEAT_W-1:0]         copy_data_o,    // victim word held while S1 stalls
-  output logic [WORDS_PER_BEAT-1:0] copy_poison_o,
 
   // WRITE STAGE
   output logic                      write_valid_o,
   output logic [BankW-1:0]          write_bank_o,
   output logic [RowW-1:0]           write_row_o,
   output logic [BEAT_W-1:0]         write_data_o,
-  output logic [WORDS_PER_BEAT-1:0] write_poison_o,
-  output logic                      copied_o        // victim word held in the merge stage
+  output logic [WORDS_PER_BEAT-1:0] write_poison_o
 );
 
   `include "slc_assert.svh"
@@ -62,22 +57,16 @@ module slc_data_write
   logic [RowW-1:0]           w_row_q;
   logic [BEAT_W-1:0]         w_data_q;
   logic [WORDS_PER_BEAT-1:0] w_poison_q;
-  logic                      copied_q;
   logic                      to_write;
-  logic                      copy;
   logic [BEAT_STRB_W-1:0]    from_wdb;    // byte from the write data buffer
   logic [BEAT_W-1:0]         merged_data;
   logic [WORDS_PER_BEAT-1:0] merged_poison;
 
   // A rewrite finding the beat clean writes nothing. A scrub also writes a beat with an
   // uncorrectable word, so the word is stored as poison and reads stop logging it.
-  assign to_write = fire_i &&
+  assign to_write = valid_i &&
                     (full_write_i || rmw_i ||
                      (rewrite_i && ((|read_ce_i) || (scrub_i && (|read_ue_i)))));
-
-  // A stalled victim beat keeps its word in the idle merge stage flops, because the
-  // bank word is only good in its first cycle.
-  assign copy = hold_i && victim_i && !copied_q;
 
   // BYTE MERGE
   // The byte selects come from the op and the strobes alone, so the corrected word only
@@ -103,19 +92,16 @@ module slc_data_write
   end
 
   // MERGE STAGE
-  // The merged word is taken in every cycle except while a copied victim word is held.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       m_valid_q <= 1'b0;
-      copied_q  <= 1'b0;
     end else begin
       m_valid_q <= to_write;
-      copied_q  <= hold_i && (copied_q || copy);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (!copied_q) begin
+    if (to_write) begin
       m_data_q   <= merged_data;
       m_poison_q <= merged_poison;
       m_bank_q   <= bank_i;
@@ -148,18 +134,14 @@ module slc_data_write
 
   assign merge_valid_o  = m_valid_q;
   assign merge_bank_o   = m_bank_q;
-  assign copy_data_o    = m_data_q;
-  assign copy_poison_o  = m_poison_q;
   assign write_valid_o  = w_valid_q;
   assign write_bank_o   = w_bank_q;
   assign write_row_o    = w_row_q;
   assign write_data_o   = w_data_q;
   assign write_poison_o = w_poison_q;
-  assign copied_o       = copied_q;
 
   // ASSERTIONS
   // verilog_format: off
-  `SLC_ASSERT(merge_stage_free_a, copy |-> !to_write)
   `SLC_ASSERT(write_stage_free_a, !(m_valid_q && inst_write_i))
   // verilog_format: on
 

@@ -55,8 +55,6 @@ module slc_slice
   // RESET TREE
   // The tag pipeline, MSHRs, write-backs and each data bank group have their own leaf, and the
   // glue holds its own, so that no reset net crosses the slice.
-  localparam int unsigned BankGroups = 1 << DATA_BANK_W;
-
   logic rst_n;
 
   slc_rst_stage u_rst_stage (
@@ -64,16 +62,6 @@ module slc_slice
     .rst_ni (rst_ni),
     .rst_no (rst_n)
   );
-
-  logic [BankGroups-1:0] rst_group_n;
-
-  for (genvar group = 0; group < BankGroups; group++) begin : g_group
-    slc_rst_stage u_rst_stage (
-      .clk_i  (clk_i),
-      .rst_ni (rst_ni),
-      .rst_no (rst_group_n[group])
-    );
-  end
 
   // REQUEST SIDE
   logic             req_valid;
@@ -301,9 +289,7 @@ module slc_slice
   );
 
   // DATA ARRAY
-  logic [NUM_PORTS-1:0] data_room;
-  logic                 data_reserve;
-  logic [PORT_W-1:0]    data_reserve_port;
+  logic [NUM_PORTS-1:0] data_credit;
   logic                 data_hold;
   logic                 data_rsp_valid;
   rd_rsp_t              data_rsp;
@@ -315,8 +301,7 @@ module slc_slice
     .WDB_LINES (NUM_PORTS * WR_CREDITS)
   ) u_data (
     .clk_i                (clk_i),
-    .rst_ni               (rst_n),
-    .rst_group_ni         (rst_group_n),
+    .rst_ni               (rst_ni),
     .commit_i             (commit),
     .launch_i             (launch),
     .data_ready_o         (data_ready),
@@ -327,9 +312,7 @@ module slc_slice
     .release_valid_o      (release_valid),
     .release_slot_o       (release_slot),
     .release_port_o       (release_port),
-    .rsp_room_i           (data_room),
-    .rsp_reserve_o        (data_reserve),
-    .rsp_reserve_port_o   (data_reserve_port),
+    .rsp_credit_i         (data_credit),
     .rsp_hold_i           (data_hold),
     .rsp_valid_o          (data_rsp_valid),
     .rsp_o                (data_rsp),
@@ -394,9 +377,7 @@ module slc_slice
     .release_valid_i     (release_valid),
     .release_slot_i      (release_slot),
     .release_port_i      (release_port),
-    .data_reserve_i      (data_reserve),
-    .data_reserve_port_i (data_reserve_port),
-    .data_room_o         (data_room),
+    .data_credit_o       (data_credit),
     .data_rsp_valid_i    (data_rsp_valid),
     .data_rsp_i          (data_rsp),
     .data_hold_o         (data_hold),
@@ -420,11 +401,5 @@ module slc_slice
     .walk_cfg_i          (walk_cfg_i),
     .walk_late_o         (walk_late_o)
   );
-
-  // ASSERTIONS
-  // verilog_format: off
-  `SLC_ASSERT(one_response_beat_a, $onehot0({data_rsp_valid, mshr_rsp_valid && mshr_rsp_ready,
-                                             wb_rsp_valid && wb_rsp_ready}))
-  // verilog_format: on
 
 endmodule

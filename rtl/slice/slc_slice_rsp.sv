@@ -3,18 +3,17 @@ module slc_slice_rsp
   import slc_pkg::*;
 #(
   parameter int unsigned NUM_PORTS = 4,
-  parameter int unsigned DEPTH     = 8   // beats per port, also the array entries per port
+  parameter int unsigned DEPTH     = 8,  // beats per port, also the array entries per port
+  parameter int unsigned SPARE     = 1   // entries per port kept for MSHR and write-back beats
 ) (
   input  logic                          clk_i,
   input  logic                          rst_ni,
 
   // SOURCES
-  input  logic                          data_reserve_i,
-  input  logic [PORT_W-1:0]             data_reserve_port_i,
-  output logic [NUM_PORTS-1:0]          data_room_o,
-  input  logic                          data_valid_i,  // room was reserved at issue
+  output logic [NUM_PORTS-1:0]          data_credit_o, // an entry goes back to the data unit
+  input  logic                          data_valid_i,  // sent with a credit
   input  rd_rsp_t                       data_rsp_i,
-  output logic                          data_hold_o,
+  output logic                          data_hold_o,   // asks the data unit for a free cycle
   input  logic                          mshr_valid_i,
   output logic                          mshr_ready_o,
   input  rd_rsp_t                       mshr_rsp_i,
@@ -36,6 +35,8 @@ module slc_slice_rsp
   localparam int unsigned PtrW = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam int unsigned CountW = $clog2(DEPTH + 1);
   localparam int unsigned CreditW = $clog2(Capacity + 1);
+  localparam int unsigned GapWait = 7;  // hold to free slot at the push, plus one
+  localparam int unsigned GapW = $clog2(GapWait + 1);
   localparam int unsigned PortIdxW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned AddrW = $clog2(NUM_PORTS * DEPTH);
 
@@ -63,13 +64,9 @@ module slc_slice_rsp
   // verilator lint_on UNUSEDSIGNAL
 
   rd_rsp_t                             other_rsp;
-  logic                                other_valid;
   logic                                other_wb;
   logic                                other_go;
-  logic                                other_room;
-  logic                                other_credit;
   logic                                prefer_wb_q;
-  logic                                starve_q;
   logic                                push_valid;
   logic [PORT_W-1:0]                   push_port;
   entry_t                              push_entry;
@@ -79,15 +76,16 @@ module slc_slice_rsp
   logic   [NUM_PORTS-1:0][CountW-1:0]  stored_q;      // entries in the array
   logic   [NUM_PORTS-1:0][PtrW-1:0]    read_ptr_q;
   logic   [NUM_PORTS-1:0][PtrW-1:0]    write_ptr_q;
-  logic   [NUM_PORTS-1:0][CreditW-1:0] credit_q;      // slots neither used nor reserved
-  logic   [NUM_PORTS-1:0][CreditW-1:0] credit_d;
-  logic   [NUM_PORTS-1:0]              room_q;        // at least one credit
-  logic   [NUM_PORTS-1:0]              spare_q;       // at least two credits
+  logic   [NUM_PORTS-1:0][CreditW-1:0] spare_q;       // free entries kept for the other sources
+  logic   [NUM_PORTS-1:0][CreditW-1:0] owed_q;        // free entries not yet sent to the data unit
+  logic   [NUM_PORTS-1:0]              credit_q;
   logic                                fetch_q;       // array word for fetch_port_q arrives
   logic   [PortIdxW-1:0]               fetch_port_q;
   logic   [PortIdxW-1:0]               turn_q;
 
   logic   [NUM_PORTS-1:0]              pop;
+  logic   [NUM_PORTS-1:0]              pop_spare;     // the freed entry is kept for the other sources
+  logic   [NUM_PORTS-1:0]              credit_send;
   logic   [NUM_PORTS-1:0]              head_open;
   logic   [NUM_PORTS-1:0]              load;
   logic   [NUM_PORTS-1:0]              take;
@@ -101,40 +99,93 @@ module slc_slice_rsp
   logic   [PortIdxW-1:0]               read_port;
   entry_t                              ram_rdata;
 
-  // OTHER SOURCES
-  // MSHR targets and forwards take the cycles without a hit beat, alternating between them.
-  assign other_valid = mshr_valid_i || wb_valid_i;
-  assign other_wb    = wb_valid_i && (!mshr_valid_i || prefer_wb_q);
-  assign other_rsp   = other_wb ? wb_rsp_i : mshr_rsp_i;
-  assign other_go    = other_valid && !data_valid_i && other_room;
+  // LANDINGS
+  // Each of the other sources has one landing entry, and its ready is the entry's empty
+  // flag. An accepted beat goes straight to the arbiter and is landed only if it loses.
+  logic    mshr_land_valid_q;
+  rd_rsp_t mshr_land_q;
+  logic    wb_land_valid_q;
+  rd_rsp_t wb_land_q;
+  logic    mshr_valid;
+  rd_rsp_t mshr_rsp;
+  logic    wb_valid;
+  rd_rsp_t wb_rsp;
+  logic    mshr_spare;
+  logic    wb_spare;
+  logic    mshr_ok;
+  logic    wb_ok;
+  logic    mshr_go;
+  logic    wb_go;
+
+  assign mshr_ready_o = !mshr_land_valid_q;
+  assign wb_ready_o   = !wb_land_valid_q;
+  assign mshr_valid   = mshr_land_valid_q || mshr_valid_i;
+  assign mshr_rsp     = mshr_land_valid_q ? mshr_land_q : mshr_rsp_i;
+  assign wb_valid     = wb_land_valid_q || wb_valid_i;
+  assign wb_rsp       = wb_land_valid_q ? wb_land_q : wb_rsp_i;
 
   always_comb begin
-    other_room   = 1'b0;
-    other_credit = 1'b0;
+    mshr_spare = 1'b0;
+    wb_spare   = 1'b0;
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      if (other_rsp.port == PORT_W'(port)) begin
-        other_room   = spare_q[port];
-        other_credit = room_q[port];
+      if (mshr_rsp.port == PORT_W'(port)) mshr_spare = (spare_q[port] != '0);
+      if (wb_rsp.port == PORT_W'(port)) wb_spare = (spare_q[port] != '0);
+    end
+  end
+
+  // OTHER SOURCES
+  // MSHR targets and forwards take the cycles without a hit beat, alternating between them,
+  // and need a spare entry of their port.
+  assign mshr_ok   = mshr_valid && mshr_spare;
+  assign wb_ok     = wb_valid && wb_spare;
+  assign other_wb  = wb_ok && (!mshr_ok || prefer_wb_q);
+  assign other_go  = !data_valid_i && (mshr_ok || wb_ok);
+  assign other_rsp = other_wb ? wb_rsp : mshr_rsp;
+  assign mshr_go   = other_go && !other_wb;
+  assign wb_go     = other_go && other_wb;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_land_valid_q <= 1'b0;
+      wb_land_valid_q   <= 1'b0;
+      prefer_wb_q       <= 1'b0;
+    end else begin
+      mshr_land_valid_q <= mshr_valid && !mshr_go;
+      wb_land_valid_q   <= wb_valid && !wb_go;
+      if (other_go) prefer_wb_q <= !other_wb;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (!mshr_land_valid_q) mshr_land_q <= mshr_rsp_i;
+    if (!wb_land_valid_q) wb_land_q <= wb_rsp_i;
+  end
+
+  // FREE SLOT REQUEST
+  // A source that lost to a hit beat while its port had a spare entry asks the data unit
+  // to leave out one hit beat. The gap arrives six cycles later, so the request is not
+  // repeated before then.
+  logic            lost;
+  logic            hold_q;
+  logic [GapW-1:0] gap_wait_q;
+
+  assign lost = data_valid_i && (mshr_ok || wb_ok);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q     <= 1'b0;
+      gap_wait_q <= '0;
+    end else begin
+      hold_q <= lost && (gap_wait_q == '0);
+      if (lost && (gap_wait_q == '0)) begin
+        gap_wait_q <= GapW'(GapWait);
+      end else if (gap_wait_q != '0) begin
+        gap_wait_q <= gap_wait_q - 1'b1;
       end
     end
   end
 
-  assign mshr_ready_o = other_go && !other_wb;
-  assign wb_ready_o   = other_go && other_wb;
-
-  // A source that waits while its port has a credit lost to hit reads, and holds the
-  // next hit read back for a cycle.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prefer_wb_q <= 1'b0;
-      starve_q    <= 1'b0;
-    end else begin
-      if (other_go) prefer_wb_q <= !other_wb;
-      starve_q <= other_valid && !other_go && other_credit;
-    end
-  end
-
-  assign data_hold_o = starve_q;
+  assign data_hold_o = hold_q;
 
   assign push_valid = data_valid_i || other_go;
   assign push_port  = data_valid_i ? data_rsp_i.port : other_rsp.port;
@@ -156,13 +207,10 @@ module slc_slice_rsp
     assign head_valid_d[port] = load[port] || direct[port] || (head_valid_q[port] && !pop[port]);
 
     // CREDITS
-    // A hit read takes its credit at issue and the other sources at their push, and
-    // every pop returns one. The other sources need two credits because a hit read may
-    // take the last one in the same cycle.
-    assign credit_d[port] = credit_q[port] -
-                            CreditW'(data_reserve_i && (data_reserve_port_i == PORT_W'(port))) -
-                            CreditW'(other_go && (other_rsp.port == PORT_W'(port))) +
-                            CreditW'(pop[port]);
+    // The data unit counts its own credits and gets every freed entry back from a flop,
+    // except those that refill the spare entries of the other sources.
+    assign pop_spare[port]   = pop[port] && (spare_q[port] < CreditW'(SPARE));
+    assign credit_send[port] = (owed_q[port] != '0) || (pop[port] && !pop_spare[port]);
 
     // The read choice sees registered state only, because the pops come late from the
     // crossbar. It counts a word in flight as loaded, and if that word is dropped the
@@ -209,9 +257,9 @@ module slc_slice_rsp
       stored_q     <= '0;
       read_ptr_q   <= '0;
       write_ptr_q  <= '0;
-      credit_q     <= {NUM_PORTS{CreditW'(Capacity)}};
-      room_q       <= '1;
-      spare_q      <= '1;
+      spare_q      <= {NUM_PORTS{CreditW'(SPARE)}};
+      owed_q       <= {NUM_PORTS{CreditW'(Capacity - SPARE)}};
+      credit_q     <= '0;
       fetch_q      <= 1'b0;
       fetch_port_q <= '0;
       turn_q       <= '0;
@@ -224,14 +272,16 @@ module slc_slice_rsp
         if (store[port]) write_ptr_q[port] <= write_ptr_q[port] + 1'b1;
         if (load[port]) read_ptr_q[port] <= read_ptr_q[port] + 1'b1;
         stored_q[port] <= stored_q[port] + CountW'(store[port]) - CountW'(load[port]);
-        credit_q[port] <= credit_d[port];
-        room_q[port]   <= (credit_d[port] != '0);
-        spare_q[port]  <= (credit_d[port] > CreditW'(1));
+        spare_q[port]  <= spare_q[port] + CreditW'(pop_spare[port]) -
+                          CreditW'(other_go && (other_rsp.port == PORT_W'(port)));
+        owed_q[port]   <= owed_q[port] + CreditW'(pop[port] && !pop_spare[port]) -
+                          CreditW'(credit_send[port]);
+        credit_q[port] <= credit_send[port];
       end
     end
   end
 
-  assign data_room_o = room_q;
+  assign data_credit_o = credit_q;
 
   // HEADS
   assign head_source = (|direct) ? push_entry : ram_rdata;
@@ -262,17 +312,27 @@ module slc_slice_rsp
   `SLC_ASSERT(push_port_known_a, push_valid |-> 32'(push_port) < NUM_PORTS)
   `SLC_ASSERT(load_into_open_head_a, fetch_q && !load[fetch_port_q] |->
                                      head_valid_q[fetch_port_q] && !pop[fetch_port_q])
+  `SLC_ASSERT(mshr_land_kept_a, mshr_land_valid_q && !mshr_go |=> $stable(mshr_land_q))
+  `SLC_ASSERT(wb_land_kept_a, wb_land_valid_q && !wb_go |=> $stable(wb_land_q))
+  `SLC_COVER(mshr_landed_c, mshr_valid_i && mshr_ready_o && !mshr_go)
+  `SLC_COVER(wb_landed_c, wb_valid_i && wb_ready_o && !wb_go)
+  `SLC_COVER(mshr_landing_leaves_c, mshr_land_valid_q && mshr_go)
+  `SLC_COVER(wb_landing_leaves_c, wb_land_valid_q && wb_go)
+  `SLC_COVER(both_landed_c, mshr_land_valid_q && wb_land_valid_q)
+  `SLC_COVER(mshr_straight_c, mshr_valid_i && mshr_ready_o && mshr_go)
+  `SLC_COVER(wb_straight_c, wb_valid_i && wb_ready_o && wb_go)
+  `SLC_COVER(hold_sent_c, hold_q)
   // verilog_format: on
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_assert
     // verilog_format: off
-    `SLC_ASSERT(reserve_has_room_a, data_reserve_i && (data_reserve_port_i == PORT_W'(port)) |->
-                                    room_q[port])
     `SLC_ASSERT(data_has_slot_a, data_valid_i && (data_rsp_i.port == PORT_W'(port)) |->
                                  (32'(head_valid_q[port]) + 32'(stored_q[port]) < Capacity))
-    `SLC_ASSERT(credit_in_range_a, 32'(credit_q[port]) + 32'(head_valid_q[port]) +
-                                   32'(stored_q[port]) <= Capacity)
+    `SLC_ASSERT(entries_in_range_a, 32'(spare_q[port]) + 32'(owed_q[port]) + 32'(credit_q[port]) +
+                                    32'(head_valid_q[port]) + 32'(stored_q[port]) <= Capacity)
+    `SLC_ASSERT(spare_in_range_a, spare_q[port] <= CreditW'(SPARE))
     `SLC_ASSERT(no_overflow_a, store[port] |-> stored_q[port] < CountW'(DEPTH))
     `SLC_ASSERT(head_order_a, direct[port] |-> !load[port])
+    `SLC_COVER(spare_used_c, spare_q[port] == '0)
     // verilog_format: on
   end
 
