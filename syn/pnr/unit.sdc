@@ -102,12 +102,10 @@ switch -glob $::env(DESIGN_NAME) {
     input_budget commit_i $flop $near
     # read hit launch from the tag pipeline's T4 stage flops
     input_budget launch_i $flop $near
-    # reset leaves next to each bank group
-    input_budget rst_group_ni $flop $local
     # write beats that the glue passes on from the crossbar
     input_budget {wdb_we_i wdb_slot_i wdb_beat_i wdb_i} $feed_xbar $far
-    # response room and hold from the glue's registers
-    input_budget {rsp_room_i rsp_hold_i} $flop $far
+    # response credits and hold from the glue's registers
+    input_budget {rsp_credit_i rsp_hold_i} $flop $far
     # MSHR readies, from its fill register and, for the install read, the
     # merge valid passed on
     input_budget merge_ready_i $flop $near
@@ -117,16 +115,14 @@ switch -glob $::env(DESIGN_NAME) {
     input_budget wr_ready_i $logic $near
     input_budget rcw_ready_i $logic $near
     # tag pipeline
-    output_budget {data_ready_o rcw_valid_o rcw_o} $logic
+    output_budget {data_ready_o rcw_valid_o rcw_o} $flop
     # glue
     output_budget {release_valid_o release_slot_o release_port_o} $flop
-    output_budget {rsp_valid_o rsp_o err_evt_o idle_o} $logic
-    output_budget {rsp_reserve_o rsp_reserve_port_o inst_rd_valid_o inst_rd_mshr_o} $logic
-    # MSHRs and write-backs, where the line words come from the write data
-    # buffer or the banks
-    output_budget {merge_valid_o merge_mshr_o merge_beat_o inst_rd_beat_o wr_valid_o wr_wb_o
-      wr_beat_o} $logic
-    output_budget {merge_o wr_o} $macro
+    output_budget {rsp_valid_o rsp_o err_evt_o idle_o} $flop
+    # MSHRs and write-backs; the write-around word comes from the write data buffer
+    output_budget {merge_valid_o merge_mshr_o merge_beat_o merge_o inst_rd_valid_o
+      inst_rd_mshr_o inst_rd_beat_o wr_valid_o wr_wb_o wr_beat_o} $flop
+    output_budget wr_o $macro
   }
   slc_mshr {
     # lookup from the tag pipeline's T2 register, commits from T4
@@ -210,7 +206,6 @@ switch -glob $::env(DESIGN_NAME) {
     # data unit, across the tag pipeline
     input_budget {release_valid_i release_slot_i release_port_i} $flop $far
     input_budget {data_rsp_valid_i data_rsp_i} $logic $far
-    input_budget {data_reserve_i data_reserve_port_i} $logic $far
     # error events of every unit, the data unit's the farthest
     input_budget err_evt_i $logic $far
     # MSHRs and write-backs
@@ -225,11 +220,12 @@ switch -glob $::env(DESIGN_NAME) {
     output_budget wr_credit_o $feed_release
     # tag pipeline, MSHRs and write-backs
     output_budget {req_valid_o req_o req_fields_o maint_valid_o maint_o maint_keeper_o
-      init_done_o mshr_rsp_ready_o wb_rsp_ready_o flush_sel_o flush_mark_o} $logic
+      init_done_o flush_sel_o flush_mark_o} $logic
+    output_budget {mshr_rsp_ready_o wb_rsp_ready_o} $flop
     output_budget flush_wait_o $flop
     # data unit
     output_budget {wdb_we_o wdb_slot_o wdb_beat_o wdb_o} $feed_xbar
-    output_budget {data_room_o data_hold_o} $flop
+    output_budget {data_credit_o data_hold_o} $flop
     # registers
     output_budget {err_evt_o err_lost_o flush_busy_o walk_late_o} $logic
   }

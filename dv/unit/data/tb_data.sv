@@ -14,8 +14,10 @@ module tb_data;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned Rows = 8192;
   // Cycles from a commit to its first hit beat at the response queue, unloaded
-  localparam int unsigned IssuedDelay = 4;
+  localparam int unsigned IssuedDelay = 5;
   localparam int unsigned LaunchedDelay = 3;
+  localparam int unsigned RspCredits = 7;  // response queue entries per port for hit beats
+  localparam int unsigned MergeSlots = 2;
   // Hit reads for different ports may pass each other, so events are matched in a small window.
   localparam int unsigned Window = 4;
 
@@ -54,7 +56,6 @@ module tb_data;
   class read_timing;
     bit          kept;
     int unsigned commit_cycle;
-    int unsigned stalls_at_commit;
   endclass
 
   typedef enum int {
@@ -78,9 +79,7 @@ module tb_data;
   logic                  release_valid;
   logic [WDB_W-1:0]      release_slot;
   logic [PORT_W-1:0]     release_port;
-  logic [NumPorts-1:0]   rsp_room;
-  logic                  rsp_reserve;
-  logic [PORT_W-1:0]     rsp_reserve_port;
+  logic [NumPorts-1:0]   rsp_credit;
   logic                  rsp_hold;
   logic                  rsp_valid;
   rd_rsp_t               rsp;
@@ -112,7 +111,6 @@ module tb_data;
   ) dut (
     .clk_i                (clk),
     .rst_ni               (rst_n),
-    .rst_group_ni         ({(1 << DATA_BANK_W){rst_n}}),
     .commit_i             (commit),
     .launch_i             (launch),
     .data_ready_o         (data_ready),
@@ -123,9 +121,7 @@ module tb_data;
     .release_valid_o      (release_valid),
     .release_slot_o       (release_slot),
     .release_port_o       (release_port),
-    .rsp_room_i           (rsp_room),
-    .rsp_reserve_o        (rsp_reserve),
-    .rsp_reserve_port_o   (rsp_reserve_port),
+    .rsp_credit_i         (rsp_credit),
     .rsp_hold_i           (rsp_hold),
     .rsp_valid_o          (rsp_valid),
     .rsp_o                (rsp),
@@ -170,6 +166,14 @@ module tb_data;
   int unsigned cycles;
   int unsigned bank_reads;
   int unsigned reserved [NumPorts];   // hit beats reserved and not yet returned
+  int unsigned credits [NumPorts];    // credits held by the data unit, as the queues see them
+  int unsigned credits_owed [NumPorts];  // entries not yet handed back
+  int unsigned credit_due [NumPorts][$];  // cycles at which freed entries go back
+  bit          tag_bit;            // mask a launch behind a commit with data work, as T4 does
+  int unsigned dropped_data_op;    // launches dropped behind a commit with data work
+  int unsigned merge_full_seen;    // cycles with every merge landing entry taken
+  int unsigned merge_wait_seen;    // cycles with a landed merge beat not taken
+  int unsigned hold_seen;          // free slot requests that met a hit read at S0
   int unsigned passes;
   int unsigned exp_bank_reads;
   int unsigned inst_latency;
@@ -179,11 +183,10 @@ module tb_data;
   int unsigned install_count;
   int unsigned busy_percent;
   int unsigned launch_percent;
-  int unsigned stall_percent;      // S1 outputs not ready
+  int unsigned stall_percent;      // merges not taken by the MSHRs
   int          relaunch;           // launch again while T4 holds: -1 random
   bit          force_partial;      // write hits as read-modify-writes
-  int unsigned block_room_cycle;   // no response room, or a hold, in this cycle
-  int unsigned stalls;             // cycles in which S1 stood still
+  int unsigned block_room_cycle;   // a free slot request in this cycle
   int unsigned launches_taken;
   int unsigned launches_kept;
   int unsigned launches_dropped;
@@ -411,11 +414,11 @@ module tb_data;
     int unsigned held;
     held = 0;
     wait_cycle();
-    launch = t4_launch;
+    launch = t4_offer(t4_launch);
     while (!data_ready || held < t4_hold) begin
       held++;
       wait_cycle();
-      if (t4_relaunch) launch = t4_launch;
+      if (t4_relaunch) launch = t4_offer(t4_launch);
     end
     pending_commit = value;
     pending_timing = timing;
@@ -426,6 +429,15 @@ module tb_data;
     t4_relaunch    = 1'b0;
     op_count++;
   endtask
+
+  // With the tag pipeline's registered bit, T4 offers no launch in the cycle after it sent
+  // a commit with data work.
+  function automatic data_launch_t t4_offer(data_launch_t value);
+    data_launch_t offered;
+    offered = value;
+    if (tag_bit && data_work(commit)) offered.valid = 1'b0;
+    return offered;
+  endfunction
 
   task automatic idle_cycles(int count);
     repeat (count) wait_cycle();
@@ -701,25 +713,42 @@ module tb_data;
   endtask
 
   // OUTPUT SIDE
+  // The testbench stands in for the response queues: it hands out the hit beat credits
+  // after reset, one per port and cycle, and gives an entry back some cycles after its beat.
+  int unsigned since_reset;
+
   always @(negedge clk) begin
     if (!rst_n) begin
-      rsp_room      <= '1;
+      since_reset = 0;
+      rsp_credit    <= '0;
       rsp_hold      <= 1'b0;
       merge_ready   <= 1'b1;
       wr_ready      <= 1'b1;
       inst_rd_ready <= 1'b1;
       rcw_ready     <= 1'b1;
-    end else begin
       for (int port = 0; port < NumPorts; port++) begin
-        rsp_room[port] <= ($urandom_range(0, 99) >= busy_percent);
+        credits[port]      = 0;
+        credits_owed[port] = RspCredits;
+        credit_due[port].delete();
       end
-      rsp_hold      <= ($urandom_range(0, 99) < busy_percent / 4);
+    end else begin
+      since_reset++;
+      for (int port = 0; port < NumPorts; port++) begin
+        bit send;
+        send = 0;
+        if (since_reset >= 2 && credits_owed[port] != 0) begin
+          send = 1;
+          credits_owed[port]--;
+        end else if (credit_due[port].size() != 0 && credit_due[port][0] <= cycles) begin
+          send = 1;
+          void'(credit_due[port].pop_front());
+        end
+        rsp_credit[port] <= send;
+        if (send) credits[port]++;
+      end
+      rsp_hold      <= ($urandom_range(0, 99) < busy_percent / 4) || (cycles == block_room_cycle);
       merge_ready   <= ($urandom_range(0, 99) >= stall_percent);
-      wr_ready      <= ($urandom_range(0, 99) >= stall_percent);
-      if (cycles == block_room_cycle) begin
-        if ($urandom_range(0, 1) == 0) rsp_room <= '0;
-        else rsp_hold <= 1'b1;
-      end
+      wr_ready      <= 1'b1;
       inst_rd_ready <= ($urandom_range(0, 99) >= busy_percent);
       rcw_ready     <= 1'b1;
     end
@@ -734,29 +763,40 @@ module tb_data;
     inst_data          <= inst_pipe_data[inst_latency];
 
     #1;
-    if (rst_n) check_outputs();
-    else launch_taken_prev = 1'b0;
+    if (rst_n && since_reset >= 2) check_outputs();
+    else begin
+      launch_taken_prev = 1'b0;
+      flag_prev         = FLAG_RESET;
+      commit_work_prev  = 1'b0;
+      hold_prev         = 1'b0;
+      for (int port = 0; port < NumPorts; port++) credits_prev[port] = credits[port];
+    end
   end
 
   // LAUNCH RULE
-  // The testbench decides from the rule whether a launch is taken, looking at the queue
-  // count and the stage registers only, and whether the commit of the next cycle keeps it.
+  // The testbench works out the launch flag of the next cycle from the rule, looking at the
+  // queue count, the stage registers and its own credit count, and whether the commit of
+  // the cycle after a taken launch keeps it. A choice of the data unit that differs is an
+  // error.
   typedef enum int {
     TAKE,
     NO_LAUNCH,
     REFUSE_QUEUE,
     REFUSE_WORK,
-    REFUSE_STALL,
-    REFUSE_ROW,
-    REFUSE_BANK
+    REFUSE_WRITE,
+    REFUSE_CREDIT,
+    REFUSE_HOLD,
+    FLAG_RESET
   } launch_verdict_e;
 
-  int unsigned verdicts [7];
-  int unsigned held_same_group;    // stalls with the read in A and the word in G in one group
-  int unsigned held_launch;        // stalls meeting a launched beat at its commit
-  int unsigned held_select_group;  // stalls with the word of D and the read in G in one group
-  int unsigned refused_merge;      // launches refused on a bank written in M alone
-  int unsigned held_merge_row;     // S0 reads held on the row of the write in M
+  int unsigned     verdicts [8];
+  launch_verdict_e flag_prev;         // flag registered in the last cycle
+  bit              flag_merge_only;   // the flag was refused for a write in M alone
+  bit              commit_work_prev;  // the commit of the last cycle had data work
+  bit              hold_prev;
+  int unsigned     credits_prev [NumPorts];
+  int unsigned     refused_merge;     // launches refused on a write in M alone
+  int unsigned     held_merge_row;    // S0 reads held on the row of the write in M
 
   function automatic bit data_work(commit_t value);
     if (!value.valid) return 0;
@@ -774,62 +814,40 @@ module tb_data;
     return valid && (stage.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   endfunction
 
-  function automatic bit reads(logic valid, stage_t stage);
-    return valid && (stage.uop inside {UOP_READ, UOP_VICTIM, UOP_RMW, UOP_RCW});
-  endfunction
-
-  function automatic bit same_row(stage_t stage, data_launch_t request);
-    return stage.set == request.set && stage.way == request.way && stage.beat == request.beat;
-  endfunction
-
-  function automatic launch_verdict_e launch_verdict(bit keep, bit frozen);
-    stage_t a_stage;
-    stage_t g_stage;
-    stage_t d_stage;
-    stage_t s1_stage;
-    bit     row_written;
-    bit     bank_written;
-    bit     s1_written;
-    bit     merge_written;
-    bit     w_written;
-    a_stage      = dut.u_seq.a_q;
-    g_stage      = dut.u_seq.g_q;
-    d_stage      = dut.u_seq.d_q;
-    s1_stage     = dut.u_seq.s1_q;
-    row_written  = (writes(dut.u_seq.a_valid_q, a_stage) && same_row(a_stage, launch)) ||
-                   (writes(dut.u_seq.g_valid_q, g_stage) && same_row(g_stage, launch)) ||
-                   (writes(dut.u_seq.d_valid_q, d_stage) && same_row(d_stage, launch));
-    s1_written   = writes(dut.u_seq.s1_valid_q, s1_stage) &&
-                   s1_stage.set[DATA_BANK_W-1:0] == launch.set[DATA_BANK_W-1:0];
-    merge_written = dut.m_valid && dut.m_bank == launch.set[DATA_BANK_W-1:0];
-    w_written    = dut.write_valid && dut.write_bank == launch.set[DATA_BANK_W-1:0];
-    bank_written = s1_written || merge_written || w_written;
-    if (!launch.valid) return NO_LAUNCH;
+  function automatic launch_verdict_e flag_rule();
+    bit staged_write;
+    staged_write    = writes(dut.u_seq.f_valid_q, dut.u_seq.f_q) ||
+                      writes(dut.u_seq.a_valid_q, dut.u_seq.a_q) ||
+                      writes(dut.u_seq.g_valid_q, dut.u_seq.g_q) ||
+                      writes(dut.u_seq.d_valid_q, dut.u_seq.d_q) ||
+                      writes(dut.u_seq.s1_valid_q, dut.u_seq.s1_q);
+    flag_merge_only = !staged_write && dut.m_valid && !inst_data_valid;
     if (dut.u_seq.opq_count != 0) return REFUSE_QUEUE;
-    if (data_work(commit) && !(keep && commit.beat_mask != 2'b11)) return REFUSE_WORK;
-    if (frozen) return REFUSE_STALL;
-    if (row_written) return REFUSE_ROW;
-    if (bank_written) begin
-      if (merge_written && !s1_written && !w_written) refused_merge++;
-      return REFUSE_BANK;
+    if (data_work(commit)) return REFUSE_WORK;
+    if (staged_write || dut.m_valid || inst_data_valid) return REFUSE_WRITE;
+    for (int port = 0; port < NumPorts; port++) begin
+      if (credits[port] == 0) return REFUSE_CREDIT;
     end
+    if (hold_prev) return REFUSE_HOLD;
     return TAKE;
   endfunction
 
-  task automatic check_launch(bit frozen);
+  task automatic check_launch();
     bit keep;
+    bit matched;
+    bit taken;
     launch_verdict_e verdict;
-    stage_t a_stage;
-    stage_t g_stage;
-    stage_t d_stage;
-    bit read_in_a;
-    bit read_in_g;
-    bit read_in_d;
     keep = 0;
     if (launch_taken_prev) begin
-      keep = commit.valid && commit.outcome == OUT_RD_HIT && commit.set == launch_prev.set &&
-             commit.way == launch_prev.way && commit.crit_beat == launch_prev.beat &&
-             commit.beat_mask[launch_prev.beat] && rsp_room[commit.port] && !rsp_hold;
+      matched = commit.valid && commit.outcome == OUT_RD_HIT && commit.set == launch_prev.set &&
+                commit.way == launch_prev.way && commit.crit_beat == launch_prev.beat &&
+                commit.beat_mask[launch_prev.beat];
+      keep = matched && !commit_work_prev && credits_prev[commit.port] != 0;
+      if (keep != dut.u_seq.launch_keep) begin
+        fail($sformatf("launch of set %0d way %0d beat %0d: rule says %s, the data unit %s",
+                       launch_prev.set, launch_prev.way, launch_prev.beat,
+                       keep ? "keep" : "drop", dut.u_seq.launch_keep ? "kept it" : "dropped it"));
+      end
       if (keep) begin
         launches_kept++;
         if (presented_timing == null)
@@ -838,16 +856,18 @@ module tb_data;
       end else begin
         launches_dropped++;
         exp_bank_reads++;
+        if (matched && commit_work_prev) dropped_data_op++;
       end
     end
     if (presented_timing != null) begin
       presented_timing.commit_cycle     = commit_cycle;
-      presented_timing.stalls_at_commit = stalls;
     end
 
-    verdict = launch_verdict(keep, frozen);
+    verdict = launch.valid ? flag_prev : NO_LAUNCH;
     verdicts[int'(verdict)]++;
-    if ((verdict == TAKE) != dut.u_seq.launch_take) begin
+    if (launch.valid && verdict == REFUSE_WRITE && flag_merge_only) refused_merge++;
+    taken = (verdict == TAKE);
+    if (taken != dut.u_seq.launch_take) begin
       fail($sformatf(
            "launch of set %0d way %0d beat %0d: rule says %s, the data unit %s",
            launch.set,
@@ -857,52 +877,44 @@ module tb_data;
            dut.u_seq.launch_take ? "took it" : "did not take it"
            ));
     end
-    if (verdict == TAKE) launches_taken++;
+    if (taken) launches_taken++;
     if ($test$plusargs("trace") && (launch.valid || launch_taken_prev)) begin
       $display("%0d launch set %0d way %0d beat %0d %s, last launch %s", cycles, launch.set,
                launch.way, launch.beat, verdict.name(),
                !launch_taken_prev ? "none" : keep ? "kept" : "dropped");
     end
-    launch_taken_prev = (verdict == TAKE);
+    launch_taken_prev = taken;
     launch_prev       = launch;
-
-    a_stage = dut.u_seq.a_q;
-    g_stage = dut.u_seq.g_q;
-    d_stage = dut.u_seq.d_q;
-    read_in_a = reads(dut.u_seq.a_valid_q, a_stage);
-    read_in_g = reads(dut.u_seq.g_valid_q, g_stage);
-    read_in_d = reads(dut.u_seq.d_valid_q, d_stage);
-    if (frozen && read_in_a && read_in_g &&
-        a_stage.set[DATA_BANK_W-1:0] == g_stage.set[DATA_BANK_W-1:0]) begin
-      held_same_group++;
-    end
-    if (frozen && read_in_g && read_in_d &&
-        g_stage.set[DATA_BANK_W-1:0] == d_stage.set[DATA_BANK_W-1:0]) begin
-      held_select_group++;
-    end
-    if (frozen && dut.u_seq.a_launch_q) held_launch++;
   endtask
 
   task automatic check_outputs();
-    bit frozen;
-    frozen = (wr_valid && !wr_ready) || (merge_valid && !merge_ready);
-    check_launch(frozen);
+    check_launch();
     if (dut.bank_read) bank_reads++;
-    if (dut.u_seq.head_valid && dut.u_seq.uop_valid && dut.u_seq.uop_bank_read && !frozen &&
+    if (dut.u_seq.launch_take) bank_reads++;
+    if (dut.u_seq.head_valid && dut.u_seq.uop_valid && dut.u_seq.uop_bank_read &&
         !dut.u_seq.bank_free && dut.m_valid && dut.m_bank == dut.u_seq.head_bank &&
         dut.u_write.m_row_q == {dut.u_seq.head.set[SET_W-1:DATA_BANK_W], dut.u_seq.head.way,
                                 dut.u_seq.uop_beat}) begin
       held_merge_row++;
     end
     if (dut.u_seq.skip_now && dut.u_seq.uop_go) passes++;
-    if (rsp_reserve) begin
-      if (!rsp_room[rsp_reserve_port]) fail("reservation without room");
-      reserved[rsp_reserve_port]++;
+    if (dut.u_seq.reserve) begin
+      if (credits[dut.u_seq.reserve_port] == 0) fail("reservation without a credit");
+      else credits[dut.u_seq.reserve_port]--;
+      reserved[dut.u_seq.reserve_port]++;
     end
+    if (dut.u_seq.hold_q && dut.u_seq.head_valid && dut.u_seq.uop_valid &&
+        dut.u_seq.uop == UOP_READ && !dut.u_seq.uop_go) begin
+      hold_seen++;
+    end
+    if (merge_valid && !merge_ready) merge_wait_seen++;
+    if (dut.merge_count == MergeSlots) merge_full_seen++;
     if (rsp_valid) begin
       if (reserved[rsp.port] == 0)
         fail($sformatf("response on port %0d was not reserved", rsp.port));
       else reserved[rsp.port]--;
+      credit_due[rsp.port].push_back(cycles + 1 + ((busy_percent == 0) ? 0 :
+                                                   $urandom_range(0, busy_percent / 3)));
       if (first_rsp_cycle == 0) first_rsp_cycle = cycles;
       if (exp_rsp[rsp.port].size() == 0) begin
         fail($sformatf("unexpected response on port %0d", rsp.port));
@@ -913,7 +925,7 @@ module tb_data;
         timing   = exp_timing[rsp.port].pop_front();
         if (timing != null) begin
           int unsigned delay;
-          delay = cycles - timing.commit_cycle - (stalls - timing.stalls_at_commit);
+          delay = cycles - timing.commit_cycle;
           if (timing.kept && delay != LaunchedDelay) begin
             fail($sformatf(
                  "launched first beat on port %0d %0d cycles after its commit, expected %0d",
@@ -1046,7 +1058,10 @@ module tb_data;
       end
     end
 
-    if (frozen) stalls++;
+    flag_prev        = flag_rule();
+    commit_work_prev = data_work(commit);
+    hold_prev        = rsp_hold;
+    for (int port = 0; port < NumPorts; port++) credits_prev[port] = credits[port];
   endtask
 
   // LAUNCH TESTS
@@ -1059,27 +1074,34 @@ module tb_data;
     if (count == 0) fail($sformatf("no %s", what));
   endfunction
 
-  // Hit reads at one commit per cycle. Every read of one beat is launched, because its own
-  // commit leaves S0 nothing to do when the next read is in T4.
+  // Hit reads across one bank and across banks. With two idle cycles between commits every
+  // read of one beat is launched and kept. Back to back, a launch behind a commit with data
+  // work is refused or dropped, and every read still returns.
   task automatic test_launch_stream();
     int unsigned kept;
     busy_percent  = 0;
     stall_percent = 0;
-    for (int run = 0; run < 2; run++) begin
+    for (int run = 0; run < 4; run++) begin
       drain();
       kept = launches_kept;
       for (int index = 0; index < 200; index++) begin
         int set;
-        set = (run == 0) ? 1 + 4 * (index % 2) : $urandom_range(0, UsedSets - 1);
+        set = (run % 2 == 0) ? 1 + 4 * (index % 2) : $urandom_range(0, UsedSets - 1);
         do_read(set, $urandom_range(0, UsedWays - 1), LAUNCH_MATCH, 1);
+        if (run < 2) idle_cycles(2);
       end
       drain();
-      expect_count(
-        (run == 0) ? "one-beat reads to one bank launched" : "reads across banks launched",
-        launches_kept - kept, 200);
+      if (run < 2) begin
+        expect_count((run == 0) ? "spaced reads to one bank launched" :
+                     "spaced reads across banks launched", launches_kept - kept, 200);
+      end else begin
+        $display("back-to-back reads %s: %0d launches kept", (run == 2) ? "to one bank" :
+                 "across banks", launches_kept - kept);
+      end
     end
+    if (!tag_bit) expect_seen("launches dropped behind a commit with data work", dropped_data_op);
 
-    // Reads of one and two beats, then with writes of the same banks in between
+    // Reads of one and two beats, then with writes of the same banks in between, under load
     for (int run = 0; run < 4; run++) begin
       busy_percent  = (run % 2) * 30;
       stall_percent = busy_percent;
@@ -1095,16 +1117,19 @@ module tb_data;
         end else begin
           do_read(set, way, LAUNCH_MATCH, $urandom_range(1, 2));
         end
+        idle_cycles($urandom_range(0, 2));
       end
       drain();
     end
     busy_percent  = 0;
     stall_percent = 0;
+    expect_seen("launches refused for want of a credit", verdicts[REFUSE_CREDIT]);
+    expect_seen("launches refused on a free slot request", verdicts[REFUSE_HOLD]);
   endtask
 
-  // Victim, merge and write-around beats that stall in S1, with launched and issued reads
-  // of the same and of other banks behind them.
-  task automatic test_launch_stall();
+  // Merge beats that the MSHRs take in 40 percent of cycles, so that the landing fills,
+  // with write-around and victim beats and launched and issued reads behind them.
+  task automatic test_merge_landing();
     busy_percent  = 0;
     stall_percent = 60;
     for (int index = 0; index < 400; index++) begin
@@ -1118,8 +1143,8 @@ module tb_data;
       reads = $urandom_range(1, 3);
       if ($urandom_range(0, 3) == 0) drain();
       case (kind)
-        0: do_write(OUT_WR_MERGE, set, way);
-        1: do_write(OUT_WR_AROUND, set, way);
+        0, 1: do_write(OUT_WR_MERGE, set, way);
+        2: do_write(OUT_WR_AROUND, set, way);
         default: do_victim_only(OUT_RD_MISS, set, way);
       endcase
       idle_cycles($urandom_range(0, 4));
@@ -1130,13 +1155,50 @@ module tb_data;
         mode     = ($urandom_range(0, 3) == 0) ? LAUNCH_NONE : LAUNCH_MATCH;
         do_read(read_set, $urandom_range(0, UsedWays - 1), mode);
       end
+      if ($urandom_range(0, 7) == 0) do_install(set, way, 1);
     end
     drain();
     stall_percent = 0;
-    expect_seen("launches refused under a stall", verdicts[REFUSE_STALL]);
-    expect_seen("stalls with the held read and the word in G in one group", held_same_group);
-    expect_seen("stalls with the word of D and the read in G in one group", held_select_group);
-    expect_seen("stalls at the commit of a launched beat", held_launch);
+    expect_seen("cycles with every merge landing entry taken", merge_full_seen);
+    expect_seen("cycles with a landed merge beat waiting", merge_wait_seen);
+  endtask
+
+  // A read hit committed one cycle after the install of its line or after a write hit to
+  // its beat, with its launch in the cycle of that commit. The launch must never return the
+  // old data. Without the tag pipeline's bit it is taken and dropped, with it never offered.
+  task automatic test_launch_r2();
+    busy_percent  = 0;
+    stall_percent = 0;
+    for (int index = 0; index < 240; index++) begin
+      int unsigned dropped;
+      int unsigned kept;
+      int unsigned taken;
+      int set;
+      int way;
+      int beat;
+      set  = $urandom_range(0, UsedSets - 1);
+      way  = $urandom_range(0, UsedWays - 1);
+      beat = $urandom_range(0, 1);
+      drain();
+      dropped = launches_dropped;
+      kept    = launches_kept;
+      taken   = launches_taken;
+      case (index % 3)
+        0: do_install(set, way, 1);
+        default: begin
+          force_partial = (index % 3 == 2);
+          do_write(OUT_WR_HIT, set, way);
+          force_partial = 0;
+        end
+      endcase
+      do_read(set, way, LAUNCH_MATCH, $urandom_range(1, 2), beat);
+      drain();
+      expect_count("launches kept behind a commit with data work", launches_kept - kept, 0);
+      expect_count("launches dropped behind a commit with data work", launches_dropped - dropped,
+                   tag_bit ? 0 : 1);
+      if (tag_bit) expect_count("launches taken behind a commit with data work",
+                                launches_taken - taken, 0);
+    end
   endtask
 
   // Launches that their commit does not keep
@@ -1204,11 +1266,11 @@ module tb_data;
           expect_count("launches of a beat that is not first", launches_dropped - dropped, 1);
         end
         default: begin
-          // No response room, or a hold, in the commit cycle
+          // A free slot request in the launch cycle does not drop the launch
           do_read(set, way, LAUNCH_MATCH);
           block_room_cycle = cycles + 1;
           drain();
-          expect_count("launches dropped without room", launches_dropped - dropped, 1);
+          expect_count("launches kept with a free slot request", launches_kept - kept, 1);
         end
       endcase
     end
@@ -1247,9 +1309,9 @@ module tb_data;
     end
     drain();
     expect_seen("launches refused behind a queued op", verdicts[REFUSE_QUEUE]);
-    expect_seen("launches refused on a row written in A or G", verdicts[REFUSE_ROW]);
-    expect_seen("launches refused on a bank written in S1, M or W", verdicts[REFUSE_BANK]);
-    expect_seen("launches refused on a bank written in M", refused_merge);
+    expect_seen("launches refused on a write between F and W", verdicts[REFUSE_WRITE]);
+    expect_seen("launches refused on a write in M alone", refused_merge);
+    if (!tag_bit) expect_seen("launches dropped behind a commit with data work", dropped_data_op);
   endtask
 
   // Issued and launched reads of the row of a partial write, at every distance, so that
@@ -1271,7 +1333,7 @@ module tb_data;
     end
     drain();
     expect_seen("reads held at S0 on the row of the write in M", held_merge_row);
-    expect_seen("launches refused on a bank written in M", refused_merge);
+    expect_seen("launches refused on a write in M alone", refused_merge);
   endtask
 
   // Correctable and uncorrectable words read through the launch
@@ -1333,17 +1395,22 @@ module tb_data;
     scrub_count    = 0;
     install_count  = 0;
     first_rsp_cycle = 0;
-    stalls         = 0;
     launches_taken = 0;
     launches_kept  = 0;
     launches_dropped = 0;
     launch_taken_prev = 1'b0;
     launch_prev    = '0;
-    held_same_group = 0;
-    held_launch    = 0;
+    dropped_data_op = 0;
+    merge_full_seen = 0;
+    merge_wait_seen = 0;
+    hold_seen      = 0;
+    since_reset    = 0;
+    flag_prev      = FLAG_RESET;
+    flag_merge_only = 1'b0;
+    commit_work_prev = 1'b0;
+    hold_prev      = 1'b0;
     refused_merge  = 0;
     held_merge_row = 0;
-    held_select_group = 0;
     relaunch       = -1;
     force_partial  = 1'b0;
     block_room_cycle = 0;
@@ -1360,6 +1427,7 @@ module tb_data;
     if (!$value$plusargs("launch=%d", launch_percent)) launch_percent = 0;
     if (!$value$plusargs("inject=%d", injections)) injections = 0;
     if (!$value$plusargs("inst_latency=%d", inst_latency)) inst_latency = 1;
+    tag_bit = $test$plusargs("tag_bit");
     void'($urandom(seed));
     for (int stage = 0; stage < 8; stage++) inst_pipe_valid[stage] = 1'b0;
     for (int slot = 0; slot < WdbLines; slot++) free_slots.push_back(WDB_W'(slot));
@@ -1382,8 +1450,8 @@ module tb_data;
     end
     drain();
 
-    // Unloaded hit latency: the response follows the commit after S0, A, G, D and S1, or
-    // one cycle sooner when the read was launched at T4.
+    // Unloaded hit latency: the response follows the commit after S0, F, A, G, D and S1, or
+    // two cycles sooner when the read was launched at T4.
     first_rsp_cycle = 0;
     do_read(1, 2);
     drain();
@@ -1418,7 +1486,8 @@ module tb_data;
     case (test_name)
       "": ;
       "launch_stream": test_launch_stream();
-      "launch_stall": test_launch_stall();
+      "merge_landing": test_merge_landing();
+      "launch_r2": test_launch_r2();
       "launch_drop": test_launch_drop();
       "launch_behind": test_launch_behind();
       "rmw_behind": test_rmw_behind();
@@ -1508,9 +1577,11 @@ module tb_data;
       op_count, inject_count, scrub_count, bank_reads, passes, cycles, errors);
     $display("launches: %0d taken, %0d kept, %0d dropped", launches_taken, launches_kept,
              launches_dropped);
-    $display("refused: %0d queue, %0d S0 work, %0d stall, %0d row, %0d bank",
-             verdicts[REFUSE_QUEUE], verdicts[REFUSE_WORK], verdicts[REFUSE_STALL],
-             verdicts[REFUSE_ROW], verdicts[REFUSE_BANK]);
+    $display("refused: %0d queue, %0d commit, %0d write, %0d credit, %0d hold; %0d dropped behind a commit with data work",
+             verdicts[REFUSE_QUEUE], verdicts[REFUSE_WORK], verdicts[REFUSE_WRITE],
+             verdicts[REFUSE_CREDIT], verdicts[REFUSE_HOLD], dropped_data_op);
+    $display("merge landing full in %0d cycles, waiting in %0d; %0d hit reads held for a free slot",
+             merge_full_seen, merge_wait_seen, hold_seen);
     if (errors == 0) $display("RESULT: PASS");
     else $display("RESULT: FAIL");
     $finish;
