@@ -15,16 +15,19 @@ cycle.
 ===================  ==========================================================
 Module               Work
 ===================  ==========================================================
-``slc_data_seq``     commit decode, op queue (``slc_data_opq``), beat selection, T4 launch, bank hazards, installs, stage flops of A, G, D and S1
+``slc_data_seq``     commit decode, op queue (``slc_data_opq``), beat selection, response credits, launch flag, bank hazards, installs, stage flops of F, A, G, D and S1
 ``slc_data_info``    S1 fields of the ops in flight
 ``slc_data_write``   byte merge, merge stage M and write stage W
-``slc_data_array``   SECDED encode, the four bank groups, central select register, SECDED decode
-``slc_data_group``   access registers, macros, part select and read register of one bank
+``slc_data_array``   SECDED encode, flight register, the four bank groups, central select, SECDED decode and select register
+``slc_data_group``   reset leaf, launch select, access registers, macros, part select and read register of one bank
 ``slc_data_err``     error events and rewrite requests
 ===================  ==========================================================
 
-``slc_data`` itself holds the write data buffer and drives the S1 outputs. The
-op, beat and field records are declared in ``slc_data_pkg``.
+``slc_data`` itself holds the reset leaf of the centre, the write data buffer, the
+merge landing and the S1 outputs. Every output of ``slc_data`` leaves a flop, a
+RAM word or the select register, with at most a select by a registered flag
+behind it, and no input reaches an output in the same cycle. The op, beat and
+field records are declared in ``slc_data_pkg``.
 
 ``slc_slice`` assembles the slice around it: the read request queues, the
 write ingress and write data buffer, the request arbiter, the tag pipeline,
@@ -61,25 +64,28 @@ Bank groups
 
 A wire across the slice costs about 1 ns, so every group registers its own
 accesses next to its macros and the wire from the centre gets a cycle to
-itself. Each access is decoded centrally to a request bit per part and sent
-with the part row address over plain wire to the group, which registers it
-at the end of the cycle. A bank access is therefore decided one cycle before
-it reaches the macros, as it was with central access flops, and the move to
-the groups adds no cycle. The write word is encoded once, centrally, by four shared
-encoders and registered at the group that it writes.
+itself. S0 decides an access and registers it centrally in the flight
+register F, as a request bit per part and a part row address, with one copy
+per group. In the next cycle F crosses over plain wire to the group, which
+registers it at the end of the cycle. The S0 decision therefore never crosses
+the die in its own cycle, and no hold reaches the group registers. The write
+word is encoded once, centrally, by four shared encoders and registered at the
+group that it writes.
 
 Each group selects the word of the part it read into its own read register,
 masking the parts that were not read because they drive undefined data. In
-the next cycle (D) the four group read registers cross to the centre and meet
-at a 4:1 select, which follows the last group register loaded and loads the
-central select register. The four decoders, one per 72-bit word, work from
-that register in S1. At most one read enters the groups per cycle, so at most
-one group register loads at an edge.
+the next cycle (D) the four group read registers cross to the centre, meet at
+a 4:1 select that follows the group loaded at the last edge, and pass the four
+decoders, one per 72-bit word, into the central select register. At most one
+read enters the groups per cycle, so at most one group register loads at an
+edge.
 
-The decode has its own stage because the placed data unit leaves no room for
-it behind the wire. The wire from a group to the centre and the select levels
-take 0.9 to 1.5 ns, and the syndrome tree alone takes another 528 ps at the
-slow corner (Synthesis, section Layout results, Data unit).
+The decoders sit in D so that the response, write-back and error outputs
+leave the select register. In the placed unit with bank groups the wire and
+the 4:1 select were done about 650 ps after the group register, and the
+syndrome tree takes 528 ps at the slow corner (Synthesis, section Layout
+results, Data unit), so D holds about 1.4 ns. This must be confirmed by the
+next layout of the unit.
 
 Every part has its own control registers, so that no access flop drives more
 than the eight macros of one part. The flops of one group are:
@@ -92,30 +98,29 @@ write enable               1 per part            4
 part row address           11 per part           44
 write word                 288                   288
 group read register        288                   288
-part read, repeat flags    4 + 1                 5
+part read flags            4                     4
+reset leaf                 1                     1
 total                                            633
 =========================  ====================  ======
 
-The four groups hold 2,532 flops. They replace 368 central flops (16
-requests, 4 write enables, 4 row addresses of 11 bits, the 288-bit write word
-and 16 read flags). The centre keeps these registers:
+The centre keeps these registers in the array:
 
 =========================  ====================  ======
 Register                   Width                 Flops
 =========================  ====================  ======
+flight register            4 + 11 per group      60
+launch flag copies         1 per group           4
 group select               1 per group           4
-select register word       288                   288
-select register hold flag  1                     1
-total                                            293
+select register            256 + 32 + 12         300
+total                                            368
 =========================  ====================  ======
 
-The data array therefore grows by 2,457 flops. The D stage record in the
-sequencer adds 38 more (a 37-bit ``stage_t`` and its valid flag).
+The select register holds the decoded data, the four syndromes and the
+correctable, uncorrectable and poison flag of each word.
 
-Each group has its own reset leaf (``rst_group_ni[bank]``), which resets its
-request, write enable and flag registers. The central select, the sequencer
-and the rest of the data unit use ``rst_ni``. Until the reset tree provides
-the leaves, ``slc_slice`` connects every leaf to ``rst_ni``.
+``slc_data`` takes the slice reset on ``rst_ni``. Each group holds its own
+reset leaf (``slc_rst_stage``) for its request, write enable and flag
+registers, and ``slc_data`` holds the leaf of the centre.
 
 Write data buffer
 -----------------
@@ -200,12 +205,12 @@ so every port still sees its responses in commit order.
 
 Fields that only S1 uses (``excl``, the scrub flag, ``rb_slot``, ``wb`` and
 the line, 46 bits) are not kept in the queue and stage flops. At the commit
-they are written into an eight-entry ``slc_ram_1r1w`` on a register file
-macro (``slc_data_info``), and the op record carries the 3-bit entry number
-instead. The entry is read in D, and again while S1 stalls, like the write
-data buffer. A launched beat is in A when its commit writes the entry, and
-the RAM returns the old word for a read in the cycle of the write, so a read
-in A would miss it.
+they are written into a 16-entry ``slc_ram_1r1w`` on a register file macro
+(``slc_data_info``), and the op record carries the 4-bit entry number
+instead. The entry is read in G and registered for S1, so that the response
+and write-back outputs that carry these fields leave flops. A launched beat
+is in A when its commit writes the entry, and the RAM returns the old word
+for a read in the cycle of the write, so a read in A would miss it.
 
 - Entries are taken from a free vector, lowest first.
 - An op gives its entry back when its last beat leaves S1, or when it
@@ -213,7 +218,7 @@ in A would miss it.
 - Entries are not freed in commit order, because hit reads can pass a
   waiting hit read for as long as its port stays full.
 - A commit arrives with at most three ops queued, and at most one op each is
-  in A, G, D and S1, so at most seven entries are held and one is free.
+  in F, A, G, D and S1, so at most eight entries are held when it takes one.
 
 Pipeline
 --------
@@ -221,141 +226,142 @@ Pipeline
 ==========  ================================================================
 Stage       Work
 ==========  ================================================================
-S0          pick the next beat of the oldest op, reserve response room for a hit read, send the access to the group registers
+S0          pick the next beat of the oldest op, take a response credit for a hit read, register the access in F
+F           flight register, wire to the group access registers
 A           macro access from the group registers
 G           part select into the group read register
-D           wire to the centre and 4:1 select into the central select register, write data buffer and op RAM reads
-S1          SECDED decode and correction, push to the response queue, ``slc_wb`` or ``slc_mshr``, byte select of a write
+D           wire to the centre, 4:1 select and SECDED decode into the select register, op field RAM read (in G) registered
+S1          push to the response queue, ``slc_wb`` or the merge landing, byte select of a write
 M           merged beat registered at the centre (``slc_data_write``)
 W           merged beat encoded and registered at its group
 (W+1)       macro write
 ==========  ================================================================
 
-The access registers moved from the centre to the groups without adding a
-cycle. Two stages were added to every bank read, the group read register (G)
-and the decode stage (D), and the T4 launch wins one cycle back for the first
-beat of an unloaded read hit. Every write of a read beat waits one more cycle
-in M, which no read response passes through.
-
-A write beat takes each byte from the write data buffer or from the
-corrected word. The byte selects depend only on the op and the strobes,
-which are known before the decode ends, so the corrected word passes one mux
-on its way to M. Whether a rewrite writes at all depends on the decode and
-goes only to the valid flag of M. M holds 274 flops (the 256-bit word, its
-four poison bits, the bank, the row and a valid flag).
+Nothing past S0 stalls. A path is entered only with room reserved at its
+end: a hit read with a response credit of its port, a merge beat with a free
+merge landing entry. Write-back beats need no room, because ``slc_wb`` takes
+one in every cycle (its ``wr_ready_o`` is tied high, and ``wr_ready_i`` is
+only checked by an assertion).
 
 A commit that arrives with the queue empty is issued at S0 in its own cycle,
-so an issued hit read reaches its port queue four cycles after the commit.
-A launched beat is in A when its commit arrives and reaches the queue three
-cycles after it.
+so an issued hit read reaches its port queue five cycles after the commit. A
+launched beat skips S0 and F and reaches the queue three cycles after its
+commit. The read-hit latency from the AR handshake to the first R beat is:
 
-From a request at the slice input, a launched read hit returns its first
-beat after 10 cycles: output stage 1, T0 to T4 in cycles 1 to 5 with the
-launch in cycle 5, macro read 6, group read register 7, select register 8,
-ECC and queue push 9, response 10. That is 16 cycles at the AXI port, the
-limit. A hit that finds the queue busy is not launched, so it is not
-unloaded, and returns its first beat one cycle later, after 11 cycles at the
-slice and 17 at the AXI port.
+==================  ===========================================================  ======
+Read hit            Slice cycles from the request at the slice input             AXI
+==================  ===========================================================  ======
+launched            output stage 1, T0 to T4 in 1 to 5 with the launch in 5,     16
+                    A 6, G 7, D 8, S1 and queue push 9, response 10
+issued at S0        T4 commit 5, S0 6, F 7, A 8, G 9, D 10, S1 11, response 12   18
+==================  ===========================================================  ======
 
-We hold S0 in these cases:
+An unloaded read hit is launched. A read hit that finds data work ahead of
+it in the queue, in the commit of the cycle before, or a write anywhere
+between F and M, is issued at S0 and takes two cycles more. Against the
+design before F and the decode in D, the flight register adds one cycle to
+an issued read, and the decode moved into D takes nothing back.
 
-- The next beat reads a row that a beat in A, G or D will write. That write
-  reaches the macros four to six cycles later, after the read.
-- The next beat reads the bank of a beat in S1 that will write, or the bank
-  that M or W writes next. These writes load the group registers while the
-  read is in A, where a stall in S1 would make the read repeat. A write in D
-  needs no bank check, because it is in S1 in the next cycle and a write
-  never stalls S1, so the read is in G by the time the write leaves W.
-- The next beat is a hit read and its port has no response credit, or the
-  response side asks for a free cycle (``rsp_hold_i``).
-- S1 holds a beat for ``slc_wb`` or ``slc_mshr`` that is not taken.
-- A launched beat is kept in this cycle, because it takes this cycle's
-  reservation.
+A write beat takes each byte from the write data buffer or from the
+corrected word. The byte selects depend only on the op and the strobes, so
+the corrected word passes one mux on its way to M. Whether a rewrite writes
+at all depends on the decode and goes only to the valid flag of M. M holds
+274 flops (the 256-bit word, its four poison bits, the bank, the row and a
+valid flag).
 
-A macro read word is good only in the cycle after the read, so a stall in S1
-needs care:
+S0 holds the next beat in these cases:
 
-- S0, A, G and D stand still with S1. The group registers of the beat in A
-  repeat its read every cycle, and no write reaches that group, because W
-  holds a beat only in the first two stall cycles, and those beats were in
-  M and S1 when the read was issued.
-- A group read register loads only for a read that was not a repeat. The
-  word of the beat in G is therefore taken in the first stall cycle and held
-  until the beat moves on, even when the repeated read of the beat in A is
-  in the same group.
-- The central select register follows the same rule. It loads in every
-  cycle that follows a cycle without a stall, which is the first D cycle of
-  a beat, and holds in every cycle that follows a stall.
-  The word of the beat in D is therefore taken in the first stall cycle, at
-  the same edge at which the beat in G may load the same group register,
-  and it is still in the register when that beat reaches S1.
-- A victim beat that stalls is copied into the M flops in its first S1
-  cycle, and its error event is taken in that cycle. A write beat in M
-  moves on to W at the same edge, and nothing enters M while S1 stalls. The
-  select register can then take the word of the beat in D at the same edge,
-  because the victim no longer needs its own.
-- The write data buffer and the op RAM read the beat of S1 again while S1
-  stalls. A beat in D reads them in the cycle it moves on.
+- It reads a row that a beat in F, A, G, D or S1 will write. That write
+  reaches the macros after the read, which reads two cycles after S0.
+- It reads the bank of the write in M, which loads the group registers in
+  the same cycle as F.
+- It is a hit read and its port has no credit, or the response side asked
+  for a free cycle in the cycle before (``rsp_hold_i``, registered).
+- It is a merge beat and every merge landing entry is taken or reserved.
+- A launched beat is kept in this cycle, because it takes this cycle's slot.
 
-``data_ready_o`` is low while three or more ops are queued. It depends only
-on registered state, so the tag pipeline's hold is not timed through this
-cycle's commit.
+``data_ready_o`` is low while three or more ops are queued. It leaves a flop,
+so the tag pipeline's hold is not timed through this cycle's commit.
+
+Response credits
+~~~~~~~~~~~~~~~~
+
+The sequencer counts the free entries of every port response queue that it
+may fill (``RSP_DEPTH`` less the spare entry that ``slc_slice_rsp`` keeps for
+MSHR and write-back beats, so 7 of 8). It starts at zero after reset and
+takes a credit per pulse of ``rsp_credit_i[port]``. A hit beat takes one at
+S0, or when its commit keeps a launched beat, so the credit covers the beat
+from S0 to the queue. A credit is out for eight cycles from S0 to the cycle
+in which S0 can take it again, so seven credits give one port at least seven
+beats in eight cycles from one slice. The credits, the room flags derived
+from them and the registered hold are flops, so no input of the cycle takes
+part in the S0 decision through them.
+
+Merge landing
+~~~~~~~~~~~~~
+
+``slc_mshr`` takes a merge beat only in a cycle without a fill beat. Merge
+beats therefore leave S1 into a two-entry flop FIFO, whose head drives
+``merge_valid_o`` and is popped by ``merge_ready_i`` (a flop of the MSHRs). S0
+counts the free entries with the beats in flight and issues a merge beat only
+with one free. An install reads the MSHR line buffer only with the landing
+empty, so every older merge is in the line buffer first, and the install read
+never meets a landed merge at the MSHRs.
 
 T4 launch
 ---------
 
-A read hit in T4 presents its set, way and critical beat on ``launch_i``,
-from the tag pipeline's registers, one cycle before its commit reaches the
-data unit. The data unit takes the launch in that cycle when all of these
-hold:
+A read hit in T4 presents its set, way and critical beat on ``launch_i`` from
+the tag pipeline's T4 flops, one cycle before its commit reaches the data
+unit. The launch bypasses S0 and F. Each group decodes it and selects it
+over F into its access registers when the launch is valid and the data
+unit's launch flag is set. The flag is a flop, set for the next cycle when
+all of these hold in this cycle:
 
-- the op queue is empty;
-- S0 has nothing to issue, that is no commit with data work arrives, other
-  than one whose only beat is the launched beat kept from the cycle before;
-- S1 is not stalled;
-- the checks of S0 pass for bank ``set[1:0]`` and row
-  ``{set[9:2], way, beat}``.
+- the op queue is empty and the commit of this cycle has no data work, so
+  S0 issues nothing and F is empty in the launch cycle;
+- no write beat is in F, A, G, D, S1 or M and no install beat arrives, so no
+  older write reaches the macros after the launched read or meets it at the
+  group registers;
+- every port has a response credit after this cycle's reservations;
+- the response side asked for no free cycle in the cycle before.
 
-A taken launch loads the group registers exactly as S0 would, in S0's slot.
-In the next cycle the beat is in A and its commit arrives. The beat is kept
-as the op's first beat when the commit is valid with ``OUT_RD_HIT``, the
-same set and way, ``crit_beat`` equal to the launched beat and that beat in
-``beat_mask``, and when the port has a response credit and ``rsp_hold_i`` is
-low. A kept beat takes the op's fields, entry and response reservation in
-that cycle and is not issued again. A second beat follows from S0 in the
-next cycle. Any other launch is dropped: its read completes in the macros,
-but no stage carries it, so it never reaches a response queue, the error log
-or a rewrite request, and the commit goes the normal way.
+The flag and ``launch_i.valid`` are ANDed only at the 2:1 select in front of
+the group access registers. In the next cycle the beat is in A and its
+commit arrives. The beat is kept as the op's first beat when the commit is
+valid with ``OUT_RD_HIT``, the same set and way, ``crit_beat`` equal to the
+launched beat and that beat in ``beat_mask``, when its port has a credit, and
+when the commit of the launch cycle had no data work. A kept beat takes the
+op's fields, entry and credit in that cycle and is not issued again, and a
+second beat follows from S0 in the next cycle. Any other launch is dropped:
+its read completes in the macros, but no stage carries it, so it never
+reaches a response queue, the error log or a rewrite request.
 
-Because a launch is taken only in a cycle in which S0 issues nothing, at most
-one beat enters A per cycle and a launch never meets an S0 read beat at the
-central select. The sequencer asserts this at the launch
-(``launch_alone_a``). The array asserts that at most one group register
-loads per cycle (``one_group_load_a``), that at most one group word waits
-for the select register and none is loaded over it (``one_word_waiting_a``,
-``no_word_lost_a``), and that the select follows the waiting word when the
-register loads (``select_follows_word_a``). A dropped launch counts as a
-waiting word too, because its word loads its group register like any read.
+The last rule keeps a launch from passing an older op that commits in the
+launch cycle itself, such as the install of the line or a write hit to the
+beat. The tag pipeline will also leave ``launch_i.valid`` low in the cycle
+after T4 sent a commit with data work (a registered bit of its own). The
+data unit does not rely on it, and with it such a launch is never taken
+instead of taken and dropped. Both forms are tested.
 
-Two inputs serve the groups and the launch:
-
-==================  =========  =============================  ===================================
-Port                Direction  Type                           Use
-==================  =========  =============================  ===================================
-``rst_group_ni``    input      ``[(1 << DATA_BANK_W)-1:0]``   reset leaf of each bank group, active low
-``launch_i``        input      ``slc_pkg::data_launch_t``     valid, set, way and critical beat of the read hit in T4
-==================  =========  =============================  ===================================
+Because a launch finds F empty and no write due, at most one access reaches
+a group per cycle and a launch never meets an S0 read beat at the central
+select. The groups assert this at the select (``launch_alone_a``), the
+sequencer asserts that F is empty and no write is staged at a taken launch
+(``launch_alone_a``, ``launch_no_write_a``), and the array asserts that at
+most one group register loads per cycle (``one_group_load_a``).
 
 Installs
 --------
 
 An install reads the MSHR line buffer through ``inst_rd_*`` and writes both
-beats. The first read is issued from the cycle after the install commit,
-when the MSHR has registered the close, and only with A, G, D, S1, M and W
-empty. Nothing else issues until both beats are written. A returned beat is
-loaded straight into W, skipping M, so the data never waits and never meets
-another bank access. The MSHR's fixed read latency is two cycles, and an install then
-occupies the data path for about six cycles.
+beats. The request leaves a flop. The first read is requested from the cycle
+after the install commit, when the MSHR has registered the close, and only
+with F, A, G, D, S1 and M empty and the merge landing empty. Nothing else
+issues until both beats are written. A returned beat is loaded straight into
+W, skipping M, so the data never waits and never meets another bank access.
+The MSHR's fixed read latency is two cycles, and an install then occupies the
+data path for about seven cycles.
 
 ECC and poison
 --------------
@@ -419,20 +425,29 @@ in a cycle in which no array word reaches it, and a beat pushed in that cycle
 must still find a slot.
 Three sources feed the queues, at most one beat per cycle in total.
 
-- Hit read beats take a response credit of their port when S0 issues them,
-  or when the commit keeps a launched beat (``rsp_reserve_o``), so they are
-  always taken, four or three cycles later unless S1 stalls.
+- Hit read beats come with a credit that the data unit took at S0 or at the
+  keep of a launched beat, so they are always taken, five or three cycles
+  after their commit.
 - MSHR target beats and write-back forwards take the cycles without a hit
-  beat and alternate between themselves. They take a credit at their push.
-- When one of them waits while its port has a credit, it has lost to hit
-  reads, and the next hit read is held for a cycle to leave it a gap.
+  beat and alternate between themselves. Each needs a spare entry of its
+  port (``SPARE``, one per port).
+- When one of them loses to a hit beat while its port has a spare entry, the
+  queue asks the data unit for a free cycle (``data_hold_o``, a flop). The
+  request is not repeated for seven cycles, the time the gap takes to reach
+  S1.
 
-A port starts with eight credits, and every beat that leaves the head returns
-one. The credits are registered, so ``data_room_o`` (at least one credit) is a
-flop. The other sources need two credits, because a hit read can take the
-last one in the same cycle. The room seen by S0 lags a pop by one cycle, and a
-port still takes a beat every cycle from one slice because eight credits
-cover the six-cycle loop from issue to pop.
+Each port has eight entries. After reset, one is kept as the spare and the
+other seven are handed to the data unit on ``data_credit_o[port]``, one per
+cycle. An entry that leaves the head refills the spare if it is short, and is
+otherwise sent back to the data unit. Every credit pulse leaves a flop, and
+the pop that frees an entry only loads that flop.
+
+The MSHR and write-back inputs each have one landing entry, and their ready
+is that entry's empty flag. An accepted beat goes straight into the
+arbitration and, if it wins, into the head or the array in the same cycle.
+Only a beat that loses is landed, and it then competes from the landing while
+the ready is low. A beat that comes straight from its source therefore loses
+no cycle, and neither ready depends on a valid of the same cycle.
 
 A beat is written straight into an empty or leaving head when its queue has
 nothing stored, so an unloaded beat leaves in the cycle after its push.

@@ -7,7 +7,7 @@ package slc_data_pkg;
   localparam int unsigned DATA_ROW_W = SET_W - DATA_BANK_W + WAY_W + BEAT_IDX_W;
   localparam int unsigned DATA_PART_ROW_W = 11;  // 2048 rows, one macro deep
   localparam int unsigned DATA_PART_W = DATA_ROW_W - DATA_PART_ROW_W;
-  localparam int unsigned DATA_TAG_W = 3;  // entries for the ops between commit and S1, eight at most
+  localparam int unsigned DATA_TAG_W = 4;  // entries for the ops between commit and S1, nine at most
 
   // OP RECORD
   typedef enum logic [2:0] {

@@ -914,7 +914,7 @@ module tb_data;
         fail($sformatf("response on port %0d was not reserved", rsp.port));
       else reserved[rsp.port]--;
       credit_due[rsp.port].push_back(cycles + 1 + ((busy_percent == 0) ? 0 :
-                                                   $urandom_range(0, busy_percent / 3)));
+                                                   $urandom_range(0, busy_percent / 2)));
       if (first_rsp_cycle == 0) first_rsp_cycle = cycles;
       if (exp_rsp[rsp.port].size() == 0) begin
         fail($sformatf("unexpected response on port %0d", rsp.port));

@@ -168,14 +168,14 @@ module tb_slice;
   always @(posedge clk) begin
     if (!rst_n) begin
       source_seen <= 1'b0;
-    end else if (dut.u_rsp.mshr_ready_o || dut.u_rsp.wb_ready_o) begin
-      if (dut.u_rsp.mshr_valid_i && dut.u_rsp.wb_valid_i) begin
+    end else if (dut.u_glue.u_rsp.other_go) begin
+      if (dut.u_glue.u_rsp.mshr_ok && dut.u_glue.u_rsp.wb_ok) begin
         source_ties++;
-        if (source_seen && dut.u_rsp.wb_ready_o == last_was_wb) begin
+        if (source_seen && dut.u_glue.u_rsp.wb_go == last_was_wb) begin
           fail("MSHR and write-back responses did not alternate");
         end
       end
-      last_was_wb <= dut.u_rsp.wb_ready_o;
+      last_was_wb <= dut.u_glue.u_rsp.wb_go;
       source_seen <= 1'b1;
     end
   end
