@@ -503,15 +503,20 @@ Verification
 Test                       What it checks
 =========================  =========================================================================
 ``ecc_data_secded``        every single flip corrected and every double flip detected over corner, random and near-mask values, poison recognized, and poison plus any single flip never clean or correctable
-``data_random``            40,000 random commits against a word-level model of the array with backpressure on every output, bank reads counted against the beats the model needs, every hit beat matched to an earlier reservation of its port, and an unloaded hit beat four cycles after its commit, or three when launched
+``data_random``            40,000 random commits against a word-level model of the array, with response credits handed out and returned after random delays, random free cycle requests, merges and install reads taken in random cycles, bank reads counted against the beats the model needs, every hit beat matched to an earlier credit of its port, and an unloaded hit beat five cycles after its commit, or three when launched
 ``data_install_latency2``  the same with a two-cycle install read
 ``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests, scrubs (3 percent of commits in every ``data_*`` test) that repair and log what they find
 ``data_random_launch``     ``data_random`` with 60 percent of hit reads launched (most of them matching, the others held in T4, on a corrected way or on a later beat) and launches ahead of other ops, checked as described below
+``data_random_launch_tag`` the same, with the launch left out in the cycle after a commit with data work, as the tag pipeline's registered bit does
 ``data_errors_launch``     ``data_errors`` with the same launches
-``data_launch_stream``     hit reads at one commit per cycle: 200 one-beat reads to one bank and 200 across banks, every one of them launched and kept, then 1,600 reads of one and two beats with and without backpressure, half of them among full and partial write hits of the same bank
-``data_launch_stall``      400 victim, merge and write-around beats that stall in S1 in 60 percent of cycles, with launched and issued reads of the same and other banks behind them
-``data_launch_drop``       120 unloaded launches with an exact count of launches dropped and kept: T4 holds of one to three cycles with and without a repeated launch, a corrected way whose launched row holds an uncorrectable word, commits with another outcome (exclusive failure, no data work, write hit, victim read), a beat that is not first, and no room or a hold at the commit
+``data_launch_stream``     400 one-beat hit reads to one bank and across banks two idle cycles apart, every one of them launched and kept, 400 more back to back, then 1,600 reads of one and two beats with and without load, half of them among full and partial write hits of the same bank, which must see launches refused for want of a credit and on a free cycle request
+``data_launch_stream_tag`` the same with the tag pipeline's bit
+``data_merge_landing``     400 merge, write-around and victim ops with merges taken in 40 percent of cycles and launched and issued reads and installs behind them, which must fill the merge landing and keep a landed beat waiting
+``data_launch_drop``       120 unloaded launches with an exact count of launches dropped and kept: T4 holds of one to three cycles with and without a repeated launch, a corrected way whose launched row holds an uncorrectable word, commits with another outcome (exclusive failure, no data work, write hit, victim read), a beat that is not first, and a free cycle request in the launch cycle, which must not drop it
 ``data_launch_behind``     360 launched reads of the row of an install, a read-modify-write or a read-correct-write of a planted correctable error, 0 to 11 cycles behind it
+``data_launch_r2``         240 read hits committed one cycle after the install of their line or after a full or partial write hit to their beat, launched in the cycle of that commit: none kept, each dropped, and the data new
+``data_launch_r2_tag``     the same with the tag pipeline's bit: none taken
+``slice_rsp_random``       ``slc_slice_rsp`` alone: 60 phases of random hit beats sent on credits five cycles after the credit is taken, random MSHR and write-back beats held until taken and random pops per port, every beat checked in order per source and port, all credits back at the end, which must land beats from both sources, fill both landings together, leave a landing, empty the spare entry of a port, leave out a hit beat on a free cycle request and run the hit beats out of credits
 ``data_launch_errors``     120 launched reads of a beat with one or two flips planted in one word, each kept, corrected and logged with a rewrite request, or poisoned with ``SLVERR``
 ``data_rmw_behind``        240 partial write hits, each followed 0 to 11 cycles later by an issued or a launched read of its row, which must return the merged data
 ``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
@@ -519,22 +524,17 @@ Test                       What it checks
 ``slice_err_bursts``       ``slc_slice_err`` alone: bursts from one to four sources against a model of the four-entry queues, every event kept or dropped as the queue rule gives, kept events in source order two cycles after their grant, the loss count of each cycle equal to the drops of the cycle before
 =========================  =========================================================================
 
-In every ``data_*`` test the testbench decides each cycle from the launch
-rule, looking only at the op queue count and the stage registers, whether a
-presented launch is taken, and from the commit it sends whether the launch is
-kept. A choice of the data unit that differs is an error. A kept first beat
-must reach its port queue exactly as long after its commit as a launched
-beat does under Pipeline, and any other first beat no sooner than an issued
-one, stall cycles not counted. Every dropped launch must show as one more
-bank read. ``data_launch_stall`` fails unless launches were refused under a
-stall, a read was held in A while the word of the beat in G waited in the
-same group, the word of a beat in D waited in the group that the beat in G
-loaded, and a launched beat met its commit during a stall.
-``data_launch_behind`` fails unless launches were refused behind a queued
-op, on a row written in A, G or D, on a bank written in S1, M or W and on a
-bank written in M alone. ``data_rmw_behind`` fails unless a read was held
-at S0 on the row of the write in M and a launch was refused on a bank
-written in M.
+In every ``data_*`` test the testbench works out each cycle, from the launch
+rule, the op queue count, the stage registers and its own count of the
+credits, the launch flag of the next cycle, and from the commit it sends
+whether a taken launch is kept. A choice of the data unit that differs is an
+error. A kept first beat must reach its port queue exactly three cycles after
+its commit, and any other first beat no sooner than five. Every dropped launch
+must show as one more bank read. ``data_launch_behind`` fails unless launches
+were refused behind a queued op, on a write between F and M, on a write in M
+alone and, without the tag pipeline's bit, dropped behind a commit with data
+work. ``data_rmw_behind`` fails unless a read was held at S0 on the row of the
+write in M and a launch was refused on a write in M alone.
 
 These tests passed in slc8 and slc2 (two ports, eight buffer lines) on seeds
 11, 1 and 2 before scrubs were added, and ``data_errors`` and ``slice_smoke``

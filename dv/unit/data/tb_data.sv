@@ -844,9 +844,14 @@ module tb_data;
                 commit.beat_mask[launch_prev.beat];
       keep = matched && !commit_work_prev && credits_prev[commit.port] != 0;
       if (keep != dut.u_seq.launch_keep) begin
-        fail($sformatf("launch of set %0d way %0d beat %0d: rule says %s, the data unit %s",
-                       launch_prev.set, launch_prev.way, launch_prev.beat,
-                       keep ? "keep" : "drop", dut.u_seq.launch_keep ? "kept it" : "dropped it"));
+        fail($sformatf(
+             "launch of set %0d way %0d beat %0d: rule says %s, the data unit %s",
+             launch_prev.set,
+             launch_prev.way,
+             launch_prev.beat,
+             keep ? "keep" : "drop",
+             dut.u_seq.launch_keep ? "kept it" : "dropped it"
+             ));
       end
       if (keep) begin
         launches_kept++;
@@ -860,7 +865,7 @@ module tb_data;
       end
     end
     if (presented_timing != null) begin
-      presented_timing.commit_cycle     = commit_cycle;
+      presented_timing.commit_cycle = commit_cycle;
     end
 
     verdict = launch.valid ? flag_prev : NO_LAUNCH;
@@ -913,8 +918,8 @@ module tb_data;
       if (reserved[rsp.port] == 0)
         fail($sformatf("response on port %0d was not reserved", rsp.port));
       else reserved[rsp.port]--;
-      credit_due[rsp.port].push_back(cycles + 1 + ((busy_percent == 0) ? 0 :
-                                                   $urandom_range(0, busy_percent / 2)));
+      credit_due[rsp.port].push_back(cycles + 1 + ((busy_percent == 0) ? 0 : $urandom_range(
+                                     0, busy_percent / 2)));
       if (first_rsp_cycle == 0) first_rsp_cycle = cycles;
       if (exp_rsp[rsp.port].size() == 0) begin
         fail($sformatf("unexpected response on port %0d", rsp.port));
@@ -1092,11 +1097,12 @@ module tb_data;
       end
       drain();
       if (run < 2) begin
-        expect_count((run == 0) ? "spaced reads to one bank launched" :
-                     "spaced reads across banks launched", launches_kept - kept, 200);
+        expect_count(
+          (run == 0) ? "spaced reads to one bank launched" : "spaced reads across banks launched",
+          launches_kept - kept, 200);
       end else begin
-        $display("back-to-back reads %s: %0d launches kept", (run == 2) ? "to one bank" :
-                 "across banks", launches_kept - kept);
+        $display("back-to-back reads %s: %0d launches kept",
+                 (run == 2) ? "to one bank" : "across banks", launches_kept - kept);
       end
     end
     if (!tag_bit) expect_seen("launches dropped behind a commit with data work", dropped_data_op);
@@ -1196,8 +1202,8 @@ module tb_data;
       expect_count("launches kept behind a commit with data work", launches_kept - kept, 0);
       expect_count("launches dropped behind a commit with data work", launches_dropped - dropped,
                    tag_bit ? 0 : 1);
-      if (tag_bit) expect_count("launches taken behind a commit with data work",
-                                launches_taken - taken, 0);
+      if (tag_bit)
+        expect_count("launches taken behind a commit with data work", launches_taken - taken, 0);
     end
   endtask
 
@@ -1577,9 +1583,10 @@ module tb_data;
       op_count, inject_count, scrub_count, bank_reads, passes, cycles, errors);
     $display("launches: %0d taken, %0d kept, %0d dropped", launches_taken, launches_kept,
              launches_dropped);
-    $display("refused: %0d queue, %0d commit, %0d write, %0d credit, %0d hold; %0d dropped behind a commit with data work",
-             verdicts[REFUSE_QUEUE], verdicts[REFUSE_WORK], verdicts[REFUSE_WRITE],
-             verdicts[REFUSE_CREDIT], verdicts[REFUSE_HOLD], dropped_data_op);
+    $display(
+      "refused: %0d queue, %0d commit, %0d write, %0d credit, %0d hold; %0d dropped behind a commit with data work",
+      verdicts[REFUSE_QUEUE], verdicts[REFUSE_WORK], verdicts[REFUSE_WRITE],
+      verdicts[REFUSE_CREDIT], verdicts[REFUSE_HOLD], dropped_data_op);
     $display("merge landing full in %0d cycles, waiting in %0d; %0d hit reads held for a free slot",
              merge_full_seen, merge_wait_seen, hold_seen);
     if (errors == 0) $display("RESULT: PASS");
