@@ -187,6 +187,7 @@ module tb_data;
   int          relaunch;           // launch again while T4 holds: -1 random
   bit          force_partial;      // write hits as read-modify-writes
   int unsigned block_room_cycle;   // a free slot request in this cycle
+  int unsigned hold_until;         // free slot requests up to this cycle
   int unsigned launches_taken;
   int unsigned launches_kept;
   int unsigned launches_dropped;
@@ -746,7 +747,8 @@ module tb_data;
         rsp_credit[port] <= send;
         if (send) credits[port]++;
       end
-      rsp_hold      <= ($urandom_range(0, 99) < busy_percent / 4) || (cycles == block_room_cycle);
+      rsp_hold <= ($urandom_range(0, 99) < busy_percent / 4) || (cycles == block_room_cycle) ||
+                  (cycles <= hold_until);
       merge_ready   <= ($urandom_range(0, 99) >= stall_percent);
       wr_ready      <= 1'b1;
       inst_rd_ready <= ($urandom_range(0, 99) >= busy_percent);
@@ -1107,6 +1109,15 @@ module tb_data;
     end
     if (!tag_bit) expect_seen("launches dropped behind a commit with data work", dropped_data_op);
 
+    // Spaced reads launched right after a free slot request
+    for (int index = 0; index < 20; index++) begin
+      drain();
+      hold_until = cycles + 2;
+      idle_cycles(1);
+      do_read($urandom_range(0, UsedSets - 1), $urandom_range(0, UsedWays - 1), LAUNCH_MATCH, 1);
+    end
+    drain();
+
     // Reads of one and two beats, then with writes of the same banks in between, under load
     for (int run = 0; run < 4; run++) begin
       busy_percent  = (run % 2) * 30;
@@ -1420,6 +1431,7 @@ module tb_data;
     relaunch       = -1;
     force_partial  = 1'b0;
     block_room_cycle = 0;
+    hold_until     = 0;
     t4_launch      = '0;
     t4_hold        = 0;
     t4_relaunch    = 1'b0;
