@@ -351,6 +351,32 @@ sequencer asserts that F is empty and no write is staged at a taken launch
 (``launch_alone_a``, ``launch_no_write_a``), and the array asserts that at
 most one group register loads per cycle (``one_group_load_a``).
 
+Flow control ports
+------------------
+
+The ports of ``slc_data`` and ``slc_slice_rsp`` that carry flow control are:
+
+==========================  =========  ===============================  =========================================================
+Port                        Direction  Type                             Use
+==========================  =========  ===============================  =========================================================
+``launch_i``                input      ``data_launch_t``                read hit in T4, taken at the group access registers
+``data_ready_o``            output     ``logic``                        a flop, low with three or more ops queued
+``rsp_credit_i``            input      ``[NUM_PORTS-1:0]``              one response queue entry back per pulse
+``rsp_hold_i``              input      ``logic``                        request for a cycle without a hit beat, registered at S0
+``merge_valid_o``           output     ``logic``                        head of the merge landing
+``merge_ready_i``           input      ``logic``                        from the MSHRs' fill register
+``inst_rd_valid_o``         output     ``logic``                        a flop, never high while a merge beat is landed
+``wr_ready_i``              input      ``logic``                        tied high by ``slc_wb``, checked only
+``data_credit_o``           output     ``[NUM_PORTS-1:0]``              ``slc_slice_rsp``, a flop per port
+``data_hold_o``             output     ``logic``                        ``slc_slice_rsp``, a flop
+``mshr_ready_o``            output     ``logic``                        ``slc_slice_rsp``, the MSHR landing entry is empty
+``wb_ready_o``              output     ``logic``                        ``slc_slice_rsp``, the write-back landing entry is empty
+==========================  =========  ===============================  =========================================================
+
+``rst_group_ni``, ``rsp_room_i``, ``rsp_reserve_o`` and ``rsp_reserve_port_o``
+of ``slc_data`` and ``data_reserve_i``, ``data_reserve_port_i`` and
+``data_room_o`` of ``slc_slice_rsp`` and ``slc_slice_glue`` are gone.
+
 Installs
 --------
 

@@ -156,18 +156,17 @@ Weaknesses found
   cycle, a path from the tag pipeline through the write-back unit and back
   (about -480 ps at floorplan). ``slc_mshr``'s ``mshr_marked_o`` runs from
   the mark RAM through the range compare to the output, and ``commit_i``
-  reaches ``install_o`` and ``free_index_o`` within the cycle. In the data
-  unit the S1 stall reaches the group hold inputs from ``wr_ready_i`` and
-  ``merge_ready_i``.
-- ``slc_data_info`` keeps 8 x 46 bits on a 32 x 46 regfile macro, which
+  reaches ``install_o`` and ``free_index_o`` within the cycle.
+- ``slc_mshr``'s ``inst_rd_ready_o`` still passes ``merge_valid_i`` on within
+  the cycle. The data unit never requests an install read while a merge beat
+  is landed, so the MSHRs can drop that term.
+- The data unit's D stage now holds the wire from the groups, the 4:1 select
+  and the SECDED decode (about 1.4 ns estimated from the placed unit). It has
+  not been laid out.
+- ``slc_data_info`` keeps 16 x 46 bits on a 32 x 46 regfile macro, which
   costs more silicon than its flops would (design review A6), and the replay
   payload (16 x 13 bits) sits on a macro for the same size. Both were kept on
   macros because flops would add several hundred cells.
-- The four bank group reset leaves are in ``slc_slice``, beside the slice
-  logic's leaf, not inside the data unit's groups. A flat slice layout
-  places them by their loads, but the unit-by-unit layout places them in
-  the slice glue, so the group reset nets cross from the glue to the data
-  unit.
 
 Flow
 ----

@@ -188,6 +188,7 @@ module tb_data;
   bit          force_partial;      // write hits as read-modify-writes
   int unsigned block_room_cycle;   // a free slot request in this cycle
   int unsigned hold_until;         // free slot requests up to this cycle
+  int unsigned credit_freeze_until;  // no entry goes back up to this cycle
   int unsigned launches_taken;
   int unsigned launches_kept;
   int unsigned launches_dropped;
@@ -740,7 +741,8 @@ module tb_data;
         if (since_reset >= 2 && credits_owed[port] != 0) begin
           send = 1;
           credits_owed[port]--;
-        end else if (credit_due[port].size() != 0 && credit_due[port][0] <= cycles) begin
+        end else if (cycles > credit_freeze_until && credit_due[port].size() != 0 &&
+                     credit_due[port][0] <= cycles) begin
           send = 1;
           void'(credit_due[port].pop_front());
         end
@@ -1109,6 +1111,15 @@ module tb_data;
     end
     if (!tag_bit) expect_seen("launches dropped behind a commit with data work", dropped_data_op);
 
+    // Spaced reads while no entry goes back, until a port runs out of credits
+    drain();
+    credit_freeze_until = cycles + 150;
+    while (cycles < credit_freeze_until) begin
+      do_read($urandom_range(0, UsedSets - 1), $urandom_range(0, UsedWays - 1), LAUNCH_MATCH, 1);
+      idle_cycles(2);
+    end
+    drain();
+
     // Spaced reads launched right after a free slot request
     for (int index = 0; index < 20; index++) begin
       drain();
@@ -1432,6 +1443,7 @@ module tb_data;
     force_partial  = 1'b0;
     block_room_cycle = 0;
     hold_until     = 0;
+    credit_freeze_until = 0;
     t4_launch      = '0;
     t4_hold        = 0;
     t4_relaunch    = 1'b0;
