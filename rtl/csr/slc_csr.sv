@@ -38,7 +38,7 @@ module slc_csr
 
   // MAINTENANCE AND ERRORS
   output flush_cmd_t                      flush_o,
-  input  logic                            flush_busy_i,
+  input  logic [NumSlices-1:0]            flush_done_i,  // toggle of each slice's last flush
   output walk_cfg_t                       walk_cfg_o,
   input  logic [NumSlices-1:0]            walk_late_i,
   input  err_evt_t [NumSlices-1:0]        err_evt_i,
@@ -262,42 +262,29 @@ module slc_csr
   end
 
   // FLUSH COMMAND
-  // BUSY is kept from the command until the slices have raised and dropped
-  // their busy signals, which covers the cycles before the slices see the start.
-  typedef enum logic [1:0] {
-    FLUSH_IDLE,
-    FLUSH_START,
-    FLUSH_RUN
-  } flush_state_e;
-
-  flush_state_e flush_state_d, flush_state_q;
+  // BUSY is set when a command is accepted, and each command flips the toggle it carries to
+  // the slices. A slice returns the toggle of the last command it finished, so BUSY clears once
+  // every slice has returned the toggle of the running command, and a done left from an
+  // earlier command cannot end it.
   flush_cmd_t flush_d, flush_q;
-  logic         slices_busy_q;
-  logic         command;
-  logic         refuse;
-  logic         accept;
-  logic         flush_done;
-  logic         busy;
-  flush_op_e    command_op;
-  flush_sel_e   command_sel;
+  logic                 busy_q;
+  logic                 toggle_q;
+  logic [NumSlices-1:0] slices_done_q;
+  logic                 command;
+  logic                 refuse;
+  logic                 accept;
+  logic                 flush_done;
+  logic                 busy;
+  flush_op_e            command_op;
+  flush_sel_e           command_sel;
 
   assign command     = written(reg_sel, SEL_FLUSH_CMD, write_access) && pstrb_i[0];
   assign command_op  = flush_op_e'(pwdata_i[FLUSH_CMD_OP+:2]);
   assign command_sel = flush_sel_e'(pwdata_i[FLUSH_CMD_SEL+:2]);
-  assign busy        = (flush_state_q != FLUSH_IDLE);
-  assign refuse      = command && (busy || (command_op == FLUSH_NONE) || (command_sel == SEL_RSVD));
+  assign busy        = busy_q;
+  assign refuse      = command && (busy_q || (command_op == FLUSH_NONE) || (command_sel == SEL_RSVD));
   assign accept      = command && !refuse;
-  assign flush_done  = (flush_state_q == FLUSH_RUN) && !slices_busy_q;
-
-  always_comb begin
-    flush_state_d = flush_state_q;
-    unique case (flush_state_q)
-      FLUSH_IDLE:  if (accept) flush_state_d = FLUSH_START;
-      FLUSH_START: if (slices_busy_q) flush_state_d = FLUSH_RUN;
-      FLUSH_RUN:   if (!slices_busy_q) flush_state_d = FLUSH_IDLE;
-      default:     flush_state_d = FLUSH_IDLE;
-    endcase
-  end
+  assign flush_done  = busy_q && (slices_done_q == {NumSlices{toggle_q}});
 
   // A size beyond the address space is cut to the whole space, which keeps the range end
   // inside the width of a line count. A range over the whole space is sent as a range.
@@ -309,24 +296,31 @@ module slc_csr
     flush_d = flush_q;
     flush_d.start = accept;
     if (accept) begin
-      flush_d.op    = command_op;
-      flush_d.sel   = command_sel;
-      flush_d.part  = flush_part_q;
-      flush_d.base  = flush_base_q;
-      flush_d.lines = range_lines;
-      flush_d.ways  = flush_ways_q;
+      flush_d.toggle = !toggle_q;
+      flush_d.op     = command_op;
+      flush_d.sel    = command_sel;
+      flush_d.part   = flush_part_q;
+      flush_d.base   = flush_base_q;
+      flush_d.lines  = range_lines;
+      flush_d.ways   = flush_ways_q;
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      flush_state_q <= FLUSH_IDLE;
+      busy_q        <= 1'b0;
+      toggle_q      <= 1'b0;
       flush_q       <= '0;
-      slices_busy_q <= 1'b0;
+      slices_done_q <= '0;
     end else begin
-      flush_state_q <= flush_state_d;
       flush_q       <= flush_d;
-      slices_busy_q <= flush_busy_i;
+      slices_done_q <= flush_done_i;
+      if (accept) begin
+        busy_q   <= 1'b1;
+        toggle_q <= !toggle_q;
+      end else if (flush_done) begin
+        busy_q <= 1'b0;
+      end
     end
   end
 
@@ -427,11 +421,15 @@ module slc_csr
   );
 
   // INTERRUPTS
-  // A cause that arrives in the cycle of its W1C write stays set.
+  // A cause that arrives in the cycle of its W1C write stays set. The line is registered from
+  // the next status and enable, so it follows a write from the next cycle.
   logic [IRQ_CAUSES-1:0] irq_status_q;
+  logic [IRQ_CAUSES-1:0] irq_status_d;
   logic [IRQ_CAUSES-1:0] irq_enable_q;
+  logic [IRQ_CAUSES-1:0] irq_enable_d;
   logic [IRQ_CAUSES-1:0] irq_cause;
   logic [APB_DATA_W-1:0] irq_enable_new;
+  logic                  irq_q;
 
   always_comb begin
     irq_cause = '0;
@@ -442,23 +440,32 @@ module slc_csr
 
   assign irq_enable_new = merge(APB_DATA_W'(irq_enable_q), pwdata_i, pstrb_i);
 
+  always_comb begin
+    if (written(reg_sel, SEL_IRQ_STATUS, write_access)) begin
+      irq_status_d = (irq_status_q & ~clear_bits[IRQ_CAUSES-1:0]) | irq_cause;
+    end else begin
+      irq_status_d = irq_status_q | irq_cause;
+    end
+    if (written(reg_sel, SEL_IRQ_ENABLE, write_access)) begin
+      irq_enable_d = irq_enable_new[IRQ_CAUSES-1:0];
+    end else begin
+      irq_enable_d = irq_enable_q;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       irq_status_q <= '0;
       irq_enable_q <= IRQ_ENABLE_RESET;
+      irq_q        <= 1'b0;
     end else begin
-      if (written(reg_sel, SEL_IRQ_STATUS, write_access)) begin
-        irq_status_q <= (irq_status_q & ~clear_bits[IRQ_CAUSES-1:0]) | irq_cause;
-      end else begin
-        irq_status_q <= irq_status_q | irq_cause;
-      end
-      if (written(reg_sel, SEL_IRQ_ENABLE, write_access)) begin
-        irq_enable_q <= irq_enable_new[IRQ_CAUSES-1:0];
-      end
+      irq_status_q <= irq_status_d;
+      irq_enable_q <= irq_enable_d;
+      irq_q        <= |(irq_status_d & irq_enable_d);
     end
   end
 
-  assign irq_o = |(irq_status_q & irq_enable_q);
+  assign irq_o = irq_q;
 
   // READ WORDS
   logic [APB_DATA_W-1:0] status_word;
@@ -525,9 +532,10 @@ module slc_csr
   end
 
   // RESPONSE
-  // The read word and the error are taken in the setup phase and again in
-  // every wait state, so PRDATA and PSLVERR come from flops and a transfer
-  // needs no wait state once the block is out of reset.
+  // The read word and the error are taken in the setup phase and again in every wait state,
+  // so PRDATA and PSLVERR come from flops and a transfer needs no wait state once the block
+  // is out of reset. The error flop clears after the access phase, and PREADY masks it in wait
+  // states, so PSLVERR is high only in the access phase of a failing transfer.
   logic [APB_DATA_W-1:0] prdata_q;
   logic                  error_q;
 
@@ -538,12 +546,14 @@ module slc_csr
     end else if (waiting) begin
       prdata_q <= read_word;
       error_q  <= (reg_sel == SEL_NONE);
+    end else begin
+      error_q <= 1'b0;
     end
   end
 
   assign prdata_o  = prdata_q;
   assign pready_o  = ready_q;
-  assign pslverr_o = complete && error_q;
+  assign pslverr_o = error_q && ready_q;
 
   /* verilator lint_off UNUSEDSIGNAL */
   logic unused;
@@ -563,8 +573,8 @@ module slc_csr
               access |-> $stable(paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) &&
               $stable(pstrb_i))
   `SLC_ASSERT(CommitNotWithShadowWrite, !(commit_o && shadow_we_o))
-  `SLC_ASSERT(FlushStartOnlyWhenIdle, flush_q.start |-> flush_state_q == FLUSH_START)
-  `SLC_ASSERT(SlicesTakeFlush, flush_q.start |-> ##2 slices_busy_q)
+  `SLC_ASSERT(FlushStartSetsBusy, flush_q.start |-> busy_q && flush_q.toggle == toggle_q)
+  `SLC_ASSERT(StaleDoneIgnored, flush_q.start |-> (slices_done_q ^ {NumSlices{toggle_q}}) == '1)
   `SLC_ASSERT(ScrubShiftInRange, walk_cfg_q.scrub_shift <= 4'(SCRUB_SHIFT_MAX))
   `SLC_ASSERT(RangeInSpace, flush_q.start && flush_q.sel == SEL_RANGE |->
                             flush_q.lines <= {1'b1, LA_W'(0)})

@@ -414,6 +414,7 @@ package slc_pkg;
   // MAINTENANCE
   typedef struct packed {
     logic               start;   // one-cycle pulse
+    logic               toggle;  // flips with every accepted command
     flush_op_e          op;
     flush_sel_e         sel;
     logic [PART_W-1:0]  part;

@@ -5,7 +5,7 @@ module slc_maint
   input  logic             clk_i,
   input  logic             rst_ni,
   output logic             maint_valid_o,
-  input  logic             maint_ready_i,
+  input  logic             maint_ready_i,   // from the tag pipeline's landing flop
   output maint_op_t        maint_o,
   output logic             init_done_o,
   // verilator lint_off UNUSEDSIGNAL
@@ -16,7 +16,7 @@ module slc_maint
   input  flush_cmd_t       flush_i,
   output flush_cmd_t       flush_sel_o,
   output logic             flush_mark_o,
-  output logic             flush_busy_o,
+  output logic             flush_done_o,    // toggle of the last command finished
   input  logic [MSHRS-1:0] mshr_marked_i,
   input  logic [WBS-1:0]   wb_busy_i,
   output logic             flush_wait_o,    // a flush step waits for a write-back release
@@ -36,11 +36,12 @@ module slc_maint
   localparam int unsigned MaxScrubShift = 10;
   localparam int unsigned SetCountW = SET_W + 1;
 
-  // Flush revisit list and the steps allowed in flight
+  // Flush revisit list and the flush steps the sweep may have out at once
   localparam int unsigned RevisitDepth = 32;
-  localparam int unsigned StepLimit = 8;
+  localparam int unsigned StepTokens = 10;
   localparam int unsigned RevisitCountW = $clog2(RevisitDepth + 1);
-  localparam int unsigned StepCountW = $clog2(StepLimit + 1);
+  localparam int unsigned StepCountW = $clog2(StepTokens + 1);
+  localparam int unsigned TokenW = $clog2(RevisitDepth + StepTokens + 5);
 
   typedef enum logic [1:0] {
     INIT_WALK  = 2'd0,
@@ -48,72 +49,79 @@ module slc_maint
     INIT_DONE  = 2'd2
   } init_state_e;
 
+  // STEP CHANNEL
+  // The channel register holds the step that the registered state selects. It is loaded every
+  // cycle from the next state, so it always shows the step the state selects, and a step that
+  // is not taken can still be replaced by a better one.
+  logic      chan_valid_q;
+  maint_op_t chan_q;
+  logic      chan_keeper_q;
+  logic      chan_valid_d;
+  maint_op_t chan_d;
+  logic      chan_keeper_d;
+  logic      chan_take;
+  logic      init_step;
+  logic      walk_step;
+  logic      flush_step;
+  logic      walk_commit;
+  logic      flush_commit;
+
+  assign chan_take    = chan_valid_q && maint_ready_i;
+  assign init_step    = chan_take && chan_q.op == OP_INIT;
+  assign walk_step    = chan_take && chan_q.op == OP_WALK;
+  assign flush_step   = chan_take && chan_q.op == OP_FLUSH;
+  assign walk_commit  = commit_i.valid && commit_i.op == OP_WALK;
+  assign flush_commit = commit_i.valid && commit_i.op == OP_FLUSH;
+
   // INITIALIZATION
   init_state_e       state_q;
+  init_state_e       state_d;
   logic [SET_W-1:0]  init_set_q;
+  logic [SET_W-1:0]  init_set_d;
   logic [DrainW-1:0] drain_q;
-  logic              init_offer;
-  logic              init_step;
-  (* keep *)
-  logic [SET_W-1:0]  init_set_next;
-  (* keep *)
+  logic              init_done_q;
+  logic              init_offer_d;
   logic              init_last;
 
-  assign init_offer    = state_q == INIT_WALK;
-  assign init_step     = init_offer && maint_ready_i;
-  assign init_set_next = init_set_q + 1'b1;
-  assign init_last     = init_set_q == SET_W'(SETS - 1);
+  assign init_last = init_set_q == SET_W'(SETS - 1);
+
+  always_comb begin
+    state_d    = state_q;
+    init_set_d = init_set_q;
+    unique case (state_q)
+      INIT_WALK: begin
+        if (init_step) begin
+          init_set_d = init_set_q + 1'b1;
+          if (init_last) state_d = INIT_DRAIN;
+        end
+      end
+      INIT_DRAIN: begin
+        if (drain_q == DrainW'(1)) state_d = INIT_DONE;
+      end
+      default: begin
+        state_d = INIT_DONE;
+      end
+    endcase
+  end
+
+  assign init_offer_d = state_d == INIT_WALK;
 
   // The drain count is loaded in every walk cycle, so the last step only moves the state.
-
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q    <= INIT_WALK;
-      init_set_q <= '0;
-      drain_q    <= '0;
+      state_q     <= INIT_WALK;
+      init_set_q  <= '0;
+      drain_q     <= '0;
+      init_done_q <= 1'b0;
     end else begin
-      case (state_q)
-        INIT_WALK: begin
-          drain_q <= DrainW'(DrainCycles);
-          if (init_step) begin
-            init_set_q <= init_set_next;
-            if (init_last) state_q <= INIT_DRAIN;
-          end
-        end
-        INIT_DRAIN: begin
-          drain_q <= drain_q - 1'b1;
-          if (drain_q == DrainW'(1)) state_q <= INIT_DONE;
-        end
-        default: begin
-          state_q <= INIT_DONE;
-        end
-      endcase
+      state_q     <= state_d;
+      init_set_q  <= init_set_d;
+      drain_q     <= (state_q == INIT_WALK) ? DrainW'(DrainCycles) : drain_q - 1'b1;
+      init_done_q <= state_d == INIT_DONE;
     end
   end
 
-  assign init_done_o = state_q == INIT_DONE;
-
-  // STEP HANDSHAKES
-  // The step on the channel is decoded from registered state and the commit record. Note that
-  // maint_ready_i comes late in the cycle from the tag pipeline's block, so it only gates the
-  // decode and selects values built without it. Those are kept as wires, to stop synthesis from
-  // folding maint_ready_i into their logic.
-  logic walk_offer;
-  logic flush_offer;
-  logic walk_first;
-  (* keep *)
-  logic walk_select;
-  (* keep *)
-  logic flush_select;
-  logic walk_step;
-  logic flush_step;
-  logic walk_commit;
-  logic flush_commit;
-
-  assign walk_step    = walk_select && maint_ready_i;
-  assign flush_step   = flush_select && maint_ready_i;
-  assign walk_commit  = commit_i.valid && commit_i.op == OP_WALK;
-  assign flush_commit = commit_i.valid && commit_i.op == OP_FLUSH;
+  assign init_done_o = init_done_q;
 
   // WALKER PASS TIMER
   // The timer stops when a pass runs late, and the next pass then starts as soon as the commit
@@ -122,22 +130,31 @@ module slc_maint
   logic                 late_q;
   logic                 late_pulse_q;
   logic [SetCountW-1:0] walk_issued_q;   // sets issued in this pass
+  logic [SetCountW-1:0] walk_issued_d;
   logic [SetCountW-1:0] walk_done_q;     // sets committed in this pass
   logic [PassW-1:0]     pass_q;
   logic [PassW-1:0]     pass_d;
   logic                 pass_active_q;
+  logic                 pass_active_d;
   logic                 pass_finished;
   logic                 pass_start;
   logic                 timer_end;
-  (* keep *)
-  logic [SetCountW-1:0] walk_issued_next;
 
   assign pass_finished = walk_done_q == SetCountW'(SETS);
   assign timer_end     = timer_q == '1 && !late_q;
-  assign pass_start    = init_done_o &&
+  assign pass_start    = init_done_q &&
                          (!pass_active_q || (pass_finished && (late_q || timer_end)));
   assign pass_d        = pass_q + PassW'(pass_start && pass_active_q);
-  assign walk_issued_next = walk_issued_q + 1'b1;
+  assign pass_active_d = pass_active_q || pass_start;
+
+  always_comb begin
+    walk_issued_d = walk_issued_q;
+    if (pass_start) begin
+      walk_issued_d = '0;
+    end else if (pass_active_q && walk_step) begin
+      walk_issued_d = walk_issued_q + 1'b1;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -149,22 +166,21 @@ module slc_maint
       pass_q        <= '0;
       pass_active_q <= 1'b0;
     end else begin
-      late_pulse_q <= 1'b0;
-      pass_q       <= pass_d;
+      late_pulse_q  <= 1'b0;
+      pass_q        <= pass_d;
+      walk_issued_q <= walk_issued_d;
+      pass_active_q <= pass_active_d;
 
       if (pass_start) begin
-        timer_q       <= '0;
-        late_q        <= 1'b0;
-        walk_issued_q <= '0;
-        walk_done_q   <= '0;
-        pass_active_q <= 1'b1;
+        timer_q     <= '0;
+        late_q      <= 1'b0;
+        walk_done_q <= '0;
       end else if (pass_active_q) begin
         if (!late_q) timer_q <= timer_q + 1'b1;
         if (timer_end) begin
           late_q       <= 1'b1;
           late_pulse_q <= 1'b1;
         end
-        if (walk_step) walk_issued_q <= walk_issued_next;
         if (walk_commit) walk_done_q <= walk_done_q + 1'b1;
       end
     end
@@ -180,10 +196,9 @@ module slc_maint
 
   logic [ScheduleW-1:0] issued_weight_q;  // 15 x sets issued
   logic                 urgent_q;
-  (* keep *)
-  logic [ScheduleW-1:0] issued_weight_next;
+  logic                 urgent_d;
 
-  assign issued_weight_next = issued_weight_q + ScheduleW'(ScheduleCycles * 4 / SETS);
+  assign urgent_d = late_q || issued_weight_q < {timer_q, 2'b00};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -193,53 +208,48 @@ module slc_maint
       if (pass_start) begin
         issued_weight_q <= '0;
       end else if (walk_step) begin
-        issued_weight_q <= issued_weight_next;
+        issued_weight_q <= issued_weight_q + ScheduleW'(ScheduleCycles * 4 / SETS);
       end
-      urgent_q <= late_q || issued_weight_q < {timer_q, 2'b00};
+      urgent_q <= urgent_d;
     end
   end
 
   // SCRUB SELECTION
-  // The way is loaded from the next pass number, so set 0 of a new pass already sees its own
-  // way. The phase is the pass number itself.
+  // The way comes from the next pass number, so set 0 of a new pass already sees its own way.
+  // The phase is the pass number itself.
   logic [3:0]       scrub_shift;
-  logic [SET_W-1:0] scrub_mask_q;
-  logic [WAY_W-1:0] scrub_way_q;
-  logic             scrub_en_q;
+  logic [SET_W-1:0] scrub_mask_d;
+  logic [WAY_W-1:0] scrub_way_d;
+  logic [SET_W-1:0] walk_set_d;
+  logic             walk_scrub_d;
+  logic             walk_offer;
+  logic             walk_offer_d;
 
-  assign scrub_shift = (walk_cfg_i.scrub_shift > 4'(MaxScrubShift)) ? 4'(MaxScrubShift) :
-                                                                       walk_cfg_i.scrub_shift;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      scrub_mask_q  <= '0;
-      scrub_way_q   <= '0;
-      scrub_en_q    <= 1'b0;
-    end else begin
-      scrub_mask_q  <= SET_W'((SetCountW'(1) << scrub_shift) - 1'b1);
-      scrub_way_q   <= WAY_W'(pass_d >> scrub_shift);
-      scrub_en_q    <= walk_cfg_i.scrub_en;
-    end
-  end
-
-  logic [SET_W-1:0] walk_set;
-  logic             walk_scrub;
-
-  assign walk_set   = walk_issued_q[SET_W-1:0];
-  assign walk_scrub = scrub_en_q && ((walk_set ^ pass_q[SET_W-1:0]) & scrub_mask_q) == '0;
-  assign walk_offer = pass_active_q && !walk_issued_q[SET_W];
+  assign scrub_shift  = (walk_cfg_i.scrub_shift > 4'(MaxScrubShift)) ? 4'(MaxScrubShift) :
+                                                                        walk_cfg_i.scrub_shift;
+  assign scrub_mask_d = SET_W'((SetCountW'(1) << scrub_shift) - 1'b1);
+  assign scrub_way_d  = WAY_W'(pass_d >> scrub_shift);
+  assign walk_set_d   = walk_issued_d[SET_W-1:0];
+  assign walk_scrub_d = walk_cfg_i.scrub_en &&
+                        ((walk_set_d ^ pass_d[SET_W-1:0]) & scrub_mask_d) == '0;
+  assign walk_offer   = pass_active_q && !walk_issued_q[SET_W];
+  assign walk_offer_d = pass_active_d && !walk_issued_d[SET_W];
 
   // FLUSH COMMAND
+  // The done flag is a toggle that follows the command's own, so a done of an earlier command
+  // never ends a later one in the register block.
   flush_cmd_t flush_sel_q;
   logic       flush_busy_q;
   logic       flush_mark_q;
+  logic       done_toggle_q;
   logic       flush_done;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      flush_sel_q  <= '0;
-      flush_busy_q <= 1'b0;
-      flush_mark_q <= 1'b0;
+      flush_sel_q   <= '0;
+      flush_busy_q  <= 1'b0;
+      flush_mark_q  <= 1'b0;
+      done_toggle_q <= 1'b0;
     end else begin
       flush_mark_q <= 1'b0;
       if (flush_i.start && !flush_busy_q) begin
@@ -248,39 +258,43 @@ module slc_maint
         flush_busy_q      <= 1'b1;
         flush_mark_q      <= 1'b1;
       end else if (flush_done) begin
-        flush_busy_q <= 1'b0;
+        flush_busy_q  <= 1'b0;
+        done_toggle_q <= flush_sel_q.toggle;
       end
     end
   end
 
   assign flush_sel_o  = flush_sel_q;
   assign flush_mark_o = flush_mark_q;
-  assign flush_busy_o = flush_busy_q;
+  assign flush_done_o = done_toggle_q;
 
   // FLUSH SWEEP
   // Two offer registers hold the next flush steps in order. Revisits go ahead of the sweep
-  // pointer, and the sweep pointer only loads while few revisits can still come back, so the
-  // list never overflows (every marked MSHR pushes once, every step in flight at most once).
+  // pointer, and the sweep pointer loads only while the flush holds fewer than StepTokens
+  // sets in the list, the offer registers, the tag pipeline, the wait register and the push
+  // register. Each of those pushes at most once more, as does each marked MSHR, so the list
+  // never holds more than StepTokens - 2 + MSHRS sets.
   logic [SetCountW-1:0]       sweep_q;
   logic [1:0]                 offer_valid_q;
+  logic [1:0]                 offer_valid_d;
   logic [1:0][SET_W-1:0]      offer_set_q;
+  logic [1:0][SET_W-1:0]      offer_set_d;
   logic                       offer_head_q;  // register on the channel
+  logic                       offer_head_d;
   logic                       offer_tail_q;  // register loaded next
+  logic                       offer_tail_d;
   logic [SET_W-1:0]           offer_head_set;
   logic [StepCountW-1:0]      inflight_q;
-  (* keep *)
-  logic [StepCountW-1:0]      inflight_hold;
-  (* keep *)
-  logic [StepCountW-1:0]      inflight_step;
   logic                       offer_load;
+  logic                       offer_fill;
   logic                       offer_take;
   logic                       revisit_push;
   logic                       revisit_push_ready;
-  logic [SET_W-1:0]           revisit_push_set;
   logic                       revisit_valid;
   logic                       revisit_pop;
   logic [SET_W-1:0]           revisit_set;
   logic [RevisitCountW-1:0]   revisit_count;
+  logic [TokenW-1:0]          tokens;
   logic                       sweep_room;
   logic                       sweep_load;
 
@@ -290,8 +304,11 @@ module slc_maint
   // kept for it. It then goes again, marked as the owner of that entry. A step that finds no
   // entry while one already waits is revisited as before.
   logic             wait_q;
+  logic             wait_d;
   logic             resume_q;
+  logic             resume_d;
   logic [SET_W-1:0] wait_set_q;
+  logic [SET_W-1:0] wait_set_d;
   logic             no_entry;
   logic             wait_start;
   logic             resume_step;
@@ -299,7 +316,24 @@ module slc_maint
   assign no_entry    = flush_busy_q && flush_commit && (commit_i.outcome == OUT_SKIP) &&
                        commit_i.again;
   assign wait_start  = no_entry && !wait_q && !resume_q;
-  assign resume_step = flush_step && resume_q;
+  assign resume_step = flush_step && chan_keeper_q;
+
+  always_comb begin
+    wait_d     = wait_q;
+    wait_set_d = wait_set_q;
+    resume_d   = resume_q;
+    if (wait_start) begin
+      wait_d     = 1'b1;
+      wait_set_d = commit_i.set;
+    end else if (flush_grant_i) begin
+      wait_d = 1'b0;
+    end
+    if (flush_grant_i) begin
+      resume_d = 1'b1;
+    end else if (resume_step) begin
+      resume_d = 1'b0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -307,27 +341,38 @@ module slc_maint
       resume_q   <= 1'b0;
       wait_set_q <= '0;
     end else begin
-      if (wait_start) begin
-        wait_q     <= 1'b1;
-        wait_set_q <= commit_i.set;
-      end else if (flush_grant_i) begin
-        wait_q <= 1'b0;
-      end
-      if (flush_grant_i) begin
-        resume_q <= 1'b1;
-      end else if (resume_step) begin
-        resume_q <= 1'b0;
-      end
+      wait_q     <= wait_d;
+      resume_q   <= resume_d;
+      wait_set_q <= wait_set_d;
     end
   end
 
   assign flush_wait_o = wait_q;
 
-  assign revisit_push     = flush_busy_q &&
-                            ((flush_commit && commit_i.again && !wait_start) ||
-                             (commit_i.valid && commit_i.op == OP_INSTALL &&
-                              mshr_marked_i[commit_i.mshr]));
-  assign revisit_push_set = commit_i.set;
+  // REVISIT PUSHES
+  // Pushes are registered from the commit, because the mark of an installing MSHR shows on
+  // mshr_marked_i only in the cycle after its install commits. Both kinds come from the one
+  // commit record, so there is at most one push per cycle.
+  logic              push_flush_q;
+  logic              install_check_q;
+  logic [SET_W-1:0]  push_set_q;
+  logic [MSHR_W-1:0] install_mshr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      push_flush_q    <= 1'b0;
+      install_check_q <= 1'b0;
+      push_set_q      <= '0;
+      install_mshr_q  <= '0;
+    end else begin
+      push_flush_q    <= flush_busy_q && flush_commit && commit_i.again && !wait_start;
+      install_check_q <= flush_busy_q && commit_i.valid && commit_i.op == OP_INSTALL;
+      push_set_q      <= commit_i.set;
+      install_mshr_q  <= commit_i.mshr;
+    end
+  end
+
+  assign revisit_push = push_flush_q || (install_check_q && mshr_marked_i[install_mshr_q]);
 
   // REVISIT LIST
   slc_wb_queue #(
@@ -339,66 +384,64 @@ module slc_maint
     .rst_ni       (rst_ni),
     .push_valid_i (revisit_push),
     .push_ready_o (revisit_push_ready),
-    .push_data_i  (revisit_push_set),
+    .push_data_i  (push_set_q),
     .pop_valid_o  (revisit_valid),
     .pop_ready_i  (revisit_pop),
     .pop_data_o   (revisit_set),
     .count_o      (revisit_count)
   );
 
-  // The next step is chosen from registered state only, so maint_ready_i just clears the
-  // register on the channel and moves the head pointer. A free register is loaded while the
-  // other one is taken, which keeps one flush step per cycle.
+  // OFFER REGISTERS
+  // A free register is loaded from registered state only, while the other one is taken, which
+  // keeps one flush step per cycle.
+  assign tokens      = TokenW'(revisit_count) + TokenW'(offer_valid_q[0]) +
+                       TokenW'(offer_valid_q[1]) + TokenW'(inflight_q) +
+                       TokenW'(wait_q || resume_q) + TokenW'(push_flush_q);
+  assign sweep_room  = tokens < TokenW'(StepTokens);
   assign offer_load  = flush_busy_q && !flush_mark_q && !offer_valid_q[offer_tail_q];
-  assign sweep_room  = (RevisitCountW + 1)'(revisit_count) + (RevisitCountW + 1)'(inflight_q) <
-                       (RevisitCountW + 1)'(StepLimit - 1);
   assign revisit_pop = offer_load && revisit_valid;
   assign sweep_load  = offer_load && !revisit_valid && !sweep_q[SET_W] && sweep_room;
-  assign offer_take  = flush_step && !resume_q;
+  assign offer_fill  = revisit_pop || sweep_load;
+  assign offer_take  = flush_step && !chan_keeper_q;
+  assign offer_head_set = offer_set_q[offer_head_q];
+
+  always_comb begin
+    offer_valid_d = offer_valid_q;
+    offer_set_d   = offer_set_q;
+    offer_head_d  = offer_head_q;
+    offer_tail_d  = offer_tail_q;
+    if (offer_fill) begin
+      offer_valid_d[offer_tail_q] = 1'b1;
+      offer_set_d[offer_tail_q]   = revisit_pop ? revisit_set : sweep_q[SET_W-1:0];
+      offer_tail_d                = !offer_tail_q;
+    end
+    if (offer_take) begin
+      offer_valid_d[offer_head_q] = 1'b0;
+      offer_head_d                = !offer_head_q;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      sweep_q      <= SetCountW'(SETS);
-      offer_set_q  <= '0;
-      offer_tail_q <= 1'b0;
+      sweep_q       <= SetCountW'(SETS);
+      offer_valid_q <= '0;
+      offer_set_q   <= '0;
+      offer_head_q  <= 1'b0;
+      offer_tail_q  <= 1'b0;
+      inflight_q    <= '0;
     end else begin
       if (flush_mark_q) begin
         sweep_q <= '0;
       end else if (sweep_load) begin
         sweep_q <= sweep_q + 1'b1;
       end
-
-      if (revisit_pop || sweep_load) begin
-        offer_set_q[offer_tail_q] <= revisit_pop ? revisit_set : sweep_q[SET_W-1:0];
-        offer_tail_q              <= !offer_tail_q;
-      end
+      offer_valid_q <= offer_valid_d;
+      offer_set_q   <= offer_set_d;
+      offer_head_q  <= offer_head_d;
+      offer_tail_q  <= offer_tail_d;
+      inflight_q    <= inflight_q - StepCountW'(flush_commit) + StepCountW'(flush_step);
     end
   end
-
-  // Steps taken
-  assign inflight_hold = inflight_q - StepCountW'(flush_commit);
-  assign inflight_step = inflight_hold + 1'b1;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      offer_valid_q <= '0;
-      offer_head_q  <= 1'b0;
-      inflight_q    <= '0;
-    end else begin
-      for (int index = 0; index < 2; index++) begin
-        if ((revisit_pop || sweep_load) && offer_tail_q == 1'(index)) begin
-          offer_valid_q[index] <= 1'b1;
-        end else if (offer_take && offer_head_q == 1'(index)) begin
-          offer_valid_q[index] <= 1'b0;
-        end
-      end
-      if (offer_take) offer_head_q <= !offer_head_q;
-      inflight_q <= flush_step ? inflight_step : inflight_hold;
-    end
-  end
-
-  assign offer_head_set = offer_set_q[offer_head_q];
-  assign flush_offer    = resume_q || (offer_valid_q[offer_head_q] && !wait_q && !wait_start);
 
   // FLUSH COMPLETION
   // Write-back entries busy while the sweep or a marked MSHR is unfinished are tracked to their
@@ -418,7 +461,8 @@ module slc_maint
 
   assign wb_busy_now = wb_busy_i | wb_alloc;
   assign sweep_open  = flush_mark_q || !sweep_q[SET_W] || offer_valid_q != '0 || revisit_valid ||
-                       inflight_q != '0 || mshr_marked_i != '0 || wait_q || resume_q;
+                       inflight_q != '0 || mshr_marked_i != '0 || wait_q || resume_q ||
+                       push_flush_q || install_check_q;
   assign flush_done  = flush_busy_q && !sweep_open && (tracked_q & wb_busy_i) == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -435,26 +479,49 @@ module slc_maint
   // An urgent walk step goes ahead of a flush step, and an offered flush step that is not yet
   // taken is withdrawn for it. The flush step stays in its offer register and comes back
   // unchanged, because the tag pipeline keeps nothing of an offer it has not taken.
-  assign walk_first   = walk_offer && urgent_q;
-  assign flush_select = !init_offer && flush_offer && !walk_first;
-  assign walk_select  = !init_offer && walk_offer && !(flush_offer && !walk_first);
+  logic flush_offer_d;
+  logic walk_first;
+  logic walk_first_d;
+  logic flush_select_d;
+  logic walk_select_d;
+
+  assign flush_offer_d  = resume_d || (offer_valid_d[offer_head_d] && !wait_d);
+  assign walk_first     = walk_offer && urgent_q;
+  assign walk_first_d   = walk_offer_d && urgent_d;
+  assign flush_select_d = !init_offer_d && flush_offer_d && !walk_first_d;
+  assign walk_select_d  = !init_offer_d && walk_offer_d && !(flush_offer_d && !walk_first_d);
 
   always_comb begin
-    maint_valid_o = init_offer || flush_select || walk_select;
-    maint_o       = '{op: OP_INIT, set: init_set_q, default: '0};
-    if (flush_select) begin
-      maint_o.op  = OP_FLUSH;
-      maint_o.set = resume_q ? wait_set_q : offer_head_set;
-    end else if (walk_select) begin
-      maint_o.op        = OP_WALK;
-      maint_o.set       = walk_set;
-      maint_o.urgent    = urgent_q;
-      maint_o.scrub     = walk_scrub;
-      maint_o.scrub_way = scrub_way_q;
+    chan_valid_d  = init_offer_d || flush_select_d || walk_select_d;
+    chan_keeper_d = resume_d && flush_select_d;
+    chan_d        = '{op: OP_INIT, set: init_set_d, default: '0};
+    if (flush_select_d) begin
+      chan_d.op  = OP_FLUSH;
+      chan_d.set = resume_d ? wait_set_d : offer_set_d[offer_head_d];
+    end else if (walk_select_d) begin
+      chan_d.op        = OP_WALK;
+      chan_d.set       = walk_set_d;
+      chan_d.urgent    = urgent_d;
+      chan_d.scrub     = walk_scrub_d;
+      chan_d.scrub_way = scrub_way_d;
     end
   end
 
-  assign maint_keeper_o = resume_q && flush_select;
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_valid_q  <= 1'b0;
+      chan_q        <= '0;
+      chan_keeper_q <= 1'b0;
+    end else begin
+      chan_valid_q  <= chan_valid_d;
+      chan_q        <= chan_d;
+      chan_keeper_q <= chan_keeper_d;
+    end
+  end
+
+  assign maint_valid_o  = chan_valid_q;
+  assign maint_o        = chan_q;
+  assign maint_keeper_o = chan_keeper_q;
 
   // ASSERTIONS
   // A walk step on schedule gives way to a flush step, and a flush step to an urgent walk step.
@@ -464,29 +531,32 @@ module slc_maint
   `SLC_ASSERT(flush_stable_a, maint_valid_o && !maint_ready_i && maint_o.op == OP_FLUSH |=>
                               (maint_valid_o &&
                                ($stable(maint_o) || (maint_o.op == OP_WALK && maint_o.urgent))) ||
-                              wait_q || wait_start)
+                              wait_q)
   `SLC_ASSERT(offer_kept_a, offer_valid_q[offer_head_q] && !offer_take |=>
                             $stable(offer_head_q) && offer_valid_q[offer_head_q] &&
                             $stable(offer_head_set))
   `SLC_ASSERT(offer_in_order_a, !offer_valid_q[offer_head_q] |-> offer_valid_q == '0)
-  `SLC_ASSERT(offer_taken_valid_a, offer_take |-> offer_valid_q[offer_head_q])
+  `SLC_ASSERT(offer_taken_valid_a, offer_take |-> offer_valid_q[offer_head_q] &&
+                                   maint_o.set == offer_head_set)
   `SLC_ASSERT(grant_while_waiting_a, flush_grant_i |-> wait_q && !resume_q)
   `SLC_ASSERT(no_flush_step_while_waiting_a, flush_step |-> !wait_q)
+  `SLC_ASSERT(keeper_is_resume_a, maint_keeper_o |-> resume_q && maint_o.op == OP_FLUSH)
   `SLC_ASSERT(resume_same_set_a, resume_step |-> maint_o.set == wait_set_q)
   `SLC_ASSERT(urgent_walk_first_a, walk_first && state_q != INIT_WALK |->
                                    maint_valid_o && maint_o.op == OP_WALK)
   `SLC_ASSERT(no_start_while_busy_a, flush_i.start |-> !flush_busy_q)
   `SLC_ASSERT(revisit_room_a, revisit_push |-> revisit_push_ready)
-  `SLC_ASSERT(inflight_limit_a, inflight_q <= StepCountW'(StepLimit))
+  `SLC_ASSERT(step_tokens_a, tokens <= TokenW'(StepTokens + MSHRS))
   `SLC_ASSERT(flush_commit_owned_a, flush_commit |-> inflight_q != '0)
   `SLC_ASSERT(walk_commit_in_pass_a, walk_commit |-> walk_done_q < walk_issued_q)
   `SLC_ASSERT(walk_in_order_a, walk_step |-> maint_o.set == walk_issued_q[SET_W-1:0])
   `SLC_ASSERT(tracked_busy_a, (tracked_q & ~$past(wb_busy_now)) == '0)
   `SLC_COVER(walk_late_c, walk_late_o)
-  `SLC_COVER(flush_revisit_c, revisit_push && !flush_commit)
+  `SLC_COVER(flush_revisit_c, revisit_push && !push_flush_q)
+  `SLC_COVER(revisit_full_c, revisit_count == RevisitCountW'(RevisitDepth))
   `SLC_COVER(flush_withdrawn_c, maint_valid_o && !maint_ready_i && maint_o.op == OP_FLUSH ##1
                                 maint_o.op == OP_WALK)
-  `SLC_COVER(walk_ahead_of_flush_c, flush_offer && walk_step)
+  `SLC_COVER(walk_ahead_of_flush_c, maint_o.op == OP_WALK && walk_step && offer_valid_q != '0)
   `SLC_COVER(flush_wb_wait_c, wait_start)
   `SLC_COVER(flush_resume_c, resume_step)
   `SLC_COVER(offer_load_while_taken_c, offer_load && offer_take)

@@ -42,7 +42,7 @@ module slc_slice
   output occ_evt_t                      occ_evt_o,
   output err_evt_t                      err_evt_o,
   input  flush_cmd_t                    flush_i,
-  output logic                          flush_busy_o,
+  output logic                          flush_done_o,  // toggle of the last flush finished
   input  walk_cfg_t                     walk_cfg_i,
   output logic                          walk_late_o,
   output logic                          pass_start_o,
@@ -416,7 +416,7 @@ module slc_slice
     .err_evt_o           (err_evt_o),
     .err_lost_o          (err_lost_o),
     .flush_i             (flush_i),
-    .flush_busy_o        (flush_busy_o),
+    .flush_done_o        (flush_done_o),
     .walk_cfg_i          (walk_cfg_i),
     .walk_late_o         (walk_late_o)
   );

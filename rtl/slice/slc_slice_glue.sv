@@ -69,7 +69,7 @@ module slc_slice_glue
   output err_evt_t                      err_evt_o,
   output logic [ERR_LOST_W-1:0]         err_lost_o,
   input  flush_cmd_t                    flush_i,
-  output logic                          flush_busy_o,
+  output logic                          flush_done_o,  // toggle of the last flush finished
   input  walk_cfg_t                     walk_cfg_i,
   output logic                          walk_late_o
 );
@@ -108,9 +108,15 @@ module slc_slice_glue
     .fields_o        (req_fields_o)
   );
 
-  always_comb begin
-    for (int unsigned port = 0; port < NUM_PORTS; port++) begin
-      wr_credit_o[port] = release_valid_i && (release_port_i == PORT_W'(port));
+  // WRITE CREDITS
+  // The data unit's release is registered here, so the credit leaves a flop a cycle later.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_credit_o <= '0;
+    end else begin
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        wr_credit_o[port] <= release_valid_i && (release_port_i == PORT_W'(port));
+      end
     end
   end
 
@@ -128,7 +134,7 @@ module slc_slice_glue
     .flush_i       (flush_i),
     .flush_sel_o   (flush_sel_o),
     .flush_mark_o  (flush_mark_o),
-    .flush_busy_o  (flush_busy_o),
+    .flush_done_o  (flush_done_o),
     .mshr_marked_i (mshr_marked_i),
     .wb_busy_i     (wb_busy_i),
     .flush_wait_o  (flush_wait_o),

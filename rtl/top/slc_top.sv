@@ -307,7 +307,7 @@ module slc_top
   logic         [PARTS-1:0][COUNT_W-1:0] rd_misses;
   logic                                inexact;
   flush_cmd_t                          flush_cmd;
-  logic         [NumSlices-1:0]        flush_busy;
+  logic         [NumSlices-1:0]        flush_done;
   walk_cfg_t                           walk_cfg;
   logic         [NumSlices-1:0]        walk_late;
   logic         [NumSlices-1:0]        pass_start;
@@ -360,7 +360,7 @@ module slc_top
     .inexact_i      (inexact),
     .init_done_i    (init_done_q),
     .flush_o        (flush_cmd),
-    .flush_busy_i   (|flush_busy),
+    .flush_done_i   (flush_done),
     .walk_cfg_o     (walk_cfg),
     .walk_late_i    (walk_late),
     .err_evt_i      (err_evt),
@@ -421,7 +421,7 @@ module slc_top
       .occ_evt_o        (occ_evt[slice]),
       .err_evt_o        (err_evt[slice]),
       .flush_i          (flush_cmd),
-      .flush_busy_o     (flush_busy[slice]),
+      .flush_done_o     (flush_done[slice]),
       .walk_cfg_i       (walk_cfg),
       .walk_late_o      (walk_late[slice]),
       .pass_start_o     (pass_start[slice]),

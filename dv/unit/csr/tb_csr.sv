@@ -92,7 +92,7 @@ module tb_csr;
   logic [PARTS-1:0][COUNT_W-1:0] rd_misses;
   logic                          inexact;
   logic                          init_done;
-  logic                          flush_busy;
+  logic [NumSlices-1:0]          flush_done;
   flush_cmd_t                    flush_cmd;
   logic [NumSlices-1:0]          pass_start;
   walk_cfg_t                     walk_cfg;
@@ -146,7 +146,7 @@ module tb_csr;
     .inexact_i      (inexact),
     .init_done_i    (init_done),
     .flush_o        (flush_cmd),
-    .flush_busy_i   (flush_busy),
+    .flush_done_i   (flush_done),
     .walk_cfg_o     (walk_cfg),
     .walk_late_i    (walk_late),
     .err_evt_i      (err_evt),
@@ -822,7 +822,7 @@ module tb_csr;
     pwdata = '0;
     pstrb = '0;
     init_done = 1'b0;
-    flush_busy = 1'b0;
+    flush_done = '0;
     event_mode = EVENTS_OFF;
     inexact_cycle = 0;
     part_span = PARTS;

@@ -14,6 +14,7 @@
   logic [31:0] size_hi_model;
   bit          flush_busy_model;
   bit          flush_done_model;
+  bit          toggle_model;       // toggle of the last accepted command
   bit          refused_model;
   bit          scrub_en_model;
   logic [3:0]  scrub_shift_model;
@@ -35,6 +36,7 @@
     size_hi_model = '0;
     flush_busy_model = 1'b0;
     flush_done_model = 1'b0;
+    toggle_model = 1'b0;
     refused_model = 1'b0;
     scrub_en_model = 1'b0;
     scrub_shift_model = '0;
@@ -119,10 +121,11 @@
   endtask
 
   // SLICE SIDE OF A FLUSH
-  // The slices raise busy in the cycle after the start pulse and hold it for
-  // flush_length cycles.
+  // Each slice returns the command's toggle flush_length cycles after the start, plus up to
+  // flush_spread cycles of its own, and the last slice ends the flush.
   int unsigned flush_length;
-  int unsigned flush_remaining;
+  int unsigned flush_spread;
+  int unsigned slice_remaining [NumSlices];
   bit          flush_pending;
   bit          busy_fallen;
   longint      busy_fall_cycle;
@@ -134,18 +137,31 @@
 
   always @(negedge clk) begin
     if (!rst_n) begin
-      flush_busy = 1'b0;
+      flush_done = '0;
       flush_pending = 1'b0;
-      flush_remaining = 0;
+      foreach (slice_remaining[slice]) slice_remaining[slice] = 0;
     end else begin
       if (flush_pending) begin
-        flush_busy = 1'b1;
-        flush_remaining = flush_length;
+        foreach (slice_remaining[slice]) begin
+          slice_remaining[slice] = flush_length + $urandom_range(0, flush_spread);
+        end
         flush_pending = 1'b0;
-      end else if (flush_remaining > 0) begin
-        flush_remaining--;
-        if (flush_remaining == 0) begin
-          flush_busy = 1'b0;
+      end else begin
+        bit finished;
+        bit running;
+        finished = 1'b0;
+        running  = 1'b0;
+        foreach (slice_remaining[slice]) begin
+          if (slice_remaining[slice] == 0) continue;
+          slice_remaining[slice]--;
+          if (slice_remaining[slice] == 0) begin
+            flush_done[slice] = last_cmd.toggle;
+            finished = 1'b1;
+          end else begin
+            running = 1'b1;
+          end
+        end
+        if (finished && !running) begin
           busy_fallen = 1'b1;
           busy_fall_cycle = cycle;
         end
@@ -206,6 +222,7 @@
     size_bytes = {size_hi_model[8:0], size_lo_model};
     command = '0;
     command.start = 1'b1;
+    command.toggle = !toggle_model;
     command.op    = flush_op_e'(op);
     command.sel   = flush_sel_e'(sel);
     command.part  = flush_sel_model[19:16];
@@ -245,6 +262,7 @@
       check(!start_expected && start_cycle == longint'(last_access) + 1, $sformatf(
             "flush started in cycle %0d after an access in cycle %0d", start_cycle, last_access));
       flush_busy_model = 1'b1;
+      toggle_model = !toggle_model;
     end else begin
       refused_model = 1'b1;
     end
@@ -290,6 +308,7 @@
       end
       strb = ($urandom_range(7) == 0) ? 4'b1110 : 4'($urandom()) | 4'b0001;
       flush_length = $urandom_range(1, 200);
+      flush_spread = ($urandom_range(1) == 0) ? 0 : $urandom_range(1, 60);
       flush_command(op, sel, strb);
       if (flush_busy_model) begin
         accepted++;
@@ -336,7 +355,41 @@
     check(flush_starts == accepted, $sformatf(
           "%0d starts for %0d accepted commands", flush_starts, accepted));
     check(accepted > 20 && whole_space_commands > 3, "too few accepted commands");
+    check_stale_done();
     check_whole_space();
+  endtask
+
+  // A command whose slices stay silent keeps BUSY set, although every slice still returns the
+  // toggle of the command before it. STATUS and FLUSH_STATUS show BUSY in the transfer right
+  // after the command, a second command is refused, and one slow slice holds BUSY alone.
+  task automatic check_stale_done();
+    logic [31:0] rdata;
+    logic        error;
+    int unsigned refused_starts;
+    for (int round = 0; round < 4; round++) begin
+      flush_length = (round % 2 == 0) ? 400 : 3;
+      flush_spread = (round % 2 == 0) ? 0 : 250;
+      check(flush_done == {NumSlices{toggle_model}}, "slices do not show the last toggle");
+      flush_command(2'($urandom_range(1, 3)), 2'($urandom_range(2)), 4'h1);
+      check(flush_busy_model, "command before the stale done check not accepted");
+      apb_access(1'b0, AddrStatus, '0, '0, rdata, error, 1'b1);
+      check(rdata[3] === 1'b1, $sformatf("STATUS.FLUSH_BUSY clear right after the command, in cycle %0d", last_setup));
+      apb_access(1'b0, AddrFlushStatus, '0, '0, rdata, error, 1'b1);
+      check(rdata[0] === 1'b1, "FLUSH_STATUS.BUSY clear right after the command");
+      refused_starts = flush_starts;
+      flush_command(2'($urandom_range(1, 3)), 2'($urandom_range(2)), 4'h1);
+      check(refused_model, "second command not refused");
+      repeat (4) @(negedge clk);
+      check(flush_starts == refused_starts, "refused command started");
+      while (!(busy_fallen && longint'(last_setup) >= busy_fall_cycle + 2)) begin
+        check_flush_status_read();
+      end
+      flush_busy_model = 1'b0;
+      flush_done_model = 1'b1;
+      irq_status_model[IrqFlushDone] = 1'b1;
+      expect_read(AddrFlushStatus, flush_status_model());
+      expect_read(AddrStatus, status_model());
+    end
   endtask
 
   // Sizes of 2^34 lines and more at base 0 reach the slices as a range of 2^34 lines, checked
@@ -351,6 +404,7 @@
       selector_write(3, (index == 0) ? 32'h0 : $urandom(), 4'hF);
       selector_write(4, size_hi[index], 4'hF);
       flush_length = 5;
+      flush_spread = 0;
       flush_command(2'd3, 2'd1, 4'h1);
       while (!(busy_fallen && longint'(last_setup) >= busy_fall_cycle + 2)) begin
         check_flush_status_read();
