@@ -54,9 +54,17 @@ module slc_mem_rd
   logic                       ar_room;
   logic                       ar_load;
   logic      [NUM_SLICES-1:0] push_ready;
+  logic      [NUM_SLICES-1:0] ready_q;
 
+  // The ready of each slice is a flop loaded from the queue count of the next cycle, so that
+  // it drives its port directly. It is low in the first cycle after reset, like active_i.
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_queue
-    logic [1:0] count_unused;
+    logic [1:0] count;
+    logic       push;
+    logic       pop;
+
+    assign push = fill_req_valid_i[slice] && ready_q[slice];
+    assign pop  = grant[slice] && ar_load;
 
     slc_fifo #(
       .T     (fill_req_t),
@@ -64,16 +72,28 @@ module slc_mem_rd
     ) u_queue (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .push_valid_i (fill_req_valid_i[slice] && fill_req_ready_o[slice]),
+      .push_valid_i (push),
       .push_ready_o (push_ready[slice]),
       .push_data_i  (fill_req_i[slice]),
       .pop_valid_o  (head_valid[slice]),
-      .pop_ready_i  (grant[slice] && ar_load),
+      .pop_ready_i  (pop),
       .pop_data_o   (head[slice]),
-      .count_o      (count_unused)
+      .count_o      (count)
     );
 
-    assign fill_req_ready_o[slice] = push_ready[slice] && active_i;
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ready_q[slice] <= 1'b0;
+      end else begin
+        ready_q[slice] <= count + 2'(push) - 2'(pop) != 2'd2;
+      end
+    end
+
+    assign fill_req_ready_o[slice] = ready_q[slice];
+
+    // verilog_format: off
+    `SLC_ASSERT(ready_matches_queue_a, ready_q[slice] |-> push_ready[slice] && active_i)
+    // verilog_format: on
   end
 
   // AR ARBITRATION
@@ -89,12 +109,13 @@ module slc_mem_rd
     .gnt_valid_o (granted)
   );
 
-  assign ar_room = !arvalid_o || arready_i;
+  assign ar_room = !ar_valid_q || arready_i;
   assign ar_load = granted && ar_room;
 
   // AR REGISTER
   // The critical beat rides in the top ID bit, so R beats can be placed without a lookup.
   logic              ar_valid_q;
+  logic              ar_port_valid_q;  // copy that drives only the port
   logic [IdW-1:0]    ar_id_q;
   logic [PA_W-1:0]   ar_addr_q;
   fill_req_t         chosen;
@@ -109,6 +130,16 @@ module slc_mem_rd
     end
   end
 
+  // Synthesis would otherwise merge the port copy back into the flop with internal loads.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_port_valid_q <= 1'b0;
+    end else if (ar_room) begin
+      ar_port_valid_q <= granted;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (ar_load) begin
       ar_id_q   <= {chosen.crit_beat, grant_index, chosen.mshr};
@@ -116,7 +147,7 @@ module slc_mem_rd
     end
   end
 
-  assign arvalid_o = ar_valid_q;
+  assign arvalid_o = ar_port_valid_q;
   assign arid_o    = M_ID_W'(ar_id_q);
   assign araddr_o  = ar_addr_q;
   assign arlen_o   = AXLEN_W'(MemBeats - 1);
@@ -131,7 +162,18 @@ module slc_mem_rd
   logic              r_last_q;
   logic [Lanes-1:0]  r_user_q;
 
-  assign rready_o = active_i;
+  logic rready_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rready_q <= 1'b0;
+    end else begin
+      rready_q <= 1'b1;
+    end
+  end
+
+  assign rready_o = rready_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -176,9 +218,11 @@ module slc_mem_rd
     end
   end
 
-  // FILL OUTPUT REGISTER
+  // FILL OUTPUT REGISTERS
+  // Each slice has its own copy of the beat register, so no output flop drives more than one
+  // port.
   logic [NUM_SLICES-1:0] fill_valid_q;
-  fill_beat_t            fill_q;
+  fill_beat_t [NUM_SLICES-1:0] fill_q;
   logic                  beat_valid;
   logic [SliceSelW-1:0]  beat_slice;
   fill_beat_t            beat;
@@ -193,13 +237,13 @@ module slc_mem_rd
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    if (beat_valid) fill_q <= beat;
-  end
-
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_fill
+    always_ff @(posedge clk_i) begin
+      if (beat_valid && beat_slice == SliceSelW'(slice)) fill_q[slice] <= beat;
+    end
+
     assign fill_valid_o[slice] = fill_valid_q[slice];
-    assign fill_o[slice]       = fill_q;
+    assign fill_o[slice]       = fill_q[slice];
   end
 
   if (Halves == 1) begin : g_full_width
@@ -298,6 +342,7 @@ module slc_mem_rd
   `SLC_ASSERT(ar_hold_a,
               arvalid_o && !arready_i |=> arvalid_o && $stable(arid_o) && $stable(araddr_o))
   `SLC_ASSERT(r_always_taken_a, active_i |-> rready_o)
+  `SLC_ASSERT(ar_copy_a, arvalid_o == ar_valid_q)
   `SLC_ASSERT(r_slice_range_a, r_valid_q |-> int'(r_slice) < NUM_SLICES)
   `SLC_ASSERT(r_mshr_range_a, r_valid_q |-> int'(r_mshr) < MSHRS)
   `SLC_ASSERT(r_last_position_a,

@@ -71,17 +71,35 @@ module slc_mem_wr
   logic                      aw_granted;
   logic                      aw_load;
 
+  // The ready of each slice is a flop loaded from the queue counts of the next cycle, so that
+  // it drives its port directly. It is low in the first cycle after reset, like active_i.
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_queue
-    logic                          line_ready;
-    logic                          data_ready;
-    logic [$clog2(BeatDepth+1)-1:0] data_count;
-    logic [1:0]                    line_count;
+    localparam int unsigned DataCountW = $clog2(BeatDepth + 1);
+
+    logic                  line_ready;
+    logic                  data_ready;
+    logic [DataCountW-1:0] data_count;
+    logic [1:0]            line_count;
+    logic                  line_pop;
+    logic                  ready_q;
     logic     take;
     wb_data_t data_in;
     wb_line_t line_in;
 
-    assign wb_ready_o[slice] = active_i && line_ready && data_ready;
-    assign take              = wb_valid_i[slice] && wb_ready_o[slice];
+    assign take     = wb_valid_i[slice] && ready_q;
+    assign line_pop = aw_grant[slice] && aw_load;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ready_q <= 1'b0;
+      end else begin
+        ready_q <= (line_count + 2'(take && wb_i[slice].last) - 2'(line_pop) != 2'd2) &&
+                   (data_count + DataCountW'(take) - DataCountW'(data_pop[slice]) !=
+                    DataCountW'(BeatDepth));
+      end
+    end
+
+    assign wb_ready_o[slice] = ready_q;
 
     assign data_in = '{
       last:   wb_i[slice].last,
@@ -116,7 +134,7 @@ module slc_mem_wr
       .push_ready_o (line_ready),
       .push_data_i  (line_in),
       .pop_valid_o  (line_valid[slice]),
-      .pop_ready_i  (aw_grant[slice] && aw_load),
+      .pop_ready_i  (line_pop),
       .pop_data_o   (line_head[slice]),
       .count_o      (line_count)
     );
@@ -124,6 +142,7 @@ module slc_mem_wr
     // Lines waiting for AW still have every beat queued
     // verilog_format: off
     `SLC_ASSERT(line_beats_queued_a, 32'(line_count) * BEATS <= 32'(data_count))
+    `SLC_ASSERT(ready_matches_queues_a, ready_q |-> line_ready && data_ready && active_i)
     // verilog_format: on
   end
 
@@ -147,11 +166,12 @@ module slc_mem_wr
     .gnt_valid_o (aw_granted)
   );
 
-  assign aw_room = !awvalid_o || awready_i;
+  assign aw_room = !aw_valid_q || awready_i;
   assign aw_load = aw_granted && aw_room && order_ready;
 
   // AW REGISTER
   logic           aw_valid_q;
+  logic           aw_port_valid_q;  // copy that drives only the port
   logic [IdW-1:0] aw_id_q;
   line_addr_t     aw_line_q;
   wb_line_t       chosen;
@@ -166,6 +186,16 @@ module slc_mem_wr
     end
   end
 
+  // Synthesis would otherwise merge the port copies back into the flops with internal loads.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_port_valid_q <= 1'b0;
+    end else if (aw_room) begin
+      aw_port_valid_q <= aw_load;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (aw_load) begin
       aw_id_q   <= {aw_grant_index, chosen.wb};
@@ -173,7 +203,7 @@ module slc_mem_wr
     end
   end
 
-  assign awvalid_o = aw_valid_q;
+  assign awvalid_o = aw_port_valid_q;
   assign awid_o    = M_ID_W'(aw_id_q);
   assign awaddr_o  = {aw_line_q, 6'd0};
   assign awlen_o   = AXLEN_W'(MemBeats - 1);
@@ -204,13 +234,14 @@ module slc_mem_wr
   logic                 slice_beat_done;
   wb_data_t             current;
   logic                 w_valid_q;
+  logic                 w_port_valid_q;  // copy that drives only the port
   logic [DATA_W-1:0]    w_data_q;
   logic [DATA_W/8-1:0]  w_strb_q;
   logic                 w_last_q;
   logic [Lanes-1:0]     w_user_q;
 
   assign current = data_head[order_slice];
-  assign w_room  = !wvalid_o || wready_i;
+  assign w_room  = !w_valid_q || wready_i;
   assign w_load  = order_valid && data_valid[order_slice] && w_room;
 
   if (Halves == 1) begin : g_full_width
@@ -246,6 +277,15 @@ module slc_mem_wr
     end
   end
 
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_port_valid_q <= 1'b0;
+    end else if (w_room) begin
+      w_port_valid_q <= w_load;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (w_load) begin
       w_data_q <= current.data[half_q*DATA_W+:DATA_W];
@@ -255,7 +295,7 @@ module slc_mem_wr
     end
   end
 
-  assign wvalid_o = w_valid_q;
+  assign wvalid_o = w_port_valid_q;
   assign wdata_o  = w_data_q;
   assign wstrb_o  = w_strb_q;
   assign wlast_o  = w_last_q;
@@ -267,9 +307,19 @@ module slc_mem_wr
   axi_resp_e             b_resp_q;
   logic [SliceSelW-1:0]  b_slice;
   logic [NUM_SLICES-1:0] ack_valid_q;
-  wb_ack_t               ack_q;
+  wb_ack_t [NUM_SLICES-1:0] ack_q;  // one copy per slice port
+  logic                  bready_q;
 
-  assign bready_o = active_i;
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bready_q <= 1'b0;
+    end else begin
+      bready_q <= 1'b1;
+    end
+  end
+
+  assign bready_o = bready_q;
   assign b_slice  = b_id_q[IdW-1:WB_W];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,14 +339,17 @@ module slc_mem_wr
       b_id_q   <= IdW'(bid_i);
       b_resp_q <= axi_resp_e'(bresp_i);
     end
-    if (b_valid_q) begin
-      ack_q <= '{wb: b_id_q[WB_W-1:0], resp: b_resp_q};
-    end
   end
 
   for (genvar slice = 0; slice < NUM_SLICES; slice++) begin : g_ack
+    always_ff @(posedge clk_i) begin
+      if (b_valid_q && b_slice == SliceSelW'(slice)) begin
+        ack_q[slice] <= '{wb: b_id_q[WB_W-1:0], resp: b_resp_q};
+      end
+    end
+
     assign wb_ack_valid_o[slice] = ack_valid_q[slice];
-    assign wb_ack_o[slice]       = ack_q;
+    assign wb_ack_o[slice]       = ack_q[slice];
   end
 
   // ASSERTIONS
@@ -307,6 +360,8 @@ module slc_mem_wr
               wvalid_o && !wready_i |=> wvalid_o && $stable(wdata_o) && $stable(wstrb_o) &&
                                         $stable(wlast_o) && $stable(wuser_o))
   `SLC_ASSERT(b_always_taken_a, active_i |-> bready_o)
+  `SLC_ASSERT(aw_copy_a, awvalid_o == aw_valid_q)
+  `SLC_ASSERT(w_copy_a, wvalid_o == w_valid_q)
   `SLC_ASSERT(b_slice_range_a, b_valid_q |-> int'(b_slice) < NUM_SLICES)
   // verilog_format: on
 

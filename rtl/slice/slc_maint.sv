@@ -462,7 +462,7 @@ module slc_maint
   assign wb_busy_now = wb_busy_i | wb_alloc;
   assign sweep_open  = flush_mark_q || !sweep_q[SET_W] || offer_valid_q != '0 || revisit_valid ||
                        inflight_q != '0 || mshr_marked_i != '0 || wait_q || resume_q ||
-                       push_flush_q || install_check_q;
+                       revisit_push;
   assign flush_done  = flush_busy_q && !sweep_open && (tracked_q & wb_busy_i) == '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

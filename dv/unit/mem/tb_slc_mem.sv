@@ -530,8 +530,10 @@ module tb_slc_mem;
   end
 
   // RESET CHECK
+  // The check starts at the second clock edge, because until the first one the flops may
+  // still hold their power-up values.
   always @(posedge clk) begin
-    if (!rst_n || !dut.active_q) begin
+    if (cycle > 0 && (!rst_n || !dut.active_q)) begin
       if (fill_req_ready != '0 || wb_ready != '0 || rready || bready)
         fail("a transfer was taken during or right after reset");
     end

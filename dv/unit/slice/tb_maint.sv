@@ -5,7 +5,7 @@ module tb_maint;
   localparam int unsigned WatchdogCycles = 400_000;
   localparam int unsigned PassCycles = 4096;
   localparam int unsigned Schedule = PassCycles - 256;  // the linear schedule ends this early
-  localparam int unsigned Depth = 4;  // T1 to T4
+  localparam int unsigned MaxDepth = 8;  // stages after T0 the model pipeline can have
   localparam int unsigned PopulatedSets = 96;
 
   // Kinds of op in the model pipeline
@@ -87,6 +87,7 @@ module tb_maint;
   flush_cmd_t       flush_cmd;
   flush_cmd_t       flush_sel;
   logic             flush_mark;
+  logic             flush_done;
   logic             flush_busy;
   logic [MSHRS-1:0] mshr_marked;
   logic [WBS-1:0]   wb_busy;
@@ -107,13 +108,16 @@ module tb_maint;
     .flush_i       (flush_cmd),
     .flush_sel_o   (flush_sel),
     .flush_mark_o  (flush_mark),
-    .flush_busy_o  (flush_busy),
+    .flush_done_o  (flush_done),
     .mshr_marked_i (mshr_marked),
     .wb_busy_i     (wb_busy),
     .flush_wait_o  (flush_wait),
     .flush_grant_i (grant_flush),
     .maint_keeper_o (maint_keeper)
   );
+
+  // The bench follows the engine's own busy flag and checks the done toggle against it.
+  assign flush_busy = dut.flush_busy_q;
 
   // WRITE-BACK UNIT
   // The bench plays the data queue, which writes both beats of every allocated entry, and the
@@ -184,7 +188,8 @@ module tb_maint;
   bit          pending [SETS][WAYS];  // fill-pending ways
   mshr_t       mshrs [MSHRS];
   wb_t         wbs [WBS];
-  bop_t        pipe [Depth + 1];       // pipe[1] is T1, pipe[Depth] is T4
+  bop_t        pipe [MaxDepth + 1];    // pipe[1] is T1, pipe[depth] is T4
+  int unsigned depth;                  // stages after T0, 4 unless a test asks for more
   bit          exempt [line_addr_t];   // allocated after the flush started
   int unsigned errors;
   int unsigned cycles;
@@ -530,9 +535,12 @@ module tb_maint;
   // SLOT ARBITRATION
   // Decided at the falling edge from settled values and held to the rising edge. Installs go
   // first, then replays, then maintenance, then new traffic, except that a walk step that is
-  // not urgent only takes a slot no traffic wants.
+  // not urgent only takes a slot no traffic wants. The maintenance input has a one-entry
+  // landing, as in the tag pipeline: maint_ready is a flop that is high while the landing is
+  // empty, an offer taken that does not issue at once lands, and a landed step issues ahead of
+  // new traffic.
   function automatic bit held(int set);
-    for (int stage = 1; stage <= Depth; stage++) begin
+    for (int stage = 1; stage <= int'(depth); stage++) begin
       if (pipe[stage].kind != K_NONE && pipe[stage].set == set) return 1'b1;
     end
     return 1'b0;
@@ -551,8 +559,14 @@ module tb_maint;
   bit          snap_wait;
   bit          snap_keeper;
   bit          parked_go;
-
-  initial maint_ready = 1'b0;
+  bit          offer_taken;     // handshake in this cycle
+  bit          maint_go;        // a maintenance step issues at T0
+  maint_op_t   go_maint;
+  bit          go_keeper;
+  bit          go_from_land;
+  bit          land_valid;
+  maint_op_t   land_maint;
+  bit          land_keeper;
 
   always @(negedge clk) begin
     snap_valid     = maint_valid;
@@ -569,18 +583,30 @@ module tb_maint;
                      !parked[0].inflight && !held(parked[0].op.set);
     replay_go      = rst_n && !install_go && !parked_go && traffic_want && traffic_replay &&
                      !held(traffic_op.set);
-    maint_ready    = rst_n && !install_go && !parked_go && !replay_go && maint_valid &&
-                     !held(int'(maint.set)) &&
-                     cycles >= stall_until && (maint.op != OP_WALK || maint.urgent || !traffic_want) &&
-                     !(maint.op == OP_INIT && $urandom_range(0, 99) < init_refuse_pct);
-    if (ready_patterns && maint_valid && maint.op == OP_FLUSH) begin
-      maint_ready = maint_ready && ready_mask();
-      ready_offer_count++;
-    end
+    offer_taken    = rst_n && maint_valid && maint_ready;
+    if (land_valid && offer_taken) fail("maintenance step taken while the landing is full");
+    go_from_land   = land_valid;
+    go_maint       = land_valid ? land_maint : maint;
+    go_keeper      = land_valid ? land_keeper : maint_keeper;
+    maint_go       = rst_n && (land_valid || offer_taken) && !install_go && !parked_go &&
+                     !replay_go && !held(int'(go_maint.set)) &&
+                     (land_valid || go_maint.op != OP_WALK || go_maint.urgent || !traffic_want);
+    if (ready_patterns && maint_valid && maint.op == OP_FLUSH) ready_offer_count++;
     traffic_go     = rst_n && !install_go && !parked_go &&
-                     (replay_go || (!(maint_valid && maint_ready) && traffic_want &&
-                                    !held(traffic_op.set) && init_done));
+                     (replay_go || (!maint_go && traffic_want && !held(traffic_op.set) &&
+                                    init_done));
   end
+
+  // Ready of the next cycle, from the landing as this cycle leaves it
+  function automatic bit next_ready();
+    bit ready;
+    ready = !land_valid && cycles + 1 >= stall_until;
+    if (!snap_init_done && $urandom_range(0, 99) < init_refuse_pct) ready = 1'b0;
+    // The pattern applies while a flush step is on offer, which the next cycle then most
+    // likely shows again.
+    if (ready_patterns && snap_valid && snap_maint.op == OP_FLUSH) ready = ready && ready_mask();
+    return ready;
+  endfunction
 
   // MODEL PIPELINE AND RESOURCES
   task automatic model_step();
@@ -647,13 +673,13 @@ module tb_maint;
 
     // commit of the op leaving T4
     record = '0;
-    owner  = keep_owner(pipe[Depth]);
-    if (pipe[Depth].kind != K_NONE) record = decide(pipe[Depth]);
+    owner  = keep_owner(pipe[depth]);
+    if (pipe[depth].kind != K_NONE) record = decide(pipe[depth]);
     if (record.valid && record.op == OP_FLUSH) last_step_commit = cycles;
     if (owner) begin
       if (record.victim || record.outcome == OUT_WR_AROUND) keeps_taken++;
       else keeps_returned++;
-      if (pipe[Depth].kind == K_MAINT) keeper_commits++;
+      if (pipe[depth].kind == K_MAINT) keeper_commits++;
     end
     commit   <= record;
     keep_end <= record.valid && owner;
@@ -669,33 +695,42 @@ module tb_maint;
       issued = parked[0].op;
       parked[0].inflight = 1'b1;
       parked[0].woken    = 1'b0;
-    end else if (snap_valid && maint_ready) begin
+    end else if (maint_go) begin
       issued = '{
         kind: K_MAINT,
-        maint: snap_maint,
+        maint: go_maint,
         mshr: 0,
         line: '0,
-        set: int'(snap_maint.set),
+        set: int'(go_maint.set),
         part: 0,
         victim_way: -1,
-        keeper: snap_keeper,
+        keeper: go_keeper,
         parked_id: -1,
         wanted_at: cycles,
         issued_at: cycles
       };
+      if (go_from_land) land_valid = 1'b0;
     end else if (traffic_go) begin
       issued = traffic_op;
       issued.issued_at = cycles;
       traffic_want = 1'b0;
       traffic_replay = 1'b0;
     end
-    for (int stage = Depth; stage > 1; stage--) pipe[stage] = pipe[stage-1];
+    for (int stage = int'(depth); stage > 1; stage--) pipe[stage] = pipe[stage-1];
     pipe[1] = issued;
+
+    // an offer taken that did not issue lands
+    if (offer_taken && !maint_go) begin
+      land_valid  = 1'b1;
+      land_maint  = snap_maint;
+      land_keeper = snap_keeper;
+    end
+    maint_ready <= next_ready();
 
     // The oldest parked op is offered as the owner of the next release when it waits for an
     // entry, unless it is in T4, where its commit would come before the keep.
     keep_replay_valid <= parked.size() > 0 && parked[0].wb_need &&
-                         !(pipe[Depth].kind != K_NONE && pipe[Depth].parked_id == parked[0].id);
+                         !(pipe[depth].kind != K_NONE && pipe[depth].parked_id == parked[0].id);
     keep_replay_entry <= (parked.size() > 0) ? REPLAY_W'(parked[0].id) : '0;
 
     // next install request
@@ -716,9 +751,13 @@ module tb_maint;
       end
       marked_next[entry] = mshrs[entry].valid && mshrs[entry].marked;
     end
-    mshr_marked <= marked_next;
+    // The marks leave slc_mshr through a register, a cycle after their entries change.
+    mshr_marked <= marked_late;
+    marked_late = marked_next;
 
   endtask
+
+  logic [MSHRS-1:0] marked_late;
 
   // TRAFFIC
   int populated[PopulatedSets];
@@ -731,7 +770,7 @@ module tb_maint;
   function automatic int unsigned may_park();
     int unsigned count;
     count = parked.size() + int'(traffic_want);
-    for (int stage = 1; stage <= Depth; stage++) begin
+    for (int stage = 1; stage <= int'(depth); stage++) begin
       if (pipe[stage].kind inside {K_MISS, K_AROUND} && pipe[stage].parked_id < 0) count++;
     end
     return count;
@@ -856,7 +895,10 @@ module tb_maint;
   int          init_refused_set;
   bit          init_checked;
 
+  int unsigned init_cycles;     // cycles since reset
+
   task automatic init_check();
+    init_cycles++;
     if (snap_init_done) begin
       if (!init_checked) begin
         init_checked = 1'b1;
@@ -871,8 +913,9 @@ module tb_maint;
       end
       return;
     end
+    // The step register loads in the first cycle after reset, so nothing is offered in it.
     if (!snap_valid) begin
-      if (init_steps < SETS) fail("no initialization step offered");
+      if (init_steps < SETS && init_cycles > 1) fail("no initialization step offered");
       return;
     end
     if (snap_maint.op != OP_INIT) begin
@@ -936,10 +979,14 @@ module tb_maint;
 
   // FLUSH STEP REFERENCE
   // Two offer registers, in order, take the next step whenever one of them was free at the
-  // start of the cycle: a revisit first, else the sweep pointer while the revisit list and the
-  // steps in flight hold fewer than 7 sets. A resumed step goes ahead of them.
+  // start of the cycle: a revisit first, else the sweep pointer while the flush holds fewer
+  // than StepTokens sets in the revisit list, the offer registers, flight, the wait and the
+  // push register. A resumed step goes ahead of them. Revisits are pushed in the cycle after
+  // the commit that asks for them, and an install asks for one when its MSHR shows marked in
+  // that cycle.
   localparam int unsigned OfferDepth = 2;
-  localparam int unsigned SweepRoom = 7;
+  localparam int unsigned StepTokens = 10;
+  localparam int unsigned RevisitBound = StepTokens - 2 + MSHRS;
 
   int          s_sweep = SETS;
   int          s_offer [$];
@@ -947,13 +994,22 @@ module tb_maint;
   int unsigned s_inflight;
   int unsigned s_steps;
   int unsigned s_revisits;
+  int unsigned s_revisit_most;
+  bit          s_push_flush;
+  bit          s_install_check;
+  int          s_push_set;
+  int          s_install_mshr;
+
+  function automatic int unsigned s_tokens();
+    return s_revisit.size() + s_offer.size() + s_inflight + int'(m_wait || m_resume) +
+           int'(s_push_flush);
+  endfunction
 
   task automatic step_check();
     bit flush_offered;
     bit flush_expected;
     flush_offered  = snap_valid && snap_maint.op == OP_FLUSH;
-    flush_expected = snap_init_done &&
-                     (m_resume || (s_offer.size() > 0 && !m_wait && !wait_start_now));
+    flush_expected = snap_init_done && (m_resume || (s_offer.size() > 0 && !m_wait));
     if (flush_offered && !flush_expected) begin
       fail($sformatf("flush step on set %0d offered, model has none", snap_maint.set));
     end
@@ -979,7 +1035,7 @@ module tb_maint;
     if (snap_busy && !snap_mark && s_offer.size() < OfferDepth) begin
       if (s_revisit.size() > 0) begin
         s_offer.push_back(s_revisit.pop_front());
-      end else if (s_sweep < SETS && s_revisit.size() + s_inflight < SweepRoom) begin
+      end else if (s_sweep < SETS && s_tokens() < StepTokens) begin
         s_offer.push_back(s_sweep);
         s_sweep++;
       end
@@ -995,12 +1051,19 @@ module tb_maint;
       if (s_inflight == 0) fail("flush commit without a step in flight");
       else s_inflight--;
     end
-    if (snap_busy && commit.valid &&
-        ((commit.op == OP_FLUSH && commit.again && !wait_start_now) ||
-         (commit.op == OP_INSTALL && mshr_marked[commit.mshr]))) begin
-      s_revisit.push_back(int'(commit.set));
+    if (s_push_flush || (s_install_check && mshr_marked[s_install_mshr])) begin
+      s_revisit.push_back(s_push_set);
       s_revisits++;
+      if (s_revisit.size() > RevisitBound) begin
+        fail($sformatf("revisit list holds %0d sets, bound %0d", s_revisit.size(), RevisitBound));
+      end
+      if (s_revisit.size() > s_revisit_most) s_revisit_most = s_revisit.size();
     end
+    s_push_flush    = snap_busy && commit.valid && commit.op == OP_FLUSH && commit.again &&
+                      !wait_start_now;
+    s_install_check = snap_busy && commit.valid && commit.op == OP_INSTALL;
+    s_push_set      = int'(commit.set);
+    s_install_mshr  = int'(commit.mshr);
   endtask
 
   // WRITE-BACK WAIT REFERENCE
@@ -1021,8 +1084,6 @@ module tb_maint;
     if (flush_wait !== m_wait) fail($sformatf("flush wait %b, model %b", flush_wait, m_wait));
     if (snap_valid && snap_maint.op == OP_FLUSH && m_wait)
       fail("flush step offered while one waits");
-    if (snap_valid && snap_maint.op == OP_FLUSH && wait_start_now)
-      fail("flush step offered while its set starts to wait");
     if (snap_valid && snap_maint.op == OP_FLUSH && m_resume &&
         (int'(snap_maint.set) != m_wait_set || !snap_keeper)) begin
       fail($sformatf(
@@ -1146,11 +1207,14 @@ module tb_maint;
       wb_ack_valid <= 1'b0;
       keep_replay_valid <= 1'b0;
       mshr_marked  <= '0;
+      marked_late  = '0;
+      maint_ready  <= 1'b0;
+      land_valid   = 1'b0;
       install_want = 1'b0;
       traffic_want = 1'b0;
       traffic_replay = 1'b0;
       walk_started = 1'b0;
-      for (int stage = 0; stage <= Depth; stage++) pipe[stage].kind = K_NONE;
+      for (int stage = 0; stage <= MaxDepth; stage++) pipe[stage].kind = K_NONE;
     end else begin
       init_check();
       walker_check();
@@ -1224,8 +1288,17 @@ module tb_maint;
     end
   endtask
 
+  bit          cmd_toggle;  // toggle of the last command sent
+  int unsigned dut_revisit_most;
+
+  always @(posedge clk) begin
+    if (int'(dut.revisit_count) > int'(dut_revisit_most)) dut_revisit_most = dut.revisit_count;
+  end
+
   task automatic run_flush(flush_cmd_t cmd);
     int unsigned timeout;
+    cmd_toggle   = !cmd_toggle;
+    cmd.toggle   = cmd_toggle;
     running      = cmd;
     running.start = 1'b0;
     running_valid = 1'b1;
@@ -1255,13 +1328,29 @@ module tb_maint;
     if (!flush_busy) fail("flush busy not raised in the cycle after the start");
     timeout = 0;
     while (flush_busy) begin
+      if (flush_done === cmd_toggle) fail("done toggle returned while the flush runs");
       @(negedge clk);
       timeout++;
       if (timeout > flush_timeout) begin
-        fail("flush never finished");
+        fail($sformatf(
+             "flush never finished: model %0d offers, %0d revisits, %0d in flight, sweep %0d, wait %0b resume %0b, landing %0b, ready %0b, marked %h",
+             s_offer.size(),
+             s_revisit.size(),
+             s_inflight,
+             s_sweep,
+             m_wait,
+             m_resume,
+             land_valid,
+             maint_ready,
+             mshr_marked
+             ));
+        $display("dut: sweep_open %0b tracked %h busy %h inflight %0d offers %b revisit %0d wait %0b resume %0b push %0b install %0b sweep %0d",
+                 dut.sweep_open, dut.tracked_q, wb_busy, dut.inflight_q, dut.offer_valid_q,
+                 dut.revisit_count, dut.wait_q, dut.resume_q, dut.push_flush_q, dut.install_check_q, dut.sweep_q);
         break;
       end
     end
+    if (flush_done !== cmd_toggle) fail("done toggle not returned when the flush ended");
     if (!marks_seen) fail("no flush mark pulse");
     if (s_offer.size() != 0 || s_revisit.size() != 0 || s_inflight != 0 || s_sweep != SETS) begin
       fail($sformatf(
@@ -1302,7 +1391,7 @@ module tb_maint;
                      victim_way: -1, keeper: 1'b0, parked_id: -1, wanted_at: cycles, issued_at: 0};
       traffic_replay = 1'b1;
       traffic_want = 1'b1;
-      repeat (Depth + 2) @(negedge clk);
+      repeat (depth + 2) @(negedge clk);
       while (line_parked(line)) @(negedge clk);
       for (int entry = 0; entry < MSHRS; entry++) begin
         if (mshrs[entry].valid && mshrs[entry].line == line) mshr = entry;
@@ -1331,6 +1420,8 @@ module tb_maint;
   initial begin
     flush_cmd    = '0;
     walk_cfg     = '0;
+    depth        = 4;
+    cmd_toggle   = 1'b0;
     traffic_pct  = 0;
     stall_until  = 0;
     init_refuse_pct = 0;
@@ -1397,14 +1488,14 @@ module tb_maint;
         ack_min = 50;
         ack_max = 600;
         populate(80, 90);
-        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
                   lines: '0, ways: 16'h0F0F});
         populate(80, 90);
-        run_flush('{start: 1'b0, op: FLUSH_CLEAN, sel: SEL_WAY, part: '0, base: '0, lines: '0,
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN, sel: SEL_WAY, part: '0, base: '0, lines: '0,
                   ways: 16'hFFFF});
         populate(60, 90);
         traffic_pct = 30;
-        run_flush('{start: 1'b0, op: FLUSH_INV, sel: SEL_WAY, part: '0, base: '0, lines: '0,
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_INV, sel: SEL_WAY, part: '0, base: '0, lines: '0,
                   ways: 16'h8001});
       end
       "flush_speed": begin
@@ -1413,7 +1504,7 @@ module tb_maint;
         // of its schedule, 1,024 in 3,840 cycles.
         int unsigned begin_at;
         begin_at = cycles;
-        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0,
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0,
                   lines: '0, ways: '0});
         if (cycles - begin_at > SETS * Schedule / (Schedule - SETS) + 60) begin
           fail($sformatf(
@@ -1422,7 +1513,7 @@ module tb_maint;
         wait (walk_issued == SETS);
         @(negedge clk);
         begin_at = cycles;
-        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0,
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0,
                   lines: '0, ways: '0});
         if (cycles - begin_at > SETS + 60)
           fail($sformatf("sweep without matches took %0d cycles", cycles - begin_at));
@@ -1436,7 +1527,7 @@ module tb_maint;
         traffic_pct = 10;
         for (int round = 0; round < 3; round++) begin
           open_slow_miss(1 + round, round, 8_000_000 + round);
-          run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: PART_W'(round),
+          run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: PART_W'(round),
                     base: '0, lines: '0, ways: '0});
           traffic_pct = 60;
           repeat (800) @(negedge clk);
@@ -1457,6 +1548,7 @@ module tb_maint;
           populate(10, 60);
           cmd = '{
             start: 1'b0,
+            toggle: 1'b0,
             op: (round % 2) ? FLUSH_INV : FLUSH_CLEAN,
             sel: SEL_RANGE,
             part: '0,
@@ -1530,7 +1622,7 @@ module tb_maint;
         passes_before = passes_done;
         urgent_before = urgent_steps;
         fork
-          run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
+          run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
                     lines: '0, ways: 16'hFFFF});
           begin
             // a stall that catches a flush step on offer while the walker falls behind
@@ -1570,7 +1662,7 @@ module tb_maint;
         traffic_pct = 25;
         repeat (2000) @(negedge clk);
         begin_at = cycles;
-        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
                   lines: '0, ways: 16'h00FF});
         traffic_pct = 0;
         for (int count = 0; count < 20_000 && (parked.size() != 0 || traffic_want); count++) begin
@@ -1601,7 +1693,7 @@ module tb_maint;
         ack_min = 50;
         ack_max = 600;
         populate(80, 90);
-        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
                   lines: '0, ways: 16'hFFFF});
         if (waits == 0 || resumes == 0 || s_revisits == 0)
           fail($sformatf("%0d waits, %0d resumed, %0d revisits", waits, resumes, s_revisits));
@@ -1610,7 +1702,7 @@ module tb_maint;
         populate(60, 70);
         repeat (500) @(negedge clk);
         traffic_pct = 15;
-        run_flush('{start: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd2, base: '0,
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd2, base: '0,
                   lines: '0, ways: '0});
         if (s_revisits == revisits_before) fail("no revisit in the flush by partition");
         patterns = 0;
@@ -1619,6 +1711,47 @@ module tb_maint;
           fail($sformatf("%0d of %0d ready patterns seen", patterns, 2 ** PatternBits));
         $display("%0d flush steps, %0d revisits, %0d of %0d ready patterns seen", s_steps,
                  s_revisits, patterns, 2 ** PatternBits);
+      end
+      "flush_bound": begin
+        // Every MSHR open in partition 7 and held back, then an INV by partition over sets full
+        // of its lines, so that every step finds another line. A deeper model pipeline lets the
+        // flush reach its step limit. The maintenance input then stalls while the marked MSHRs
+        // install, and the revisit list must fill up to its bound and no further.
+        for (int entry = 0; entry < MSHRS; entry++) open_slow_miss(700 + entry, 7, 9_000_000 + entry);
+        foreach (mshrs[entry]) begin
+          if (mshrs[entry].valid) mshrs[entry].install_at = cycles + 1_000_000;
+        end
+        for (int set = 0; set < 64; set++) begin
+          for (int way = 0; way < WAYS; way++) begin
+            tags[set][way] = '{valid: 1'b1, dirty: 1'b0, part: 7, line: make_line(set, way + 16)};
+          end
+        end
+        depth = MaxDepth;
+        fork
+          run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_INV, sel: SEL_PART, part: 4'd7,
+                    base: '0, lines: '0, ways: '0});
+          begin
+            while (!(snap_busy && s_tokens() == StepTokens)) @(negedge clk);
+            stall_until = cycles + 2000;
+            while (s_inflight != 0 || s_push_flush) @(negedge clk);
+            foreach (mshrs[entry]) begin
+              if (mshrs[entry].valid && !mshrs[entry].installed) mshrs[entry].install_at = cycles;
+            end
+            for (int count = 0; count < 1000 && s_revisit.size() < RevisitBound; count++) begin
+              @(negedge clk);
+            end
+            stall_until = cycles;
+          end
+        join
+        if (s_revisit_most != RevisitBound || dut_revisit_most != RevisitBound) begin
+          fail($sformatf(
+               "revisit list reached %0d sets, %0d in the model, bound %0d",
+               dut_revisit_most,
+               s_revisit_most,
+               RevisitBound
+               ));
+        end
+        $display("revisit list reached %0d sets of %0d", dut_revisit_most, RevisitBound);
       end
       "flush_random": begin
         traffic_pct = 25;

@@ -67,7 +67,7 @@ module tb_slice;
   part_tables_t                  tables;
   occ_evt_t                      occ_evt;
   err_evt_t                      err_evt;
-  logic                          flush_busy;
+  logic                          flush_done;
   logic                          walk_late;
   logic                          pass_start;
   logic [ERR_LOST_W-1:0]         err_lost;
@@ -107,7 +107,7 @@ module tb_slice;
     .occ_evt_o        (occ_evt),
     .err_evt_o        (err_evt),
     .flush_i          ('0),
-    .flush_busy_o     (flush_busy),
+    .flush_done_o     (flush_done),
     .walk_cfg_i       ('0),
     .walk_late_o      (walk_late),
     .pass_start_o     (pass_start),
@@ -168,14 +168,14 @@ module tb_slice;
   always @(posedge clk) begin
     if (!rst_n) begin
       source_seen <= 1'b0;
-    end else if (dut.u_rsp.mshr_ready_o || dut.u_rsp.wb_ready_o) begin
-      if (dut.u_rsp.mshr_valid_i && dut.u_rsp.wb_valid_i) begin
+    end else if (dut.u_glue.u_rsp.mshr_ready_o || dut.u_glue.u_rsp.wb_ready_o) begin
+      if (dut.u_glue.u_rsp.mshr_valid_i && dut.u_glue.u_rsp.wb_valid_i) begin
         source_ties++;
-        if (source_seen && dut.u_rsp.wb_ready_o == last_was_wb) begin
+        if (source_seen && dut.u_glue.u_rsp.wb_ready_o == last_was_wb) begin
           fail("MSHR and write-back responses did not alternate");
         end
       end
-      last_was_wb <= dut.u_rsp.wb_ready_o;
+      last_was_wb <= dut.u_glue.u_rsp.wb_ready_o;
       source_seen <= 1'b1;
     end
   end
