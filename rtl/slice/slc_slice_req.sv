@@ -51,13 +51,6 @@ module slc_slice_req
     req_fields_t fields;
   } request_t;
 
-  // A bypassed read and a stalled request are both served from held_q
-  typedef enum logic [1:0] {
-    SRC_READ  = 2'd0,
-    SRC_WRITE = 2'd1,
-    SRC_HELD  = 2'd2
-  } source_e;
-
   // READ REQUEST QUEUES
   // One RAM holds the queues of all ports, as the crossbar delivers at most one request
   // per cycle.
@@ -128,12 +121,24 @@ module slc_slice_req
   assign beat_full = (&wr_i.strb) && (!open_q || open_full_q);
   assign line_done = wr_valid_i && wr_i.last;
 
-  assign wdb_we_o    = wr_valid_i;
-  assign wdb_slot_o  = beat_slot;
-  assign wdb_beat_o  = wr_i.beat;
-  assign wdb_o.data   = wr_i.data;
-  assign wdb_o.strb   = wr_i.strb;
-  assign wdb_o.poison = wr_i.poison;
+  // The beat is written into the buffer from a register, a cycle after it arrives.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wdb_we_o <= 1'b0;
+    end else begin
+      wdb_we_o <= wr_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (wr_valid_i) begin
+      wdb_slot_o   <= beat_slot;
+      wdb_beat_o   <= wr_i.beat;
+      wdb_o.data   <= wr_i.data;
+      wdb_o.strb   <= wr_i.strb;
+      wdb_o.poison <= wr_i.poison;
+    end
+  end
 
   assign line_entry.hdr       = wr_i.hdr;
   assign line_entry.full_line = beat_full && (wr_i.hdr.beat_mask == '1);
@@ -214,26 +219,40 @@ module slc_slice_req
   logic [Requesters-1:0] arb_gnt;
   logic [ReqIdxW-1:0]    arb_idx;
   logic                  arb_valid;
-  logic                  load;
-  logic                  out_valid_q;
-  source_e               out_source_q;
-  logic [WDB_W-1:0]      out_slot_q;
-  request_t              held_q;
-  request_t              out;
   logic [PortIdxW-1:0]   gnt_port;
   logic                  gnt_write;
+  logic                  issue;
+  logic                  take;
+  logic [1:0]            occupancy;   // output, hold and RAM word after this cycle's take
+
+  // OUTPUT STAGES
+  // A queued request is read from its RAM and its word lands in the output register, or in
+  // the hold register when the output is still waiting. A RAM read is issued only while both
+  // have room for its word.
+  logic                  word_valid_q;
+  logic                  word_write_q;
+  logic [WDB_W-1:0]      word_slot_q;
+  request_t              word;
+  logic                  out_valid_q;
+  request_t              out_q;
+  logic                  hold_valid_q;
+  request_t              hold_q;
+  logic                  out_free;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_arb_req
     assign arb_req[port]             = (rd_count_q[port] != '0);
     assign arb_req[NUM_PORTS + port] = wq_valid[port];
   end
 
-  assign load      = !out_valid_q || req_ready_i;
+  assign take      = out_valid_q && req_ready_i;
+  assign occupancy = 2'(out_valid_q) + 2'(hold_valid_q) + 2'(word_valid_q) - 2'(take);
+  assign issue     = arb_valid && occupancy <= 2'd1;
+  assign out_free  = !out_valid_q || take;
   assign gnt_write = (arb_idx >= ReqIdxW'(NUM_PORTS));
   assign gnt_port  = PortIdxW'(gnt_write ? arb_idx - ReqIdxW'(NUM_PORTS) : arb_idx);
 
-  // A read arriving when nothing is queued goes straight to the output register.
-  assign bypass = rd_req_valid_i && load && !arb_valid;
+  // A read arriving when nothing is queued or on its way goes straight to the output register.
+  assign bypass = rd_req_valid_i && !arb_valid && occupancy == '0;
 
   slc_rr_arb #(
     .N(Requesters)
@@ -241,14 +260,14 @@ module slc_slice_req
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .req_i       (arb_req),
-    .advance_i   (load && arb_valid),
+    .advance_i   (issue),
     .gnt_o       (arb_gnt),
     .gnt_idx_o   (arb_idx),
     .gnt_valid_o (arb_valid)
   );
 
-  assign rd_pop = load ? arb_gnt[NUM_PORTS-1:0] : '0;
-  assign wq_pop = load ? arb_gnt[Requesters-1:NUM_PORTS] : '0;
+  assign rd_pop = issue ? arb_gnt[NUM_PORTS-1:0] : '0;
+  assign wq_pop = issue ? arb_gnt[Requesters-1:NUM_PORTS] : '0;
 
   assign rd_ram_re    = |rd_pop;
   assign rd_ram_raddr = RdAddrW'({gnt_port, rd_head_q[gnt_port]});
@@ -257,21 +276,20 @@ module slc_slice_req
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      out_valid_q  <= 1'b0;
-      out_source_q <= SRC_READ;
+      word_valid_q <= 1'b0;
+      word_write_q <= 1'b0;
       rd_credit_o  <= '0;
     end else begin
-      if (load) begin
-        out_valid_q <= arb_valid || bypass;
-        if (arb_valid) out_source_q <= gnt_write ? SRC_WRITE : SRC_READ;
-        else if (bypass) out_source_q <= SRC_HELD;
-      end else begin
-        out_source_q <= SRC_HELD;
-      end
+      word_valid_q <= issue;
+      if (issue) word_write_q <= gnt_write;
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         rd_credit_o[port] <= rd_pop[port] || (bypass && (rd_req_i.port == PORT_W'(port)));
       end
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (hdr_re) word_slot_q <= hdr_raddr;
   end
 
   // REQUEST TO THE TAG PIPELINE
@@ -310,27 +328,38 @@ module slc_slice_req
     return request;
   endfunction
 
-  always_comb begin
-    unique case (out_source_q)
-      SRC_READ:  out = read_request(rd_ram_rdata);
-      SRC_WRITE: out = write_request(hdr_rdata, out_slot_q);
-      default:   out = held_q;
-    endcase
+  assign word = word_write_q ? write_request(hdr_rdata, word_slot_q) : read_request(rd_ram_rdata);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q  <= 1'b0;
+      hold_valid_q <= 1'b0;
+    end else begin
+      if (out_free) begin
+        out_valid_q  <= hold_valid_q || word_valid_q || bypass;
+        hold_valid_q <= hold_valid_q && word_valid_q;
+      end else if (word_valid_q) begin
+        hold_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_free) begin
+      if (hold_valid_q) begin
+        out_q <= hold_q;
+      end else if (word_valid_q) begin
+        out_q <= word;
+      end else if (bypass) begin
+        out_q <= read_request(rd_req_i);
+      end
+    end
+    if (word_valid_q && (hold_valid_q || !out_free)) hold_q <= word;
   end
 
   assign req_valid_o = out_valid_q;
-  assign req_o       = out.req;
-  assign fields_o    = out.fields;
-
-  // The RAM word is valid for one cycle only, so a stalled request is copied in that cycle.
-  always_ff @(posedge clk_i) begin
-    if (hdr_re) out_slot_q <= hdr_raddr;
-    if (bypass) begin
-      held_q <= read_request(rd_req_i);
-    end else if (!load && out_source_q != SRC_HELD) begin
-      held_q <= out;
-    end
-  end
+  assign req_o       = out_q.req;
+  assign fields_o    = out_q.fields;
 
   // ASSERTIONS
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_assert
@@ -344,7 +373,9 @@ module slc_slice_req
   `SLC_ASSERT(wr_port_steady_a, wr_valid_i && open_q |-> wr_i.beat != 1'b0)
   `SLC_ASSERT(release_of_used_a,
               release_valid_i |-> !free_q[WdbIdxW'(release_slot_i)])
-  `SLC_ASSERT(req_stable_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(out))
+  `SLC_ASSERT(req_stable_a, req_valid_o && !req_ready_i |=> req_valid_o && $stable(out_q))
+  `SLC_ASSERT(word_has_room_a, word_valid_q && !out_free |-> !hold_valid_q)
+  `SLC_ASSERT(bypass_alone_a, bypass |-> !word_valid_q && !hold_valid_q)
   // verilog_format: on
 
 endmodule

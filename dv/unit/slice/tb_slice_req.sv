@@ -119,19 +119,26 @@ module tb_slice_req;
     if (rst_n) sample ();
   end
 
+  // The buffer is written a cycle after the beat arrives.
+  logic     last_wr_valid = 1'b0;
+  wr_beat_t last_wr;
+
   task automatic sample ();
     if (wdb_we) begin
-      if (!wr_valid) fail("buffer write without a write beat");
-      if (wdb_data.data != wr.data) fail("buffer write data differs from the beat");
-      if (wdb_beat != wr.beat) fail("buffer write beat differs from the beat");
+      if (!last_wr_valid) fail("buffer write without a write beat");
+      if (wdb_data.data != last_wr.data) fail("buffer write data differs from the beat");
+      if (wdb_beat != last_wr.beat) fail("buffer write beat differs from the beat");
     end
+    if (last_wr_valid && !wdb_we) fail("write beat not written into the buffer");
 
-    if (wdb_we && (wr.beat == 1'b0 || wr.hdr.beat_mask == 2'b10)) begin
+    if (wdb_we && (last_wr.beat == 1'b0 || last_wr.hdr.beat_mask == 2'b10)) begin
       if (slot_busy[wdb_slot]) fail($sformatf("buffer line %0d allocated while in use", wdb_slot));
       slot_busy[wdb_slot] = 1'b1;
-      slot_port[wdb_slot] = wr.hdr.port;
+      slot_port[wdb_slot] = last_wr.hdr.port;
     end
     if (wdb_we) buffer[wdb_slot][wdb_beat] = wdb_data.data;
+    last_wr_valid = wr_valid;
+    last_wr       = wr;
 
     if (release_valid) begin
       slot_busy[release_slot] = 1'b0;
