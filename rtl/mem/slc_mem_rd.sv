@@ -53,6 +53,7 @@ module slc_mem_rd
   logic                       granted;
   logic                       ar_room;
   logic                       ar_load;
+  logic                       ar_valid_q;
   logic      [NUM_SLICES-1:0] push_ready;
   logic      [NUM_SLICES-1:0] ready_q;
 
@@ -114,7 +115,6 @@ module slc_mem_rd
 
   // AR REGISTER
   // The critical beat rides in the top ID bit, so R beats can be placed without a lookup.
-  logic              ar_valid_q;
   logic              ar_port_valid_q;  // copy that drives only the port
   logic [IdW-1:0]    ar_id_q;
   logic [PA_W-1:0]   ar_addr_q;

@@ -70,6 +70,7 @@ module slc_mem_wr
   logic     [SliceSelW-1:0]  aw_grant_index;
   logic                      aw_granted;
   logic                      aw_load;
+  logic                      aw_valid_q;
 
   // The ready of each slice is a flop loaded from the queue counts of the next cycle, so that
   // it drives its port directly. It is low in the first cycle after reset, like active_i.
@@ -170,7 +171,6 @@ module slc_mem_wr
   assign aw_load = aw_granted && aw_room && order_ready;
 
   // AW REGISTER
-  logic           aw_valid_q;
   logic           aw_port_valid_q;  // copy that drives only the port
   logic [IdW-1:0] aw_id_q;
   line_addr_t     aw_line_q;

@@ -373,7 +373,8 @@
       flush_command(2'($urandom_range(1, 3)), 2'($urandom_range(2)), 4'h1);
       check(flush_busy_model, "command before the stale done check not accepted");
       apb_access(1'b0, AddrStatus, '0, '0, rdata, error, 1'b1);
-      check(rdata[3] === 1'b1, $sformatf("STATUS.FLUSH_BUSY clear right after the command, in cycle %0d", last_setup));
+      check(rdata[3] === 1'b1, $sformatf(
+            "STATUS.FLUSH_BUSY clear right after the command, in cycle %0d", last_setup));
       apb_access(1'b0, AddrFlushStatus, '0, '0, rdata, error, 1'b1);
       check(rdata[0] === 1'b1, "FLUSH_STATUS.BUSY clear right after the command");
       refused_starts = flush_starts;

@@ -594,7 +594,7 @@ module tb_maint;
     if (ready_patterns && maint_valid && maint.op == OP_FLUSH) ready_offer_count++;
     traffic_go     = rst_n && !install_go && !parked_go &&
                      (replay_go || (!maint_go && traffic_want && !held(traffic_op.set) &&
-                                    init_done));
+      init_done));
   end
 
   // Ready of the next cycle, from the landing as this cycle leaves it
@@ -1207,8 +1207,8 @@ module tb_maint;
       wb_ack_valid <= 1'b0;
       keep_replay_valid <= 1'b0;
       mshr_marked  <= '0;
-      marked_late  = '0;
-      maint_ready  <= 1'b0;
+      marked_late = '0;
+      maint_ready <= 1'b0;
       land_valid   = 1'b0;
       install_want = 1'b0;
       traffic_want = 1'b0;
@@ -1344,9 +1344,11 @@ module tb_maint;
              maint_ready,
              mshr_marked
              ));
-        $display("dut: sweep_open %0b tracked %h busy %h inflight %0d offers %b revisit %0d wait %0b resume %0b push %0b install %0b sweep %0d",
-                 dut.sweep_open, dut.tracked_q, wb_busy, dut.inflight_q, dut.offer_valid_q,
-                 dut.revisit_count, dut.wait_q, dut.resume_q, dut.push_flush_q, dut.install_check_q, dut.sweep_q);
+        $display(
+          "dut: sweep_open %0b tracked %h busy %h inflight %0d offers %b revisit %0d wait %0b resume %0b push %0b install %0b sweep %0d",
+          dut.sweep_open, dut.tracked_q, wb_busy, dut.inflight_q, dut.offer_valid_q,
+          dut.revisit_count, dut.wait_q, dut.resume_q, dut.push_flush_q, dut.install_check_q,
+          dut.sweep_q);
         break;
       end
     end
@@ -1488,15 +1490,15 @@ module tb_maint;
         ack_min = 50;
         ack_max = 600;
         populate(80, 90);
-        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
-                  lines: '0, ways: 16'h0F0F});
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0,
+                  base: '0, lines: '0, ways: 16'h0F0F});
         populate(80, 90);
-        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN, sel: SEL_WAY, part: '0, base: '0, lines: '0,
-                  ways: 16'hFFFF});
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN, sel: SEL_WAY, part: '0,
+                  base: '0, lines: '0, ways: 16'hFFFF});
         populate(60, 90);
         traffic_pct = 30;
-        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_INV, sel: SEL_WAY, part: '0, base: '0, lines: '0,
-                  ways: 16'h8001});
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_INV, sel: SEL_WAY, part: '0,
+                  base: '0, lines: '0, ways: 16'h8001});
       end
       "flush_speed": begin
         // Without traffic and matches the sweep must issue a step nearly every cycle once the
@@ -1504,8 +1506,8 @@ module tb_maint;
         // of its schedule, 1,024 in 3,840 cycles.
         int unsigned begin_at;
         begin_at = cycles;
-        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0,
-                  lines: '0, ways: '0});
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9,
+                  base: '0, lines: '0, ways: '0});
         if (cycles - begin_at > SETS * Schedule / (Schedule - SETS) + 60) begin
           fail($sformatf(
                "sweep without matches beside the walker took %0d cycles", cycles - begin_at));
@@ -1513,8 +1515,8 @@ module tb_maint;
         wait (walk_issued == SETS);
         @(negedge clk);
         begin_at = cycles;
-        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9, base: '0,
-                  lines: '0, ways: '0});
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd9,
+                  base: '0, lines: '0, ways: '0});
         if (cycles - begin_at > SETS + 60)
           fail($sformatf("sweep without matches took %0d cycles", cycles - begin_at));
       end
@@ -1527,8 +1529,8 @@ module tb_maint;
         traffic_pct = 10;
         for (int round = 0; round < 3; round++) begin
           open_slow_miss(1 + round, round, 8_000_000 + round);
-          run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: PART_W'(round),
-                    base: '0, lines: '0, ways: '0});
+          run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART,
+                    part: PART_W'(round), base: '0, lines: '0, ways: '0});
           traffic_pct = 60;
           repeat (800) @(negedge clk);
           traffic_pct = 10;
@@ -1622,8 +1624,8 @@ module tb_maint;
         passes_before = passes_done;
         urgent_before = urgent_steps;
         fork
-          run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
-                    lines: '0, ways: 16'hFFFF});
+          run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0,
+                    base: '0, lines: '0, ways: 16'hFFFF});
           begin
             // a stall that catches a flush step on offer while the walker falls behind
             repeat (6000) @(negedge clk);
@@ -1662,8 +1664,8 @@ module tb_maint;
         traffic_pct = 25;
         repeat (2000) @(negedge clk);
         begin_at = cycles;
-        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
-                  lines: '0, ways: 16'h00FF});
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0,
+                  base: '0, lines: '0, ways: 16'h00FF});
         traffic_pct = 0;
         for (int count = 0; count < 20_000 && (parked.size() != 0 || traffic_want); count++) begin
           @(negedge clk);
@@ -1693,8 +1695,8 @@ module tb_maint;
         ack_min = 50;
         ack_max = 600;
         populate(80, 90);
-        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0, base: '0,
-                  lines: '0, ways: 16'hFFFF});
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0,
+                  base: '0, lines: '0, ways: 16'hFFFF});
         if (waits == 0 || resumes == 0 || s_revisits == 0)
           fail($sformatf("%0d waits, %0d resumed, %0d revisits", waits, resumes, s_revisits));
         revisits_before = s_revisits;
@@ -1702,8 +1704,8 @@ module tb_maint;
         populate(60, 70);
         repeat (500) @(negedge clk);
         traffic_pct = 15;
-        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd2, base: '0,
-                  lines: '0, ways: '0});
+        run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_PART, part: 4'd2,
+                  base: '0, lines: '0, ways: '0});
         if (s_revisits == revisits_before) fail("no revisit in the flush by partition");
         patterns = 0;
         foreach (ready_seen[pattern]) if (ready_seen[pattern]) patterns++;
@@ -1717,13 +1719,19 @@ module tb_maint;
         // of its lines, so that every step finds another line. A deeper model pipeline lets the
         // flush reach its step limit. The maintenance input then stalls while the marked MSHRs
         // install, and the revisit list must fill up to its bound and no further.
-        for (int entry = 0; entry < MSHRS; entry++) open_slow_miss(700 + entry, 7, 9_000_000 + entry);
+        for (int entry = 0; entry < MSHRS; entry++)
+        open_slow_miss(700 + entry, 7, 9_000_000 + entry);
         foreach (mshrs[entry]) begin
           if (mshrs[entry].valid) mshrs[entry].install_at = cycles + 1_000_000;
         end
         for (int set = 0; set < 64; set++) begin
           for (int way = 0; way < WAYS; way++) begin
-            tags[set][way] = '{valid: 1'b1, dirty: 1'b0, part: 7, line: make_line(set, way + 16)};
+            tags[set][way] = '{
+              valid: 1'b1,
+              dirty: 1'b0,
+              part: 7,
+              line: make_line(set, way + 16)
+            };
           end
         end
         depth = MaxDepth;
