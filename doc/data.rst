@@ -126,7 +126,8 @@ slc2) in one ``slc_ram_1r1w`` of 292-bit words (data, strobes and poison per
 beat), addressed by ``{slot, beat}``.
 
 - The ingress takes the lowest free line from a free-line vector when the
-  first beat of a line op arrives. Beats of one op arrive back to back, so
+  first beat of a line op arrives. The beat is written into the buffer from
+  a register of the glue in the next cycle. Beats of one op arrive back to back, so
   the later beat goes to the same line.
 - A flag per line and beat records whether all 32 strobes were set. It lets
   the data op pick a plain write or a read-modify-write before the data is
@@ -137,7 +138,8 @@ beat), addressed by ``{slot, beat}``.
   after its last read of the buffer. A failed exclusive write or a write
   with an empty ``beat_mask`` sends a beat without access down the pipeline
   to free its line, so that lines are freed in op order.
-  ``wr_credit_o[port]`` pulses in the cycle after.
+  The glue registers the release, so ``wr_credit_o[port]`` pulses two cycles
+  after it.
 
 Request arbiter
 ---------------
@@ -146,22 +148,26 @@ Read requests wait in per-port queues of ``RD_CREDITS`` entries kept in one
 ``slc_ram_1r1w``, since the crossbar delivers at most one per cycle. The
 arbiter is round robin over ``2 x NUM_PORTS`` requesters, the read queue and
 the write queue of every port, so no port and no kind waits behind a busy
-one. The winner is read from its RAM and presented to the tag pipeline as
-``req_t`` in the next cycle. ``rd_credit_o[port]`` pulses in the cycle after a
-request leaves its queue.
+one. ``rd_credit_o[port]`` pulses in the cycle after a request leaves its
+queue.
 
-Both the request RAM and the header RAM are mapped onto macros, and their
-read word is valid only in the cycle after the read. We therefore keep one
-``req_t`` hold register behind them:
+The request is offered to the tag pipeline from an output register, and
+``req_ready_i`` comes from a flop of the tag pipeline's landing. Both RAMs are
+mapped onto macros, and their read word is valid only in the cycle after the
+read, so the word lands in the output register, or in a hold register behind
+it when the output still waits.
 
-- A read that arrives when nothing is queued is written straight into the
-  hold register and presented from there in the next cycle.
-- When the tag pipeline is not ready in the cycle the RAM word is valid, the
-  request is copied into the hold register and presented from there until it
-  is taken.
+- A read that arrives when the output register, the hold register and the
+  RAM word are all free (or the output is taken in that cycle) and nothing is
+  queued goes straight into the output register and is offered in the next
+  cycle.
+- A queued request is read from its RAM only while the output and hold
+  registers have room for its word after this cycle's take. One request per
+  cycle still flows while the tag pipeline takes every offer, and a queued
+  request is offered two cycles after it wins the arbiter.
 
-The popped entry is not read again while the request waits, because its
-credit has already gone back to the port and a new request may overwrite it.
+The popped entry is not read again, because its credit has already gone back
+to the port and a new request may overwrite it.
 
 Data op queue
 -------------

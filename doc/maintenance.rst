@@ -16,9 +16,9 @@ Ports
 ==================  ======  ==========================================================
 Port                Dir     Meaning
 ==================  ======  ==========================================================
-``maint_valid_o``   out     a step is offered
-``maint_ready_i``   in      the tag pipeline takes the step in this cycle
-``maint_o``         out     op, set, ``urgent``, ``scrub`` and ``scrub_way``
+``maint_valid_o``   out     a step is offered, from the step register
+``maint_ready_i``   in      the tag pipeline takes the step in this cycle, from its landing flop
+``maint_o``         out     op, set, ``urgent``, ``scrub`` and ``scrub_way``, from the step register
 ``init_done_o``     out     initialization finished, from a flop
 ``commit_i``        in      registered commit record of the tag pipeline
 ``walk_cfg_i``      in      WALK_CFG.SCRUB_EN and SCRUB_SHIFT
@@ -26,13 +26,20 @@ Port                Dir     Meaning
 ``flush_i``         in      flush command, ``start`` is a one-cycle pulse
 ``flush_sel_o``     out     selector of the running flush, held from start to done
 ``flush_mark_o``    out     one-cycle pulse in the first busy cycle, marks MSHRs
-``flush_busy_o``    out     high from the cycle after ``start`` until done
-``mshr_marked_i``   in      MSHRs marked by this flush and not yet retired
+``flush_done_o``    out     toggle of the last command finished, from a flop
+``mshr_marked_i``   in      MSHRs marked by this flush and not yet retired, registered in ``slc_mshr``
 ``wb_busy_i``       in      write-back entries allocated and without their B response
 ``flush_wait_o``    out     a flush step waits for a write-back release, from a flop
 ``flush_grant_i``   in      one-cycle pulse, a released write-back entry is kept for it
-``maint_keeper_o``  out     the flush step on ``maint_o`` is the one the entry is kept for
+``maint_keeper_o``  out     the flush step on ``maint_o`` is the one the entry is kept for, from the step register
 ==================  ======  ==========================================================
+
+The step on the channel sits in a step register. It is loaded in every cycle
+with the step that the next state of the engine selects, so it always shows
+the step that the registered state selects, one cycle after reset at the
+earliest. ``maint_ready_i`` comes from the tag pipeline's landing, which takes
+an offered step whenever it is empty, whether or not the step wins T0 in that
+cycle. A landed step goes ahead of new requests.
 
 Initialization steps are offered first. After that the channel carries, in
 this order of priority:
@@ -44,10 +51,9 @@ this order of priority:
 An initialization step stays on the channel until it is taken. A walk step
 that is not urgent and not taken may be replaced by a flush step in the next
 cycle, and a flush step that is not taken may be replaced by an urgent walk
-step or withdrawn when a flush step starts to wait for a write-back entry.
-The tag pipeline decides from the step on the channel in the same cycle
-and keeps nothing of a step it has not taken, so a step can be withdrawn at
-any time before it is taken.
+step or withdrawn in the cycle after a flush step starts to wait for a
+write-back entry. The tag pipeline keeps nothing of a step it has not taken,
+so a step can be withdrawn at any time before it is taken.
 
 The urgent walk step goes first because a flush can offer steps for far
 longer than a pass. A range flush over many sets visits each set once per
@@ -168,19 +174,28 @@ Flush engine
 ~~~~~~~~~~~~
 
 When ``flush_i.start`` arrives, ``slc_maint`` latches the command into
-``flush_sel_o`` and raises ``flush_busy_o`` and ``flush_mark_o`` in the next
-cycle. ``slc_mshr`` takes its open MSHRs as candidates in that cycle and
+``flush_sel_o``, becomes busy and raises ``flush_mark_o`` in the next cycle. ``slc_mshr`` takes its open MSHRs as candidates in that cycle and
 compares them with the selector one per cycle, so every mark shows within 50
-cycles, long before the sweep ends. The mark of an MSHR whose install commits
-is always current in its commit cycle (MSHRs and write-back entries, Flush
-marks). The sweep starts in the cycle after the mark.
+cycles, long before the sweep ends. The sweep starts in the cycle after the
+mark. ``slc_maint`` relies on two rules of ``mshr_marked_i``, which
+``slc_mshr`` drives from a register:
+
+- the mark of an MSHR whose install commits in cycle c shows in cycle c + 1;
+- a mark shows within 50 cycles of ``flush_mark_o`` and stays until its MSHR
+  retires, which is at least two cycles after the install commits.
+
+The sweep covers 1,024 sets at one per cycle at most, so no mark can appear
+after the sweep has closed.
 
 Steps come from two sources, and a revisit goes ahead of the sweep pointer:
 
 - the sweep pointer, which runs over sets 0 to 1023 once;
 - the revisit list, a 32-entry FIFO of sets. A flush commit with
   ``again = 1`` pushes its set, and so does the commit of an install op
-  (OP_INSTALL) of a marked MSHR.
+  (OP_INSTALL) of a marked MSHR. The push is made from a register in the
+  cycle after the commit, because the mark of the installing MSHR is read
+  then. Both kinds come from the one commit record, so there is at most one
+  push per cycle.
 
 The revisit list is kept in a 32 x 10 ``slc_ram_1r1w`` on a macro, and its
 head word is read again in every cycle that the list holds a set. A set pushed
@@ -194,14 +209,11 @@ loaded in that cycle, with the head of the revisit list or else the sweep
 pointer. This choice is made from registered state only, and
 ``maint_ready_i`` just frees the register on the channel and moves the head
 to the other one. One register is therefore loaded while the other one is
-taken, and flush steps can issue in consecutive cycles. We chose the second
-register because the tag pipeline decides ``maint_ready_i`` late in the cycle
-from the sets in T1 to T4, and it reaches ``slc_maint`` from another block of
-the layout, so it must not feed the choice of the next step. The values that
-a step loads into the walker, initialization and flush registers are built
-without ``maint_ready_i`` as well, and it only selects them. In
-``make synth-slice VARIANT=slc2`` the worst path from the tag pipeline through
-``maint_ready_i`` into ``slc_maint`` has 206 ps of slack.
+taken, and flush steps can issue in consecutive cycles. ``maint_ready_i``
+reaches ``slc_maint`` from another block of the layout, so it only selects
+between values built without it, and the step register is the only place
+where it meets the choice of the next step. The slack of that path has not
+been measured since the step register was added.
 
 A revisit does not pass a step that is already in an offer register, so it
 waits behind at most two steps. While an urgent walk step holds the channel
@@ -211,10 +223,26 @@ earlier step, except that a revisit exists only once the commit that asked for
 it has been seen. Two steps on one set are kept apart by the tag pipeline's
 same-set hold.
 
-The sweep pointer only loads a step while the revisit list and the flush steps
-in flight together hold fewer than 7 entries. Every step in flight can push
-its set once, and every marked MSHR pushes its set once, so the list never
-overflows (an assertion checks this). With an idle tag pipeline and a walker
+The sweep pointer only loads a step while the flush holds fewer than 10 sets
+in the revisit list, the two offer registers, flight (taken and not yet
+committed, the tag pipeline's landing included), the wait register and the
+push register. We call these the flush's tokens. A token moves between those
+places and leaves only when its step commits without ``again``, and a marked
+MSHR adds one when its install pushes. The list holds at most 32 sets, which
+is 10 tokens less the two offer registers plus 24 marked MSHRs, for this
+reason:
+
+- The count of tokens plus marked MSHRs that have not yet pushed grows only
+  when the sweep loads a step, which needs fewer than 10 tokens, so it never
+  exceeds 10 + 24.
+- The list grows only in a cycle without a pop, and with a set in the list
+  that means both offer registers were full at the start of the cycle. At
+  the end of that cycle both are still full, or one of their steps is in
+  flight, so two tokens are outside the list.
+
+The bound does not depend on the depth of the tag pipeline. An assertion
+checks that a push always finds room, and ``slice_maint_flush_bound`` drives
+the list to 32 sets. With an idle tag pipeline and a walker
 that has finished its pass, a flush that finds nothing takes about 1,040
 cycles from start to done. Started together with a pass, it shares the slots
 with the walker's schedule and takes about 1,400 cycles.
@@ -225,11 +253,14 @@ open it is reloaded each cycle with every busy entry, including one that this
 cycle's commit allocates. Once the sweep is closed, entries only leave the set
 when their B response arrives. The sweep is open while any of the following
 holds: the pointer has not reached 1024, a step is in an offer register or in
-flight, the revisit list is not empty, ``mshr_marked_i`` is not zero, or a step
-waits for a write-back entry or has not yet been sent again.
+flight, a revisit is pushed or the revisit list is not empty,
+``mshr_marked_i`` is not zero, or a step waits for a write-back entry or has
+not yet been sent again.
 
 The flush is done in the first cycle in which the sweep is closed and no
-tracked entry is busy. ``flush_busy_o`` falls in the next cycle, and a new
+tracked entry is busy. In the next cycle the engine is idle and
+``flush_done_o`` takes the command's ``toggle``, so the register block can
+tell this done from the done of an earlier command (Registers, Flush). A new
 command can be taken from then on.
 
 Waiting for a write-back entry
@@ -238,9 +269,10 @@ Waiting for a write-back entry
 A step that finds no free write-back entry commits ``OUT_SKIP`` with
 ``again``. If no step waits yet, this one starts a wait: its set is kept in a
 register, ``flush_wait_o`` rises in the next cycle, and no flush step is
-offered while it waits. The offer of the commit cycle itself is withdrawn. A
-step that finds no entry while another waits, or before the waiting one has
-been sent again, is pushed onto the revisit list as before. The flush thus
+offered while it waits. A flush step on the channel in the commit cycle can
+still be taken. A step that finds no entry while another waits, or before
+the waiting one has been sent again, is pushed onto the revisit list as
+before. The flush thus
 holds no tag slot while the entries stay busy, and new requests, replays and
 walk steps pass it. Hits and ops that need no write-back entry never wait on
 it.
@@ -285,13 +317,15 @@ steps from the schedule in the decay notes, so the expected results do not
 come from the RTL. It issues installs, replays of parked misses, maintenance
 and new ops in that order, with the same-set hold of the tag pipeline and
 its park credit, and it plays the data queue and the memory for ``slc_wb``.
-Its own reference of the write-back wait and of the keep rule is checked in
-every cycle: ``flush_wait_o``, no flush step on offer while one waits, the
+Its tag pipeline has a one-entry landing at the maintenance input, with
+``maint_ready_i`` from a flop, and its MSHR marks reach ``slc_maint`` through
+one more register, as from ``slc_mshr``. Its own reference of the write-back
+wait and of the keep rule is checked in every cycle: ``flush_wait_o``, no flush step on offer while one waits, the
 waiting set sent again first and marked as the owner after its keep, and
 which release is kept for whom. At T4 only the owner may take a kept
 entry. The bench also keeps its own copy of the two offer registers, the
-revisit list, the sweep pointer and the steps in flight, loaded by the rules
-above, and in every cycle of every test it checks that a flush step is on
+revisit list, the push register, the sweep pointer and the steps in flight,
+loaded by the rules above, and in every cycle of every test it checks that a flush step is on
 offer exactly when the copy has one (or an urgent walk step stands in for
 it), and on the set the copy gives.
 
@@ -308,15 +342,18 @@ Test                              What it checks
 ``slice_maint_flush_ready``       ready held low and high over flush offers in every pattern of six cycles, through a CLEAN_INV of 80 percent dirty lines with revisits and write-back waits and a flush by partition with marked MSHRs; all 64 patterns must occur
 ``slice_maint_walk_flush``        CLEAN_INV of 96 sets of dirty lines with B responses after 200 to 400 cycles, under read hits in every cycle, so the flush runs for several passes; no pass is late, and a flush step withdrawn for an urgent walk step comes back on the same set
 ``slice_maint_init_stall``        no initialization step taken for 300 cycles after reset and then 30 percent refused; every set initialized once, a refused step offered again unchanged, ``init_done_o`` eight cycles after the last step
+``slice_maint_flush_bound``       INV by partition of 64 sets full of matching lines with all 24 MSHRs marked and held back, and a model pipeline of eight stages after T0; once the flush holds 10 tokens the maintenance input stalls and the marked MSHRs install, and the revisit list must reach 32 sets, no more (cover point ``revisit_full_c``)
 ================================  ==============================================================
 
-The bench does not depend on the variant. Its ten tests were run on seeds 1
-to 20 (``make seeds VARIANT=slc8 TESTS='slice_maint_*' SEEDS="1 2 ... 20"``),
-and all 200 runs passed. In ``slice_maint_flush_pressure`` the flush took
-33,287 to 37,438 cycles over those seeds, and no miss stayed parked longer
-than 1,033 cycles. In ``slice_maint_flush_speed`` the two flushes took 1,401
-and 1,033 cycles on every seed. A copy of ``slc_maint`` that kept offering
-flush steps while one waited was caught there in its first wait.
+The bench does not depend on the variant. With the step register, the
+landing and the token limit, its eleven tests were run at seed 11 in both
+variants (``make test VARIANT=slc2 TESTS='slice_maint_*'``, the same for
+slc8), and all passed; other seeds were not run. In
+``slice_maint_flush_pressure`` the flush took 36,544 cycles, and no miss
+stayed parked longer than 864 cycles. In ``slice_maint_flush_speed`` the two
+flushes took 1,401 and 1,033 cycles. A copy of ``slc_maint`` with a limit of
+11 tokens, and a bench that allowed it, failed ``slice_maint_flush_bound`` on
+``revisit_room_a``.
 
 At done every test checks that no line present or pending at the start still
 matches, that no marked MSHR is uninstalled, and that every write-back entry

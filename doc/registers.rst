@@ -211,9 +211,15 @@ Maintenance notes. A write with PSTRB[0] low does nothing.
 
 If the FLUSH_CMD write completes in cycle n, the slices get the start in cycle
 n + 1, and FLUSH_STATUS.BUSY and STATUS.FLUSH_BUSY are set from cycle n + 1
-on. They stay set until the flush is done in every slice. BUSY clears, and
-DONE and IRQ_STATUS.FLUSH_DONE are set, two cycles after the last slice drops
-its busy signal, because the busy signals are registered on their way to the
+on, so a read right after the command always finds BUSY set. They stay set
+until the flush is done in every slice.
+
+Each accepted command flips a toggle that travels with the command, and each
+slice returns the toggle of the last command it finished from a flop. BUSY
+clears once every slice has returned the toggle of the running command, so a
+done left from an earlier command never ends a later one. BUSY clears, and
+DONE and IRQ_STATUS.FLUSH_DONE are set, two cycles after the last slice
+returns the toggle, because the toggles are registered on their way to the
 register block.
 
 A command is refused while BUSY is set, and a command with OP 0 or SEL 3 is

@@ -42,7 +42,7 @@ module slc_slice
   output occ_evt_t                      occ_evt_o,
   output err_evt_t                      err_evt_o,
   input  flush_cmd_t                    flush_i,
-  output logic                          flush_busy_o,
+  output logic                          flush_done_o,
   input  walk_cfg_t                     walk_cfg_i,
   output logic                          walk_late_o,
   output logic                          pass_start_o,
@@ -72,7 +72,7 @@ module slc_slice
   wb_beat_t                rtl_wb;
   occ_evt_t                rtl_occ_evt;
   err_evt_t                rtl_err_evt;
-  logic                    rtl_flush_busy;
+  logic                    rtl_flush_done;
   logic                    rtl_walk_late;
   logic                    rtl_pass_start;
   logic    [ERR_LOST_W-1:0] rtl_err_lost;
@@ -112,7 +112,7 @@ module slc_slice
     .occ_evt_o       (rtl_occ_evt),
     .err_evt_o       (rtl_err_evt),
     .flush_i         (flush_i),
-    .flush_busy_o    (rtl_flush_busy),
+    .flush_done_o    (rtl_flush_done),
     .walk_cfg_i      (walk_cfg_i),
     .walk_late_o     (rtl_walk_late),
     .pass_start_o    (rtl_pass_start),
@@ -147,7 +147,7 @@ module slc_slice
       compare("occ_evt_o.rd_miss", 512'(occ_evt_o.rd_miss), 512'(rtl_occ_evt.rd_miss));
       compare("occ_evt_o.inexact", 512'(occ_evt_o.inexact), 512'(rtl_occ_evt.inexact));
       compare("err_evt_o.valid", 512'(err_evt_o.valid), 512'(rtl_err_evt.valid));
-      compare("flush_busy_o", 512'(flush_busy_o), 512'(rtl_flush_busy));
+      compare("flush_done_o", 512'(flush_done_o), 512'(rtl_flush_done));
       compare("walk_late_o", 512'(walk_late_o), 512'(rtl_walk_late));
       compare("pass_start_o", 512'(pass_start_o), 512'(rtl_pass_start));
       compare("err_lost_o", 512'(err_lost_o), 512'(rtl_err_lost));

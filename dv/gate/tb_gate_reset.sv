@@ -54,7 +54,7 @@ module tb_gate_reset;
   wb_beat_t                       wb_beat;
   occ_evt_t                       occ_evt;
   err_evt_t                       err_evt;
-  logic                           flush_busy;
+  logic                           flush_done;
   logic                           walk_late;
   logic                           pass_start;
   logic [ERR_LOST_W-1:0]          err_lost;
@@ -94,7 +94,7 @@ module tb_gate_reset;
     .occ_evt_o       (occ_evt),
     .err_evt_o       (err_evt),
     .flush_i         (flush),
-    .flush_busy_o    (flush_busy),
+    .flush_done_o    (flush_done),
     .walk_cfg_i      (walk_cfg),
     .walk_late_o     (walk_late),
     .pass_start_o    (pass_start),
@@ -117,7 +117,7 @@ module tb_gate_reset;
             unknown_bits("occ_evt_o.remove", occ_evt.remove), unknown_bits("occ_evt_o.rd_hit", occ_evt.rd_hit),
             unknown_bits("occ_evt_o.rd_miss", occ_evt.rd_miss), unknown_bits("occ_evt_o.inexact", occ_evt.inexact),
             unknown_bits("err_evt_o.valid", err_evt.valid)};
-    list = {list, unknown_bits("flush_busy_o", flush_busy), unknown_bits("walk_late_o", walk_late),
+    list = {list, unknown_bits("flush_done_o", flush_done), unknown_bits("walk_late_o", walk_late),
             unknown_bits("pass_start_o", pass_start), unknown_bits("err_lost_o", err_lost),
             unknown_bits("init_done_o", init_done)};
     return list;
@@ -135,7 +135,7 @@ module tb_gate_reset;
     if (wb_valid !== 1'b0) list = {list, $sformatf(" wb_valid_o=%b", wb_valid)};
     if (err_evt.valid !== 1'b0) list = {list, $sformatf(" err_evt_o.valid=%b", err_evt.valid)};
     if (err_lost !== '0) list = {list, $sformatf(" err_lost_o=%b", err_lost)};
-    if (flush_busy !== 1'b0) list = {list, $sformatf(" flush_busy_o=%b", flush_busy)};
+    if (flush_done !== 1'b0) list = {list, $sformatf(" flush_done_o=%b", flush_done)};
     return list;
   endfunction
 

@@ -579,6 +579,7 @@ task automatic run_flush(flush_op_e op, flush_sel_e sel, int sets[$], int part =
                          line_addr_t base = '0, line_addr_t lines = '0, bit [15:0] ways = '0);
   flush_sel = '{
     start: 1'b0,
+    toggle: 1'b0,
     op: op,
     sel: sel,
     part: PART_W'(part),
@@ -1023,6 +1024,7 @@ task automatic test_flush_nowb();
   wait_idle();
   flush_sel = '{
     start: 1'b0,
+    toggle: 1'b0,
     op: FLUSH_CLEAN,
     sel: SEL_PART,
     part: 1,
@@ -1092,6 +1094,7 @@ task automatic test_rcw();
   line = model_line(set, way);
   flush_sel = '{
     start: 1'b0,
+    toggle: 1'b0,
     op: FLUSH_INV,
     sel: SEL_WAY,
     part: '0,
@@ -1213,7 +1216,7 @@ task automatic test_keep_flush();
   int parks_before;
   keep_setup();
   set = 600;
-  flush_sel = '{start: 1'b0, op: FLUSH_CLEAN, sel: SEL_PART, part: 0, base: '0, lines: '0,
+  flush_sel = '{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN, sel: SEL_PART, part: 0, base: '0, lines: '0,
                 ways: '0};
   run_cycles(2);
   push_flush(set);
@@ -1269,6 +1272,7 @@ task automatic test_keep_alternate();
   keep_setup();
   flush_sel = '{
     start: 1'b0,
+    toggle: 1'b0,
     op: FLUSH_CLEAN,
     sel: SEL_PART,
     part: 0,
