@@ -67,7 +67,7 @@ module tb_slice;
   part_tables_t                  tables;
   occ_evt_t                      occ_evt;
   err_evt_t                      err_evt;
-  logic                          flush_busy;
+  logic                          flush_done;
   logic                          walk_late;
   logic                          pass_start;
   logic [ERR_LOST_W-1:0]         err_lost;
@@ -107,7 +107,7 @@ module tb_slice;
     .occ_evt_o        (occ_evt),
     .err_evt_o        (err_evt),
     .flush_i          ('0),
-    .flush_busy_o     (flush_busy),
+    .flush_done_o     (flush_done),
     .walk_cfg_i       ('0),
     .walk_late_o      (walk_late),
     .pass_start_o     (pass_start),
