@@ -2,9 +2,16 @@
 # Usage: syn/pnr.sh VARIANT [BLOCKS [STEP]]
 set -u
 variant=${1:?variant}
-units="data mshr wb xbar mem port part tagpipe glue"
-blocks=${2:-$units slice}
 step=${3:-finish}
+units="data mshr wb xbar mem port part tagpipe glue"
+if [ "$variant" = slc8 ]; then
+  units="data mshr wb xbar_req xbar_rsp mem port part tagpipe glue"
+fi
+if [ "$step" = check ]; then
+  blocks=${2:-$units}
+else
+  blocks=${2:-$units slice}
+fi
 root=$(cd "$(dirname "$0")/.." && pwd)
 name=$variant
 cd "$root"
@@ -15,11 +22,11 @@ fail() {
 }
 
 [ -n "${FLOW_HOME:-}" ] && [ -f "$FLOW_HOME/Makefile" ] || fail "FLOW_HOME does not point to the flow"
-for tool in yosys openroad python3 bc; do
+for tool in yosys openroad sta python3 bc; do
   command -v "$tool" >/dev/null || fail "$tool not found"
 done
 case $step in
-  synth | floorplan | place | cts | grt | route | finish) ;;
+  check | synth | floorplan | place | cts | grt | route | finish) ;;
   *) fail "unknown step $step" ;;
 esac
 
@@ -33,7 +40,8 @@ export TERM=${TERM:-dumb}
 # BLOCKS
 # Each block is one unit of the variant, or several units under a layout
 # wrapper, at full size. The slice is assembled from the abstracts of its
-# units.
+# units. The slc8 crossbar is too large for one run, so it is laid out as its
+# request and response switches, each at full width.
 block_top() {
   case $1 in
     data) echo "slc_data syn/slice.f" ;;
@@ -43,6 +51,8 @@ block_top() {
     glue) echo "slc_slice_glue syn/slice.f" ;;
     port) echo "slc_port rtl/$variant.f" ;;
     xbar) echo "slc_xbar rtl/$variant.f" ;;
+    xbar_req) echo "slc_xbar_req rtl/$variant.f" ;;
+    xbar_rsp) echo "slc_xbar_rsp rtl/$variant.f" ;;
     mem) echo "slc_mem rtl/$variant.f" ;;
     part) echo "slc_part_csr rtl/$variant.f syn/pnr/wrap/slc_part_csr.sv" ;;
     slice) echo "slc_slice syn/slice.f" ;;
@@ -50,6 +60,26 @@ block_top() {
   esac
 }
 
+# BOUNDARY CHECK
+# OpenSTA times the synthesized block with the unit SDC at the slow corner.
+# The report lists every output that an input reaches within the cycle and
+# every failing setup path, and pnr_report.py judges it.
+boundary() {
+  local libs log=$build/pnr_boundary.log
+  libs=$(flow -s print-LIB_FILES 2>/dev/null | sed -n 's/^LIB_FILES: *//p')
+  [ -n "$libs" ] || { echo "pnr $name: FAIL, the flow did not name its libraries"; return 1; }
+  echo "pnr $name: boundary check, log $log"
+  SLC_LIBS=$libs SLC_NETLIST=$results/1_2_yosys.v SLC_BOUNDARY_REPORT=$boundary_report DESIGN_NAME=$top \
+    sta -no_splash -exit "$root/syn/pnr/boundary.tcl" >"$log" 2>&1
+  if grep -q "^Error" "$log"; then
+    grep "^Error" "$log" | head -5
+    echo "pnr $name: FAIL, OpenSTA stopped, see $log"
+    return 1
+  fi
+}
+
+failed=0
+checked=()
 for block in $blocks; do
   name="$variant $block"
   spec=$(block_top "$block") || fail "unknown block $block"
@@ -97,9 +127,28 @@ for block in $blocks; do
     make -C "$FLOW_HOME" DESIGN_CONFIG="$config" WORK_HOME="$build" "$@"
   }
 
+  # A block is checked after synthesis on every run. The check step goes on
+  # to the next block when one fails and judges them all at the end.
+  start=$SECONDS
+  if [ "$block" != slice ]; then
+    boundary_report=$reports/boundary.rpt
+    rm -f "$boundary_report"
+    checked+=("$nickname")
+    log=$build/pnr_synth.log
+    echo "pnr $name: running the flow to synth, log $log"
+    if ! flow synth >"$log" 2>&1; then
+      tail -20 "$log"
+      [ "$step" = check ] || fail "the flow stopped before synth was done, see $log"
+      echo "pnr $name: FAIL, the flow stopped before synth was done, see $log"
+      failed=1
+      continue
+    fi
+    boundary || failed=1
+    [ "$step" = check ] && continue
+  fi
+
   log=$build/pnr_$step.log
   echo "pnr $name: running the flow to $step, log $log"
-  start=$SECONDS
   if ! flow "$step" >"$log" 2>&1; then
     tail -20 "$log"
     fail "the flow stopped before $step was done, see $log"
@@ -121,3 +170,10 @@ for block in $blocks; do
   python3 "$root/syn/pnr_report.py" --check "$root/build/pnr" "$nickname" || fail "incomplete reports in $reports"
   echo "pnr $name: done in $minutes min, results in $results"
 done
+
+if [ "$step" = check ]; then
+  name=$variant
+  echo
+  python3 "$root/syn/pnr_report.py" --boundary "$root/build/pnr" "${checked[@]}" || failed=1
+  [ "$failed" -eq 0 ] || fail "boundary check"
+fi

@@ -4,7 +4,8 @@ import re
 import sys
 from pathlib import Path
 
-BLOCKS = ["data", "mshr", "wb", "xbar", "mem", "port", "part", "tagpipe", "glue", "slice"]
+BLOCKS = ["data", "mshr", "wb", "xbar", "xbar_req", "xbar_rsp", "mem", "port", "part", "tagpipe", "glue",
+          "slice"]
 VARIANTS = ["slc2", "slc8"]
 
 
@@ -110,10 +111,46 @@ def unrouted(logs, reports):
     return int(match.group(2))
 
 
-def block_row(build, nickname):
-    base = Path("asap7") / nickname / "base"
-    logs = build / nickname / "logs" / base
-    reports = build / nickname / "reports" / base
+# BOUNDARY CHECK
+def boundary(reports):
+    """Output bits reached from an input, worst setup slack and the listed paths."""
+    path = reports / "boundary.rpt"
+    lines = read(path)
+    outputs = None
+    worst = ""
+    paths = []
+    ended = False
+    for line in lines:
+        fields = line.split()
+        if ended:
+            raise ReportError(f"line after the end of {path}: '{line}'")
+        if fields == ["end"]:
+            ended = True
+        elif len(fields) == 2 and fields[0] == "outputs" and fields[1].isdigit():
+            outputs = int(fields[1])
+        elif len(fields) == 2 and fields[0] == "wns":
+            worst = None if fields[1] == "none" else number(fields[1], path)
+        elif len(fields) == 5 and fields[0] in ("inout", "setup") and fields[3].isdigit():
+            slack = None if fields[4] == "none" else number(fields[4], path)
+            if fields[0] == "setup" and slack is None:
+                raise ReportError(f"failing path without slack '{line}' in {path}")
+            paths.append((fields[0], fields[1], fields[2], int(fields[3]), slack))
+        else:
+            raise ReportError(f"cannot parse boundary line '{line}' in {path}")
+    if not ended or outputs is None or worst == "":
+        raise ReportError(f"incomplete boundary report {path}")
+    listed = sum(bits for kind, _, _, bits, _ in paths if kind == "inout")
+    if (outputs == 0) != (listed == 0):
+        raise ReportError(f"output count and listed paths disagree in {path}")
+    return {"outputs": outputs, "wns": worst, "paths": paths}
+
+
+def boundary_passed(check):
+    return check["outputs"] == 0 and (check["wns"] is None or check["wns"] >= 0)
+
+
+def layout_row(build, nickname):
+    logs, reports = base_dirs(build, nickname)
     cells, macros, area = cell_usage(logs)
     slack = corners(reports)
     drc = drc_count(reports)
@@ -128,17 +165,28 @@ def block_row(build, nickname):
     }
 
 
-def passed(row):
+def layout_passed(row):
     slack = row["slack"]
     return (row["unrouted"] == 0 and row["drc"] == 0
             and all(slack[corner][0] >= 0 and slack[corner][2] >= 0 for corner in ("WC", "BC")))
 
 
+def base_dirs(build, nickname):
+    base = Path("asap7") / nickname / "base"
+    return build / nickname / "logs" / base, build / nickname / "reports" / base
+
+
+def cell(value, width, form):
+    return f"{'-':>{width}}" if value is None else f"{value:>{width}{form}}"
+
+
 def main():
-    parser = argparse.ArgumentParser(description="Table of the laid-out blocks")
+    parser = argparse.ArgumentParser(description="Table of the checked and laid-out blocks")
     parser.add_argument("build", type=Path, help="build/pnr")
-    parser.add_argument("nicknames", nargs="*", help="blocks as BLOCK_VARIANT, every laid-out one if none")
+    parser.add_argument("nicknames", nargs="*", help="blocks as BLOCK_VARIANT, every built one if none")
     parser.add_argument("--check", action="store_true", help="also fail when a block does not pass")
+    parser.add_argument("--boundary", action="store_true",
+                        help="boundary check only: list its paths and fail on a block that does not pass it")
     arguments = parser.parse_args()
 
     nicknames = arguments.nicknames
@@ -149,30 +197,72 @@ def main():
         print(f"pnr report: FAIL, no block under {arguments.build}")
         return 1
 
+    # The assembled slice is not a block of its own boundary, so it has no
+    # check, and a block that was only checked has no layout.
+    checks = {}
     rows = {}
     failed = []
     for nickname in nicknames:
+        logs, reports = base_dirs(arguments.build, nickname)
+        if not nickname.startswith("slice_"):
+            try:
+                checks[nickname] = boundary(reports)
+            except ReportError as error:
+                failed.append(f"{nickname}: {error}")
+        if arguments.boundary:
+            continue
         try:
-            rows[nickname] = block_row(arguments.build, nickname)
+            rows[nickname] = layout_row(arguments.build, nickname)
         except ReportError as error:
             failed.append(f"{nickname}: {error}")
 
-    header = (f"{'block':8} {'variant':7} {'cells':>7} {'macros':>6} {'area um2':>10} "
-              f"{'WC setup':>9} {'WC hold':>8} {'BC setup':>9} {'BC hold':>8} {'DRC':>5} {'routed':>6}")
+    header = f"{'block':8} {'variant':7} {'in-out':>6} {'setup':>8} {'check':>5}"
+    if not arguments.boundary:
+        header += (f" {'cells':>7} {'macros':>6} {'area um2':>10} {'WC setup':>9} {'WC hold':>8}"
+                   f" {'BC setup':>9} {'BC hold':>8} {'DRC':>5} {'routed':>6}")
     print(header)
-    for nickname, row in rows.items():
+    for nickname in nicknames:
         block, variant = nickname.rsplit("_", 1)
-        slack = row["slack"]
-        print(f"{block:8} {variant:7} {row['cells']:7d} {row['macros']:6d} {row['area']:10.0f} "
-              f"{slack['WC'][0]:9.1f} {slack['WC'][2]:8.1f} {slack['BC'][0]:9.1f} {slack['BC'][2]:8.1f} "
-              f"{row['drc']:5d} {'yes' if row['unrouted'] == 0 else 'no':>6}")
-    print("slack in ps, worst setup and hold at each corner after routing")
+        line = f"{block:8} {variant:7}"
+        check = checks.get(nickname)
+        if check is None:
+            verdict = "-" if nickname.startswith("slice_") else "fail"
+            line += f" {'-':>6} {'-':>8} {verdict:>5}"
+        else:
+            verdict = "pass" if boundary_passed(check) else "fail"
+            line += f" {check['outputs']:6d} {cell(check['wns'], 8, '.1f')} {verdict:>5}"
+        row = rows.get(nickname)
+        if row is not None:
+            slack = row["slack"]
+            line += (f" {row['cells']:7d} {row['macros']:6d} {row['area']:10.0f}"
+                     f" {slack['WC'][0]:9.1f} {slack['WC'][2]:8.1f} {slack['BC'][0]:9.1f} {slack['BC'][2]:8.1f}"
+                     f" {row['drc']:5d} {'yes' if row['unrouted'] == 0 else 'no':>6}")
+        elif not arguments.boundary:
+            line += f" {'not laid out':>7}"
+        print(line)
+    print("in-out counts the output bits that an input reaches within the cycle, setup is the worst slack")
+    print("of the synthesized block against the port budgets at WC, and the layout columns give the worst")
+    print("setup and hold slack at each corner after routing, all in ps")
+
+    # FAILING BOUNDARY PATHS
+    listed = [(nickname, path) for nickname, check in checks.items() for path in check["paths"]]
+    if listed and (arguments.boundary or arguments.check):
+        print()
+        print(f"{'block':14} {'kind':5} {'bits':>5} {'slack':>8}  start -> end")
+        for nickname, (kind, start, end, bits, slack) in listed:
+            print(f"{nickname:14} {kind:5} {bits:5d} {cell(slack, 8, '.1f')}  {start} -> {end}")
 
     for message in failed:
         print(f"pnr report: FAIL, {message}")
-    if arguments.check:
+    if arguments.check or arguments.boundary:
+        for nickname, check in checks.items():
+            if not boundary_passed(check):
+                print(f"pnr report: FAIL, {nickname} has an input that reaches an output or negative setup slack"
+                      " before placement")
+                failed.append(nickname)
+    if arguments.check and not arguments.boundary:
         for nickname, row in rows.items():
-            if not passed(row):
+            if not layout_passed(row):
                 print(f"pnr report: FAIL, {nickname} has unrouted nets, DRC violations or negative slack")
                 failed.append(nickname)
     return 1 if failed else 0
