@@ -7,7 +7,7 @@ VARIANTS := slc8 slc2
 RANDOM_TESTS := @(smoke_random|top_random_mix|top_random_clean|top_one_set|top_reset|top_commit_stream)
 export TMPDIR ?= /tmp
 
-.PHONY: all lint test seeds coverage elab model prove mutants synth synth-slice pnr clean
+.PHONY: all lint test seeds coverage elab model prove mutants synth synth-slice pnr pnr-check clean
 
 all: lint test elab
 
@@ -72,6 +72,9 @@ synth-slice:
 
 pnr:
 	bash syn/pnr.sh $(VARIANT) "$(PNR_BLOCKS)" "$(PNR_STEP)"
+
+pnr-check:
+	bash syn/pnr.sh $(VARIANT) "$(PNR_BLOCKS)" check
 
 .PHONY: gate
 gate:

@@ -526,7 +526,11 @@ glue        ``slc_slice_glue``      ``slc_maint``, ``slc_slice_req``,         ``
                                     ``slc_slice_rsp``, ``slc_slice_ack``,
                                     ``slc_slice_err``
 port        ``slc_port``            one request port (``PORT_INDEX`` 0)       ``DATA_W`` 128        ``DATA_W`` 256
-xbar        ``slc_xbar``            crossbar                                  2 ports, 2 slices     4 ports, 8 slices
+xbar        ``slc_xbar``            crossbar                                  2 ports, 2 slices     not a block
+xbar_req    ``slc_xbar_req``        request switch of the crossbar: read      not a block           4 ports, 8 slices
+                                    requests, write beats and their credits
+xbar_rsp    ``slc_xbar_rsp``        response switch of the crossbar: read     not a block           4 ports, 8 slices
+                                    responses and write acks
 mem         ``slc_mem``             one memory port                           ``DATA_W`` 128,       ``DATA_W`` 256,
                                                                               2 slices              4 slices
 part        ``slc_part_csr``        ``slc_part`` and ``slc_csr``              2 slices              8 slices
@@ -534,8 +538,13 @@ slice       ``slc_slice``           the slice assembled from the abstracts    as
                                     of data, mshr, wb, tagpipe and glue
 ==========  ======================  ========================================  ====================  ====================
 
-Every block takes a different parameter set in slc8, so no block is shared
-between the variants. ``syn/slice_params.mk`` holds the values of both
+The slc8 crossbar maps to about 80,000 cells, twice what one run of the
+flow takes on this machine, so it is checked and laid out in two parts along
+its independent channels, each at full width: the request switch and the
+response switch. ``slc_xbar`` is a thin wrapper around the two, and no
+signal passes between them. The slc2 crossbar (17,172 cells) stays one
+block. Every block takes a different parameter set in slc8, so no block is
+shared between the variants. ``syn/slice_params.mk`` holds the values of both
 variants for the layout and for ``make synth-slice``. The request ports of a
 variant differ only in ``PORT_INDEX``, so port 0 stands for all of them.
 
@@ -592,31 +601,121 @@ left groups.
 Port budgets
 ~~~~~~~~~~~~
 
-The ports are timed against a virtual clock ``clk_io`` with a 200 ps source
-latency, the insertion delay of a unit's clock tree, because the flops on
-the far side of a port hang on a tree of the same depth. Every port except
-``clk_i`` gets a maximum and a minimum delay, and the SDC stops with an error
-when a port falls in no group or a group names no port.
+Every port except ``clk_i`` gets a maximum and a minimum delay from
+``syn/pnr/unit.sdc``. The SDC stops with an error when a port falls in no
+group or a group names no port, so a port added to a unit cannot go untimed.
+
+The delays count from the clock's arrival at one flop of the unit, because
+the flops on the far side of a port hang on a clock tree of the same depth.
+The arrival follows the tree at each corner. A virtual clock with a fixed
+latency did not, and with the slow corner's latency on it every flop output
+failed hold at the fast corner. A block with no flop of its own keeps a
+virtual clock with a 250 ps latency.
 
 The maximum delays come from the slc2 slice floorplan. The data unit lies
 along the bottom, the MSHRs, the tag pipeline and the write-backs side by
 side above it, and the glue above the tag pipeline at the crossbar side.
-Every channel between units has a source time, the time after the clock
-edge at which the source unit's output is valid at its pin, and a wire.
-The receiving unit's input delay is the source time plus the wire, and the
-source unit's output delay is the period less the source time, which leaves
-the wire and the logic behind it in the receiving unit. The two runs of a
-channel therefore check exactly the two halves of the assembled path. The
-SDC gives every source time and wire once, and each group of ports names
-its source and the regions its wire crosses. The slc8 units come out within
-10 um of their slc2 size, so the same SDC serves both variants.
+Every channel between blocks has a source time, the time after the clock
+edge at which the sender's output is valid at its pin, and a wire. The
+receiver's input delay is the source time plus the wire, and the sender's
+output delay is the period less the source time, which leaves the wire and
+the logic behind it in the receiver. The two blocks of a channel use the
+same source time, so their runs check exactly the two halves of the
+assembled path. Each group of ports names its source and the regions its
+wire crosses.
 
-The reset input of every block is driven by a stage register of the reset
-tree next to the block, and its release gets recovery and removal checks at
-every flop. The minimum input delay stands for a flop at the fast corner
-with no wire, and the minimum output delay for the hold time of a flop
-right at the receiving pin with the skew between two units' trees. Inputs
-are driven by a ``BUFx2``.
+==========================  ==========  ===============================================
+Source or wire              Budget      Reason
+==========================  ==========  ===============================================
+flop output                 165 ps      launch flop's clock to output and the output
+                                        buffer, measured on the routed slc2 memory port
+output through logic        500 ps
+RAM macro read and select   600 ps
+CAM result                  900 ps      lookup from a tag pipeline flop, compared in
+                                        the unit
+near wire                   150 ps      regions that share an edge or a corner
+far wire                    450 ps      glue to data unit, across the tag pipeline
+top-level wire              600 ps      a top-level block to its slice region (430 um)
+glue to MSHRs               300 ps      pins 204 um apart on the slice floorplan
+glue to write-backs         670 ps      pins 475 um apart on the slice floorplan
+reset stage                 50 ps       stage flop next to the block
+AXI and APB far side        555 ps      a third of the period, since the system around
+                                        the cache is not laid out here
+==========================  ==========  ===============================================
+
+An output that passes an input on through a gate or two has the far
+source's time, its wire and 100 ps. Such an output breaks the rule that no
+input reaches an output of the same block within the cycle, and the check
+below fails every one of them. The slc8 units come
+out within 10 um of their slc2 size, so the same SDC serves both variants.
+
+The minimum input delay (15 ps) stands for a flop at the fast corner with no
+wire, and the minimum output delay (20 ps) for the hold time of a flop right
+at the receiving pin with the skew between two units' trees. Inputs are
+driven by a ``BUFx2``.
+
+Boundary check
+~~~~~~~~~~~~~~
+
+``make pnr-check VARIANT=slc2`` checks every layout block of the variant
+before placement: data, mshr, wb, tagpipe, glue, port, xbar, mem and part,
+with xbar_req and xbar_rsp in place of xbar for slc8 (``PNR_BLOCKS`` selects
+blocks). For each block, ``syn/pnr.sh`` runs the flow's synthesis in the
+block's layout folder and then ``syn/pnr/boundary.tcl`` in OpenSTA on the
+netlist (``1_2_yosys.v``), with the WC libraries and the unit SDC. A block
+passes when:
+
+- no input reaches an output within the cycle, whether the path is timed
+  or not (``clk_i`` is not counted);
+- no setup slack is negative against the port budgets at WC.
+
+Recovery and removal checks are left out, as in ``syn/sta.sh``, because the
+reset nets are not buffered before placement. Every ``make pnr`` run checks
+its block the same way after synthesis and goes on to the layout whatever
+the result.
+
+Each block writes ``reports/asap7/<block>_<variant>/base/boundary.rpt`` in
+its folder. It gives the number of output bits that an input reaches, one
+line per input and output bus pair with the bits reached and the worst
+slack, one line per failing start and endpoint pair, and the worst setup
+slack. A failed synthesis, an OpenSTA error (a port in no group among them),
+a missing report or a line that the report script cannot parse fails the
+block. The check step goes on to the next block after a failure and ends
+with the table of ``syn/pnr_report.py --boundary`` for every block it ran,
+followed by the failing paths.
+
+We ran ``make pnr-check VARIANT=slc2`` on the RTL of commit c55c06e, before
+the block boundary changes. Only the memory port passes. Slack is in ps.
+
+=======  ==========  ===========  ==============================================================
+Block    In-out      Worst setup  Failing paths
+         bits
+=======  ==========  ===========  ==============================================================
+data     10          -730.4       ``rsp_room_i``, ``rsp_hold_i``, ``commit_i``, ``wr_ready_i``
+                                  and ``merge_ready_i`` to ``rsp_reserve_o``, ``inst_rd_valid_o``,
+                                  ``inst_rd_mshr_o`` and ``idle_o``, the select register through
+                                  the decode to ``rsp_o`` and ``wr_o`` (-417.0)
+mshr     33          -396.2       mark RAM to ``mshr_marked_o``, ``commit_i`` to
+                                  ``install_o``, ``free_valid_o`` and ``free_index_o`` (-271.8),
+                                  the CAM lookups to ``cam_o`` and ``merge_valid_i`` to
+                                  ``inst_rd_ready_o`` (met, but input to output)
+wb       43          -369.7       ``commit_i`` to the free index, ``freed_o`` and ``spare_o``,
+                                  the keep inputs to ``spare_o``, ``rsp_ready_i`` to the line
+                                  buffer read address (-118.7), the CAM lookup to ``cam_o`` (met)
+tagpipe  4           -691.5       every input of the T0 arbitration to ``req_ready_o``,
+                                  ``maint_ready_o``, ``install_ready_o`` and ``rcw_ready_o``,
+                                  ``keep_replay_valid_o`` (-303.3), ``launch_o`` (-136.2),
+                                  ``commit_o`` from the field table (-77.6)
+glue     317         -934.1       the three response valids and payloads to ``wb_rsp_ready_o``
+                                  and ``mshr_rsp_ready_o``, ``commit_i`` to ``maint_o``
+                                  (-204.4), the write beats to ``wdb_o`` and the releases to
+                                  ``wr_credit_o`` (met)
+port     0           -138.8       ``rd_rsp_i`` into the read return buffer's head registers
+xbar     10          -944.5       ``slice_rsp_valid_i`` and ``slice_ack_valid_i`` to their
+                                  readies, ``port_wr_valid_i`` to ``port_wr_ready_o`` (-541.6)
+mem      0           +41.0        none
+part     1           +20.6        ``psel_i`` and ``penable_i`` to ``pslverr_o`` (met)
+=======  ==========  ===========  ==============================================================
 
 Flow
 ~~~~
@@ -643,7 +742,10 @@ Target                                               What it does
 ``make pnr VARIANT=slc2 PNR_BLOCKS="data mshr"``     the blocks named
 ``make pnr VARIANT=slc2 PNR_STEP=place``             stops after a step (``synth``, ``floorplan``,
                                                      ``place``, ``cts``, ``grt``, ``route`` or ``finish``)
-``python3 syn/pnr_report.py build/pnr``              the table of every laid-out block
+``make pnr-check VARIANT=slc2``                      synthesis and boundary check of every block of the
+                                                     variant, without the slice
+``make pnr-check VARIANT=slc8 PNR_BLOCKS=xbar_req``  the blocks named
+``python3 syn/pnr_report.py build/pnr``              the table of every checked or laid-out block
 ``make gate VARIANT=slc2``                           gate-level run of the slice netlist in the top-level
                                                      testbench
 ``make gate VARIANT=slc2 GATE_BLOCK=port``           reset from X on the routed netlist of one block
@@ -653,14 +755,19 @@ The report
 ~~~~~~~~~~
 
 ``syn/pnr_report.py`` reads the reports of every block under
-``build/pnr/`` (or of the blocks named) and prints one table with the
-cells, macros and design area, the worst setup and hold slack at each
-corner, the number of DRC violations left by the detailed router and
-whether every net is routed. It fails, naming the file, on a missing
-report, a missing section or a line it cannot parse. With ``--check`` it
-also fails on a block that does not pass: a block passes when every net is
-routed, the router reports no DRC violation, and setup and hold slack are
-not negative at either corner after routing with propagated clocks.
+``build/pnr/`` (or of the blocks named) and prints one table. The boundary
+columns give the output bits that an input reaches, the worst setup slack
+before placement and whether the block passes the check. The layout columns
+give the cells, macros and design area, the worst setup and hold slack at
+each corner, the number of DRC violations left by the detailed router and
+whether every net is routed. The assembled slice has no boundary check of
+its own. The script fails, naming the file, on a missing report, a missing
+section or a line it cannot parse, and a block without a boundary report
+fails. With ``--check`` it also fails on a block that does not pass: a
+block passes when it passes the boundary check, every net is routed, the
+router reports no DRC violation, and setup and hold slack are not negative
+at either corner after routing with propagated clocks. ``--boundary``
+prints and judges the boundary columns only, with the failing paths.
 
 Gate-level run
 ~~~~~~~~~~~~~~

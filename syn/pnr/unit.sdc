@@ -262,6 +262,21 @@ switch -glob $::env(DESIGN_NAME) {
     output_budget {slice_rd_valid_o slice_rd_o slice_wr_valid_o slice_wr_o} $flop
     output_budget {slice_rsp_ready_o slice_ack_ready_o} $logic
   }
+  slc_xbar_req {
+    # the request switch of the slc8 crossbar, laid out alone
+    input_budget {port_rd_valid_i port_rd_i port_rd_slice_i port_wr_valid_i port_wr_i
+      port_wr_slice_i} $logic $near
+    output_budget {port_rd_ready_o port_wr_ready_o} $logic
+    input_budget slice_rd_credit_i $logic $top
+    input_budget slice_wr_credit_i $feed_release $top
+    output_budget {slice_rd_valid_o slice_rd_o slice_wr_valid_o slice_wr_o} $flop
+  }
+  slc_xbar_rsp {
+    # the response switch of the slc8 crossbar, laid out alone
+    output_budget {port_rsp_valid_o port_rsp_o port_ack_valid_o port_ack_o} $logic
+    input_budget {slice_rsp_valid_i slice_rsp_i slice_ack_valid_i slice_ack_i} $logic $top
+    output_budget {slice_rsp_ready_o slice_ack_ready_o} $logic
+  }
   slc_mem {
     # MSHRs and write-backs of the slices
     input_budget {fill_req_valid_i fill_req_i} $logic $top

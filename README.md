@@ -82,6 +82,7 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
 | `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks, `PNR_STEP` stops at a step), then the slc2 slice assembled from the unit abstracts; of the slc2 blocks only `part` passes yet (see the known issues) |
+| `make pnr-check VARIANT=slc2` | synthesis of every layout block of the variant, then OpenSTA on its netlist with the unit SDC at WC; a block fails when an input reaches an output within the cycle or a setup slack is negative (`PNR_BLOCKS` selects blocks) |
 | `make gate VARIANT=slc2` | the flat slice netlist of `make synth-slice` (synthesized first when missing or older than the RTL) started from X in Icarus, checked for known control outputs after reset, then in the top-level testbench beside the RTL slice for the smoke test and one random test, from random flop values; `GATE_BLOCK=port` runs only the check from X, on the routed netlist of that block |
 
 `make test` builds each testbench once per variant, up to two at a time (the
@@ -100,9 +101,11 @@ slice glue, the ports, the crossbar, the memory ports and the registers. The
 slice holds about 75,000 cells of logic and the slc2 top level about 105,000
 without its slices, both past the 40,000 cells that one run of the stock
 flow takes, and a whole-slice run stopped in detailed placement between the
-bank macros. Every port of a unit has a minimum and maximum delay budgeted
-from the floorplan, and the slc2 slice is then assembled from the unit
-abstracts to check the wires between units.
+bank macros. The slc8 crossbar (about 80,000 cells) is checked and laid out
+in two parts along its independent channels, the request switch and the
+response switch, each at full width. Every port of a unit has a minimum and
+maximum delay budgeted from the floorplan, and the slc2 slice is then
+assembled from the unit abstracts to check the wires between units.
 
 CI runs `bash .ci/run`, which runs lint, elab, the proofs, the tests of both
 variants and the mutants side by side, each into its own log, and prints the
