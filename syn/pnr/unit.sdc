@@ -23,14 +23,14 @@ if { $io_reference eq "" } {
 
 # SOURCE TIMES
 # Time after the clock edge at which a unit's output is valid at its own
-# pin. A flop with its output buffer is 165 ps, as measured from the clock
-# pin of the launch flop to the pin on the routed memory port's fill outputs
-# at the slow corner. Both ends of a channel use this figure. An output
-# through logic has 500 ps, and one through a RAM
-# macro's read port and its select 600 ps. A CAM result is a lookup that
-# arrived from the tag pipeline's flop and was compared in the unit, 900 ps.
-# An output that passes an input of the unit through a gate or two is the far
-# source's time, the wire to the unit and 100 ps.
+# pin. A flop with its output buffer is 165 ps, what the launch flop's clock
+# to output and the output buffer took on the routed memory port's fill
+# outputs at the slow corner. Both ends of a channel use this figure. An
+# output through logic has 500 ps, and one through a RAM macro's read port
+# and its select 600 ps. A CAM result is a lookup that arrived from the tag
+# pipeline's flop and was compared in the unit, 900 ps. An output that
+# passes an input of the unit through a gate or two is the far source's
+# time, the wire to the unit and 100 ps.
 set flop  165
 set logic 500
 set macro 600
