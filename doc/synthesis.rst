@@ -629,10 +629,7 @@ Source or wire              Budget      Reason
 ==========================  ==========  ===============================================
 flop output                 165 ps      launch flop's clock to output and the output
                                         buffer, measured on the routed slc2 memory port
-output through logic        500 ps
-RAM macro read and select   600 ps
-CAM result                  900 ps      lookup from a tag pipeline flop, compared in
-                                        the unit
+RAM macro read and select   600 ps      data unit ``wr_o``, write-back ``rsp_o``
 near wire                   150 ps      regions that share an edge or a corner
 far wire                    450 ps      glue to data unit, across the tag pipeline
 top-level wire              600 ps      a top-level block to its slice region (430 um)
@@ -643,11 +640,11 @@ AXI and APB far side        555 ps      a third of the period, since the system 
                                         the cache is not laid out here
 ==========================  ==========  ===============================================
 
-An output that passes an input on through a gate or two has the far
-source's time, its wire and 100 ps. Such an output breaks the rule that no
-input reaches an output of the same block within the cycle, and the check
-below fails every one of them. The slc8 units come
-out within 10 um of their slc2 size, so the same SDC serves both variants.
+Every output between blocks leaves a flop, with at most a gate or a 2:1
+select by a registered signal after it, so it is budgeted as a flop output.
+The two outputs that are read straight from a RAM macro have the macro's
+time. The slc8 units come out within 10 um of their slc2 size, so the same
+SDC serves both variants.
 
 The minimum input delay (15 ps) stands for a flop at the fast corner with no
 wire, and the minimum output delay (20 ps) for the hold time of a flop right

@@ -23,18 +23,14 @@ if { $io_reference eq "" } {
 
 # SOURCE TIMES
 # Time after the clock edge at which a unit's output is valid at its own
-# pin. A flop with its output buffer is 165 ps, what the launch flop's clock
-# to output and the output buffer took on the routed memory port's fill
-# outputs at the slow corner. Both ends of a channel use this figure. An
-# output through logic has 500 ps, and one through a RAM macro's read port
-# and its select 600 ps. A CAM result is a lookup that arrived from the tag
-# pipeline's flop and was compared in the unit, 900 ps. An output that
-# passes an input of the unit through a gate or two is the far source's
-# time, the wire to the unit and 100 ps.
+# pin. Every output between blocks leaves a flop, with at most a gate or a
+# 2:1 select after it. A flop with its output buffer is 165 ps, what the
+# launch flop's clock to output and the output buffer took on the routed
+# memory port's fill outputs at the slow corner. Both ends of a channel use
+# this figure. An output read straight from a RAM macro has the macro's
+# access and its select, 600 ps.
 set flop  165
-set logic 500
 set macro 600
-set cam   900
 
 # WIRES
 # Repeated wire at the slow corner costs about 1.4 ps per um. Units of the
@@ -56,12 +52,6 @@ set top   600
 set local 50
 set glue_mshr 300
 set glue_wb   670
-
-set feed_xbar [expr { $flop + $top + 100 }]
-set feed_mem  [expr { $flop + $top + 100 }]
-set feed_release [expr { $flop + $far + 100 }]
-set feed_install [expr { $logic + $near + 100 }]
-set feed_keep [expr { $logic + $near + 100 }]
 
 # PORTS OUTSIDE THE CACHE
 # The AXI and APB ports of the cache are budgeted a third of the period on
@@ -99,140 +89,86 @@ input_budget rst_ni $flop $local
 
 switch -glob $::env(DESIGN_NAME) {
   slc_data {
-    # commits from the tag pipeline's T4 register
-    input_budget commit_i $flop $near
-    # read hit launch from the tag pipeline's T4 stage flops
-    input_budget launch_i $flop $near
-    # reset leaves next to each bank group
-    input_budget rst_group_ni $flop $local
-    # write beats that the glue passes on from the crossbar
-    input_budget {wdb_we_i wdb_slot_i wdb_beat_i wdb_i} $feed_xbar $far
-    # response room and hold from the glue's registers
-    input_budget {rsp_room_i rsp_hold_i} $flop $far
-    # MSHR readies, from its fill register and, for the install read, the
-    # merge valid passed on
-    input_budget merge_ready_i $flop $near
-    input_budget inst_rd_ready_i $feed_install $near
-    # MSHR line buffer read word
-    input_budget {inst_rd_data_valid_i inst_rd_data_i} $macro $near
-    input_budget wr_ready_i $logic $near
-    input_budget rcw_ready_i $logic $near
-    # tag pipeline
-    output_budget {data_ready_o rcw_valid_o rcw_o} $logic
-    # glue
-    output_budget {release_valid_o release_slot_o release_port_o} $flop
-    output_budget {rsp_valid_o rsp_o err_evt_o idle_o} $logic
-    output_budget {rsp_reserve_o rsp_reserve_port_o inst_rd_valid_o inst_rd_mshr_o} $logic
-    # MSHRs and write-backs, where the line words come from the write data
-    # buffer or the banks
-    output_budget {merge_valid_o merge_mshr_o merge_beat_o inst_rd_beat_o wr_valid_o wr_wb_o
-      wr_beat_o} $logic
-    output_budget {merge_o wr_o} $macro
+    # commit record and read hit launch from the tag pipeline's T4 flops
+    input_budget {commit_i launch_i} $flop $near
+    # write beats and response credits from the glue, across the tag
+    # pipeline
+    input_budget {wdb_we_i wdb_slot_i wdb_beat_i wdb_i} $flop $far
+    input_budget {rsp_credit_i rsp_hold_i} $flop $far
+    # MSHR readies and install read words, write-back ready, tag pipeline
+    # ready
+    input_budget {merge_ready_i inst_rd_ready_i inst_rd_data_valid_i inst_rd_data_i} $flop $near
+    input_budget {wr_ready_i rcw_ready_i} $flop $near
+    output_budget {data_ready_o rcw_valid_o rcw_o release_valid_o release_slot_o release_port_o
+      rsp_valid_o rsp_o err_evt_o idle_o merge_valid_o merge_mshr_o merge_beat_o merge_o
+      inst_rd_valid_o inst_rd_mshr_o inst_rd_beat_o wr_valid_o wr_wb_o wr_beat_o} $flop
+    # the write-around word is read from the write data buffer
+    output_budget wr_o $macro
   }
   slc_mshr {
     # lookup from the tag pipeline's T2 register, commits from T4
-    input_budget {lookup_line_i lookup_set_i commit_i} $flop $near
-    input_budget install_ready_i $logic $near
-    # data unit, whose merge words come from its write data buffer
-    input_budget {merge_valid_i merge_mshr_i merge_beat_i inst_rd_beat_i} $logic $near
-    input_budget {inst_rd_valid_i inst_rd_mshr_i} $logic $near
-    input_budget merge_i $macro $near
-    # glue
-    input_budget {rsp_ready_i flush_mark_i flush_sel_i} $logic $glue_mshr
-    # memory port, whose fill beats leave a register
-    input_budget fill_req_ready_i $logic $top
-    input_budget {fill_valid_i fill_i} $flop $top
-    # tag pipeline
-    output_budget cam_o $cam
-    output_budget {free_valid_o free_index_o install_valid_o install_o freed_o} $logic
+    input_budget {lookup_line_i lookup_set_i commit_i install_ready_i} $flop $near
     # data unit
-    output_budget merge_ready_o $flop
-    output_budget inst_rd_ready_o $feed_install
-    output_budget inst_rd_data_valid_o $logic
-    output_budget inst_rd_data_o $macro
-    # glue and memory port
-    output_budget {rsp_valid_o rsp_o err_evt_o mshr_marked_o fill_req_valid_o fill_req_o} $logic
+    input_budget {merge_valid_i merge_mshr_i merge_beat_i merge_i inst_rd_valid_i inst_rd_mshr_i
+      inst_rd_beat_i} $flop $near
+    # glue, at a corner
+    input_budget {rsp_ready_i flush_mark_i flush_sel_i} $flop $glue_mshr
+    # memory port
+    input_budget {fill_req_ready_i fill_valid_i fill_i} $flop $top
+    output_budget {cam_o install_valid_o install_o freed_o merge_ready_o inst_rd_ready_o
+      inst_rd_data_valid_o inst_rd_data_o rsp_valid_o rsp_o err_evt_o mshr_marked_o
+      fill_req_valid_o fill_req_o} $flop
   }
   slc_wb {
     input_budget {lookup_line_i commit_i} $flop $near
-    # line words from the data unit's banks
-    input_budget {wr_valid_i wr_wb_i wr_beat_i} $logic $near
+    # line words from the data unit, the write-around word from its write
+    # data buffer
+    input_budget {wr_valid_i wr_wb_i wr_beat_i} $flop $near
     input_budget wr_i $macro $near
-    input_budget rsp_ready_i $logic $glue_wb
-    input_budget wb_ready_i $logic $top
-    input_budget {wb_ack_valid_i wb_ack_i} $flop $top
-    # flush wait register in the glue
-    input_budget keep_flush_i $flop $glue_wb
-    # oldest parked miss from the tag pipeline's replay queue, keep end from
-    # its commit register
-    input_budget {keep_replay_valid_i keep_replay_entry_i} $logic $near
-    input_budget keep_end_i $flop $near
-    output_budget cam_o $cam
-    output_budget {free_valid_o free_index_o freed_o wr_ready_o rsp_valid_o rsp_o err_evt_o
-      wb_busy_o wb_valid_o} $logic
-    # write-back line words leave the line buffer
-    output_budget wb_o $macro
-    # kept entry and grants for the tag pipeline and the glue
-    output_budget {kept_valid_o kept_index_o kept_flush_o kept_entry_o grant_flush_o
-      grant_replay_o} $flop
-    # the spare releases pass the tag pipeline's parked miss through the grant
-    output_budget spare_o $feed_keep
+    # glue, at a corner
+    input_budget rsp_ready_i $flop $glue_wb
+    # memory port
+    input_budget {wb_ready_i wb_ack_valid_i wb_ack_i} $flop $top
+    output_budget {cam_o freed_o wr_ready_o rsp_valid_o err_evt_o wb_busy_o wb_valid_o wb_o} $flop
+    # forwarded beats are read from the line buffer
+    output_budget rsp_o $macro
   }
   slc_tagpipe {
     # the slice index is tied off in the slice
     input_budget slice_index_i $flop $local
     # glue
     input_budget {req_valid_i req_i req_fields_i maint_valid_i maint_i maint_keeper_i flush_sel_i
-      init_done_i} $logic $near
-    # MSHRs and write-backs
-    input_budget {install_valid_i install_i mshr_free_valid_i mshr_free_index_i wb_free_valid_i
-      wb_free_index_i mshr_freed_i wb_freed_i} $logic $near
-    input_budget {mshr_cam_i wb_cam_i} $cam $near
-    # write-back keep registers
-    input_budget {kept_valid_i kept_index_i kept_flush_i kept_entry_i grant_replay_i} $flop $near
-    # spare releases, which pass this unit's parked miss through the
-    # write-back grant
-    input_budget wb_spare_i $feed_keep $near
-    # data unit
-    input_budget {rcw_valid_i rcw_i data_ready_i} $logic $near
+      flush_wait_i init_done_i} $flop $near
+    # MSHRs, write-backs and data unit
+    input_budget {install_valid_i install_i mshr_cam_i wb_cam_i mshr_freed_i wb_freed_i} $flop $near
+    input_budget {rcw_valid_i rcw_i data_ready_i} $flop $near
     # partition tables are a registered broadcast
     input_budget tables_i $flop $top
-    output_budget {lookup_line_o lookup_set_o lookup_valid_o commit_o launch_o keep_end_o} $flop
-    output_budget {req_ready_o install_ready_o rcw_ready_o maint_ready_o ack_valid_o ack_o
-      err_evt_o pass_start_o occ_evt_o keep_replay_valid_o keep_replay_entry_o} $logic
+    output_budget {lookup_line_o lookup_set_o lookup_valid_o commit_o launch_o req_ready_o
+      install_ready_o rcw_ready_o maint_ready_o ack_valid_o ack_o err_evt_o pass_start_o occ_evt_o
+      grant_flush_o} $flop
   }
   slc_slice_glue {
-    # crossbar pipes end in registers
-    input_budget {rd_req_valid_i rd_req_i wr_valid_i wr_i} $flop $top
-    input_budget {rd_rsp_ready_i wr_ack_ready_i} $logic $top
+    # crossbar
+    input_budget {rd_req_valid_i rd_req_i wr_valid_i wr_i rd_rsp_ready_i wr_ack_ready_i} $flop $top
+    output_budget {rd_credit_o wr_credit_o rd_rsp_valid_o rd_rsp_o wr_ack_valid_o wr_ack_o} $flop
     # tag pipeline
-    input_budget commit_i $flop $near
-    input_budget {req_ready_i maint_ready_i ack_valid_i ack_i} $logic $near
-    # data unit, across the tag pipeline
-    input_budget {release_valid_i release_slot_i release_port_i} $flop $far
-    input_budget {data_rsp_valid_i data_rsp_i} $logic $far
-    input_budget {data_reserve_i data_reserve_port_i} $logic $far
-    # error events of every unit, the data unit's the farthest
-    input_budget err_evt_i $logic $far
-    # MSHRs and write-backs
-    input_budget {mshr_rsp_valid_i mshr_rsp_i mshr_marked_i} $logic $glue_mshr
-    input_budget {wb_rsp_valid_i wb_rsp_i wb_busy_i} $logic $glue_wb
-    # flush grant register of the write-backs
-    input_budget flush_grant_i $flop $glue_wb
+    input_budget {commit_i req_ready_i maint_ready_i ack_valid_i ack_i flush_grant_i} $flop $near
+    # data unit, across the tag pipeline, and the error events of every
+    # unit, the data unit's the farthest
+    input_budget {release_valid_i release_slot_i release_port_i data_rsp_valid_i data_rsp_i
+      err_evt_i} $flop $far
+    # MSHRs and write-backs, each at a corner, with the forwarded beats read
+    # from the write-back line buffer
+    input_budget {mshr_rsp_valid_i mshr_rsp_i mshr_marked_i} $flop $glue_mshr
+    input_budget {wb_rsp_valid_i wb_busy_i} $flop $glue_wb
+    input_budget wb_rsp_i $macro $glue_wb
     # registers
     input_budget {flush_i walk_cfg_i} $flop $top
-    # crossbar
-    output_budget {rd_credit_o rd_rsp_valid_o rd_rsp_o wr_ack_valid_o wr_ack_o} $logic
-    output_budget wr_credit_o $feed_release
-    # tag pipeline, MSHRs and write-backs
     output_budget {req_valid_o req_o req_fields_o maint_valid_o maint_o maint_keeper_o
-      init_done_o mshr_rsp_ready_o wb_rsp_ready_o flush_sel_o flush_mark_o} $logic
-    output_budget flush_wait_o $flop
-    # data unit
-    output_budget {wdb_we_o wdb_slot_o wdb_beat_o wdb_o} $feed_xbar
-    output_budget {data_room_o data_hold_o} $flop
-    # registers
-    output_budget {err_evt_o err_lost_o flush_busy_o walk_late_o} $logic
+      init_done_o flush_sel_o flush_mark_o flush_wait_o mshr_rsp_ready_o wb_rsp_ready_o
+      wdb_we_o wdb_slot_o wdb_beat_o wdb_o data_credit_o data_hold_o err_evt_o err_lost_o
+      flush_done_o walk_late_o} $flop
   }
   slc_port {
     # AXI slave ports
@@ -244,46 +180,35 @@ switch -glob $::env(DESIGN_NAME) {
       rresp_o rlast_o ruser_o} [expr { $clock_period - $external }]
     # crossbar, next to the port
     input_budget {rd_req_ready_i wr_ready_i rd_rsp_valid_i rd_rsp_i wr_ack_valid_i wr_ack_i} \
-      $logic $near
-    output_budget {rd_req_valid_o rd_req_o rd_req_slice_o wr_valid_o wr_o wr_slice_o} $logic
+      $flop $near
+    output_budget {rd_req_valid_o rd_req_o rd_req_slice_o wr_valid_o wr_o wr_slice_o} $flop
     # init done register of the top level
     input_budget enable_i $flop $top
   }
-  slc_xbar {
-    # request ports
-    input_budget {port_rd_valid_i port_rd_i port_rd_slice_i port_wr_valid_i port_wr_i
-      port_wr_slice_i} $logic $near
-    output_budget {port_rd_ready_o port_wr_ready_o port_rsp_valid_o port_rsp_o port_ack_valid_o
-      port_ack_o} $logic
-    # slice glue, whose write credits pass on the data unit's release
-    input_budget {slice_rd_credit_i slice_rsp_valid_i slice_rsp_i slice_ack_valid_i slice_ack_i} \
-      $logic $top
-    input_budget slice_wr_credit_i $feed_release $top
-    output_budget {slice_rd_valid_o slice_rd_o slice_wr_valid_o slice_wr_o} $flop
-    output_budget {slice_rsp_ready_o slice_ack_ready_o} $logic
-  }
-  slc_xbar_req {
-    # the request switch of the slc8 crossbar, laid out alone
-    input_budget {port_rd_valid_i port_rd_i port_rd_slice_i port_wr_valid_i port_wr_i
-      port_wr_slice_i} $logic $near
-    output_budget {port_rd_ready_o port_wr_ready_o} $logic
-    input_budget slice_rd_credit_i $logic $top
-    input_budget slice_wr_credit_i $feed_release $top
-    output_budget {slice_rd_valid_o slice_rd_o slice_wr_valid_o slice_wr_o} $flop
-  }
-  slc_xbar_rsp {
-    # the response switch of the slc8 crossbar, laid out alone
-    output_budget {port_rsp_valid_o port_rsp_o port_ack_valid_o port_ack_o} $logic
-    input_budget {slice_rsp_valid_i slice_rsp_i slice_ack_valid_i slice_ack_i} $logic $top
-    output_budget {slice_rsp_ready_o slice_ack_ready_o} $logic
+  slc_xbar - slc_xbar_req - slc_xbar_rsp {
+    # The slc8 crossbar is laid out as its request and response switches,
+    # and each part takes the groups of its own ports.
+    set request {port_rd_valid_i port_rd_i port_rd_slice_i port_wr_valid_i port_wr_i port_wr_slice_i
+      port_rd_ready_o port_wr_ready_o slice_rd_valid_o slice_rd_o slice_wr_valid_o slice_wr_o
+      slice_rd_credit_i slice_wr_credit_i}
+    set response {port_rsp_valid_o port_rsp_o port_ack_valid_o port_ack_o slice_rsp_valid_i
+      slice_rsp_i slice_ack_valid_i slice_ack_i slice_rsp_ready_o slice_ack_ready_o}
+    switch $::env(DESIGN_NAME) {
+      slc_xbar_req { set own $request }
+      slc_xbar_rsp { set own $response }
+      default { set own [concat $request $response] }
+    }
+    # request ports, next to the crossbar
+    input_budget [lsearch -all -inline -glob $own port_*_i] $flop $near
+    output_budget [lsearch -all -inline -glob $own port_*_o] $flop
+    # slice glue
+    input_budget [lsearch -all -inline -glob $own slice_*_i] $flop $top
+    output_budget [lsearch -all -inline -glob $own slice_*_o] $flop
   }
   slc_mem {
     # MSHRs and write-backs of the slices
-    input_budget {fill_req_valid_i fill_req_i} $logic $top
-    input_budget wb_valid_i $logic $top
-    input_budget wb_i $macro $top
-    output_budget {fill_valid_o fill_o wb_ack_valid_o wb_ack_o} $flop
-    output_budget {fill_req_ready_o wb_ready_o} $logic
+    input_budget {fill_req_valid_i fill_req_i wb_valid_i wb_i} $flop $top
+    output_budget {fill_valid_o fill_o wb_ack_valid_o wb_ack_o fill_req_ready_o wb_ready_o} $flop
     # AXI master port
     input_budget {awready_i wready_i bvalid_i bid_i bresp_i arready_i rvalid_i rid_i rdata_i
       rresp_i rlast_i ruser_i} $external 0
@@ -296,29 +221,22 @@ switch -glob $::env(DESIGN_NAME) {
     input_budget {psel_i penable_i pwrite_i paddr_i pwdata_i pstrb_i pprot_i} \
       $external 0
     output_budget {prdata_o pready_o pslverr_o irq_o} [expr { $clock_period - $external }]
-    # tag pipelines and glue of the slices, the busy flags through an OR in
+    # tag pipelines and glue of the slices, and the init done register of
     # the top level
-    input_budget {pass_start_i occ_evt_i walk_late_i err_evt_i err_lost_i flush_busy_i} \
-      $logic $top
-    input_budget init_done_i $flop $top
+    input_budget {pass_start_i occ_evt_i walk_late_i err_evt_i err_lost_i flush_done_i
+      init_done_i} $flop $top
     output_budget {tables_o flush_o walk_cfg_o} $flop
   }
   slc_slice {
     # the slice assembled from its units keeps their budgets towards the top
     # level
     input_budget slice_index_i $flop $local
-    input_budget {rd_req_valid_i rd_req_i wr_valid_i wr_i} $flop $top
-    input_budget {rd_rsp_ready_i wr_ack_ready_i} $logic $top
-    output_budget {rd_credit_o rd_rsp_valid_o rd_rsp_o wr_ack_valid_o wr_ack_o} $logic
-    output_budget wr_credit_o $feed_release
-    input_budget fill_req_ready_i $logic $top
-    input_budget {fill_valid_i fill_i wb_ack_valid_i wb_ack_i} $flop $top
-    input_budget wb_ready_i $logic $top
-    output_budget {fill_req_valid_o fill_req_o wb_valid_o} $logic
-    output_budget wb_o $macro
-    input_budget {tables_i flush_i walk_cfg_i} $flop $top
-    output_budget {occ_evt_o err_evt_o flush_busy_o walk_late_o pass_start_o err_lost_o
-      init_done_o} $logic
+    input_budget {rd_req_valid_i rd_req_i wr_valid_i wr_i rd_rsp_ready_i wr_ack_ready_i
+      fill_req_ready_i fill_valid_i fill_i wb_ack_valid_i wb_ack_i wb_ready_i tables_i flush_i
+      walk_cfg_i} $flop $top
+    output_budget {rd_credit_o wr_credit_o rd_rsp_valid_o rd_rsp_o wr_ack_valid_o wr_ack_o
+      fill_req_valid_o fill_req_o wb_valid_o wb_o occ_evt_o err_evt_o flush_done_o walk_late_o
+      pass_start_o err_lost_o init_done_o} $flop
   }
   default {
     error "no port budget for $::env(DESIGN_NAME)"
