@@ -542,8 +542,14 @@ The slc8 crossbar maps to about 80,000 cells, twice what one run of the
 flow takes on this machine, so it is checked and laid out in two parts along
 its independent channels, each at full width: the request switch and the
 response switch. ``slc_xbar`` is a thin wrapper around the two, and no
-signal passes between them. The slc2 crossbar (17,172 cells) stays one
-block. Every block takes a different parameter set in slc8, so no block is
+signal passes between them. With the landing registers of the split, the
+request switch maps to 47,675 cells with 5,018 pins and the response switch
+to 45,165 cells with 10,254 pins (``make pnr-check VARIANT=slc8
+PNR_BLOCKS="xbar_req xbar_rsp"``). Each is still above 40,000 cells. The
+pins set their dies, at 8 pins per um of edge against the 9 that the slc2
+crossbar placed: 160 x 160 um for the request switch and 320 x 320 um for
+the response switch. Neither has been placed yet. The slc2 crossbar
+(17,172 cells) stays one block. Every block takes a different parameter set in slc8, so no block is
 shared between the variants. ``syn/slice_params.mk`` holds the values of both
 variants for the layout and for ``make synth-slice``. The request ports of a
 variant differ only in ``PORT_INDEX``, so port 0 stands for all of them.
