@@ -549,7 +549,7 @@ PNR_BLOCKS="xbar_req xbar_rsp"``). Each is still above 40,000 cells. The
 pins set their dies, at 8 pins per um of edge against the 9 that the slc2
 crossbar placed: 160 x 160 um for the request switch and 320 x 320 um for
 the response switch. Neither has been placed yet. The slc2 crossbar
-(17,172 cells) stays one block. Every block takes a different parameter set in slc8, so no block is
+(18,217 cells with the landings) stays one block. Every block takes a different parameter set in slc8, so no block is
 shared between the variants. ``syn/slice_params.mk`` holds the values of both
 variants for the layout and for ``make synth-slice``. The request ports of a
 variant differ only in ``PORT_INDEX``, so port 0 stands for all of them.
