@@ -145,8 +145,9 @@ def boundary(reports):
     return {"outputs": outputs, "wns": worst, "paths": paths}
 
 
+# A block with no timed path at all has lost its constraints, so it fails.
 def boundary_passed(check):
-    return check["outputs"] == 0 and (check["wns"] is None or check["wns"] >= 0)
+    return check["outputs"] == 0 and check["wns"] is not None and check["wns"] >= 0
 
 
 def layout_row(build, nickname):
