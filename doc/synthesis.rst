@@ -670,7 +670,8 @@ passes when:
 
 - no input reaches an output within the cycle, whether the path is timed
   or not (``clk_i`` is not counted);
-- no setup slack is negative against the port budgets at WC.
+- no setup slack is negative against the port budgets at WC, and some path
+  is timed at all.
 
 Recovery and removal checks are left out, as in ``syn/sta.sh``, because the
 reset nets are not buffered before placement. Every ``make pnr`` run checks
