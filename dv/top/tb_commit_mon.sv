@@ -34,6 +34,18 @@ package tb_trace_pkg;
     logic                  scrub;
   } trace_t;
 
+  // Longest stay of an op in T4, from its T3 read to its commit, per slice
+  longint t3_commit_longest[8];
+
+  // Last R beats at the request ports, drained by the reference model
+  typedef struct {
+    int     port;
+    int     id;
+    longint cycle;
+  } rlast_t;
+
+  rlast_t rlast_seen[$];
+
 endpackage
 
 // MONITOR
@@ -65,6 +77,7 @@ module tb_commit_mon
   trace_t                        record;
 
   logic [CYCLE_W-1:0]            cycle_q;
+  logic [CYCLE_W-1:0]            t4_move_cycle_q;
   logic [TBL_VER_W-1:0]          t4_version_q;
   logic [PARTS-1:0][EPOCH_W-1:0] t4_epochs_q;
   logic [PARTS-1:0]              t4_armed_q;
@@ -86,6 +99,7 @@ module tb_commit_mon
   // Tables read by the op now moving into T4
   always_ff @(posedge clk_i) begin
     if (t3_move_i) begin
+      t4_move_cycle_q <= cycle_q;
       t4_version_q <= tables_i.version;
       t4_epochs_q  <= HAS_STAMP ? tables_i.epoch : '0;
       t4_armed_q   <= HAS_STAMP ? tables_i.armed : '0;
@@ -109,6 +123,12 @@ module tb_commit_mon
 
   // A valid victim and a line dropped by a flush step are both removals, so the removed
   // owner is the victim's partition.
+  always @(posedge clk_i) begin
+    if (rst_ni && fire_i && longint'(cycle_q - t4_move_cycle_q) > t3_commit_longest[slice_index_i]) begin
+      t3_commit_longest[slice_index_i] = longint'(cycle_q - t4_move_cycle_q);
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (fire_i) begin
       commit_cycle_q <= cycle_q;
@@ -166,4 +186,41 @@ bind slc_tagpipe tb_commit_mon #(
   .focus_way_i   (focus_way),
   .focus_entry_i (focus_entry),
   .commit_i      (commit_o)
+);
+
+// R PORT PROBE
+// Ends of read bursts at the request ports, which tell the model when a forwarded read has
+// left its write-back entry.
+module tb_rport_probe
+  import tb_pkg::NPORTS;
+  import tb_pkg::cycle;
+  import tb_trace_pkg::*;
+(
+  input logic                   clk_i,
+  input logic                   rst_ni,
+  input logic [NPORTS-1:0]      rvalid_i,
+  input logic [NPORTS-1:0]      rready_i,
+  input logic [NPORTS-1:0][5:0] rid_i,
+  input logic [NPORTS-1:0]      rlast_i
+);
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int port = 0; port < NPORTS; port++) begin
+        if (rvalid_i[port] && rready_i[port] && rlast_i[port]) begin
+          rlast_seen.push_back('{port: port, id: int'(rid_i[port]), cycle: cycle});
+        end
+      end
+    end
+  end
+
+endmodule
+
+bind slc_top tb_rport_probe u_rport_probe (
+  .clk_i   (clk_i),
+  .rst_ni  (rst_ni),
+  .rvalid_i(s_rvalid_o),
+  .rready_i(s_rready_i),
+  .rid_i   (s_rid_o),
+  .rlast_i (s_rlast_o)
 );

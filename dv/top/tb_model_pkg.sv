@@ -4,10 +4,8 @@ package tb_model_pkg;
   import tb_trace_pkg::*;
   import tb_walk_pkg::*;
 
-  // Generous bounds for state the trace does not show: MSHR retirement after
-  // install or fill, and write-back entry release after its B response.
+  // Generous bound for MSHR retirement after install or fill, which the trace does not show
   localparam int MSHR_WINDOW = 600;
-  localparam int WB_WINDOW = 64;
   localparam int NMSHR = 24;
   localparam int NWB = 16;
   localparam int NRESV = 8;
@@ -54,9 +52,64 @@ package tb_model_pkg;
   // MODEL STATE
   localparam bit HAS_DECAY = (NSLICES == 8);
   localparam int WALK_PERIOD = 4096;
-  // A T4 held by the data queue can commit well after its T3 read, so epoch
-  // observations taken from commit cycles are allowed this much slack.
+  // Reach threshold of the walker tests, the fixed lag the model once allowed from a T3
+  // read to its commit. The model no longer uses it.
   localparam int T3_SLACK = 64;
+
+  // Write-back entry release. B reaches the slice two cycles after its handshake at the
+  // memory port, and the entry stays valid up to seven cycles after that.
+  localparam int B_TO_SLICE = 2;
+  localparam int B_TO_FREE = 7;
+  localparam int PIPE_T1_T4 = 3;
+  // An entry with forwards frees once its generations close. The last R beat of a
+  // forwarded read stands in for the end of the forward, which it always follows, and
+  // this many cycles cover the flag clear and the free list.
+  localparam int RELEASE_MARGIN = 3;
+
+  // Commit order per slice. The tag pipeline holds one op per stage and keeps them in
+  // order, so the T1 and T3 reads of a commit lie between the commits before it.
+  longint fire_log[NSLICES][$];
+  longint rec_fire;
+  longint rec_t1_low;
+  longint rec_t3_low;
+
+  // Forwards per slice in commit order, with the last R beat of their read
+  class forward_rec;
+    wb_rec entry;
+    line_op op;
+    longint commit;
+    longint done = -1;
+  endclass
+
+  class read_burst;
+    line_op ops[$];
+  endclass
+
+  class burst_fifo;
+    read_burst q[$];
+  endclass
+
+  forward_rec forwards[NSLICES][$];
+  burst_fifo read_bursts[int];  // per port and ID, read bursts in AR order
+  line_op wb_waiters[NSLICES][$];  // parked misses that need a write-back entry
+  bit flush_waits[NSLICES];
+  longint keep_until[NSLICES];
+
+  // Reach of the release and timing rules
+  longint wb_park_after_b_longest;
+  longint wb_release_longest;  // latest release the rule allowed, from the B handshake
+  longint wb_reuse_after_b_shortest = -1;
+  longint walk_cfg_straddle_longest;
+  longint walk_cfg_straddles;
+
+  // WALK_CFG writes in order, each applying to walk steps from two cycles after it
+  class walk_cfg_rec;
+    longint cycle;
+    bit scrub_en;
+    int scrub_shift;
+  endclass
+
+  walk_cfg_rec walk_cfg_log[$];
 
   set_state sets[int];
   mshr_rec mshr_open[la_t];
@@ -102,8 +155,9 @@ package tb_model_pkg;
 
   // Global generators as the records show them
   int epoch_now[16];
-  longint epoch_last_old[16];
+  longint epoch_last_old[16];  // latest T3 lower bound among records showing the current epoch
   longint epoch_step_lo[16];
+  longint epoch_step_hi[16];  // the step to the current epoch was visible by this cycle
   longint epoch_restart[16];
   longint epoch_steps[16];
   longint epoch_step_cycle[16][$];
@@ -120,10 +174,6 @@ package tb_model_pkg;
   longint dead_victims_part[16];
   longint live_victims;
 
-  // Walker settings as last written, for the scrub rule
-  bit walk_scrub_en;
-  int walk_scrub_shift;
-  longint walk_cfg_cycle = -1;
   longint scrubs_queued[NSLICES];
 
   // Flush
@@ -256,7 +306,14 @@ package tb_model_pkg;
       last_version[s] = 0;
       trace_cycle[s] = -1;
       init_steps[s] = 0;
+      fire_log[s].delete();
+      forwards[s].delete();
+      wb_waiters[s].delete();
+      flush_waits[s] = 0;
+      keep_until[s] = -1;
     end
+    read_bursts.delete();
+    rlast_seen.delete();
     begin
       table_rec first = new;
       foreach (first.ways[p]) begin
@@ -295,6 +352,7 @@ package tb_model_pkg;
       epoch_now[p] = 0;
       epoch_last_old[p] = cycle;
       epoch_step_lo[p] = cycle;
+      epoch_step_hi[p] = cycle;
       epoch_restart[p] = cycle;
       epoch_steps[p] = 0;
       epoch_step_cycle[p].delete();
@@ -305,9 +363,7 @@ package tb_model_pkg;
     arm_base.delete();
     arm_done.delete();
     arm_step.delete();
-    walk_scrub_en = 0;
-    walk_scrub_shift = 0;
-    walk_cfg_cycle = cycle;
+    walk_cfg_log.delete();
     flush_now = null;
     flush_running = 0;
     flush_touched.delete();
@@ -333,6 +389,17 @@ package tb_model_pkg;
 
   // PENDING OPS
   function automatic void expect_ops(axi_txn t);
+    if (!t.write) begin
+      read_burst burst = new;
+      int key;
+      key = t.port * 64 + t.id;
+      foreach (t.ops[i]) burst.ops.push_back(t.ops[i]);
+      if (!read_bursts.exists(key)) begin
+        burst_fifo fifo = new;
+        read_bursts[key] = fifo;
+      end
+      read_bursts[key].q.push_back(burst);
+    end
     foreach (t.ops[i]) begin
       longint key;
       key = op_key(t.write, t.port, t.id, t.ops[i].line);
@@ -440,15 +507,120 @@ package tb_model_pkg;
       else if (m.noalloc && mshr_open.exists(m.line) && mshr_open[m.line] == m) mshr_open.delete(m.line);
     end
     mshr_list[slice] = keep;
+
+    // An entry is dropped once no later lookup of the slice can find it
     foreach (wb_list[slice][i]) begin
       wb_rec w = wb_list[slice][i];
-      if (w.b_cycle >= 0 && cycle - w.b_cycle > WB_WINDOW) begin
+      longint bound;
+      bound = release_bound(w);
+      if (bound >= 0 && bound + RELEASE_MARGIN < rec_t1_low) begin
+        if (bound - w.b_cycle > wb_release_longest) wb_release_longest = bound - w.b_cycle;
         if (wb_open.exists(w.line) && wb_open[w.line] == w) wb_open.delete(w.line);
       end else begin
         keep_wb.push_back(w);
       end
     end
     wb_list[slice] = keep_wb;
+    prune_forwards(slice);
+  endfunction
+
+  // WRITE-BACK ENTRY RELEASE
+  // An entry frees seven cycles after B reaches the slice, unless forwards hold it. A
+  // forward holds its entry until the generation it joined closes: the older generation
+  // must drain first, and then every forward that committed before the switch. Both are
+  // bounded by the ends of the forwards committed up to a cycle.
+  function automatic longint release_bound(wb_rec w);
+    forward_rec last;
+    longint bound;
+    longint drained;
+    longint closed;
+    if (w.b_cycle < 0) return -1;
+    bound = w.b_cycle + B_TO_SLICE + B_TO_FREE;
+    last = null;
+    foreach (forwards[w.slice][i]) if (forwards[w.slice][i].entry == w) last = forwards[w.slice][i];
+    if (last == null) return bound;
+    drained = forward_end(w.slice, last.commit);
+    if (drained < 0) return -1;
+    closed = forward_end(w.slice, drained + RELEASE_MARGIN);
+    if (closed < 0) return -1;
+    return (closed + RELEASE_MARGIN > bound) ? closed + RELEASE_MARGIN : bound;
+  endfunction
+
+  // Cycle by which every forward committed up to `upto` has ended, -1 while unknown.
+  // Forwards end in commit order, so the last R beat of any later one bounds them too.
+  function automatic longint forward_end(int slice, longint upto);
+    int last;
+    longint best;
+    last = -1;
+    foreach (forwards[slice][i]) if (forwards[slice][i].commit <= upto) last = i;
+    if (last < 0) return upto;
+    best = -1;
+    for (int i = last; i < forwards[slice].size(); i++) begin
+      longint done;
+      done = forwards[slice][i].done;
+      if (done >= 0 && (best < 0 || done < best)) best = done;
+    end
+    return best;
+  endfunction
+
+  // Forwards that committed before every tracked entry was allocated bound nothing
+  function automatic void prune_forwards(int slice);
+    longint oldest;
+    oldest = rec_fire;
+    foreach (wb_list[slice][i]) if (wb_list[slice][i].alloc_cycle < oldest) oldest = wb_list[slice][i].alloc_cycle;
+    while (forwards[slice].size() > 0 && forwards[slice][0].commit < oldest - 1) void'(forwards[slice].pop_front());
+  endfunction
+
+  // Last R beats close the read bursts of their port and ID in AR order
+  function automatic void drain_rlast();
+    while (rlast_seen.size() > 0) begin
+      rlast_t r;
+      int key;
+      read_burst burst;
+      r = rlast_seen.pop_front();
+      key = r.port * 64 + r.id;
+      if (!read_bursts.exists(key) || read_bursts[key].q.size() == 0) continue;
+      burst = read_bursts[key].q.pop_front();
+      foreach (burst.ops[i]) begin
+        line_op op = burst.ops[i];
+        if (op.outcome != int'(OUT_RD_FORWARD)) continue;
+        foreach (forwards[op.slice][j]) begin
+          if (forwards[op.slice][j].op == op && forwards[op.slice][j].done < 0) forwards[op.slice][j].done = r.cycle;
+        end
+      end
+    end
+  endfunction
+
+  // The lookup of this record may have found the entry
+  function automatic bit wb_may_hold(wb_rec w);
+    longint bound;
+    if (w == null) return 0;
+    bound = release_bound(w);
+    return bound < 0 || bound >= rec_t1_low;
+  endfunction
+
+  // Entries that may be off the free list at this record's T4
+  function automatic int wb_maybe_busy(int slice);
+    int count;
+    count = 0;
+    foreach (wb_list[slice][i]) begin
+      longint bound;
+      bound = release_bound(wb_list[slice][i]);
+      if (bound < 0 || bound + RELEASE_MARGIN >= rec_fire) count++;
+    end
+    // A released entry may be kept for a waiting flush step or parked miss
+    if (wb_waiters[slice].size() > 0 || flush_waits[slice] || rec_fire <= keep_until[slice]) count++;
+    return count;
+  endfunction
+
+  function automatic void wb_waiter_done(line_op op);
+    foreach (wb_waiters[op.slice][i]) begin
+      if (wb_waiters[op.slice][i] == op) begin
+        wb_waiters[op.slice].delete(i);
+        keep_until[op.slice] = rec_fire + RELEASE_MARGIN;
+        break;
+      end
+    end
   endfunction
 
   function automatic bit mshr_surely_open(mshr_rec m);
@@ -735,16 +907,27 @@ package tb_model_pkg;
     if (out == OUT_PARK) begin
       bit reason;
       bit is_miss;
-      reason = older_parked(op, 0) || (m != null) || (w != null);
+      bit line_held;
+      bit noalloc;
+      noalloc = (op.hint == 2) || (mask == 0);
+      line_held = wb_may_hold(w);
+      reason = older_parked(op, 0) || (m != null) || line_held;
       is_miss = (hit_way < 0);
-      if (is_miss && m == null && w == null) begin
-        bit noalloc;
-        noalloc = (op.hint == 2) || (mask == 0);
+      if (line_held && !older_parked(op, 0) && m == null && w.b_cycle >= 0 &&
+          rec_fire - w.b_cycle > wb_park_after_b_longest) begin
+        wb_park_after_b_longest = rec_fire - w.b_cycle;
+      end
+      if (is_miss && m == null && !line_held) begin
         if (!noalloc && !(write && op.full) && mshr_list[slice].size() >= NMSHR) reason = 1;
         if (noalloc && !write && mshr_list[slice].size() >= NMSHR) reason = 1;
         if (!noalloc && victim < 0) reason = 1;
-        if (!noalloc && needs_wb && wb_list[slice].size() >= NWB) reason = 1;
-        if (noalloc && write && wb_list[slice].size() >= NWB) reason = 1;
+        if ((!noalloc && needs_wb || noalloc && write) && wb_maybe_busy(slice) >= NWB) reason = 1;
+      end
+      if (is_miss && (!noalloc && needs_wb || noalloc && write)) begin
+        bit listed;
+        listed = 0;
+        foreach (wb_waiters[slice][i]) if (wb_waiters[slice][i] == op) listed = 1;
+        if (!listed) wb_waiters[slice].push_back(op);
       end
       if (!reason) tb_error($sformatf("park without a reason the model can see (%s): %s", line_state(op), describe(t)));
       if (!op.parked) begin
@@ -767,6 +950,18 @@ package tb_model_pkg;
     end
 
     if (older_parked(op)) tb_error($sformatf("op passed an older parked op on its line (%s): %s", line_state(op), describe(t)));
+    wb_waiter_done(op);
+
+    // Every op on the line parks until its write-back entry frees
+    if (w != null && w.b_cycle >= 0 && !(out inside {OUT_RD_FORWARD, OUT_EXCL_FAIL})) begin
+      if (rec_fire - PIPE_T1_T4 <= w.b_cycle + B_TO_SLICE + B_TO_FREE) begin
+        tb_error($sformatf("%s committed %0d cycles after the B handshake of its line's %s, the entry holds the line until %0d: %s",
+                           out.name(), rec_fire - w.b_cycle, w.around ? "write-around" : "write-back",
+                           B_TO_SLICE + B_TO_FREE + PIPE_T1_T4 + 1, describe(t)));
+      end else if (wb_reuse_after_b_shortest < 0 || rec_fire - w.b_cycle < wb_reuse_after_b_shortest) begin
+        wb_reuse_after_b_shortest = rec_fire - w.b_cycle;
+      end
+    end
 
     // EXCLUSIVE WRITE
     if (write && op.excl) begin
@@ -917,7 +1112,15 @@ package tb_model_pkg;
 
       OUT_RD_FORWARD: begin
         if (write) tb_error($sformatf("read outcome on a write: %s", describe(t)));
-        if (w == null || w.around) tb_error($sformatf("read forwarded from a write-back the model does not have: %s", describe(t)));
+        if (w == null || w.around) begin
+          tb_error($sformatf("read forwarded from a write-back the model does not have: %s", describe(t)));
+        end else begin
+          forward_rec forward = new;
+          forward.entry = w;
+          forward.op = op;
+          forward.commit = rec_fire;
+          forwards[slice].push_back(forward);
+        end
         misses[op.part]++;
       end
 
@@ -1011,29 +1214,33 @@ package tb_model_pkg;
       int ahead;
       seen = int'(t.epochs[p]);
       ahead = (seen - epoch_now[p]) & 3;
+      // The op read the epochs in a cycle from rec_t3_low to rec_fire - 1, so a step it
+      // saw was visible by rec_fire - 1, and one it did not see came after rec_t3_low.
       if (ahead == 0) begin
-        if (cycle > epoch_last_old[p]) epoch_last_old[p] = cycle;
+        if (rec_t3_low > epoch_last_old[p]) epoch_last_old[p] = rec_t3_low;
       end else if (ahead == 1) begin
         longint low;
         longint length;
         low = (epoch_step_lo[p] > epoch_restart[p]) ? epoch_step_lo[p] : epoch_restart[p];
         length = longint'(1) << epoch_min_log2[p];
-        if (cycle - low + T3_SLACK <= length) begin
+        if (rec_fire - 1 - low <= length) begin
           tb_error($sformatf("partition %0d epoch stepped to %0d at most %0d cycles after its last step or restart, epoch length %0d",
-                             p, seen, cycle - low + T3_SLACK, length));
+                             p, seen, rec_fire - 2 - low, length));
         end
         if (!epoch_decay_seen[p]) tb_error($sformatf("partition %0d epoch stepped to %0d with decay off", p, seen));
         epoch_now[p] = seen;
         epoch_steps[p]++;
         epoch_step_cycle[p].push_back(cycle);
         epoch_step_lo[p] = epoch_last_old[p];
-        epoch_last_old[p] = cycle;
+        epoch_step_hi[p] = rec_fire - 1;
+        epoch_last_old[p] = rec_t3_low;
         epoch_decay_seen[p] = tables[version].decay[p];
         epoch_min_log2[p] = tables[version].epoch_log2[p];
       end else if (ahead == 3) begin
-        longint last_step;
-        last_step = (epoch_step_cycle[p].size() > 0) ? epoch_step_cycle[p][$] : 0;
-        if (cycle - last_step > T3_SLACK) tb_error($sformatf("partition %0d epoch went back to %0d: %s", p, seen, describe(t)));
+        if (rec_t3_low >= epoch_step_hi[p]) begin
+          tb_error($sformatf("partition %0d epoch went back to %0d in a read after cycle %0d, the step was visible by cycle %0d: %s",
+                             p, seen, rec_t3_low, epoch_step_hi[p], describe(t)));
+        end
       end else begin
         tb_error($sformatf("partition %0d epoch jumped from %0d to %0d: %s", p, epoch_now[p], seen, describe(t)));
         epoch_now[p] = seen;
@@ -1180,29 +1387,72 @@ package tb_model_pkg;
       end
     end
 
-    // Data scrub of way (n >> k) mod 16 when s mod 2^k = n mod 2^k
-    if (passes[slice] > 0 && cycle - walk_cfg_cycle > T3_SLACK) begin
-      longint n;
-      int k;
-      int way;
-      bit expect_scrub;
-      n = passes[slice] - 1;
-      k = walk_scrub_shift;
-      way = int'((n >> k) % 16);
-      expect_scrub = walk_scrub_en && (longint'(set) % (longint'(1) << k)) == (n % (longint'(1) << k)) &&
-                     s.valid[way] && !s.pending[way];
-      if (t.scrub != expect_scrub) begin
-        tb_error($sformatf("walk step scrub flag %0d, expected %0d for way %0d of pass %0d: %s", t.scrub, expect_scrub,
-                           way, n, describe(t)));
+    // Data scrub, with WALK_CFG as it stood when the step was offered
+    if (walk_taken[slice].size() == 0 || walk_taken[slice][0].set != set) begin
+      tb_error($sformatf("slice %0d committed the walk step of set %0d, the maintenance channel gave %s", slice, set,
+                         (walk_taken[slice].size() == 0) ? "no step" :
+                         $sformatf("set %0d", walk_taken[slice][0].set)));
+    end else if (passes[slice] == 0) begin
+      void'(walk_taken[slice].pop_front());
+    end else begin
+      walk_take_t step;
+      bit at_take;
+      bit at_offer;
+      step = walk_taken[slice].pop_front();
+      at_take = scrub_due(slice, set, s, step.take);
+      at_offer = scrub_due(slice, set, s, step.first_offer);
+
+      // A step that was on the channel when a change applied may carry either setting
+      if (at_take != at_offer) begin
+        longint lag;
+        walk_cfg_straddles++;
+        lag = rec_fire - walk_cfg_at(step.take).cycle;
+        if (lag > walk_cfg_straddle_longest) walk_cfg_straddle_longest = lag;
+      end
+      if (t.scrub != at_take && t.scrub != at_offer) begin
+        tb_error($sformatf("walk step scrub flag %0d, expected %0d for pass %0d, offered in cycle %0d and taken in cycle %0d: %s",
+                           t.scrub, at_take, passes[slice] - 1, step.first_offer, step.take, describe(t)));
       end
     end
     if (t.scrub) scrubs_queued[slice]++;
   endfunction
 
+  function automatic walk_cfg_rec walk_cfg_at(longint offer);
+    walk_cfg_rec found;
+    found = null;
+    for (int i = walk_cfg_log.size() - 1; i >= 0 && found == null; i--) begin
+      if (walk_cfg_log[i].cycle + 2 <= offer) found = walk_cfg_log[i];
+    end
+    if (found == null) begin
+      found = new;
+      found.cycle = -1;
+      found.scrub_en = 0;
+      found.scrub_shift = 0;
+    end
+    return found;
+  endfunction
+
+  // Way (n >> k) mod 16 of set s in pass n when s mod 2^k = n mod 2^k, if it holds a line
+  function automatic bit scrub_due(int slice, int set, set_state s, longint offer);
+    walk_cfg_rec cfg;
+    longint n;
+    int k;
+    int way;
+    cfg = walk_cfg_at(offer);
+    n = passes[slice] - 1;
+    k = cfg.scrub_shift;
+    way = int'((n >> k) % 16);
+    return cfg.scrub_en && (longint'(set) % (longint'(1) << k)) == (n % (longint'(1) << k)) && s.valid[way] &&
+           !s.pending[way];
+  endfunction
+
+  // WALK_CFG reaches the walkers in the cycle after the access and slc_maint registers it
   function automatic void set_walk_cfg(bit scrub_en, int scrub_shift);
-    walk_scrub_en = scrub_en;
-    walk_scrub_shift = (scrub_shift > 10) ? 10 : scrub_shift;
-    walk_cfg_cycle = cycle;
+    walk_cfg_rec cfg = new;
+    cfg.cycle = cycle;
+    cfg.scrub_en = scrub_en;
+    cfg.scrub_shift = (scrub_shift > 10) ? 10 : scrub_shift;
+    walk_cfg_log.push_back(cfg);
   endfunction
 
   // REWRITES AND PLANTED ERRORS
@@ -1362,6 +1612,7 @@ package tb_model_pkg;
 
     case (t.outcome)
       OUT_SKIP: begin
+        if (t.again) flush_waits[slice] = 1;
         if (lowest >= 0 && !(t.again && s.dirty[lowest] && f.op != FLUSH_INV)) begin
           tb_error($sformatf("flush step passed over set %0d with way %0d selected: %s", set, lowest, describe(t)));
         end
@@ -1436,6 +1687,10 @@ package tb_model_pkg;
     flush_rec f;
     f = flush_now;
     flush_running = 0;
+    for (int sl = 0; sl < NSLICES; sl++) begin
+      if (flush_waits[sl]) keep_until[sl] = cycle + RELEASE_MARGIN;
+      flush_waits[sl] = 0;
+    end
     if (f == null) return;
     foreach (f.selected[i]) begin
       la_t line;
@@ -1493,6 +1748,15 @@ package tb_model_pkg;
       tb_error($sformatf("trace cycle stamp %0d not after %0d in slice %0d", t.cycle, trace_cycle[index], index));
     end
     trace_cycle[index] = longint'(t.cycle);
+
+    // The record shows in the cycle after its commit
+    drain_rlast();
+    rec_fire = cycle - 1;
+    rec_t3_low = (fire_log[index].size() > 0) ? fire_log[index][$] : 0;
+    rec_t1_low = (fire_log[index].size() >= 4) ? fire_log[index][$-3] + 1 : 0;
+    fire_log[index].push_back(rec_fire);
+    if (fire_log[index].size() > 4) void'(fire_log[index].pop_front());
+
     if (t.op != OP_INIT) apply_tag_ue(index, int'(t.set));
     if (t.op inside {OP_READ, OP_WRITE, OP_WALK, OP_FLUSH}) check_epochs(t);
     case (t.op)

@@ -1,5 +1,5 @@
   // STRESS TESTS
-  localparam string STRESS_TEST_NAMES = "stress_mshr stress_replay stress_resp stress_wb stress_wdata stress_errq stress_excl stress_mix error_flood";
+  localparam string STRESS_TEST_NAMES = "stress_mshr stress_replay stress_resp stress_wb stress_wdata stress_errq stress_excl stress_mix error_flood stress_long_waits";
 
   // Replay entries per slice, from the park credit of the tag pipeline
   localparam int REPLAY_ENTRIES = 16;
@@ -1550,6 +1550,145 @@
     cover_need(OUT_INSTALL_DROP, "failed fill dropped");
   endtask
 
+  // LONG WAITS
+  // Dirty victims read back through forwards and written right behind, beside hit reads of
+  // one slice, with RREADY stalled in long runs and fast write responses. Forwards then hold
+  // their write-back entries well past B, the data queue holds T4, and walk steps wait at T0
+  // while WALK_CFG changes under them.
+  task automatic long_wait_port(int port, int count, la_t pool[$], la_t resident[$]);
+    axi_txn open_list[$];
+    for (int n = 0; n < count; n++) begin
+      axi_txn t;
+      la_t target;
+      la_t victim;
+      while (open_count(open_list) >= 10) @(posedge clk);
+      if (chance(40)) begin
+        t = line_read(port, urange(0, 3), resident[urange(0, resident.size() - 1)], 2);
+        submit(t);
+        open_list.push_back(t);
+      end else begin
+        target = absent_line(pool);
+        t = line_write(port, urange(0, 3), target, 1);
+        submit(t);
+        open_list.push_back(t);
+        if (next_dirty_victim(target, 16'h0003, victim)) begin
+          t = line_read((port + 1) % NPORTS, urange(4, 7), victim, 1);
+          submit(t);
+          open_list.push_back(t);
+          if (chance(60)) begin
+            wait_cycles(urange(0, 30));
+            t = partial_write(port, urange(0, 3), victim, 8 * urange(0, 7), 8, 1);
+            submit(t);
+            open_list.push_back(t);
+          end
+        end
+      end
+      if (chance(20)) wait_cycles(urange(1, 10));
+    end
+    wait_all(open_list);
+  endtask
+
+  task automatic walk_cfg_toggle();
+    workers++;
+    fork
+      begin
+        bit enable;
+        enable = 0;
+        while (!stress_stop) begin
+          wait_cycles(urange(20, 80));
+          enable = !enable;
+          slc_walk_cfg(enable, 0);
+        end
+        slc_walk_cfg(0, 0);
+        workers--;
+      end
+    join_none
+  endtask
+
+  task automatic test_stress_long_waits();
+    la_t pool[$];
+    la_t resident[$];
+    int count;
+    longint walk_wait;
+    longint t3_wait;
+    wait_init();
+    cover_start();
+    clear_peaks();
+    for (int slice = 0; slice < NSLICES; slice++) begin
+      tb_walk_pkg::walk_wait_longest[slice] = 0;
+      t3_commit_longest[slice] = 0;
+    end
+    wb_park_after_b_longest = 0;
+    wb_release_longest = 0;
+    walk_cfg_straddles = 0;
+    walk_cfg_straddle_longest = 0;
+    count = knob("bursts", 300);
+    slc_part_set(1, 16'h0003);
+    slc_part_set(2, 16'hFF00);
+    slc_commit();
+    for (int set = 0; set < 8; set++) set_lines(0, 120 + set, 12, 50, pool);
+    for (int set = 0; set < 4; set++) set_lines(0, 140 + set, 8, 70, resident);
+    foreach (resident[i]) run_txn(line_read(i % NPORTS, 0, resident[i], 2));
+    wait_quiet();
+
+    set_latency(20, 60);
+    mem_b_lat_min = 4;
+    mem_b_lat_max = 16;
+    ready_hold_pct = 3;
+    ready_hold_max = 240;
+    stress_stop = 0;
+    walk_cfg_toggle();
+    fork
+      for (int port = 0; port < NPORTS; port++) begin
+        automatic int p = port;
+        workers++;
+        fork
+          begin
+            long_wait_port(p, count, pool, resident);
+            workers--;
+          end
+        join_none
+      end
+    join
+    while (workers > 1) @(posedge clk);
+    stress_stop = 1;
+    wait_workers();
+    stress_knobs_off();
+    mem_b_lat_min = -1;
+    mem_b_lat_max = -1;
+    wait_quiet();
+    check_counters();
+
+    // Reach
+    walk_wait = 0;
+    t3_wait = 0;
+    for (int slice = 0; slice < NSLICES; slice++) begin
+      if (tb_walk_pkg::walk_wait_longest[slice] > walk_wait) walk_wait = tb_walk_pkg::walk_wait_longest[slice];
+      if (t3_commit_longest[slice] > t3_wait) t3_wait = t3_commit_longest[slice];
+    end
+    tb_note($sformatf("longest walk step wait at T0 %0d cycles, longest T3 read to commit %0d cycles", walk_wait,
+                      t3_wait));
+    tb_note($sformatf("%0d walk steps on the channel across a WALK_CFG change, the latest committed %0d cycles after the write",
+                      walk_cfg_straddles, walk_cfg_straddle_longest));
+    tb_note($sformatf("write-back entries: park on the line up to %0d cycles after B, release allowed up to %0d, next op on the line %0d cycles after B at the earliest",
+                      wb_park_after_b_longest, wb_release_longest, wb_reuse_after_b_shortest));
+    figure("long_waits_walk_wait", $sformatf("%0d", walk_wait), "cycles", "none");
+    figure("long_waits_t3_commit", $sformatf("%0d", t3_wait), "cycles", "none");
+    figure("long_waits_park_after_b", $sformatf("%0d", wb_park_after_b_longest), "cycles", "none");
+    if (walk_wait <= 100) tb_error($sformatf("no walk step waited more than 100 cycles at T0, the longest %0d", walk_wait));
+    if (walk_cfg_straddle_longest <= 64) begin
+      tb_error($sformatf("no walk step offered across a WALK_CFG change committed more than 64 cycles after it, the latest %0d",
+                         walk_cfg_straddle_longest));
+    end
+    if (wb_park_after_b_longest <= 64) begin
+      tb_error($sformatf("no op parked on a write-back entry more than 64 cycles after its B, the longest %0d",
+                         wb_park_after_b_longest));
+    end
+    if (t3_wait <= 64) tb_error($sformatf("no op stayed more than 64 cycles from its T3 read to its commit, the longest %0d", t3_wait));
+    cover_need(OUT_RD_FORWARD, "read forwarded from a pending write-back");
+    cover_need(OUT_PARK, "op parked on a pending write-back");
+  endtask
+
   `TB_TEST(stress_mshr)
   `TB_TEST(stress_replay)
   `TB_TEST(stress_resp)
@@ -1559,3 +1698,4 @@
   `TB_TEST(stress_excl)
   `TB_TEST(stress_mix)
   `TB_TEST(error_flood)
+  `TB_TEST(stress_long_waits)

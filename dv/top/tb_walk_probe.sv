@@ -8,6 +8,16 @@ package tb_walk_pkg;
   longint take_cycle[MAX_SLICES][$];  // cycle the tag pipeline took that step
   longint late_cycle[MAX_SLICES][$];  // walk_late_o pulses
 
+  // Every walk step the tag pipeline took, until its commit
+  typedef struct {
+    int     set;
+    longint first_offer;  // first cycle on the channel since the previous walk step was taken
+    longint take;
+  } walk_take_t;
+
+  walk_take_t walk_taken[MAX_SLICES][$];
+  longint     walk_wait_longest[MAX_SLICES];  // offer to take, over every walk step
+
   // Cycles that the walk step of set 0 spent waiting at the tag pipeline, per pass
   typedef struct {
     longint first_seen;  // first cycle the step reached the tag pipeline
@@ -53,17 +63,30 @@ module tb_walk_probe
 
   int slice;
   bit offered;  // the walk step of set 0 is on the channel and not yet taken
+  longint step_offer;  // first offer of the next walk step, -1 before it shows
 
   initial slice = path_slice($sformatf("%m"));
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       offered <= 0;
+      step_offer = -1;
+      if (slice >= 0) walk_taken[slice].delete();
     end else begin
       if (slice >= 0 && maint_valid_i && maint_i.op == OP_WALK && maint_i.set == '0) begin
         if (!offered) offer_cycle[slice].push_back(cycle);
         offered <= !maint_ready_i;
         if (maint_ready_i) take_cycle[slice].push_back(cycle);
+      end
+
+      // Any walk step
+      if (slice >= 0 && maint_valid_i && maint_i.op == OP_WALK) begin
+        if (step_offer < 0) step_offer = cycle;
+        if (maint_ready_i) begin
+          walk_taken[slice].push_back('{set: int'(maint_i.set), first_offer: step_offer, take: cycle});
+          if (cycle - step_offer > walk_wait_longest[slice]) walk_wait_longest[slice] = cycle - step_offer;
+          step_offer = -1;
+        end
       end
       if (slice >= 0 && walk_late_i) late_cycle[slice].push_back(cycle);
     end
