@@ -137,7 +137,7 @@ if [ -n "$block" ]; then
   delay_flops "$netlist" "$unit/netlist.v"
   log=$unit/reset_x.log
   start=$SECONDS
-  if ! iverilog -g2012 -o "$unit/tb_gate_unit.vvp" -s tb_gate_unit -I"$unit" \
+  if ! iverilog -g2012 -o "$unit/tb_gate_unit.vvp" -s tb_gate_unit -I"$unit" -I"$root/dv/gate" \
        dv/gate/tb_gate_unit.sv $icarus_cells dv/gate/slc_gate_macros.sv "$unit/netlist.v" \
        >"$unit/build.log" 2>&1; then
     grep -v 'sorry: ifnone' "$unit/build.log" | head -10 | sed 's/^/  /'
@@ -258,7 +258,7 @@ if selected reset_x; then
 
   log=$icarus/reset_x.log
   start=$SECONDS
-  if ! iverilog -g2012 -o "$icarus/tb_gate_reset.vvp" -s tb_gate_reset -I"$root/rtl/include" \
+  if ! iverilog -g2012 -o "$icarus/tb_gate_reset.vvp" -s tb_gate_reset -I"$root/rtl/include" -I"$root/dv/gate" \
        -P tb_gate_reset.NUM_PORTS="$ports" -P tb_gate_reset.SLICE_BITS="$bits" -P tb_gate_reset.HAS_STAMP="$stamp" \
        "$icarus/slc_pkg.sv" dv/gate/tb_gate_reset.sv $icarus_cells dv/gate/slc_gate_macros.sv \
        "$icarus/slc_slice_netlist.v" >"$icarus/build.log" 2>&1; then

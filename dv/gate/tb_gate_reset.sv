@@ -139,69 +139,18 @@ module tb_gate_reset;
     return list;
   endfunction
 
-  // CHECKS
-  int cycle;  // rising edges since the release of reset
-  int checks;
-  int failures;
+  `include "tb_gate_checks.svh"
+
   int init_cycle = -1;
   int passes;
-  bit watching;
-  int unknown_cycles;
-  int first_unknown_cycle = -1;
-  string first_unknown;
-  int busy_cycles;
-  int first_busy_cycle = -1;
-  string first_busy;
-
-  always @(posedge clk) if (rst_n) cycle <= cycle + 1;
 
   always @(negedge clk) begin
-    string unknown;
-    string busy;
     if (watching) begin
-      unknown = unknown_controls();
-      if (unknown != "") begin
-        unknown_cycles++;
-        if (first_unknown_cycle < 0) begin
-          first_unknown_cycle = cycle;
-          first_unknown = unknown;
-        end
-      end
-      busy = busy_controls();
-      if (busy != "") begin
-        busy_cycles++;
-        if (first_busy_cycle < 0) begin
-          first_busy_cycle = cycle;
-          first_busy = busy;
-        end
-      end
+      watch_controls();
       if (pass_start === 1'b1) passes++;
       if (init_done === 1'b1 && init_cycle < 0) init_cycle = cycle;
     end
   end
-
-  // A check passes when it has nothing to say
-  task automatic report(input string name, input string problem);
-    checks++;
-    if (problem == "") begin
-      $display("PASS reset_x %s, cycle %0d", name, cycle);
-    end else begin
-      failures++;
-      $display("FAIL reset_x %s, cycle %0d, %s", name, cycle, problem);
-    end
-  endtask
-
-  task automatic check_point(input string name);
-    string unknown;
-    unknown = unknown_controls();
-    if (unknown != "") unknown = {"unknown:", unknown};
-    report(name, unknown);
-  endtask
-
-  task automatic wait_cycles(input int count);
-    repeat (count) @(negedge clk);
-    #0;
-  endtask
 
   // SEQUENCE
   initial begin
@@ -241,28 +190,9 @@ module tb_gate_reset;
     end
     watching = 1'b0;
 
-    problem = "";
-    if (first_unknown_cycle >= 0) begin
-      problem = $sformatf(
-        "unknown in %0d cycles, first at cycle %0d:%s",
-        unknown_cycles,
-        first_unknown_cycle,
-        first_unknown
-      );
-    end
-    report("every_cycle", problem);
-    problem = "";
-    if (first_busy_cycle >= 0) begin
-      problem = $sformatf("not idle in %0d cycles, first at cycle %0d:%s", busy_cycles,
-                          first_busy_cycle, first_busy);
-    end
-    report("idle_outputs", problem);
+    report_watch();
     $display("reset_x: init_done_o at cycle %0d, %0d pass_start_o pulses", init_cycle, passes);
-    if (failures == 0) $display("RESULT: PASS reset_x, %0d checks, %0d cycles", checks, cycle);
-    else
-      $display(
-        "RESULT: FAIL reset_x, %0d of %0d checks failed, %0d cycles", failures, checks, cycle
-      );
+    report_result();
     $finish;
   end
 
