@@ -69,7 +69,11 @@ variant is chosen with ``+define+SLC_VARIANT_SLC2``, which sets the
    * - Walker probe
      - ``tb_walk_probe.sv``
      - pass starts, late pulses and the 1,024th walk commit of each pass from
-       ``slc_maint``, and why the walk step of set 0 waits at the tag pipeline
+       ``slc_maint``, the first offer and the take of every walk step, and
+       why the walk step of set 0 waits at the tag pipeline
+   * - R port probe
+     - ``tb_commit_mon.sv``
+     - the last R beat of every read burst at the request ports
 
 The reference model and the data image are the only source of expected
 values. No test keeps its own copy of memory or its own scoreboard, and the
@@ -157,11 +161,35 @@ version in the record, and checks the outcome, slice, set, way, victim
 
 The trace does not show MSHR retirement or the release of a write-back entry.
 The model treats an MSHR as possibly busy for 600 cycles after its install
-(or, for a no-allocate fetch, after its last fill beat) and a write-back
-entry for 64 cycles after its B response. A park is accepted only with a
-reason the model can see: an older parked op on the line, an open or
-possibly open fetch or write-back of the line, every way of the mask
+(or, for a no-allocate fetch, after its last fill beat). A park is accepted
+only with a reason the model can see: an older parked op on the line, an open
+or possibly open fetch or write-back of the line, every way of the mask
 fill-pending, or MSHRs or write-back entries that may all be busy.
+
+Write-back entries, the epoch checks and the scrub flag follow the rules of
+the notes instead of fixed windows. A walk step can wait over 100 cycles at
+T0, an entry can free well over 64 cycles after its B response, and the data
+queue can hold T4 for as long as a port holds RREADY low, so no window would
+be safe.
+
+- Commit order. Each stage of the tag pipeline holds one op and ops never
+  pass each other, so the CAM answer of a commit is taken between the commit
+  two records earlier and two cycles before its own commit, and its table
+  and epoch read (T3 to T4) between the commit one record earlier and the
+  cycle before its own. An epoch step seen by a record was visible by that
+  cycle, and a step it did not see came after the lower end.
+- Write-back release. B reaches the slice two cycles after its handshake at
+  the memory port, and the entry is valid for at least seven cycles more.
+  Every request op on its line other than a forward must therefore park
+  until the B handshake is at least 12 cycles before its commit. An entry
+  with forwards frees once its forward generations close. Forwards end in
+  commit order, and each ends before the last R beat of its read reaches the
+  port, so the model bounds the release from those R beats, and until then
+  it treats the entry as busy. While a parked miss that needs an entry waits,
+  or a flush step has found none, one more entry may be kept.
+- WALK_CFG. A walk step carries the setting that stood two cycles before it
+  was offered. A step that was on the channel when a change applied may carry
+  either setting.
 
 The trace does not name the op that parks, only its port, ID and line. When
 an op with that key is already parked and a younger one is queued, a park
@@ -587,6 +615,17 @@ A test fails when its stimulus did not reach the limit it is about.
        The first port sends 1,000 bursts in slc8 and 1,500 in slc2, where
        1,000 no longer met a failed fill of a line without writes at seed 11
        once fills were registered at the MSHRs
+   * - ``top_stress_long_waits``
+     - both
+     - every port reads resident lines of slice 0, writes full lines into
+       sets confined to two ways and reads and writes the dirty victims right
+       behind, with up to 32 bursts open, RREADY stalled in runs of up to 400
+       cycles, B after 4 to 16 cycles and WALK_CFG.SCRUB_EN toggled every 20
+       to 80 cycles. It fails unless a walk step waited more than 100 cycles
+       at T0, an op stayed more than 64 cycles from its T3 read to its
+       commit, an op parked on a write-back entry more than 64 cycles after
+       its B, and a walk step offered across a WALK_CFG change committed more
+       than 64 cycles after the write, and it prints each longest wait
    * - ``top_error_flood``
      - both
      - 64 sets of the last slice each hold a dirty line with uncorrectable

@@ -291,8 +291,11 @@ fi
 obj=$build/tb_top
 start=$SECONDS
 echo "gate $variant: building the bench, log $obj.build.log"
+# Every generated file is compiled on its own. Verilator otherwise joins them
+# into one unit per build job, and GCC took over 20 minutes and 5 GB on one
+# unit of the slc8 netlist's 440 MB of C++ without finishing it.
 if ! verilator --binary --timing --assert --x-assign unique --x-initial unique \
-     -Wno-fatal -Wno-lint -Wno-style -j "$jobs" --build-jobs "$jobs" \
+     -Wno-fatal -Wno-lint -Wno-style -j "$jobs" --build-jobs "$jobs" --output-groups 0 \
      -CFLAGS -O1 $defines $udp_guards -I"$build/include" -I"$root/rtl/include" -I"$root/dv/top" \
      -Mdir "$obj" -o sim rtl/lint/verilator.vlt -f "$build/gate_tb.f" \
      $cell_files "$build/slc_slice_netlist.v" "$build/tb_top.sv" \

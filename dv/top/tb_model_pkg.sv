@@ -60,17 +60,18 @@ package tb_model_pkg;
   // memory port, and the entry stays valid up to seven cycles after that.
   localparam int B_TO_SLICE = 2;
   localparam int B_TO_FREE = 7;
-  localparam int PIPE_T1_T4 = 3;
+  localparam int CAM_TO_COMMIT = 2;  // the CAM answer moves with the op from T2 to T3
   // An entry with forwards frees once its generations close. The last R beat of a
   // forwarded read stands in for the end of the forward, which it always follows, and
   // this many cycles cover the flag clear and the free list.
   localparam int RELEASE_MARGIN = 3;
 
   // Commit order per slice. The tag pipeline holds one op per stage and keeps them in
-  // order, so the T1 and T3 reads of a commit lie between the commits before it.
+  // order, so the CAM answer of a commit (T2 to T3) is taken no earlier than the commit
+  // two records before it, and its table read (T3 to T4) no earlier than the one before.
   longint fire_log[NSLICES][$];
   longint rec_fire;
-  longint rec_t1_low;
+  longint rec_cam_low;
   longint rec_t3_low;
 
   // Forwards per slice in commit order, with the last R beat of their read
@@ -513,7 +514,7 @@ package tb_model_pkg;
       wb_rec w = wb_list[slice][i];
       longint bound;
       bound = release_bound(w);
-      if (bound >= 0 && bound + RELEASE_MARGIN < rec_t1_low) begin
+      if (bound >= 0 && bound + RELEASE_MARGIN < rec_cam_low) begin
         if (bound - w.b_cycle > wb_release_longest) wb_release_longest = bound - w.b_cycle;
         if (wb_open.exists(w.line) && wb_open[w.line] == w) wb_open.delete(w.line);
       end else begin
@@ -596,7 +597,7 @@ package tb_model_pkg;
     longint bound;
     if (w == null) return 0;
     bound = release_bound(w);
-    return bound < 0 || bound >= rec_t1_low;
+    return bound < 0 || bound >= rec_cam_low;
   endfunction
 
   // Entries that may be off the free list at this record's T4
@@ -954,10 +955,10 @@ package tb_model_pkg;
 
     // Every op on the line parks until its write-back entry frees
     if (w != null && w.b_cycle >= 0 && !(out inside {OUT_RD_FORWARD, OUT_EXCL_FAIL})) begin
-      if (rec_fire - PIPE_T1_T4 <= w.b_cycle + B_TO_SLICE + B_TO_FREE) begin
+      if (rec_fire - CAM_TO_COMMIT <= w.b_cycle + B_TO_SLICE + B_TO_FREE) begin
         tb_error($sformatf("%s committed %0d cycles after the B handshake of its line's %s, the entry holds the line until %0d: %s",
                            out.name(), rec_fire - w.b_cycle, w.around ? "write-around" : "write-back",
-                           B_TO_SLICE + B_TO_FREE + PIPE_T1_T4 + 1, describe(t)));
+                           B_TO_SLICE + B_TO_FREE + CAM_TO_COMMIT + 1, describe(t)));
       end else if (wb_reuse_after_b_shortest < 0 || rec_fire - w.b_cycle < wb_reuse_after_b_shortest) begin
         wb_reuse_after_b_shortest = rec_fire - w.b_cycle;
       end
@@ -1753,9 +1754,9 @@ package tb_model_pkg;
     drain_rlast();
     rec_fire = cycle - 1;
     rec_t3_low = (fire_log[index].size() > 0) ? fire_log[index][$] : 0;
-    rec_t1_low = (fire_log[index].size() >= 4) ? fire_log[index][$-3] + 1 : 0;
+    rec_cam_low = (fire_log[index].size() >= 2) ? fire_log[index][$-1] : 0;
     fire_log[index].push_back(rec_fire);
-    if (fire_log[index].size() > 4) void'(fire_log[index].pop_front());
+    if (fire_log[index].size() > 2) void'(fire_log[index].pop_front());
 
     if (t.op != OP_INIT) apply_tag_ue(index, int'(t.set));
     if (t.op inside {OP_READ, OP_WRITE, OP_WALK, OP_FLUSH}) check_epochs(t);

@@ -1561,9 +1561,9 @@
       axi_txn t;
       la_t target;
       la_t victim;
-      while (open_count(open_list) >= 10) @(posedge clk);
-      if (chance(40)) begin
-        t = line_read(port, urange(0, 3), resident[urange(0, resident.size() - 1)], 2);
+      while (open_count(open_list) >= 32) @(posedge clk);
+      if (chance(60)) begin
+        t = line_read(port, urange(0, 3), resident[urange(0, resident.size()-1)], 2);
         submit(t);
         open_list.push_back(t);
       end else begin
@@ -1634,8 +1634,8 @@
     set_latency(20, 60);
     mem_b_lat_min = 4;
     mem_b_lat_max = 16;
-    ready_hold_pct = 3;
-    ready_hold_max = 240;
+    ready_hold_pct = 2;
+    ready_hold_max = 400;
     stress_stop = 0;
     walk_cfg_toggle();
     fork
@@ -1663,28 +1663,49 @@
     walk_wait = 0;
     t3_wait = 0;
     for (int slice = 0; slice < NSLICES; slice++) begin
-      if (tb_walk_pkg::walk_wait_longest[slice] > walk_wait) walk_wait = tb_walk_pkg::walk_wait_longest[slice];
+      if (tb_walk_pkg::walk_wait_longest[slice] > walk_wait)
+        walk_wait = tb_walk_pkg::walk_wait_longest[slice];
       if (t3_commit_longest[slice] > t3_wait) t3_wait = t3_commit_longest[slice];
     end
-    tb_note($sformatf("longest walk step wait at T0 %0d cycles, longest T3 read to commit %0d cycles", walk_wait,
-                      t3_wait));
-    tb_note($sformatf("%0d walk steps on the channel across a WALK_CFG change, the latest committed %0d cycles after the write",
-                      walk_cfg_straddles, walk_cfg_straddle_longest));
-    tb_note($sformatf("write-back entries: park on the line up to %0d cycles after B, release allowed up to %0d, next op on the line %0d cycles after B at the earliest",
-                      wb_park_after_b_longest, wb_release_longest, wb_reuse_after_b_shortest));
+    tb_note($sformatf(
+            "longest walk step wait at T0 %0d cycles, longest T3 read to commit %0d cycles",
+            walk_wait,
+            t3_wait
+            ));
+    tb_note($sformatf(
+            "%0d walk steps on the channel across a WALK_CFG change, the latest committed %0d cycles after the write",
+            walk_cfg_straddles,
+            walk_cfg_straddle_longest
+            ));
+    tb_note($sformatf(
+            "write-back entries: park on the line up to %0d cycles after B, release allowed up to %0d, next op on the line %0d cycles after B at the earliest",
+            wb_park_after_b_longest,
+            wb_release_longest,
+            wb_reuse_after_b_shortest
+            ));
     figure("long_waits_walk_wait", $sformatf("%0d", walk_wait), "cycles", "none");
     figure("long_waits_t3_commit", $sformatf("%0d", t3_wait), "cycles", "none");
     figure("long_waits_park_after_b", $sformatf("%0d", wb_park_after_b_longest), "cycles", "none");
-    if (walk_wait <= 100) tb_error($sformatf("no walk step waited more than 100 cycles at T0, the longest %0d", walk_wait));
+    if (walk_wait <= 100)
+      tb_error($sformatf(
+               "no walk step waited more than 100 cycles at T0, the longest %0d", walk_wait));
     if (walk_cfg_straddle_longest <= 64) begin
-      tb_error($sformatf("no walk step offered across a WALK_CFG change committed more than 64 cycles after it, the latest %0d",
-                         walk_cfg_straddle_longest));
+      tb_error($sformatf(
+               "no walk step offered across a WALK_CFG change committed more than 64 cycles after it, the latest %0d",
+               walk_cfg_straddle_longest
+               ));
     end
     if (wb_park_after_b_longest <= 64) begin
-      tb_error($sformatf("no op parked on a write-back entry more than 64 cycles after its B, the longest %0d",
-                         wb_park_after_b_longest));
+      tb_error($sformatf(
+               "no op parked on a write-back entry more than 64 cycles after its B, the longest %0d",
+               wb_park_after_b_longest
+               ));
     end
-    if (t3_wait <= 64) tb_error($sformatf("no op stayed more than 64 cycles from its T3 read to its commit, the longest %0d", t3_wait));
+    if (t3_wait <= 64)
+      tb_error(
+        $sformatf(
+        "no op stayed more than 64 cycles from its T3 read to its commit, the longest %0d", t3_wait
+        ));
     cover_need(OUT_RD_FORWARD, "read forwarded from a pending write-back");
     cover_need(OUT_PARK, "op parked on a pending write-back");
   endtask

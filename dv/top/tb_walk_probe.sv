@@ -16,7 +16,7 @@ package tb_walk_pkg;
   } walk_take_t;
 
   walk_take_t walk_taken[MAX_SLICES][$];
-  longint     walk_wait_longest[MAX_SLICES];  // offer to take, over every walk step
+  longint walk_wait_longest[MAX_SLICES];  // offer to take, over every walk step
 
   // Cycles that the walk step of set 0 spent waiting at the tag pipeline, per pass
   typedef struct {
@@ -83,8 +83,10 @@ module tb_walk_probe
       if (slice >= 0 && maint_valid_i && maint_i.op == OP_WALK) begin
         if (step_offer < 0) step_offer = cycle;
         if (maint_ready_i) begin
-          walk_taken[slice].push_back('{set: int'(maint_i.set), first_offer: step_offer, take: cycle});
-          if (cycle - step_offer > walk_wait_longest[slice]) walk_wait_longest[slice] = cycle - step_offer;
+          walk_taken[slice].push_back('{set: int'(maint_i.set), first_offer: step_offer,
+                                      take: cycle});
+          if (cycle - step_offer > walk_wait_longest[slice])
+            walk_wait_longest[slice] = cycle - step_offer;
           step_offer = -1;
         end
       end
