@@ -634,3 +634,33 @@ data returned for the row of the partial write. ``slice_smoke`` passed in
 both variants (``make test VARIANT=slc8 TESTS='slice_smoke'``) and found the
 unloaded hit 10 cycles after its request. The top-level tests were not run
 on the merge stage.
+
+With the flight register, the decode in D, the response credits, the merge
+landing and the launch flag, every ``data_*`` test and ``slice_rsp_random``
+passed in slc8 and slc2 on seeds 11, 1 and 2 (``make seeds VARIANT=slc8
+SEEDS="11 1 2" TESTS='@(data_*|slice_rsp_random|slice_smoke)'``, and the same
+for slc2), after ``data_launch_stream`` got its directed credit and free slot
+parts, which were run on seeds 11 and 1 to 3. ``slice_smoke`` passed in both
+variants and found the unloaded hit 10 cycles after its request. Copies of
+the RTL without the row check against S1 failed ``data_random``,
+``data_rmw_behind`` and ``data_launch_behind`` on stale data, and a response
+queue that never refills its spare entry failed ``slice_rsp_random``.
+``make lint`` passes.
+
+At the top level on seed 11 (``make test VARIANT=slc8
+TESTS='@(top_*|smoke*|perf_*)'``), every slc8 test outside the known-issues
+list passed. In slc2 every test passed except ``top_read_queue_same_slice``,
+which misses its cover point of a write landing between two reads of one
+port to its line, while the data it checks is right. The figures were:
+
+==================  ==================  ==================
+Test                slc8                slc2
+==================  ==================  ==================
+perf_latency        16 cycles           16 cycles
+smoke_latency       16 cycles           16 cycles
+top_hit_latency     16 cycles           16 cycles
+perf_read_bw        127.5 B/cycle       32.0 B/cycle
+perf_read_bw_32b                        32.0 B/cycle
+perf_read_bw_offset 128.0 B/cycle
+top_hit_bandwidth   127.8 B/cycle       32.0 B/cycle
+==================  ==================  ==================
