@@ -653,14 +653,14 @@ list passed. In slc2 every test passed except ``top_read_queue_same_slice``,
 which misses its cover point of a write landing between two reads of one
 port to its line, while the data it checks is right. The figures were:
 
-==================  ==================  ==================
-Test                slc8                slc2
-==================  ==================  ==================
-perf_latency        16 cycles           16 cycles
-smoke_latency       16 cycles           16 cycles
-top_hit_latency     16 cycles           16 cycles
-perf_read_bw        127.5 B/cycle       32.0 B/cycle
-perf_read_bw_32b                        32.0 B/cycle
-perf_read_bw_offset 128.0 B/cycle
-top_hit_bandwidth   127.8 B/cycle       32.0 B/cycle
-==================  ==================  ==================
+====================  ==================  ==================
+Test                  slc8                slc2
+====================  ==================  ==================
+perf_latency          16 cycles           16 cycles
+smoke_latency         16 cycles           16 cycles
+top_hit_latency       16 cycles           16 cycles
+perf_read_bw          127.5 B/cycle       32.0 B/cycle
+perf_read_bw_32b                          32.0 B/cycle
+perf_read_bw_offset   128.0 B/cycle
+top_hit_bandwidth     127.8 B/cycle       32.0 B/cycle
+====================  ==================  ==================
