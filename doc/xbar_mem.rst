@@ -166,6 +166,14 @@ port 1 in slc8, and both slices on the single port in slc2. Fills and
 write-backs have separate paths, so reads and writes proceed independently.
 Each path moves one memory beat per cycle.
 
+Every output of ``slc_mem`` is a flop that drives its port and nothing
+else, because a flop that also feeds logic inside the block needs an output
+buffer that the port budget does not leave room for. The fill beat and the
+write-back ack have one register per slice. A valid or ready that the block
+also uses inside is kept twice, one copy for the port and one for the logic,
+and the readies to the slices are loaded from the queue counts of the next
+cycle. None of this changes a cycle count below.
+
 IDs
 ~~~
 

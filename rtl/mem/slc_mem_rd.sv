@@ -56,6 +56,7 @@ module slc_mem_rd
   logic                       ar_valid_q;
   logic      [NUM_SLICES-1:0] push_ready;
   logic      [NUM_SLICES-1:0] ready_q;
+  logic      [NUM_SLICES-1:0] ready_port_q;  // copies that drive only the ports
 
   // The ready of each slice is a flop loaded from the queue count of the next cycle, so that
   // it drives its port directly. It is low in the first cycle after reset, like active_i.
@@ -90,10 +91,20 @@ module slc_mem_rd
       end
     end
 
-    assign fill_req_ready_o[slice] = ready_q[slice];
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ready_port_q[slice] <= 1'b0;
+      end else begin
+        ready_port_q[slice] <= count + 2'(push) - 2'(pop) != 2'd2;
+      end
+    end
+
+    assign fill_req_ready_o[slice] = ready_port_q[slice];
 
     // verilog_format: off
     `SLC_ASSERT(ready_matches_queue_a, ready_q[slice] |-> push_ready[slice] && active_i)
+    `SLC_ASSERT(ready_copy_a, fill_req_ready_o[slice] == ready_q[slice])
     // verilog_format: on
   end
 

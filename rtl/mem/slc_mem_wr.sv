@@ -83,6 +83,8 @@ module slc_mem_wr
     logic [1:0]            line_count;
     logic                  line_pop;
     logic                  ready_q;
+    logic                  ready_port_q;  // copy that drives only the port
+    logic                  ready_d;
     logic     take;
     wb_data_t data_in;
     wb_line_t line_in;
@@ -90,17 +92,28 @@ module slc_mem_wr
     assign take     = wb_valid_i[slice] && ready_q;
     assign line_pop = aw_grant[slice] && aw_load;
 
+    assign ready_d = (line_count + 2'(take && wb_i[slice].last) - 2'(line_pop) != 2'd2) &&
+                     (data_count + DataCountW'(take) - DataCountW'(data_pop[slice]) !=
+                      DataCountW'(BeatDepth));
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ready_q <= 1'b0;
       end else begin
-        ready_q <= (line_count + 2'(take && wb_i[slice].last) - 2'(line_pop) != 2'd2) &&
-                   (data_count + DataCountW'(take) - DataCountW'(data_pop[slice]) !=
-                    DataCountW'(BeatDepth));
+        ready_q <= ready_d;
       end
     end
 
-    assign wb_ready_o[slice] = ready_q;
+    (* keep *)
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ready_port_q <= 1'b0;
+      end else begin
+        ready_port_q <= ready_d;
+      end
+    end
+
+    assign wb_ready_o[slice] = ready_port_q;
 
     assign data_in = '{
       last:   wb_i[slice].last,
@@ -144,6 +157,7 @@ module slc_mem_wr
     // verilog_format: off
     `SLC_ASSERT(line_beats_queued_a, 32'(line_count) * BEATS <= 32'(data_count))
     `SLC_ASSERT(ready_matches_queues_a, ready_q |-> line_ready && data_ready && active_i)
+    `SLC_ASSERT(ready_copy_a, wb_ready_o[slice] == ready_q)
     // verilog_format: on
   end
 
