@@ -1131,6 +1131,24 @@ Open questions
 - The interface specification keeps "at least eight" reservations per
   slice, and the tag pipeline notes exactly eight with the oldest replaced.
   The model follows the tag pipeline notes.
+- The ordering notes place the MSHR and write-back CAMs at T1, and the tag
+  pipeline notes at T2. The model follows the tag pipeline notes, and the
+  design commits a miss on a released line exactly 12 cycles after the B
+  handshake, which the T1 placement would not allow.
+- The memory port notes give B on ``wb_ack_valid_o`` of ``slc_mem`` two
+  cycles after the handshake, but not that it reaches the slice in that
+  cycle. The model assumes it does.
+- The Walker notes do not say which setting a walk step carries when it is on
+  the channel, or withdrawn and offered again, while a WALK_CFG change
+  applies. The model accepts either setting for such a step.
+- No rule bounds the release of a write-back entry that has forwards in
+  cycles, because the end of a forward is not seen at the ports. The model
+  takes the last R beat of the forwarded read as an upper bound, so its
+  release check is exact only for entries without forwards.
+- The commit trace does not show which commit owns a kept write-back entry
+  or when a returned entry is free again. The model counts one more busy
+  entry while a parked miss needing one or a waiting flush step may own it,
+  and for three cycles after.
 
 Not yet covered
 ---------------

@@ -1551,19 +1551,34 @@
   endtask
 
   // LONG WAITS
-  // Dirty victims read back through forwards and written right behind, beside hit reads of
-  // one slice, with RREADY stalled in long runs and fast write responses. Forwards then hold
-  // their write-back entries well past B, the data queue holds T4, and walk steps wait at T0
-  // while WALK_CFG changes under them.
-  task automatic long_wait_port(int port, int count, la_t pool[$], la_t resident[$]);
+  // Misses at memory rate and hit reads into one slice, and dirty victims read back through
+  // forwards and written right behind, with RREADY stalled in long runs and fast write
+  // responses. Forwards then hold their write-back entries past B, the data queue holds T4,
+  // and walk steps wait at T0 while WALK_CFG changes under them.
+  task automatic long_wait_port(int port, int count, la_t pool[$], la_t resident[$], la_t fresh[$],
+                                la_t others[$]);
     axi_txn open_list[$];
     for (int n = 0; n < count; n++) begin
       axi_txn t;
       la_t target;
       la_t victim;
-      while (open_count(open_list) >= 32) @(posedge clk);
-      if (chance(60)) begin
+      int kind;
+      while (open_count(open_list) >= 16) @(posedge clk);
+      kind = urange(0, 99);
+      if (kind < 30) begin
+        // Misses at memory rate, a quarter of them partial writes, fill the data queue
+        target = absent_line(fresh);
+        t = chance(25) ? partial_write(port, urange(0, 3), target, 8 * urange(0, 7), 8, 3) :
+          line_read(port, urange(0, 3), target, 3);
+        submit(t);
+        open_list.push_back(t);
+      end else if (kind < 55) begin
         t = line_read(port, urange(0, 3), resident[urange(0, resident.size()-1)], 2);
+        submit(t);
+        open_list.push_back(t);
+      end else if (kind < 65) begin
+        // Hits of other slices share the port's return path with the forwards
+        t = line_read(port, urange(0, 3), others[urange(0, others.size()-1)], 2);
         submit(t);
         open_list.push_back(t);
       end else begin
@@ -1583,7 +1598,6 @@
           end
         end
       end
-      if (chance(20)) wait_cycles(urange(1, 10));
     end
     wait_all(open_list);
   endtask
@@ -1608,6 +1622,8 @@
   task automatic test_stress_long_waits();
     la_t pool[$];
     la_t resident[$];
+    la_t fresh[$];
+    la_t others[$];
     int count;
     longint walk_wait;
     longint t3_wait;
@@ -1625,13 +1641,17 @@
     count = knob("bursts", 300);
     slc_part_set(1, 16'h0003);
     slc_part_set(2, 16'hFF00);
+    slc_part_set(3, 16'h00F0);
     slc_commit();
     for (int set = 0; set < 8; set++) set_lines(0, 120 + set, 12, 50, pool);
     for (int set = 0; set < 4; set++) set_lines(0, 140 + set, 8, 70, resident);
+    for (int set = 0; set < 16; set++) set_lines(0, 200 + set, 16, 90, fresh);
+    for (int slice = 1; slice < NSLICES; slice++) set_lines(slice, 140, 8, 70, others);
     foreach (resident[i]) run_txn(line_read(i % NPORTS, 0, resident[i], 2));
+    foreach (others[i]) run_txn(line_read(i % NPORTS, 0, others[i], 2));
     wait_quiet();
 
-    set_latency(20, 60);
+    set_latency(60, 80);
     mem_b_lat_min = 4;
     mem_b_lat_max = 16;
     ready_hold_pct = 2;
@@ -1644,7 +1664,7 @@
         workers++;
         fork
           begin
-            long_wait_port(p, count, pool, resident);
+            long_wait_port(p, count, pool, resident, fresh, others);
             workers--;
           end
         join_none
