@@ -836,6 +836,59 @@ before the last parked miss. Each prints figures without a target:
   flush done;
 - ``flush_release_share_stash_write``, the longest 512 B stash write.
 
+Model rules
+-----------
+
+We ran ``make test VARIANT=slc8 TESTS='@(top_stress_long_waits|top_smoke|top_one_set|top_random_mix|top_scrub|top_stress_wb|top_stress_resp|top_walker_pass_spacing|top_flush_walker|top_reset|top_flush_clean_inv_misses|top_flush_release_share)'``
+and the same list without ``top_stress_resp``, ``top_flush_walker`` and
+``top_flush_clean_inv_misses`` for slc2, at seed 11, with the rules above in
+place of the windows. The model reported no error in any of them.
+``top_stress_long_waits`` fails its reach checks in both variants, because
+its stimulus does not yet reach the long cases:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Longest, seed 11
+     - slc8
+     - slc2
+     - needed
+   * - walk step wait at T0
+     - 74 cycles
+     - 57 cycles
+     - over 100
+   * - T3 read to commit
+     - 24 cycles
+     - 16 cycles
+     - over 64
+   * - park on a write-back entry after its B
+     - 17 cycles
+     - 17 cycles
+     - over 64
+   * - walk step across a WALK_CFG change, write to commit
+     - none
+     - 7 cycles
+     - over 64
+   * - release the rule allowed after B
+     - 86 cycles
+     - 264 cycles
+     - none
+   * - first op on a released line after B
+     - 12 cycles
+     - 13 cycles
+     - at least 12
+
+The request ports keep a return slot for every read they accept, so RREADY
+held low never backs up into the slice's data queue, and the run needs
+another way to hold T4.
+
+``dv/top/model_faults.sh`` applies the deliberate test bugs of
+``dv/top/model_faults.tsv`` to copies of the design. Its one row makes
+``slc_wb`` release an entry five cycles early, from the first stage of its B
+delay instead of the last. ``top_stress_long_waits`` caught it in slc8 at
+seed 11: a full-line write miss committed 7 cycles after the B handshake of
+its line's write-back.
+
 ``top_walker_pass_spacing`` is about the pass timer. The walk step of set 0
 can wait at T0 for over 100 cycles, because installs go first and a held T4
 holds T0 too, so its commit is no measure of the pass start. In its stimulus
