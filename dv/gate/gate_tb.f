@@ -12,6 +12,7 @@ rtl/top/slc_top.sv
 dv/gate/slc_gate_macros.sv
 dv/top/tb_pkg.sv
 dv/top/tb_commit_mon.sv
+dv/top/tb_rport_probe.sv
 dv/top/tb_walk_probe.sv
 dv/top/tb_model_pkg.sv
 dv/top/tb_requester.sv

@@ -2,6 +2,7 @@
 +incdir+dv/top
 dv/top/tb_pkg.sv
 dv/top/tb_commit_mon.sv
+dv/top/tb_rport_probe.sv
 dv/top/tb_walk_probe.sv
 dv/top/tb_model_pkg.sv
 dv/top/tb_requester.sv
