@@ -912,6 +912,94 @@ checked only by ``slice_maint_walk``. On the design before the flush wait,
 holding RREADY low on every port for 6,144 cycles behind 96 hits of one slice
 did not make one late either (the longest pass took 3,938 cycles).
 
+Read hit, RREADY and flush window tests
+---------------------------------------
+
+These tests sit at the edges of three rules: the same-set hold at T0 with
+the data unit's hazard checks behind it, the port's return buffer, and the
+flush status in the registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 10 68
+
+   * - Test
+     - Variants
+     - What it checks
+   * - ``top_hit_adjacent``
+     - both
+     - a read miss to a fresh line at memory latency 30, then a second read
+       of the line from another port, swept over 31 issue times around the
+       install, in four rounds of which two have hit reads of the same slice
+       running on the last port. Then 33 rounds per slice of a write to one
+       32 B beat of a dirty line (the beat, sparse strobes in it, or the
+       whole line) and a read of that beat (the beat, a WRAP line read with
+       it critical, or 8 B inside it) from another port, 4 cycles before to
+       28 cycles after the write. The model checks every beat. A read hit
+       must commit exactly 5 cycles after the install of its line, and 5
+       cycles after a write hit of its line, at least once each, by the
+       commit monitor's stamps, and no two commits on one set may be closer
+       than 5 cycles
+   * - ``top_rready_stall``
+     - both
+     - ports 1 and up stream 64 B read hits over 256 resident lines each
+       while port 0 is idle, then while port 0 holds RREADY low with 96 reads
+       sent (hits of one and two beats, 8 B reads, 256 B reads over four
+       lines and no-allocate misses, in every slice), then while port 0
+       raises RREADY one cycle in 8 with 16 reads kept queued. Port 0 must
+       take no beat while RREADY is low, and after the release every read of
+       port 0 must complete within 20,000 cycles with all its beats and the
+       model's data. The other ports' read-hit bandwidth of each phase is
+       printed (``rready_stall_others_read_hit_bw_alone``, ``_held``,
+       ``_slow``, no target)
+   * - ``top_flush_idle_window``
+     - both
+     - partition 5 (ways 0 to 7) holds four lines in each of four sets of
+       every slice, half of them dirty, beside dirty lines of partition 6.
+       Twelve flushes by partition follow, each written with FLUSH_SEL.WAYS
+       at 16'hFFFF. After the FLUSH_CMD write the next access is
+       ``slc_wait_idle``, or twelve back-to-back reads of FLUSH_STATUS and
+       STATUS from the next cycle or one later, which must show BUSY set and
+       DONE clear, or a second command (a way INV or the same flush) 0 to 6
+       cycles after the first, which must be refused, or, in one round, the
+       flush is written in the cycle after a CLEAN's BUSY was read clear.
+       When ``slc_wait_idle`` returns, the model must hold no line of the
+       partition, OCCUPANCY5 must read 0, DONE must be set and REFUSED set
+       exactly when a second command was written, every line of partition 6
+       must still be held, and a read of every line of the partition must
+       miss, moving RD_MISSES5 by the line count and RD_HITS5 not at all
+
+A read that issues in the first cycle the same-set hold allows commits 5
+cycles after the op ahead of it on the set (Tag pipeline, Hazards and
+holds), so that is the closest a read hit can follow an install or a write
+hit of its line. The written line is dirty before the sweep, because the
+first write to a clean line writes the set and delays the next issue by a
+cycle. The test prints how many reads landed at each distance.
+
+The RREADY of port 0 is forced on the requester's own signal, so the
+requester and the design see the same handshakes.
+
+We ran ``make test VARIANT=slc8 TESTS='@(top_hit_adjacent|top_rready_stall|top_flush_idle_window)'``
+at seed 11 on the current RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - slc8, seed 11
+   * - ``top_hit_adjacent``
+     - pass, a read hit 5 cycles after an install 24 times and after a write
+       hit 22 times
+   * - ``top_rready_stall``
+     - pass, other ports 95.9 B/cycle alone, 96.0 with port 0 held and 96.0
+       with port 0 slow, which is the rate of three 32 B ports
+   * - ``top_flush_idle_window``
+     - pass, every read in the window showed BUSY and every second command
+       was refused
+
+The slc2 runs and the runs on the registers' and data unit's changes in
+progress have not been made yet.
+
 Cover points
 ------------
 

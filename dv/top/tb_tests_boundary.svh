@@ -244,15 +244,22 @@
   endtask
 
   // ONE PORT'S RREADY HELD, THEN SLOW
-  // The requester's stall counter is set from here once per cycle, at the
-  // falling edge, so that RREADY still changes only at a rising edge.
+  // The requester's RREADY is forced, because a hierarchical write into its
+  // stall counter is lost in our simulator (Verilator 5.052). A release shows
+  // at the second rising edge after it, because the forced value stays until
+  // the requester assigns RREADY again.
   int rready_pace[NPORTS];  // 0 leaves RREADY to the requester, 1 holds it low, n > 1 raises it one cycle in n
+  bit rready_forced[NPORTS];
 
   for (genvar gp = 0; gp < NPORTS; gp++) begin : gen_rready_pace
     always @(negedge clk) begin
-      if (rready_pace[gp] == 1) gen_port[gp].u_requester.r_hold = 2;
-      else if (rready_pace[gp] > 1)
-        gen_port[gp].u_requester.r_hold = (cycle % rready_pace[gp] == 0) ? 0 : 2;
+      if (rready_pace[gp] == 1 || (rready_pace[gp] > 1 && cycle % rready_pace[gp] > 1)) begin
+        force gen_port[gp].u_requester.rready = 1'b0;
+        rready_forced[gp] = 1;
+      end else if (rready_forced[gp]) begin
+        release gen_port[gp].u_requester.rready;
+        rready_forced[gp] = 0;
+      end
     end
   end
 
@@ -423,52 +430,83 @@
   endtask
 
   // WAIT FOR IDLE RIGHT AFTER A FLUSH COMMAND
-  // The command is written, then the next APB access follows either after the
-  // usual idle cycle or in the cycle right after its access phase.
+  // A transfer started with apb_next has its setup phase in the cycle right
+  // after the access phase of the one before it. Only the last transfer of a
+  // run lowers psel, so that psel is assigned once per edge. Lowering it after
+  // every transfer left it low in the next setup phase in this bench.
+  task automatic apb_next(bit write, logic [11:0] addr, logic [31:0] wdata, bit last,
+                          output logic [31:0] rdata);
+    psel <= 1;
+    penable <= 0;
+    pwrite <= write;
+    paddr <= addr;
+    pwdata <= wdata;
+    pstrb <= write ? 4'hF : 4'h0;
+    @(posedge clk);
+    penable <= 1;
+    do @(posedge clk); while (!pready);
+    rdata = prdata;
+    if (pslverr) tb_error($sformatf("APB access to %03h answered PSLVERR", addr));
+    if (last) begin
+      psel <= 0;
+      penable <= 0;
+    end
+  endtask
+
+  function automatic logic [31:0] flush_word(int sel, flush_kind_e op);
+    return {26'b0, 2'(sel), 2'b00, 2'(op)};
+  endfunction
+
   typedef enum int {
-    FOLLOW_NONE,
-    FOLLOW_STATUS,
-    FOLLOW_COMMAND
+    FOLLOW_NONE,     // slc_wait_idle is the next access
+    FOLLOW_POLL,     // back-to-back reads of FLUSH_STATUS and STATUS
+    FOLLOW_COMMAND,  // a second command
+    FOLLOW_CHAIN     // a CLEAN first, and the flush right after its BUSY clears
   } follow_e;
 
-  task automatic flush_and_follow(flush_kind_e op, int part, follow_e follow, logic [31:0] second,
-                                  int gap, output logic [31:0] status);
-    bit slverr;
-    status = '0;
+  task automatic flush_round(int round, int part, flush_kind_e op, follow_e follow, int gap,
+                             logic [31:0] second);
+    logic [31:0] value;
+    bit alone;
+    alone = follow == FOLLOW_NONE || follow == FOLLOW_CHAIN || gap > 0;
+
+    // The CLEAN of a chained round must be done before its flush is written
     @(posedge clk);
-    psel <= 1;
-    penable <= 0;
-    pwrite <= 1;
-    paddr <= REG_FLUSH_CMD;
-    pwdata <= {26'b0, 2'(0), 2'b00, 2'(op)};
-    pstrb <= 4'hF;
-    @(posedge clk);
-    penable <= 1;
-    do @(posedge clk); while (!pready);
-    if (pslverr) tb_error("FLUSH_CMD write answered PSLVERR");
+    if (follow == FOLLOW_CHAIN) begin
+      int polls;
+      apb_next(1, REG_FLUSH_CMD, flush_word(0, CLEAN), 0, value);
+      flush_begin(FLUSH_CLEAN, SEL_PART, part, '0, '0, '0);
+      polls = 0;
+      do begin
+        apb_next(0, REG_FLUSH_STATUS, '0, 0, value);
+        polls++;
+      end while (value[0] && polls < 20000);
+      if (value[0]) tb_error($sformatf("round %0d: CLEAN still busy after %0d polls", round, polls));
+      if (!value[1]) tb_error($sformatf("round %0d: CLEAN finished without DONE", round));
+      flush_finish();
+    end
+    apb_next(1, REG_FLUSH_CMD, flush_word(0, op), alone, value);
     flush_begin(flush_op_e'(op), SEL_PART, part, '0, '0, '0);
-    penable <= 0;
-    if (follow == FOLLOW_NONE) begin
-      psel <= 0;
-      return;
+    if (gap > 0) wait_cycles(gap);
+
+    if (follow == FOLLOW_POLL) begin
+      for (int n = 0; n < 12; n++) begin
+        if (n % 2 == 0) begin
+          apb_next(0, REG_FLUSH_STATUS, '0, n == 11, value);
+          if (!value[0] || value[1])
+            tb_error($sformatf(
+                     "round %0d: FLUSH_STATUS read %0d after the command shows busy %0d done %0d",
+                     round, n, value[0], value[1]));
+        end else begin
+          apb_next(0, REG_STATUS, '0, n == 11, value);
+          if (!value[3])
+            tb_error($sformatf("round %0d: STATUS read %0d after the command shows FLUSH_BUSY clear",
+                               round, n));
+        end
+      end
     end
-    if (gap > 0) begin
-      psel <= 0;
-      wait_cycles(gap);
-    end
-    psel <= 1;
-    pwrite <= follow == FOLLOW_COMMAND;
-    paddr <= (follow == FOLLOW_COMMAND) ? REG_FLUSH_CMD : REG_FLUSH_STATUS;
-    pwdata <= second;
-    pstrb <= (follow == FOLLOW_COMMAND) ? 4'hF : 4'h0;
-    @(posedge clk);
-    penable <= 1;
-    do @(posedge clk); while (!pready);
-    status = prdata;
-    slverr = pslverr;
-    psel <= 0;
-    penable <= 0;
-    if (slverr) tb_error("APB access after FLUSH_CMD answered PSLVERR");
+    if (follow == FOLLOW_COMMAND) apb_next(1, REG_FLUSH_CMD, second, 1, value);
+    slc_wait_idle();
   endtask
 
   task automatic test_flush_idle_window();
@@ -476,7 +514,9 @@
     la_t kept[$];
     int part;
     int other;
-    watchdog_limit = cycle + 300000;
+    int rounds;
+    watchdog_limit = cycle + 400000;
+    rounds = knob("rounds", 12);
     part = 5;
     other = 6;
     wait_init();
@@ -501,20 +541,35 @@
     apb_write(REG_FLUSH_SIZE_LO, '0);
     apb_write(REG_FLUSH_SIZE_HI, '0);
 
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < rounds; round++) begin
       flush_kind_e op;
       follow_e follow;
       logic [31:0] second;
-      logic [31:0] status;
       longint hits_before;
       longint misses_before;
+      longint hits_after;
+      longint misses_after;
       axi_txn reads[$];
       int gap;
       int dirty;
-      op = (round == 3) ? INV : CLEAN_INV;
-      follow = (round == 0) ? FOLLOW_NONE : ((round == 1) ? FOLLOW_STATUS : FOLLOW_COMMAND);
-      gap = (round < 4) ? 0 : round - 3;
-      second = (round % 2 == 0) ? {26'b0, 2'(2), 2'b00, 2'(INV)} : {26'b0, 2'(0), 2'b00, 2'(CLEAN_INV)};
+      string how;
+
+      // Rounds: wait at once, two polls, six command gaps, a chain, and the same with INV
+      case (round % 12)
+        0, 11: follow = FOLLOW_NONE;
+        1, 2: follow = FOLLOW_POLL;
+        10: follow = FOLLOW_CHAIN;
+        default: follow = FOLLOW_COMMAND;
+      endcase
+      gap = (follow == FOLLOW_POLL) ? round - 1 : ((follow == FOLLOW_COMMAND) ? round - 3 : 0);
+      op = (round % 4 == 3) ? INV : CLEAN_INV;
+      second = (round % 2 == 0) ? flush_word(2, INV) : flush_word(0, CLEAN_INV);
+      case (follow)
+        FOLLOW_NONE: how = "wait for idle right after the command";
+        FOLLOW_POLL: how = $sformatf("status polled back to back from %0d cycles after it", gap);
+        FOLLOW_CHAIN: how = "written right after a CLEAN's BUSY cleared";
+        default: how = $sformatf("second command %0d cycles after the first", gap);
+      endcase
 
       // Half of the partition's lines dirty, the rest clean
       dirty = 0;
@@ -532,12 +587,7 @@
                            round, model_lines_of(part), part, own.size()));
       clear_flush_status();
 
-      flush_and_follow(op, part, follow, second, gap, status);
-      if (follow == FOLLOW_STATUS && (!status[0] || status[1]))
-        tb_error($sformatf(
-                 "round %0d: FLUSH_STATUS read right after the command shows busy %0d done %0d",
-                 round, status[0], status[1]));
-      slc_wait_idle();
+      flush_round(round, part, op, follow, gap, second);
 
       check_flush_status(0, 1, follow == FOLLOW_COMMAND, $sformatf("after round %0d", round));
       if (model_lines_of(part) != 0)
@@ -561,25 +611,19 @@
         if (reads[i].ops[0].outcome != OUT_RD_MISS)
           tb_error($sformatf("round %0d: read of flushed line %09h committed as outcome %0d",
                              round, reads[i].ops[0].line, reads[i].ops[0].outcome));
-      begin
-        longint hits_after;
-        longint misses_after;
-        slc_hits(part, hits_after);
-        slc_misses(part, misses_after);
-        if (hits_after != hits_before || misses_after - misses_before != own.size())
-          tb_error($sformatf(
-                   "round %0d: reading back %0d flushed lines moved RD_HITS%0d by %0d and RD_MISSES%0d by %0d",
-                   round, own.size(), part, hits_after - hits_before, part,
-                   misses_after - misses_before));
-      end
+      slc_hits(part, hits_after);
+      slc_misses(part, misses_after);
+      if (hits_after != hits_before || misses_after - misses_before != own.size())
+        tb_error($sformatf(
+                 "round %0d: reading back %0d flushed lines moved RD_HITS%0d by %0d and RD_MISSES%0d by %0d",
+                 round, own.size(), part, hits_after - hits_before, part,
+                 misses_after - misses_before));
       tb_note($sformatf("round %0d: %s of partition %0d with %0d dirty lines, %s", round, op.name(),
-                        part, dirty,
-                        (follow == FOLLOW_NONE) ? "wait for idle right after the command" :
-                        ((follow == FOLLOW_STATUS) ? "FLUSH_STATUS read in the next cycle" :
-                        $sformatf("second command %0d cycles after the first", gap))));
+                        part, dirty, how));
       clear_flush_status();
     end
     cover_need(OUT_FLUSH_INV, "lines of the partition removed");
+    cover_need(OUT_FLUSH_CLEAN, "lines cleaned by the chained CLEAN");
     check_counters();
   endtask
 
