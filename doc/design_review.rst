@@ -6,7 +6,9 @@ requirements and the plan. They worked concrete cases through it and reported
 the faults they could show. A second review of the plan later added two cases
 (R1 and R2), a review of the slice area redesign six more (A1 to A6), and a review of
 the physical closure changes (the data array in bank groups, the T4 launch,
-the reset tree, the flush wait and the unit layout) five more (C1 to C5). Every fix below is in the design. The last column names the test
+the reset tree, the flush wait and the unit layout) five more (C1 to C5), and
+a review of the registered block boundaries five more (D1 to D5). Every fix
+below is in the design except D4, whose fix is listed in the known issues. The last column names the test
 or run that covers the case. Where that test does not exist yet, the column
 says so, and the case is in the known-issues list.
 
@@ -270,3 +272,56 @@ says so, and the case is in the known-issues list.
      - the port budgets of ``syn/pnr/unit.sdc``; ``make pnr VARIANT=slc2``
        for the unit blocks; the assembled slice has not been run (known
        issues)
+   * - D1
+     - a landing register in series at the crossbar, at T0 and at the
+       response switch, with the launch through the flight register and a
+       decode stage, makes an unloaded read hit take 19 cycles or more
+     - requirement missed (16 cycles)
+     - an arbitrating receiver lands only an input that loses, and an input
+       with an empty landing goes straight to its arbiter; the T4 launch
+       bypasses the flight register to a 2:1 select at the group access
+       registers
+     - ``perf_latency``, ``smoke_latency`` and ``top_hit_latency`` in both
+       variants (16 cycles); ``xbar_random`` checks each landing against its
+       arbiter; the tag pipeline's landings are not in the design yet
+   * - D2
+     - an install of a line commits, its data op is still in the data unit's
+       input landing in the next cycle when a read hit to the line launches
+       on an empty queue, and the read returns the old line
+     - data corruption
+     - the launch enable is a data unit flop set a cycle ahead, which also
+       needs an empty landing, flight register and queue and no commit with
+       data work in the launch cycle, and a launched beat is dropped if that
+       commit had data work
+     - ``data_launch_r2`` and ``data_launch_r2_tag``; ``top_hit_adjacent``
+       in both variants, a read hit one cycle after an install and after a
+       write hit to the same beat, with the data checked by the model
+   * - D3
+     - one port's queue in a slice is full, its beat waits in a shared
+       landing in front of the queues, and reads for every other port stop
+     - requirement at risk (115 B/cycle)
+     - the data unit counts credits per port response queue, beats in
+       flight included, with no shared landing
+     - ``slice_rsp_random``; ``top_rready_stall`` in both variants, which
+       prints the other ports' bandwidth and checks every beat of the held
+       port
+   * - D4
+     - miss A takes MSHR 3 at cycle 20, the registered free vector still
+       shows 3 free at cycle 21 and miss B takes it too; likewise two dirty
+       victims with one spare write-back entry
+     - data corruption or hang
+     - the tag pipeline holds the free vector of every resource that T4
+       allocates and gets entries back from registered releases; not yet in
+       the design (known issues)
+     - not in this RTL; the tag pipeline bench cases and the proof on the
+       new interface are listed in the known issues
+   * - D5
+     - a flush command is written at APB cycle c, and the slices' busy
+       returns through their output flops after a status read at c+2 has
+       seen idle and done, so a partition is handed on before its flush
+     - requirement missed
+     - the registers set flush busy on accepting a command and clear it only
+       when every slice has returned that command's toggle with its done; a
+       second command is refused on the same state
+     - ``csr_flush`` (a done left from an earlier command never ends a new
+       one); ``top_flush_idle_window`` in both variants

@@ -16,13 +16,39 @@ Failing tests
   the top level: the closest was a pass of 3,937 of 4,096 cycles under a
   miss stream into one slice. The hold itself is checked by ``csr_epochs``,
   which drives a starved slice directly.
+- ``top_stress_long_waits`` (both variants): it runs with no model error,
+  but its stimulus does not reach the long cases it was written for. The
+  longest walk step wait at T0 at seed 11 is 74 cycles in slc8 (57 in slc2)
+  against more than 100 wanted, T3 to commit 24 (16) against more than 64,
+  and a park on a write-back entry 17 cycles after its B response against
+  more than 64. The request ports reserve a return slot for every read, so
+  a held RREADY never backs up the data op queue, and another way to hold
+  T4 is needed.
+- ``top_stress_mix`` (slc8): at seed 11 its stimulus no longer reaches a
+  failed fill that is dropped (``OUT_INSTALL_DROP``), one of its cover
+  checks, since the boundary registers moved the timing of fills and
+  installs. It made no data or model error.
 
 Features not yet built
 ----------------------
 
 - Coverage (``make coverage``) runs outside CI, because its last run of
   both variants took about 100 minutes. That run covered every test of both
-  variants on the RTL of this release (Test plan, Coverage).
+  variants on commit 1093fae, before the block boundary changes, and has
+  not been repeated on this RTL (Test plan, Coverage).
+- Registered block boundaries: the tag pipeline's T0 landings (readies
+  from flops), its resource tracking (the MSHR and write-back free vectors
+  and the kept entry held in the tag pipeline, design review D4), the
+  registered replay offer, T3 set words and commit record, and the matching
+  MSHR and write-back changes (registered CAM answer, install request,
+  marks and releases) are not in this RTL. They pass their unit benches
+  and the MSHR proofs, but together with the rest of the boundary RTL they
+  still fail ``smoke_basic``, ``smoke_random``, ``top_one_set``,
+  ``top_reset`` and ``top_stress_wb`` in slc2, and one rule between them is
+  open: a release pulse in the cycle of a merge or forward commit into the
+  same entry must not return the entry to the free vector. Until they are
+  in, the unit SDC's budgets name their new ports, so the boundary check
+  and the layout of ``tagpipe``, ``mshr`` and ``wb`` fail at the SDC.
 
 Missed targets
 --------------
@@ -37,132 +63,85 @@ Missed targets
   registers) a further 1,703. The per-unit table, with the groups on their
   own line, and for each unit over its budget what would remove the rest,
   are in the Synthesis notes (Slice area budget).
+- Boundary check: ``make pnr-check VARIANT=slc2`` on this RTL passes
+  ``mem`` (+25.2 ps) and ``part`` (+8.8 ps), and finds no input that
+  reaches an output of the same block within the cycle in any block it
+  could check. Setup against the port budgets before placement still
+  misses at WC in ``data`` (-161.7 ps, the merge landing head through its
+  select to ``merge_o``; -99.4 ps on ``rcw_o``), ``xbar`` (-118.1 ps, the
+  read queue count to ``port_rd_ready_o``), ``port`` (-99.4 ps, the issue
+  queue head to ``rd_req_o``; -53.0 ps from the line RAM to ``wr_o``) and
+  the slice glue (-391.9 ps, ``wb_rsp_i`` after its 670 ps wire into the
+  response RAM's write address). Each output there has a queue head or a
+  RAM read port and a select behind its flop, where the 165 ps flop
+  figure leaves no room. slc8 has not been checked on this RTL.
 - Layout: ``make pnr`` lays out each variant unit by unit (Synthesis,
-  Layout). One block passes, so the release is not made. The port delays
-  are now timed from the clock's arrival at one of the unit's flops, so
-  that they follow the clock tree at each corner, and the glue to MSHR and
-  glue to write-back wires are budgeted at their floorplan lengths (300 ps
-  and 670 ps). The runs on the current RTL, all slc2:
+  Layout). The release is not made, because only one block of one variant
+  has passed on this RTL:
 
-  - ``part`` with csr passes: 17,527 cells, 2,391 um2, routed, no DRC
-    violation, setup slack +1.6 ps at WC and +85.9 ps at BC, hold +24.6 ps
-    and +15.9 ps (``make pnr VARIANT=slc2 PNR_BLOCKS=part``). Its first run,
-    before the port delays followed the clock tree, had -86.1 ps of hold
-    at BC on flop outputs.
-  - ``mem`` misses after two runs: routed, no DRC violation, 19,302 cells,
-    3 macros, 3,484 um2, setup -7.1 ps at WC and +78.7 ps at BC, hold
-    +33.3 ps and +16.0 ps (``make pnr VARIANT=slc2 PNR_BLOCKS=mem``). The
-    only failing paths are flop outputs such as ``fill_o``: the launch
-    flop's clock to output and the output buffer take about 165 ps, against
-    the 160 ps the SDC gives a flop output. Its first run, on the former
-    port delays, met setup (+13.3 ps at WC) and missed hold at BC
-    (-59.3 ps). Output flops placed at the pins, or a flop budget that
-    holds the output buffer, would close it.
-  - the slice glue misses on its first run: routed, no DRC violation,
-    13,577 cells, 14 macros, 3,898 um2, setup -911.0 ps at WC and
-    -782.4 ps at BC, hold +35.1 ps and +15.9 ps (``make pnr VARIANT=slc2
-    PNR_BLOCKS=glue``). The failing path is ``wb_rsp_valid_i`` through the
-    response arbiter to ``wb_rsp_ready_o`` within the cycle, which now
-    carries the 670 ps glue to write-back wire twice. A landing register for
-    the write-back response in the glue, with its ready from a flop, would
-    remove it. ``wb`` and ``port`` were started again and stopped before
-    routing to leave the machine to the tests.
-
-  Earlier runs of the other slc2 blocks:
-
-  - ``port`` (before the SDC gave the far side of the AXI inputs a third of
-    the period instead of two thirds): -378 ps of setup slack at WC after
-    global routing, from the AR fields through the burst split into the
-    read issue queue. Detailed routing was stopped by the machine running
-    out of memory (9.5 GB beside test builds).
-  - ``xbar``: the first run stopped at pin placement (3,372 pins on too
-    small a die), the second reached -846 ps at WC after global routing,
-    from ``slice_rsp_valid_i`` through the response arbiter to
-    ``slice_rsp_ready_o`` (total -58.6 ns), with hold met. Detailed routing
-    ran out of memory (7.8 GB). The crossbar now takes the response, ack
-    and write readies from flops of landing entries that hold only a
-    transfer that lost its arbiter, with no added cycle and the same
-    fairness bounds, and is split into ``slc_xbar_req`` and ``slc_xbar_rsp``
-    (Crossbar and memory ports, Crossbar). Neither half has been laid out.
-  - ``tagpipe``: -749 ps at placement on the T0 readies (``req_ready_o``,
-    ``maint_ready_o``, ``install_ready_o``, ``rcw_ready_o``), which come
-    from the T0 arbitration within the cycle, -345 ps into the replay
-    queue's offer register, -310 ps into the T3 set words and -230 ps on
-    the wide ``commit_o`` flop outputs. After clock tree synthesis the
-    readies were at -1,082 ps. Closing it needs the readies registered, or
-    taken as credits by the glue. Stopped before detailed routing.
-  - ``mshr``, ``wb`` and ``data`` ran before the RTL changes that their
-    failing paths asked for: the MSHRs now register the fill beat, so the
-    fill valid no longer becomes the merge ready (was -644 ps), the
-    write-back unit reads its send beats from registers, so ``wb_ready_i``
-    no longer reaches the line buffer address (was -219 ps routed, with
-    -18 ps of hold, and the units now repair hold with a 20 ps margin),
-    and the data unit merges a partial write in a stage of its own behind
-    S1 (the decode to write path was -2,068 ps placed before the decode
-    stage). The data unit's other path, the S0 issue decision crossing the
-    die to the group access registers (-2,162 ps placed), remains. A
-    central register before the flight fixes it, keeps the unloaded
-    read-hit latency at 16 cycles and the beat rate, but adds a cycle to
-    a loaded read's first beat, and was not taken yet. None of the three
-    has been laid out again.
-  - No slc8 block has been run (each has a configuration and a floorplan
-    checked for rowless channels), nor the assembled slc2 slice. The slc8
-    crossbar synthesizes to 92,647 cells, past what one run on this machine
-    routes. Its halves come to 47,699 (``slc_xbar_req``) and 48,044
-    (``slc_xbar_rsp``) when each is synthesized alone. The landing entries
-    add 10,404 flops with their selects, and the wire stages have lost their
-    load enables. These counts come from the flow's synthesis step with the
-    slc8 crossbar settings, as ``make pnr VARIANT=slc8 PNR_BLOCKS=xbar
-    PNR_STEP=synth`` runs it (80,162 cells on the RTL before the change).
-    The halves have no port budgets in the unit SDC yet, so their runs used
-    the crossbar's budgets with every ready and every slice and port output
-    leaving a flop.
+  - ``port`` (slc2) passes: 32,480 cells, 12 macros, 6,542 um2, routed, no
+    DRC violation, setup slack +23.3 ps at WC and +252.4 ps at BC, hold
+    +36.5 ps and +0.6 ps (``make pnr VARIANT=slc2 PNR_BLOCKS=port``). It
+    ran on this RTL's port with the unit SDC before the flop output figure
+    went from 160 to 165 ps, under which the boundary check above gives it
+    -99.4 ps before placement. Its run before the change to the read
+    return buffer's start arbiter reached -26.6 ps at WC after global
+    routing, from ``rd_rsp_i`` into the arbiter pointer.
+  - ``part`` with csr (slc2) passed on the RTL before the registers took
+    over the flush busy state (WC setup +1.6 ps, BC hold +15.9 ps) and has
+    not been laid out again.
+  - ``mem`` (slc2) missed by -7.1 ps at WC after two runs, on flop
+    outputs whose clock to output and output buffer took about 165 ps
+    against the 160 ps budget. Its outputs now leave flops that drive only
+    their port, and the SDC gives a flop output 165 ps, but it has not been
+    laid out again.
+  - The slice glue (slc2) missed by -911 ps at WC on ``wb_rsp_valid_i``
+    through the response arbiter to ``wb_rsp_ready_o``. That ready now
+    comes from a landing flop, but the glue has not been laid out again
+    and still fails the boundary check above.
+  - ``xbar`` (slc2) reached -846 ps after global routing on the response
+    ready, which now comes from a landing flop. It has not been laid out
+    again. The slc8 crossbar synthesizes to 92,647 cells (80,162 before
+    the landings), and its two halves, which ``make pnr`` lays out as
+    separate blocks, to 47,699 (``slc_xbar_req``) and 48,044
+    (``slc_xbar_rsp``), both still past the 40,000 cells that one run on
+    this machine routes. The landing entries add 10,404 flops with their
+    selects, more than the load enables saved. Narrower landings, or a
+    split into four switches, would be needed.
+  - ``data`` last ran before the flight register (-2,162 ps placed on the
+    S0 decision to the group access registers). Its D stage now holds the
+    wire from the groups, the 4:1 select and the SECDED decode, about
+    1.4 ns estimated from that placement. ``tagpipe``, ``mshr`` and ``wb``
+    wait for the boundary RTL above.
+  - No slc8 block and no assembled slc2 slice has been laid out.
   - ``make gate`` runs the top-level tests on the slice netlist of
     ``make synth-slice`` only, because the layout assembles the slice from
-    unit abstracts and writes no flat routed slice netlist. In slc8 the
-    smoke and random tests have not run on that netlist yet. The check from
-    X on a routed unit (``GATE_BLOCK``) has run on the slc2 port up to its
-    clock tree netlist, because its routing had not finished, and on no
-    slc8 block.
+    unit abstracts and writes no flat routed slice netlist. The check from
+    X on a routed unit (``GATE_BLOCK``) has run on no routed netlist of
+    this RTL.
 
 Weaknesses found
 ----------------
 
 - The walker pass spacing test reaches its case (a walk step of set 0 that
-  commits more than 64 cycles after its offer) in slc8 at seeds 1 to 8 and
+  commits more than 64 cycles after its offer, a figure kept only as its
+  reach threshold) in slc8 at seeds 1 to 8 and
   11 (Test plan, Flush release and walker tests), but at seed 4 the longest
   lag was 73 cycles, so a change of the issue order at T0 could make it fail
   its own reach check.
-- The reference model allows 64 cycles between a WALK_CFG write and the
-  walk step that uses it, and treats a write-back entry as possibly busy for
-  64 cycles after its B response. A walk step can now wait over 100 cycles
-  at T0, and a kept entry lasts until its owner commits, so heavy traffic
-  could raise a false model error. None showed in any run. Both rules are
-  stated exactly (Maintenance, Walker, and MSHRs and write-back entries,
-  Write-back entries and Kept entry), so the windows can be replaced by
-  checks on when a walk step is offered and when an entry is released.
-- The write-back entry's free time after a B response can now reach about
-  72 cycles without backpressure, because an entry that took a forward
-  waits for the older forward generation to empty. That is past the
-  model's 64-cycle window above, and no run has hit it. The epoch checks
-  use a third window of the same kind, 64 cycles from an op's T3 read to
-  its commit, while T4 can be held by the data op queue.
-- The flush engine's revisit list holds 32 sets. A count of what can be in
-  it at once (up to 8 steps in flight, the waiting set and 24 marked
-  MSHRs) gives 33. ``revisit_room_a`` has never fired, but the bound in
-  the Maintenance notes is not proved.
-- Paths that the unit layouts will meet next, found by synthesis with the
-  unit SDC: ``slc_wb``'s ``spare_o`` depends on ``keep_end_i`` within the
-  cycle, a path from the tag pipeline through the write-back unit and back
-  (about -480 ps at floorplan). ``slc_mshr``'s ``mshr_marked_o`` runs from
-  the mark RAM through the range compare to the output, and ``commit_i``
-  reaches ``install_o`` and ``free_index_o`` within the cycle.
 - ``slc_mshr``'s ``inst_rd_ready_o`` still passes ``merge_valid_i`` on within
   the cycle. The data unit never requests an install read while a merge beat
   is landed, so the MSHRs can drop that term.
-- The data unit's D stage now holds the wire from the groups, the 4:1 select
-  and the SECDED decode (about 1.4 ns estimated from the placed unit). It has
-  not been laid out.
+- The reference model takes a write-back entry's release bound from its
+  forward generations, which have no cycle bound visible at the ports, so
+  the bound is exact only for entries without forwards. The specification
+  gaps the model met are listed in the Test plan (Open questions).
+- The revisit list bound of the flush engine holds only while at most 10
+  sets are in the flush at once, which the maintenance bench reaches with a
+  model tag pipeline of 8 stages. Whether the real pipeline ever reaches it
+  has not been measured.
+- The memory ports' write credits to the slices now return a cycle later.
+  Write bandwidth has not been measured since.
 - ``slc_data_info`` keeps 16 x 46 bits on a 32 x 46 regfile macro, which
   costs more silicon than its flops would (design review A6), and the replay
   payload (16 x 13 bits) sits on a macro for the same size. Both were kept on

@@ -53,13 +53,14 @@ are built from one RTL.
 
 Release 1.0 is not made. Every feature of the specification is built, and no
 data corruption or hang is known, but a release also passes `make pnr`, and
-no block has yet been laid out to the end with every net routed, no router
-DRC violation and no negative slack at both corners. The unit layouts run so
-far fail setup on paths between units that leave no room for the wire (a
-ready decided from a late valid within the cycle, the data unit's issue
-decision crossing its die), and several runs were stopped by the machine's
-memory in detailed routing. The slice logic is also above its 60,000-cell
-budget.
+of all the unit blocks of both variants only the slc2 request port has been
+laid out to the end on this RTL with every net routed, no router DRC
+violation and no negative slack at both corners. The block boundaries are
+registered in the crossbar, the data unit, the slice glue, the memory ports
+and the registers, but not yet in the tag pipeline, the MSHRs and the
+write-back unit, and several outputs still miss their budgets before
+placement (`make pnr-check`). The slice logic is also above its
+60,000-cell budget.
 The table under Measured results gives each figure against its target, and
 `doc/known_issues.rst` lists every miss with its best figure.
 
@@ -81,7 +82,7 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make mutants` | runs the drawn one-line mutants (deliberate test bugs, applied to copies, 31 rows) against their tests, then proves the survivors that the table calls equivalent with eqy, and prints the counts |
 | `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
-| `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks, `PNR_STEP` stops at a step), then the slc2 slice assembled from the unit abstracts; of the slc2 blocks only `part` passes yet (see the known issues) |
+| `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks, `PNR_STEP` stops at a step), then the slc2 slice assembled from the unit abstracts; of the slc2 blocks only `port` passes on this RTL (see the known issues) |
 | `make pnr-check VARIANT=slc2` | synthesis of every layout block of the variant, then OpenSTA on its netlist with the unit SDC at WC; a block fails when an input reaches an output within the cycle or a setup slack is negative (`PNR_BLOCKS` selects blocks) |
 | `make gate VARIANT=slc2` | the flat slice netlist of `make synth-slice` (synthesized first when missing or older than the RTL) started from X in Icarus, checked for known control outputs after reset, then in the top-level testbench beside the RTL slice for the smoke test and one random test, from random flop values; `GATE_BLOCK=port` runs only the check from X, on the routed netlist of that block |
 
@@ -122,23 +123,24 @@ them in `build/<variant>/figures.txt`.
 
 | item | figure | target | measured | make target |
 |---|---|---|---|---|
-| read-hit bandwidth, 64 B reads, slc8 | `read_hit_bw_64b_sweep` | at least 115 B/cycle | 127.3 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw`) |
+| read-hit bandwidth, 64 B reads, slc8 | `read_hit_bw_64b_sweep` | at least 115 B/cycle | 127.4 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw`) |
 | read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 127.9 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
-| read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 127.6 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
+| read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 127.8 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
 | read-hit bandwidth, slc2 (64 B and 32 B reads) | `read_hit_bw_64b_sweep`, `read_hit_bw_32b_sweep` | at least 29 B/cycle | 32.0 B/cycle for both | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
 | unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b` | at most 16 cycles | 16 cycles, both variants (the data array's group read and decode stages add two, the T4 launch wins one back) | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`, `top_hit_latency`) |
-| longest wait of a read into a slice under a CLEAN flush with slow B responses | `flush_walker_flushed_slice_read_wait` | none set | 397 cycles (4,071 before the flush waited for a kept write-back entry, 167 on the RTL before the fixes for the unit layouts) | `make test VARIANT=slc8 SEED=11` (`top_flush_walker`) |
-| reset release to first PREADY and first ARREADY | `reset_release_to_pready`, `reset_release_to_arready` | none set | 6 and 1,039 rising edges, both variants | `make test VARIANT=slc8 SEED=11` (`top_reset_first_cycle`) |
-| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.3 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
+| longest wait of a read into a slice under a CLEAN flush with slow B responses | `flush_walker_flushed_slice_read_wait` | none set | 446 cycles (397 before the block boundary registers, 4,071 before the flush waited for a kept write-back entry) | `make test VARIANT=slc8 SEED=11` (`top_flush_walker`) |
+| reset release to first PREADY and first ARREADY | `reset_release_to_pready`, `reset_release_to_arready` | none set | 6 and 1,040 rising edges, both variants | `make test VARIANT=slc8 SEED=11` (`top_reset_first_cycle`) |
+| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.1 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
 | isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 0 hits apart, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
 | read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.7 B/cycle, no late pass | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
 | slice area without macros | | under 60,000 cells | slc8 88,936 cells of logic (89,153 with 217 macros), slc2 83,905 (84,122), missed; best figure 75,644 before the bank groups | `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
 | timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 +90 ps and slc2 +111 ps, no failing endpoint; slice alone slc8 +118 ps, slc2 +138 ps | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
-| RTL line and branch coverage | | 90% of lines and of branches | 98.5% of lines (3,328 of 3,379) and 99.5% of branches (1,051 of 1,056), all 25 cover points hit, over every test of both variants at seed 11 on commit 1093fae, the RTL of this release; every line and branch not hit is an exclusion with its reason in the test plan | `make coverage` |
+| RTL line and branch coverage | | 90% of lines and of branches | 98.5% of lines (3,328 of 3,379) and 99.5% of branches (1,051 of 1,056), all 25 cover points hit, over every test of both variants at seed 11 on commit 1093fae, before the block boundary changes, and not repeated on this RTL; every line and branch not hit is an exclusion with its reason in the test plan | `make coverage` |
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
-| gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | slice netlists of `make synth-slice` on commit b9e104e: 13 of 13 reset checks from X in both variants; `smoke` and `random_mix` passed in slc2 with no output difference from the RTL slice and have not run in slc8; slc2 port: 8 of 8 reset checks from X on its synthesis, placed and clock tree netlists, routed netlist not finished | `make gate VARIANT=slc2`, `make gate VARIANT=slc8`, `make gate VARIANT=slc2 GATE_BLOCK=port GATE_NETLIST=...` |
-| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | slc2 `part` passes (WC setup +1.6 ps, hold +24.6 ps; BC setup +85.9 ps, hold +15.9 ps; routed, 0 DRC); slc2 `mem` routed, 0 DRC, WC setup -7.1 ps on flop outputs after two runs, missed; slc2 glue routed, 0 DRC, WC setup -911 ps, missed; worst setup at WC on slc2 before routing: `port` -378 ps and `xbar` -846 ps, `tagpipe` -749 ps placed; `mshr`, `wb` and `data` last run before the RTL changes for their failing paths; every slc8 block and the assembled slice not run (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=part` (and `mem`, `glue`, `port`, `xbar`, `tagpipe`) |
+| gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | slc8 slice netlist of `make synth-slice` (89,323 cells) on the RTL before the block boundary changes: `smoke` and `random_mix` passed with every slice a netlist and no output different from the RTL slice, and 13 of 13 reset checks from X (4,294 s for the two tests, including about 40 minutes of waiting for a build slot); slc2 passed the same on commit b9e104e; not run on this RTL | `make gate VARIANT=slc8`, `make gate VARIANT=slc2` |
+| boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | slc2: no block has an input reaching an output among those checked; `mem` +25.2 ps and `part` +8.8 ps pass; `data` -161.7, `xbar` -118.1, `port` -99.4 and glue -391.9 ps miss; `tagpipe`, `mshr` and `wb` fail at the SDC (Known issues); slc8 not run | `make pnr-check VARIANT=slc2` |
+| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | slc2 `port` passes on this RTL (WC setup +23.3 ps, hold +36.5 ps; BC setup +252.4 ps, hold +0.6 ps; routed, 0 DRC) with the SDC before the 165 ps flop figure; every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=port` |
 
 The test figures come from `make test` with seed 11 on the current RTL
 (the figures of both variants from the selected tests of the latency,
