@@ -131,6 +131,7 @@ them in `build/<variant>/figures.txt`.
 | longest wait of a read into a slice under a CLEAN flush with slow B responses | `flush_walker_flushed_slice_read_wait` | none set | 446 cycles (397 before the block boundary registers, 4,071 before the flush waited for a kept write-back entry) | `make test VARIANT=slc8 SEED=11` (`top_flush_walker`) |
 | reset release to first PREADY and first ARREADY | `reset_release_to_pready`, `reset_release_to_arready` | none set | 6 and 1,040 rising edges, both variants | `make test VARIANT=slc8 SEED=11` (`top_reset_first_cycle`) |
 | memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.1 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
+| read-hit bandwidth of the other ports while one port's RREADY is held low, then slow | `rready_stall_others_read_hit_bw_alone`, `_held`, `_slow` | none set | slc8 95.8, 96.0 and 96.0 B/cycle over three ports; slc2 16.0 B/cycle for the one other port in all three phases; no beat of the held port lost | `make test VARIANT=slc8 SEED=11` (`top_rready_stall`) |
 | isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 0 hits apart, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
 | read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.7 B/cycle, no late pass | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
 | slice area without macros | | under 60,000 cells | slc8 88,936 cells of logic (89,153 with 217 macros), slc2 83,905 (84,122), missed; best figure 75,644 before the bank groups | `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
