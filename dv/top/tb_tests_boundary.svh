@@ -85,8 +85,9 @@
   // One 32 B beat of a line: a full beat, sparse strobes in the beat, or the whole line
   function automatic axi_txn beat_write(int port, int id, la_t line, int beat, int kind);
     if (kind == 2) return line_write(port, id, line, 0);
-    return make_write(port, id, {line, 6'(32 * beat)}, 32 / BUS_BYTES - 1, BUS_SIZE, 1, 0, 0, 0,
-                      kind == 1);
+    return make_write(
+      port, id, {line, 6'(32 * beat)}, 32 / BUS_BYTES - 1, BUS_SIZE, 1, 0, 0, 0, kind == 1
+    );
   endfunction
 
   // A read of that beat: the beat alone, the line with the beat critical, or 8 B inside it
@@ -174,8 +175,13 @@
         adjacent_stop = 1;
         wait_workers();
       end
-      tb_note($sformatf("install round %0d in slice %0d%s: install %0d cycles after the miss's AR",
-                        round, slice, loaded ? " under hits" : "", offset));
+      tb_note($sformatf(
+              "install round %0d in slice %0d%s: install %0d cycles after the miss's AR",
+              round,
+              slice,
+              loaded ? " under hits" : "",
+              offset
+              ));
     end
 
     // Write hits. The line is dirty already, so the write needs no set write
@@ -223,22 +229,41 @@
     wait_quiet();
     adjacent_watch = 0;
 
-    tb_note($sformatf("read hits 1 to %0d cycles after the install of their line:%s", GAP_BINS - 1,
-                      gap_text(install_gaps)));
-    tb_note($sformatf("read hits 1 to %0d cycles after a write hit of their line:%s", GAP_BINS - 1,
-                      gap_text(write_gaps)));
+    tb_note($sformatf(
+            "read hits 1 to %0d cycles after the install of their line:%s",
+            GAP_BINS - 1,
+            gap_text(
+              install_gaps
+            )
+            ));
+    tb_note($sformatf(
+            "read hits 1 to %0d cycles after a write hit of their line:%s",
+            GAP_BINS - 1,
+            gap_text(
+              write_gaps
+            )
+            ));
     tb_note($sformatf(
             "read hit issued right behind an install %0d times, right behind a write hit %0d times",
-            install_gaps[SET_SPACING], write_gaps[SET_SPACING]));
+            install_gaps[SET_SPACING],
+            write_gaps[SET_SPACING]
+            ));
     if (closest_on_set < SET_SPACING)
-      tb_error($sformatf("two commits on one set %0d cycles apart, the same-set hold allows %0d",
-                         closest_on_set, SET_SPACING));
+      tb_error($sformatf(
+               "two commits on one set %0d cycles apart, the same-set hold allows %0d",
+               closest_on_set,
+               SET_SPACING
+               ));
     if (install_gaps[SET_SPACING] == 0)
-      tb_error($sformatf("cover point not reached: no read hit committed %0d cycles after the install of its line",
-                         SET_SPACING));
+      tb_error($sformatf(
+               "cover point not reached: no read hit committed %0d cycles after the install of its line",
+               SET_SPACING
+               ));
     if (write_gaps[SET_SPACING] == 0)
-      tb_error($sformatf("cover point not reached: no read hit committed %0d cycles after a write hit of its line",
-                         SET_SPACING));
+      tb_error($sformatf(
+               "cover point not reached: no read hit committed %0d cycles after a write hit of its line",
+               SET_SPACING
+               ));
     set_latency(20, 40);
     check_counters();
   endtask
@@ -322,7 +347,7 @@
     real total;
     total = 0;
     for (int port = 1; port < NPORTS; port++)
-      total += real'(req_r_beats[port] - start_beats[port]) * BUS_BYTES / window;
+    total += real'(req_r_beats[port] - start_beats[port]) * BUS_BYTES / window;
     return total;
   endfunction
 
@@ -400,7 +425,8 @@
     rready_pace[0] = 0;
     stall_stream_stop = 1;
     released = cycle;
-    foreach (stall_reads[i]) while (!stall_reads[i].done && cycle < released + 20000) @(posedge clk);
+    foreach (stall_reads[i])
+      while (!stall_reads[i].done && cycle < released + 20000) @(posedge clk);
     lost = 0;
     stalled_beats = 0;
     foreach (stall_reads[i]) begin
@@ -412,7 +438,12 @@
       if (lost <= 4)
         tb_error($sformatf(
                  "port 0 id %0d read of %010h has %0d of %0d beats %0d cycles after RREADY was released",
-                 t.id, t.addr, t.rdata.size(), t.beats(), cycle - released));
+                 t.id,
+                 t.addr,
+                 t.rdata.size(),
+                 t.beats(),
+                 cycle - released
+                 ));
     end
     if (lost > 4) tb_error($sformatf("port 0 has %0d reads with beats missing", lost));
     wait_workers();
@@ -420,7 +451,14 @@
 
     tb_note($sformatf(
             "port 0 sent %0d reads and took %0d R beats; ports 1 to %0d read %.1f B/cycle alone, %.1f with port 0 held, %.1f with port 0 ready one cycle in %0d",
-            stall_reads.size(), stalled_beats, NPORTS - 1, baseline, held, slow, slow_pace));
+            stall_reads.size(),
+            stalled_beats,
+            NPORTS - 1,
+            baseline,
+            held,
+            slow,
+            slow_pace
+            ));
     figure("rready_stall_others_read_hit_bw_alone", $sformatf("%.1f", baseline), "B/cycle", "none");
     figure("rready_stall_others_read_hit_bw_held", $sformatf("%.1f", held), "B/cycle", "none");
     figure("rready_stall_others_read_hit_bw_slow", $sformatf("%.1f", slow), "B/cycle", "none");
@@ -481,7 +519,8 @@
         apb_next(0, REG_FLUSH_STATUS, '0, 0, value);
         polls++;
       end while (value[0] && polls < 20000);
-      if (value[0]) tb_error($sformatf("round %0d: CLEAN still busy after %0d polls", round, polls));
+      if (value[0])
+        tb_error($sformatf("round %0d: CLEAN still busy after %0d polls", round, polls));
       if (!value[1]) tb_error($sformatf("round %0d: CLEAN finished without DONE", round));
       flush_finish();
     end
@@ -496,12 +535,17 @@
           if (!value[0] || value[1])
             tb_error($sformatf(
                      "round %0d: FLUSH_STATUS read %0d after the command shows busy %0d done %0d",
-                     round, n, value[0], value[1]));
+                     round,
+                     n,
+                     value[0],
+                     value[1]
+                     ));
         end else begin
           apb_next(0, REG_STATUS, '0, n == 11, value);
           if (!value[3])
-            tb_error($sformatf("round %0d: STATUS read %0d after the command shows FLUSH_BUSY clear",
-                               round, n));
+            tb_error($sformatf(
+                     "round %0d: STATUS read %0d after the command shows FLUSH_BUSY clear", round, n
+                     ));
         end
       end
     end
@@ -583,21 +627,34 @@
       end
       wait_quiet();
       if (model_lines_of(part) != own.size())
-        tb_error($sformatf("round %0d: the model holds %0d lines of partition %0d, %0d were loaded",
-                           round, model_lines_of(part), part, own.size()));
+        tb_error($sformatf(
+                 "round %0d: the model holds %0d lines of partition %0d, %0d were loaded",
+                 round,
+                 model_lines_of(
+                   part
+                 ),
+                 part,
+                 own.size()
+                 ));
       clear_flush_status();
 
       flush_round(round, part, op, follow, gap, second);
 
       check_flush_status(0, 1, follow == FOLLOW_COMMAND, $sformatf("after round %0d", round));
       if (model_lines_of(part) != 0)
-        tb_error($sformatf("round %0d: %0d lines of partition %0d remain after the flush", round,
-                           model_lines_of(part), part));
+        tb_error($sformatf(
+                 "round %0d: %0d lines of partition %0d remain after the flush",
+                 round,
+                 model_lines_of(
+                   part
+                 ),
+                 part
+                 ));
       check_occupancy(part, 0);
       foreach (kept[i])
-        if (model_way(kept[i]) < 0)
-          tb_error($sformatf("round %0d: line %09h of partition %0d was removed", round, kept[i],
-                             other));
+      if (model_way(kept[i]) < 0)
+        tb_error($sformatf(
+                 "round %0d: line %09h of partition %0d was removed", round, kept[i], other));
 
       // Every line of the partition must miss now, and the reads load it clean again
       slc_hits(part, hits_before);
@@ -608,18 +665,33 @@
       end
       wait_quiet();
       foreach (reads[i])
-        if (reads[i].ops[0].outcome != OUT_RD_MISS)
-          tb_error($sformatf("round %0d: read of flushed line %09h committed as outcome %0d",
-                             round, reads[i].ops[0].line, reads[i].ops[0].outcome));
+      if (reads[i].ops[0].outcome != OUT_RD_MISS)
+        tb_error($sformatf(
+                 "round %0d: read of flushed line %09h committed as outcome %0d",
+                 round,
+                 reads[i].ops[0].line,
+                 reads[i].ops[0].outcome
+                 ));
       slc_hits(part, hits_after);
       slc_misses(part, misses_after);
       if (hits_after != hits_before || misses_after - misses_before != own.size())
         tb_error($sformatf(
                  "round %0d: reading back %0d flushed lines moved RD_HITS%0d by %0d and RD_MISSES%0d by %0d",
-                 round, own.size(), part, hits_after - hits_before, part,
-                 misses_after - misses_before));
-      tb_note($sformatf("round %0d: %s of partition %0d with %0d dirty lines, %s", round, op.name(),
-                        part, dirty, how));
+                 round,
+                 own.size(),
+                 part,
+                 hits_after - hits_before,
+                 part,
+                 misses_after - misses_before
+                 ));
+      tb_note($sformatf(
+              "round %0d: %s of partition %0d with %0d dirty lines, %s",
+              round,
+              op.name(),
+              part,
+              dirty,
+              how
+              ));
       clear_flush_status();
     end
     cover_need(OUT_FLUSH_INV, "lines of the partition removed");
