@@ -980,25 +980,31 @@ The RREADY of port 0 is forced on the requester's own signal, so the
 requester and the design see the same handshakes.
 
 We ran ``make test VARIANT=slc8 TESTS='@(top_hit_adjacent|top_rready_stall|top_flush_idle_window)'``
-at seed 11 on the current RTL.
+and the same for slc2 at seed 11 on the current RTL. All three pass in both
+variants.
 
 .. list-table::
    :header-rows: 1
 
-   * - Test
-     - slc8, seed 11
-   * - ``top_hit_adjacent``
-     - pass, a read hit 5 cycles after an install 24 times and after a write
-       hit 22 times
-   * - ``top_rready_stall``
-     - pass, other ports 95.9 B/cycle alone, 96.0 with port 0 held and 96.0
-       with port 0 slow, which is the rate of three 32 B ports
+   * - Result, seed 11
+     - slc8
+     - slc2
+   * - reads 5 cycles after an install of their line
+     - 24
+     - 24
+   * - reads 5 cycles after a write hit of their line
+     - 22
+     - 26
+   * - other ports' read-hit bandwidth, port 0 idle, held, slow
+     - 95.9, 96.0, 96.0 B/cycle
+     - 16.0, 16.0, 16.0 B/cycle
    * - ``top_flush_idle_window``
-     - pass, every read in the window showed BUSY and every second command
-       was refused
+     - pass
+     - pass
 
-The slc2 runs and the runs on the registers' and data unit's changes in
-progress have not been made yet.
+The other ports run at the full rate of their buses (three 32 B ports in
+slc8, one 16 B port in slc2) in every phase, so a port that stops taking R
+holds up no other port.
 
 Cover points
 ------------
