@@ -293,9 +293,12 @@ says so, and the case is in the known-issues list.
        needs an empty landing, flight register and queue and no commit with
        data work in the launch cycle, and a launched beat is dropped if that
        commit had data work
-     - ``data_launch_r2`` and ``data_launch_r2_tag``; ``top_hit_adjacent``
-       in both variants, a read hit one cycle after an install and after a
-       write hit to the same beat, with the data checked by the model
+     - ``data_launch_r2`` and ``data_launch_r2_tag`` (a read hit one cycle
+       after the install of its line and after a write hit to its beat);
+       ``top_hit_adjacent`` in both variants, where the same-set hold keeps
+       two commits on one set 5 cycles apart, so the read hit commits 5
+       cycles after the install or write hit, with the data checked by the
+       model
    * - D3
      - one port's queue in a slice is full, its beat waits in a shared
        landing in front of the queues, and reads for every other port stop
