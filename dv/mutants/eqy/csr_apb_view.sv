@@ -26,7 +26,7 @@ module csr_apb_view
   input  logic                            inexact_i,
   input  logic                            init_done_i,
   output flush_cmd_t                      flush_o,
-  input  logic                            flush_busy_i,
+  input  logic [num_slices(VARIANT_SLC8)-1:0] flush_done_i,
   input  err_evt_t [num_slices(VARIANT_SLC8)-1:0] err_evt_i,
   output walk_cfg_t                       walk_cfg_o,
   input  logic [num_slices(VARIANT_SLC8)-1:0] walk_late_i,

@@ -151,13 +151,17 @@ figures name the RTL they were run on in the Synthesis notes.
 
 `.ci/run` takes the phases side by side, compiles Verilator's files one by
 one instead of in a few large groups, and starts each mutant copy from the
-objects of its unchanged bench. On a clean clone of commit f7377c1 with 8
-cores and an empty HOME it took 977 s of wall time, against the half-hour
-aim: lint 108 s, elab 140 s, proofs 39 s, slc8 tests 601 s (157 passed,
-0 failed, with `top_epoch_hold` listed), slc2 tests 796 s (136 passed,
-0 failed) and mutants 977 s (31 rows run: 26 killed, 5 proved equivalent,
-0 waived). The phases overlap, so their times add up to more than the wall
-time. An earlier run of the same RTL on a machine busy with a layout, two
+objects of its unchanged bench. On a clean clone of the RTL of this release with 8
+cores and an empty HOME it took 949 s of wall time, against the half-hour
+aim: lint 232 s, elab 262 s, proofs 89 s, slc8 tests 653 s (165 passed,
+0 failed, with `top_epoch_hold`, `top_stress_mix` and
+`top_stress_long_waits` listed), slc2 tests 842 s (145 passed, 0 failed,
+with `top_stress_long_waits` listed) and mutants 949 s (31 rows run: 26
+killed, 4 proved equivalent, and m18 not proved, because the register view
+of its eqy proof still had the former flush busy port; with the view
+brought to the new port, `bash dv/mutants/eqy/prove.sh m18` proves it
+equivalent in 92 s, and the whole run was not repeated). The phases
+overlap, so their times add up to more than the wall time. An earlier run of the same RTL on a machine busy with a layout, two
 syntheses and a coverage run took 3,704 s, and there two slc2 tests missed
 their reach checks (`top_stress_mix`, `top_walker_pass_spacing`), whose
 slc2 stimulus was raised before this run (Test plan). Five mutants survive
