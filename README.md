@@ -158,9 +158,10 @@ aim: lint 232 s, elab 262 s, proofs 89 s, slc8 tests 653 s (165 passed,
 `top_stress_long_waits` listed), slc2 tests 842 s (145 passed, 0 failed,
 with `top_stress_long_waits` listed) and mutants 949 s (31 rows run: 26
 killed, 4 proved equivalent, and m18 not proved, because the register view
-of its eqy proof still had the former flush busy port; with the view
-brought to the new port, `bash dv/mutants/eqy/prove.sh m18` proves it
-equivalent in 92 s, and the whole run was not repeated). The phases
+of its eqy proof still had the former flush busy port). With the view
+brought to the new port, a second run on the final commit passed every
+phase in 1,110 s of wall time, with all 31 mutant rows killed or proved
+equivalent. The phases
 overlap, so their times add up to more than the wall time. An earlier run of the same RTL on a machine busy with a layout, two
 syntheses and a coverage run took 3,704 s, and there two slc2 tests missed
 their reach checks (`top_stress_mix`, `top_walker_pass_spacing`), whose
