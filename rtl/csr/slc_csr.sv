@@ -274,14 +274,12 @@ module slc_csr
   logic                 refuse;
   logic                 accept;
   logic                 flush_done;
-  logic                 busy;
   flush_op_e            command_op;
   flush_sel_e           command_sel;
 
   assign command     = written(reg_sel, SEL_FLUSH_CMD, write_access) && pstrb_i[0];
   assign command_op  = flush_op_e'(pwdata_i[FLUSH_CMD_OP+:2]);
   assign command_sel = flush_sel_e'(pwdata_i[FLUSH_CMD_SEL+:2]);
-  assign busy        = busy_q;
   assign refuse      = command && (busy_q || (command_op == FLUSH_NONE) || (command_sel == SEL_RSVD));
   assign accept      = command && !refuse;
   assign flush_done  = busy_q && (slices_done_q == {NumSlices{toggle_q}});
@@ -482,10 +480,10 @@ module slc_csr
     status_word[STATUS_COMMIT_DONE] = commit_done_q;
     status_word[STATUS_INIT_DONE]   = init_done_i;
     status_word[STATUS_INEXACT]     = inexact_i;
-    status_word[STATUS_FLUSH_BUSY]  = busy;
+    status_word[STATUS_FLUSH_BUSY]  = busy_q;
 
     flush_status_word = '0;
-    flush_status_word[FLUSH_STATUS_BUSY]    = busy;
+    flush_status_word[FLUSH_STATUS_BUSY]    = busy_q;
     flush_status_word[FLUSH_STATUS_DONE]    = flush_done_q;
     flush_status_word[FLUSH_STATUS_REFUSED] = refused_q;
 
