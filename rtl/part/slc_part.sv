@@ -72,6 +72,8 @@ module slc_part
   part_entry_t [PARTS-1:0] active_q;
   logic [TBL_VER_W-1:0]    version_q;
 
+  part_entry_t [PARTS-1:0] active_out_n_q;  // inverted copy for the slices
+
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       active_q  <= {PARTS{PART_ENTRY_RESET}};
@@ -79,6 +81,17 @@ module slc_part
     end else if (commit_i) begin
       active_q  <= shadow_q;
       version_q <= version_q + 1'b1;
+    end
+  end
+
+  // The slices get a copy of the active table apart from the one that the
+  // epoch generators load. It is held inverted because synthesis merges
+  // identical flops, which would put the internal loads back on the output.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      active_out_n_q <= ~{PARTS{PART_ENTRY_RESET}};
+    end else if (commit_i) begin
+      active_out_n_q <= ~shadow_q;
     end
   end
 
@@ -109,7 +122,7 @@ module slc_part
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  assign tables_o.entry   = active_q;
+  assign tables_o.entry   = ~active_out_n_q;
   assign tables_o.epoch   = epoch;
   assign tables_o.armed   = armed;
   assign tables_o.version = version_q;
@@ -134,6 +147,7 @@ module slc_part
                 shadow_q[part].epoch_log2 >= EPOCH_LOG2_W'(EPOCH_LOG2_MIN) &&
                 shadow_q[part].epoch_log2 <= EPOCH_LOG2_W'(EPOCH_LOG2_MAX))
     `SLC_ASSERT(NoDecayWithoutStamps, HAS_DECAY || !active_q[part].decay)
+    `SLC_ASSERT(ActiveCopyEqual, ~active_out_n_q[part] == active_q[part])
     // verilog_format: on
   end
 
