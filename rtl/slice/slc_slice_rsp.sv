@@ -100,12 +100,10 @@ module slc_slice_rsp
   entry_t                              ram_rdata;
 
   // LANDINGS
-  // Each of the other sources has one landing entry, and its ready is the entry's empty
-  // flag. An accepted beat goes straight to the arbiter and is landed only if it loses.
+  // The MSHR input has one landing entry, and its ready is the entry's empty flag. An
+  // accepted beat goes straight to the arbiter and is landed only if it loses.
   logic    mshr_land_valid_q;
   rd_rsp_t mshr_land_q;
-  logic    wb_land_valid_q;
-  rd_rsp_t wb_land_q;
   logic    mshr_valid;
   rd_rsp_t mshr_rsp;
   logic    wb_valid;
@@ -118,11 +116,28 @@ module slc_slice_rsp
   logic    wb_go;
 
   assign mshr_ready_o = !mshr_land_valid_q;
-  assign wb_ready_o   = !wb_land_valid_q;
   assign mshr_valid   = mshr_land_valid_q || mshr_valid_i;
   assign mshr_rsp     = mshr_land_valid_q ? mshr_land_q : mshr_rsp_i;
-  assign wb_valid     = wb_land_valid_q || wb_valid_i;
-  assign wb_rsp       = wb_land_valid_q ? wb_land_q : wb_rsp_i;
+
+  // Forwarded beats are read from the write-back line buffer at the far corner and arrive
+  // too late for the arbiter, so every one is landed first. Two entries with a registered
+  // ready keep one beat per cycle.
+  localparam int unsigned WbLandings = 2;
+  localparam int unsigned WbCountW = $clog2(WbLandings + 1);
+
+  rd_rsp_t [WbLandings-1:0] wb_land_q;
+  logic    [WbCountW-1:0]   wb_count_q;
+  logic    [WbCountW-1:0]   wb_count_d;
+  logic                     wb_write_q;
+  logic                     wb_read_q;
+  logic                     wb_ready_q;
+  logic                     wb_take;
+
+  assign wb_take    = wb_valid_i && wb_ready_q;
+  assign wb_count_d = wb_count_q + WbCountW'(wb_take) - WbCountW'(wb_go);
+  assign wb_ready_o = wb_ready_q;
+  assign wb_valid   = (wb_count_q != '0);
+  assign wb_rsp     = wb_land_q[wb_read_q];
 
   always_comb begin
     mshr_spare = 1'b0;
@@ -147,18 +162,26 @@ module slc_slice_rsp
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       mshr_land_valid_q <= 1'b0;
-      wb_land_valid_q   <= 1'b0;
       prefer_wb_q       <= 1'b0;
+      wb_count_q        <= '0;
+      wb_write_q        <= 1'b0;
+      wb_read_q         <= 1'b0;
+      wb_ready_q        <= 1'b1;
     end else begin
       mshr_land_valid_q <= mshr_valid && !mshr_go;
-      wb_land_valid_q   <= wb_valid && !wb_go;
       if (other_go) prefer_wb_q <= !other_wb;
+      wb_count_q <= wb_count_d;
+      if (wb_take) wb_write_q <= !wb_write_q;
+      if (wb_go) wb_read_q <= !wb_read_q;
+      wb_ready_q <= (wb_count_d < WbCountW'(WbLandings));
     end
   end
 
   always_ff @(posedge clk_i) begin
     if (!mshr_land_valid_q) mshr_land_q <= mshr_rsp_i;
-    if (!wb_land_valid_q) wb_land_q <= wb_rsp_i;
+    for (int unsigned entry = 0; entry < WbLandings; entry++) begin
+      if (wb_take && (wb_write_q == 1'(entry))) wb_land_q[entry] <= wb_rsp_i;
+    end
   end
 
   // FREE SLOT REQUEST
@@ -313,14 +336,15 @@ module slc_slice_rsp
   `SLC_ASSERT(load_into_open_head_a, fetch_q && !load[fetch_port_q] |->
                                      head_valid_q[fetch_port_q] && !pop[fetch_port_q])
   `SLC_ASSERT(mshr_land_kept_a, mshr_land_valid_q && !mshr_go |=> $stable(mshr_land_q))
-  `SLC_ASSERT(wb_land_kept_a, wb_land_valid_q && !wb_go |=> $stable(wb_land_q))
+  `SLC_ASSERT(wb_land_kept_a, wb_valid && !wb_go |=> $stable(wb_rsp))
+  `SLC_ASSERT(wb_ready_a, wb_ready_q == (wb_count_q < WbCountW'(WbLandings)))
+  `SLC_ASSERT(wb_in_range_a, wb_count_q <= WbCountW'(WbLandings))
   `SLC_COVER(mshr_landed_c, mshr_valid_i && mshr_ready_o && !mshr_go)
-  `SLC_COVER(wb_landed_c, wb_valid_i && wb_ready_o && !wb_go)
   `SLC_COVER(mshr_landing_leaves_c, mshr_land_valid_q && mshr_go)
-  `SLC_COVER(wb_landing_leaves_c, wb_land_valid_q && wb_go)
-  `SLC_COVER(both_landed_c, mshr_land_valid_q && wb_land_valid_q)
+  `SLC_COVER(both_landed_c, mshr_land_valid_q && wb_valid)
   `SLC_COVER(mshr_straight_c, mshr_valid_i && mshr_ready_o && mshr_go)
-  `SLC_COVER(wb_straight_c, wb_valid_i && wb_ready_o && wb_go)
+  `SLC_COVER(wb_full_c, wb_count_q == WbCountW'(WbLandings))
+  `SLC_COVER(wb_streams_c, wb_take && wb_go)
   `SLC_COVER(hold_sent_c, hold_q)
   // verilog_format: on
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_assert

@@ -64,7 +64,8 @@ module tb_rsp;
   int unsigned pop_percent;
   int unsigned skipped;                     // hit beats left out on a free cycle request
   int unsigned mshr_landed;
-  int unsigned wb_landed;
+  int unsigned wb_full;                     // cycles with both write-back landings taken
+  int unsigned wb_streamed;                 // write-back beats taken while one leaves
   int unsigned both_landed;
   int unsigned landing_left;
   int unsigned spare_empty;
@@ -186,11 +187,11 @@ module tb_rsp;
     if (rst_n) begin
       mshr_taken = mshr_valid && mshr_ready;
       wb_taken   = wb_valid && wb_ready;
-      if (dut.mshr_land_valid_q && dut.wb_land_valid_q) both_landed++;
+      if (dut.mshr_land_valid_q && dut.wb_valid) both_landed++;
       if (mshr_taken && !dut.mshr_go) mshr_landed++;
-      if (wb_taken && !dut.wb_go) wb_landed++;
-      if ((dut.mshr_land_valid_q && dut.mshr_go) || (dut.wb_land_valid_q && dut.wb_go))
-        landing_left++;
+      if (dut.wb_count_q == 2) wb_full++;
+      if (wb_taken && dut.wb_go) wb_streamed++;
+      if ((dut.mshr_land_valid_q && dut.mshr_go) || (dut.wb_valid && dut.wb_go)) landing_left++;
       for (int port = 0; port < NumPorts; port++) begin
         if (dut.spare_q[port] == 0) spare_empty++;
         if (rd_rsp_valid[port] && rd_rsp_ready[port]) begin
@@ -234,7 +235,8 @@ module tb_rsp;
     end
     skipped       = 0;
     mshr_landed   = 0;
-    wb_landed     = 0;
+    wb_full       = 0;
+    wb_streamed   = 0;
     both_landed   = 0;
     landing_left  = 0;
     spare_empty   = 0;
@@ -293,10 +295,13 @@ module tb_rsp;
     $display("%0d hit beats left out on a request, %0d cycles without a credit", skipped,
              data_blocked);
     $display(
-      "landed: %0d MSHR, %0d write-back, %0d cycles both, %0d left a landing; %0d port cycles without a spare",
-      mshr_landed, wb_landed, both_landed, landing_left, spare_empty);
+      "landed: %0d MSHR, %0d cycles both, %0d left a landing; %0d port cycles without a spare",
+      mshr_landed, both_landed, landing_left, spare_empty);
+    $display("write-back landings: %0d cycles full, %0d beats taken while one left", wb_full,
+             wb_streamed);
     if (mshr_landed == 0) fail("no MSHR beat landed");
-    if (wb_landed == 0) fail("no write-back beat landed");
+    if (wb_full == 0) fail("the write-back landings never filled");
+    if (wb_streamed == 0) fail("no write-back beat taken while one left");
     if (both_landed == 0) fail("both landings never full together");
     if (landing_left == 0) fail("no beat left a landing");
     if (skipped == 0) fail("no free cycle request met a hit beat");
