@@ -376,7 +376,7 @@ Port                        Direction  Type                             Use
 ``data_credit_o``           output     ``[NUM_PORTS-1:0]``              ``slc_slice_rsp``, a flop per port
 ``data_hold_o``             output     ``logic``                        ``slc_slice_rsp``, a flop
 ``mshr_ready_o``            output     ``logic``                        ``slc_slice_rsp``, the MSHR landing entry is empty
-``wb_ready_o``              output     ``logic``                        ``slc_slice_rsp``, the write-back landing entry is empty
+``wb_ready_o``              output     ``logic``                        ``slc_slice_rsp``, a flop, low with both landings taken
 ==========================  =========  ===============================  =========================================================
 
 ``rst_group_ni``, ``rsp_room_i``, ``rsp_reserve_o`` and ``rsp_reserve_port_o``
@@ -474,12 +474,24 @@ cycle. An entry that leaves the head refills the spare if it is short, and is
 otherwise sent back to the data unit. Every credit pulse leaves a flop, and
 the pop that frees an entry only loads that flop.
 
-The MSHR and write-back inputs each have one landing entry, and their ready
-is that entry's empty flag. An accepted beat goes straight into the
-arbitration and, if it wins, into the head or the array in the same cycle.
-Only a beat that loses is landed, and it then competes from the landing while
-the ready is low. A beat that comes straight from its source therefore loses
-no cycle, and neither ready depends on a valid of the same cycle.
+The MSHR input has one landing entry, and its ready is that entry's empty
+flag. An accepted beat goes straight into the arbitration and, if it wins,
+into the head or the array in the same cycle. Only a beat that loses is
+landed, and it then competes from the landing while the ready is low.
+
+Write-back forwards are read from the line buffer macro of ``slc_wb`` and
+cross the 670 ps wire from the far corner of the glue, so ``wb_rsp_i``
+arrives too late for the arbitration. Every forwarded beat is therefore
+written into one of two landing entries first and competes from there in
+the next cycle. The forward path gains one cycle, which no read-hit
+figure includes. ``wb_ready_o`` comes from a flop and is high while at most
+one entry is taken, so a stream of forwards still moves one beat per cycle
+when the queues take them. Neither ready depends on a valid of the
+same cycle.
+
+The data unit's credits count only entries of the queues, and a beat in
+either landing holds no entry until it wins, when it takes the spare entry
+of its port. The landings therefore leave the credit count unchanged.
 
 A beat is written straight into an empty or leaving head when its queue has
 nothing stored, so an unloaded beat leaves in the cycle after its push.
@@ -548,7 +560,7 @@ Test                       What it checks
 ``data_launch_behind``     360 launched reads of the row of an install, a read-modify-write or a read-correct-write of a planted correctable error, 0 to 11 cycles behind it
 ``data_launch_r2``         240 read hits committed one cycle after the install of their line or after a full or partial write hit to their beat, launched in the cycle of that commit: none kept, each dropped, and the data new
 ``data_launch_r2_tag``     the same with the tag pipeline's bit: none taken
-``slice_rsp_random``       ``slc_slice_rsp`` alone: 60 phases of random hit beats sent on credits five cycles after the credit is taken, random MSHR and write-back beats held until taken and random pops per port, every beat checked in order per source and port, all credits back at the end, which must land beats from both sources, fill both landings together, leave a landing, empty the spare entry of a port, leave out a hit beat on a free cycle request and run the hit beats out of credits
+``slice_rsp_random``       ``slc_slice_rsp`` alone: 60 phases of random hit beats sent on credits five cycles after the credit is taken, random MSHR and write-back beats held until taken and random pops per port, every beat checked in order per source and port, all credits back at the end, which must land an MSHR beat, hold beats in both inputs' landings together, fill both write-back entries, take a write-back beat while another leaves, leave a landing, empty the spare entry of a port, leave out a hit beat on a free cycle request and run the hit beats out of credits
 ``data_launch_errors``     120 launched reads of a beat with one or two flips planted in one word, each kept, corrected and logged with a rewrite request, or poisoned with ``SLVERR``
 ``data_rmw_behind``        240 partial write hits, each followed 0 to 11 cycles later by an issued or a launched read of its row, which must return the merged data
 ``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
