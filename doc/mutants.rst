@@ -370,8 +370,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign line_done = wr_valid_i && wr_i.last;``
      - ``assign line_done = wr_valid_i || wr_i.last;``
      - ``slice_smoke``
-     - killed by slice_smoke, line moved to 129
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by slice_smoke, line moved to 122
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="slice"``
    * - m03
      - slice
      - control
@@ -380,8 +380,8 @@ The table below is rewritten from the mutant table after every run.
      - ``rd_credit_o  <= '0;``
      - ``rd_credit_o  <= '1;``
      - ``slice_smoke``
-     - killed by slice_smoke, line moved to 262
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by slice_smoke, line moved to 281
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="slice"``
    * - m04
      - part
      - control
@@ -410,8 +410,8 @@ The table below is rewritten from the mutant table after every run.
      - ``if (other_go) prefer_wb_q <= !other_wb;``
      - ``if (other_go) prefer_wb_q <= other_wb;``
      - ``slice_smoke``
-     - killed by slice_smoke, line moved to 132
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by slice_smoke, line moved to 172
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="slice"``
    * - m13
      - mshr
      - control
