@@ -682,3 +682,17 @@ perf_read_bw_32b                          32.0 B/cycle
 perf_read_bw_offset   128.0 B/cycle
 top_hit_bandwidth     127.8 B/cycle       32.0 B/cycle
 ====================  ==================  ==================
+
+With the write-back landings in ``slc_slice_rsp``, the glue passes its
+boundary check before placement in both variants, with +16.5 ps in slc2
+and +14.8 ps in slc8, both on flop outputs (``make pnr-check VARIANT=slc2
+PNR_BLOCKS=glue``, and the same for slc8). ``wb_rsp_i`` now meets only the
+landing flops, with about 317 ps to spare in slc2. Every ``slice_*`` test
+passed in both variants at seed 11, and so did ``smoke_basic``,
+``smoke_random``, ``smoke_latency``, ``top_smoke``, ``top_hit_latency``,
+``perf_latency``, ``perf_read_bw``, ``perf_mem_bw``, ``perf_isolation``,
+``top_stress_wb`` and ``top_rready_stall``, with ``perf_read_bw_32b`` in
+slc2 and ``perf_read_bw_offset`` and ``top_flush_walker`` in slc8. The
+read-hit latency stayed at 16 cycles, and ``perf_read_bw`` gave 127.4
+B/cycle in slc8 and 32.0 B/cycle in slc2. The other top-level tests were not
+run on this change.
