@@ -687,7 +687,7 @@ With the write-back landings in ``slc_slice_rsp``, the glue passes its
 boundary check before placement in both variants, with +16.5 ps in slc2
 and +14.8 ps in slc8, both on flop outputs (``make pnr-check VARIANT=slc2
 PNR_BLOCKS=glue``, and the same for slc8). ``wb_rsp_i`` now meets only the
-landing flops, with about 317 ps to spare in slc2. Every ``slice_*`` test
+landing flops. Every ``slice_*`` test
 passed in both variants at seed 11, and so did ``smoke_basic``,
 ``smoke_random``, ``smoke_latency``, ``top_smoke``, ``top_hit_latency``,
 ``perf_latency``, ``perf_read_bw``, ``perf_mem_bw``, ``perf_isolation``,
