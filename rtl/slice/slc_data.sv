@@ -190,7 +190,10 @@ module slc_data
   // beat left to issue (an install).
   op_info_t incoming_info;
   op_info_t d_info;
+  // verilator lint_off UNUSEDSIGNAL
+  // The exclusive flag is taken in D, for the response code.
   op_info_t s1_info;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign incoming_info.excl    = commit_i.excl;
   assign incoming_info.scrub   = commit_i.scrub && (commit_i.outcome == OUT_WALK);
@@ -216,8 +219,14 @@ module slc_data
     .read_data_o   (d_info)
   );
 
+  // The response code is decided in D beside the select register, so that rsp_o leaves
+  // flops.
+  logic [WORDS_PER_BEAT-1:0] d_poison;
+  axi_resp_e                 s1_resp;
+
   always_ff @(posedge clk_i) begin
     s1_info <= d_info;
+    s1_resp <= (|d_poison) ? RESP_SLVERR : (d_info.excl ? RESP_EXOKAY : RESP_OKAY);
   end
 
   // STAGE 1 OUTPUTS
@@ -251,7 +260,7 @@ module slc_data
   assign rsp_o.last    = s1_stage.last;
   assign rsp_o.data    = read_data;
   assign rsp_o.poison  = read_poison;
-  assign rsp_o.resp    = (|read_poison) ? RESP_SLVERR : (s1_info.excl ? RESP_EXOKAY : RESP_OKAY);
+  assign rsp_o.resp    = s1_resp;
 
   assign wr_valid_o = s1_wb;
   assign wr_wb_o    = s1_info.wb;
@@ -286,7 +295,7 @@ module slc_data
   assign merge_push.beat = s1_stage.beat;
   assign merge_push.data = wdb_rdata;
 
-  slc_fifo #(
+  slc_data_fifo #(
     .T     (merge_entry_t),
     .DEPTH (MERGE_SLOTS)
   ) u_merge (
@@ -304,7 +313,7 @@ module slc_data
   assign merge_mshr_o = merge_head.mshr;
   assign merge_beat_o = merge_head.beat;
   assign merge_o      = merge_head.data;
-  assign merge_pop    = merge_valid_o && merge_ready_i;
+  assign merge_pop    = (merge_count != '0) && merge_ready_i;
   assign merge_idle   = (merge_count == '0);
 
   // MERGE AND WRITE STAGES
@@ -351,6 +360,7 @@ module slc_data
     .write_row_i     (write_row),
     .write_data_i    (write_data),
     .write_poison_i  (write_poison),
+    .decode_poison_o (d_poison),
     .data_o          (read_data),
     .syndrome_o      (read_syndrome),
     .ce_o            (read_ce),

@@ -25,6 +25,9 @@ module slc_data_array
   input  logic [BEAT_W-1:0]                           write_data_i,
   input  logic [WORDS_PER_BEAT-1:0]                   write_poison_i,
 
+  // DECODE IN D
+  output logic [WORDS_PER_BEAT-1:0]                   decode_poison_o,
+
   // SELECT REGISTER, DECODED
   output logic [BEAT_W-1:0]                           data_o,
   output logic [WORDS_PER_BEAT-1:0][DATA_CHECK_W-1:0] syndrome_o,
@@ -150,6 +153,8 @@ module slc_data_array
       .poison_o   (decoded_poison[word])
     );
   end
+
+  assign decode_poison_o = decoded_poison;
 
   // SELECT REGISTER
   logic select_valid;

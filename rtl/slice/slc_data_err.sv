@@ -74,7 +74,7 @@ module slc_data_err
   assign push_data.way  = way_i;
   assign push_data.line = line_i;
 
-  slc_fifo #(
+  slc_data_fifo #(
     .T     (rcw_req_t),
     .DEPTH (2)
   ) u_rcw_fifo (

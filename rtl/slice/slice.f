@@ -23,6 +23,7 @@ slc_wb.sv
 slc_data_group.sv
 slc_data_array.sv
 slc_data_opq.sv
+slc_data_fifo.sv
 slc_data_err.sv
 slc_data_write.sv
 slc_data_info.sv

@@ -5,6 +5,7 @@ rtl/pkg/slc_ecc_pkg.sv
 rtl/slice/slc_data_group.sv
 rtl/slice/slc_data_array.sv
 rtl/slice/slc_data_opq.sv
+rtl/slice/slc_data_fifo.sv
 rtl/slice/slc_data_err.sv
 rtl/slice/slc_data_write.sv
 rtl/slice/slc_data_info.sv
