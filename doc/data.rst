@@ -21,12 +21,15 @@ Module               Work
 ``slc_data_array``   SECDED encode, flight register, the four bank groups, central select, SECDED decode and select register
 ``slc_data_group``   reset leaf, launch select, access registers, macros, part select and read register of one bank
 ``slc_data_err``     error events and rewrite requests
+``slc_data_fifo``    two-entry shift register FIFO of the merge landing and of the rewrite requests, whose head is its first entry
 ===================  ==========================================================
 
 ``slc_data`` itself holds the reset leaf of the centre, the write data buffer, the
 merge landing and the S1 outputs. Every output of ``slc_data`` leaves a flop, a
-RAM word or the select register, with at most a select by a registered flag
-behind it, and no input reaches an output in the same cycle. The op, beat and
+RAM word or the select register, with at most a gate or a select by a
+registered flag behind it, and no input reaches an output in the same cycle.
+``make pnr-check PNR_BLOCKS=data`` passes in both variants with a worst
+output slack of 32.8 ps (slc2) and 32.9 ps (slc8) against the unit budgets. The op, beat and
 field records are declared in ``slc_data_pkg``.
 
 ``slc_slice`` assembles the slice around it: the read request queues, the
@@ -229,44 +232,50 @@ for a read in the cycle of the write, so a read in A would miss it.
 Pipeline
 --------
 
-==========  ================================================================
-Stage       Work
-==========  ================================================================
-S0          pick the next beat of the oldest op, take a response credit for a hit read, register the access in F
-F           flight register, wire to the group access registers
-A           macro access from the group registers
-G           part select into the group read register
-D           wire to the centre, 4:1 select and SECDED decode into the select register, op field RAM read (in G) registered
-S1          push to the response queue, ``slc_wb`` or the merge landing, byte select of a write
+The table gives every stage once, with the slice cycle in which the first
+beat of a read hit is in it, counted from the request at the slice input:
+the glue's output stage is cycle 1 and T0 to T4 are cycles 1 to 5. An
+unloaded read hit is launched from T4 and skips S0 and F. A read hit that
+finds data work ahead of it in the queue, in the commit of the cycle before,
+or a write anywhere between F and M, is loaded. It is issued at S0 and takes
+two cycles more.
+
+==========  ==========================================================================  ========  ======
+Stage       Work                                                                        Unloaded  Loaded
+==========  ==========================================================================  ========  ======
+T4          launch presented from the T4 flops, commit record registered                5         5
+S0          pick the next beat of the oldest op, take a response credit for a hit                 6
+            read, register the access in F
+F           flight register, wire to the group access registers                                   7
+A           macro access from the group registers                                       6         8
+G           part select into the group read register, op field RAM read                 7         9
+D           wire to the centre, 4:1 select and SECDED decode into the select            8         10
+            register, response code and op fields registered
+S1          push to the response queue, ``slc_wb``, the merge landing or the            9         11
+            rewrite request queue, byte select of a write
+queue head  response queue head of ``slc_slice_rsp``, read by the crossbar              10        12
 M           merged beat registered at the centre (``slc_data_write``)
 W           merged beat encoded and registered at its group
 (W+1)       macro write
-==========  ================================================================
+==========  ==========================================================================  ========  ======
+
+From the AR handshake to the first R beat, an unloaded read hit takes 16
+cycles (``make test TESTS='top_hit_latency'``) and a loaded one 18. At the
+data unit, a kept launch reaches its port queue three cycles after its
+commit and an issued read five cycles after it.
+
+The response code of a hit beat (``SLVERR`` for a poisoned word, otherwise
+``EXOKAY`` for a clean exclusive read or ``OKAY``) is decided in D from the
+decoded poison flags and the exclusive flag read from the op field RAM, and
+registered beside the select register, so that every field of ``rsp_o``
+leaves a flop.
 
 Nothing past S0 stalls. A path is entered only with room reserved at its
 end: a hit read with a response credit of its port, a merge beat with a free
 merge landing entry. Write-back beats need no room, because ``slc_wb`` takes
 one in every cycle (its ``wr_ready_o`` is tied high, and ``wr_ready_i`` is
-only checked by an assertion).
-
-A commit that arrives with the queue empty is issued at S0 in its own cycle,
-so an issued hit read reaches its port queue five cycles after the commit. A
-launched beat skips S0 and F and reaches the queue three cycles after its
-commit. The read-hit latency from the AR handshake to the first R beat is:
-
-==================  ===========================================================  ======
-Read hit            Slice cycles from the request at the slice input             AXI
-==================  ===========================================================  ======
-launched            output stage 1, T0 to T4 in 1 to 5 with the launch in 5,     16
-                    A 6, G 7, D 8, S1 and queue push 9, response 10
-issued at S0        T4 commit 5, S0 6, F 7, A 8, G 9, D 10, S1 11, response 12   18
-==================  ===========================================================  ======
-
-An unloaded read hit is launched. A read hit that finds data work ahead of
-it in the queue, in the commit of the cycle before, or a write anywhere
-between F and M, is issued at S0 and takes two cycles more. Against the
-design before F and the decode in D, the flight register adds one cycle to
-an issued read, and the decode moved into D takes nothing back.
+only checked by an assertion). A commit that arrives with the queue empty is
+issued at S0 in its own cycle.
 
 A write beat takes each byte from the write data buffer or from the
 corrected word. The byte selects depend only on the op and the strobes, so
@@ -307,8 +316,12 @@ Merge landing
 ~~~~~~~~~~~~~
 
 ``slc_mshr`` takes a merge beat only in a cycle without a fill beat. Merge
-beats therefore leave S1 into a two-entry flop FIFO, whose head drives
-``merge_valid_o`` and is popped by ``merge_ready_i`` (a flop of the MSHRs). S0
+beats therefore leave S1 into a two-entry FIFO (``slc_data_fifo``), which is
+popped by ``merge_ready_i`` (a flop of the MSHRs). The FIFO is a shift
+register, so its head is always the first entry, and ``merge_valid_o``,
+``merge_mshr_o``, ``merge_beat_o`` and ``merge_o`` leave flops. A beat that
+lands in an empty FIFO goes straight into the head and is offered in the
+cycle after S1, and one beat can leave in every cycle. S0
 counts the free entries with the beats in flight and issues a merge beat only
 with one free. An install reads the MSHR line buffer only with the landing
 empty, so every older merge is in the line buffer first, and the install read
@@ -429,7 +442,8 @@ A hit read that corrects a word requests a rewrite of its line through
 commits ``OUT_RCW``, which comes back through the same queue. The rewrite
 reads both beats and writes back only a beat that still has a correctable
 error, so a write that landed in between is never undone. Requests wait in a
-two-entry queue. A request that finds it full is dropped, because the error
+two-entry ``slc_data_fifo``, so ``rcw_valid_o`` and ``rcw_o`` leave flops and a
+request reaches them in the cycle after S1. A request that finds it full is dropped, because the error
 stays corrected on every read and is logged again, and only the early repair
 is lost.
 
@@ -531,30 +545,30 @@ poison bit set, and the write-back carries it to memory on WUSER.
 Verification
 ------------
 
-=========================  =========================================================================
-Test                       What it checks
-=========================  =========================================================================
-``ecc_data_secded``        every single flip corrected and every double flip detected over corner, random and near-mask values, poison recognized, and poison plus any single flip never clean or correctable
-``data_random``            40,000 random commits against a word-level model of the array, with response credits handed out and returned after random delays, random free cycle requests, merges and install reads taken in random cycles, bank reads counted against the beats the model needs, every hit beat matched to an earlier credit of its port, and an unloaded hit beat five cycles after its commit, or three when launched
-``data_install_latency2``  the same with a two-cycle install read
-``data_errors``            single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests, scrubs (3 percent of commits in every ``data_*`` test) that repair and log what they find
-``data_random_launch``     ``data_random`` with 60 percent of hit reads launched (most of them matching, the others held in T4, on a corrected way or on a later beat) and launches ahead of other ops, checked as described below
-``data_random_launch_tag`` the same, with the launch left out in the cycle after a commit with data work, as the tag pipeline's registered bit does
-``data_errors_launch``     ``data_errors`` with the same launches
-``data_launch_stream``     400 one-beat hit reads to one bank and across banks two idle cycles apart, every one of them launched and kept, 400 more back to back, then 1,600 reads of one and two beats with and without load, half of them among full and partial write hits of the same bank, which must see launches refused for want of a credit and on a free cycle request
-``data_launch_stream_tag`` the same with the tag pipeline's bit
-``data_merge_landing``     400 merge, write-around and victim ops with merges taken in 40 percent of cycles and launched and issued reads and installs behind them, which must fill the merge landing and keep a landed beat waiting
-``data_launch_drop``       120 unloaded launches with an exact count of launches dropped and kept: T4 holds of one to three cycles with and without a repeated launch, a corrected way whose launched row holds an uncorrectable word, commits with another outcome (exclusive failure, no data work, write hit, victim read), a beat that is not first, and a free cycle request in the launch cycle, which must not drop it
-``data_launch_behind``     360 launched reads of the row of an install, a read-modify-write or a read-correct-write of a planted correctable error, 0 to 11 cycles behind it
-``data_launch_r2``         240 read hits committed one cycle after the install of their line or after a full or partial write hit to their beat, launched in the cycle of that commit: none kept, each dropped, and the data new
-``data_launch_r2_tag``     the same with the tag pipeline's bit: none taken
-``slice_rsp_random``       ``slc_slice_rsp`` alone: 60 phases of random hit beats sent on credits five cycles after the credit is taken, random MSHR and write-back beats held until taken and random pops per port, every beat checked in order per source and port, all credits back at the end, which must land beats from both sources, fill both landings together, leave a landing, empty the spare entry of a port, leave out a hit beat on a free cycle request and run the hit beats out of credits
-``data_launch_errors``     120 launched reads of a beat with one or two flips planted in one word, each kept, corrected and logged with a rewrite request, or poisoned with ``SLVERR``
-``data_rmw_behind``        240 partial write hits, each followed 0 to 11 cycles later by an issued or a launched read of its row, which must return the merged data
-``slice_smoke``            read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
-``slice_req_random``       ``slc_slice_req`` alone: 4,000 reads and 4,000 line writes from random ports while the tag pipeline is ready in 10 to 100 percent of cycles, every request against a per-port queue of what was sent, buffer data, line reuse and the return of every credit
-``slice_err_bursts``       ``slc_slice_err`` alone: bursts from one to four sources against a model of the four-entry queues, every event kept or dropped as the queue rule gives, kept events in source order two cycles after their grant, the loss count of each cycle equal to the drops of the cycle before
-=========================  =========================================================================
+==========================  =========================================================================
+Test                        What it checks
+==========================  =========================================================================
+``ecc_data_secded``         every single flip corrected and every double flip detected over corner, random and near-mask values, poison recognized, and poison plus any single flip never clean or correctable
+``data_random``             40,000 random commits against a word-level model of the array, with response credits handed out and returned after random delays, random free cycle requests, merges and install reads taken in random cycles, bank reads counted against the beats the model needs, every hit beat matched to an earlier credit of its port, and an unloaded hit beat five cycles after its commit, or three when launched
+``data_install_latency2``   the same with a two-cycle install read
+``data_errors``             single and double flips injected into the banks, flips on poisoned words, rewrites committed from the requests, scrubs (3 percent of commits in every ``data_*`` test) that repair and log what they find
+``data_random_launch``      ``data_random`` with 60 percent of hit reads launched (most of them matching, the others held in T4, on a corrected way or on a later beat) and launches ahead of other ops, checked as described below
+``data_random_launch_tag``  the same, with the launch left out in the cycle after a commit with data work, as the tag pipeline's registered bit does
+``data_errors_launch``      ``data_errors`` with the same launches
+``data_launch_stream``      400 one-beat hit reads to one bank and across banks two idle cycles apart, every one of them launched and kept, 400 more back to back, then 1,600 reads of one and two beats with and without load, half of them among full and partial write hits of the same bank, which must see launches refused for want of a credit and on a free cycle request
+``data_launch_stream_tag``  the same with the tag pipeline's bit
+``data_merge_landing``      400 merge, write-around and victim ops with merges taken in 40 percent of cycles and launched and issued reads and installs behind them, which must fill the merge landing and keep a landed beat waiting
+``data_launch_drop``        120 unloaded launches with an exact count of launches dropped and kept: T4 holds of one to three cycles with and without a repeated launch, a corrected way whose launched row holds an uncorrectable word, commits with another outcome (exclusive failure, no data work, write hit, victim read), a beat that is not first, and a free cycle request in the launch cycle, which must not drop it
+``data_launch_behind``      360 launched reads of the row of an install, a read-modify-write or a read-correct-write of a planted correctable error, 0 to 11 cycles behind it
+``data_launch_r2``          240 read hits committed one cycle after the install of their line or after a full or partial write hit to their beat, launched in the cycle of that commit: none kept, each dropped, and the data new
+``data_launch_r2_tag``      the same with the tag pipeline's bit: none taken
+``slice_rsp_random``        ``slc_slice_rsp`` alone: 60 phases of random hit beats sent on credits five cycles after the credit is taken, random MSHR and write-back beats held until taken and random pops per port, every beat checked in order per source and port, all credits back at the end, which must land beats from both sources, fill both landings together, leave a landing, empty the spare entry of a port, leave out a hit beat on a free cycle request and run the hit beats out of credits
+``data_launch_errors``      120 launched reads of a beat with one or two flips planted in one word, each kept, corrected and logged with a rewrite request, or poisoned with ``SLVERR``
+``data_rmw_behind``         240 partial write hits, each followed 0 to 11 cycles later by an issued or a launched read of its row, which must return the merged data
+``slice_smoke``             read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
+``slice_req_random``        ``slc_slice_req`` alone: 4,000 reads and 4,000 line writes from random ports while the tag pipeline is ready in 10 to 100 percent of cycles, every request against a per-port queue of what was sent, buffer data, line reuse and the return of every credit
+``slice_err_bursts``        ``slc_slice_err`` alone: bursts from one to four sources against a model of the four-entry queues, every event kept or dropped as the queue rule gives, kept events in source order two cycles after their grant, the loss count of each cycle equal to the drops of the cycle before
+==========================  =========================================================================
 
 In every ``data_*`` test the testbench works out each cycle, from the launch
 rule, the op queue count, the stage registers and its own count of the
