@@ -87,8 +87,14 @@ The decoders sit in D so that the response, write-back and error outputs
 leave the select register. In the placed unit with bank groups the wire and
 the 4:1 select were done about 650 ps after the group register, and the
 syndrome tree takes 528 ps at the slow corner (Synthesis, section Layout
-results, Data unit), so D holds about 1.4 ns. This must be confirmed by the
-next layout of the unit.
+results, Data unit), so D holds about 1.4 ns. In the netlist of ``make
+pnr-check PNR_BLOCKS=data``, which has no wire, the slowest D path runs from a
+group read register to the response code register in 931 ps (slc2) and 957
+ps (slc8) at the slow corner, with the select done at 176 ps. The wire of the
+placed unit adds about 470 ps to this, so D takes about 1.43 ns, against a
+period of 1,667 ps. This must be confirmed by the next layout of the unit.
+The slowest path of the unit in that netlist is the S0 decision, from the op
+queue count to the op queue entries, at 1,078 ps (slc2) and 1,122 ps (slc8).
 
 Every part has its own control registers, so that no access flop drives more
 than the eight macros of one part. The flops of one group are:
