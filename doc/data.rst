@@ -690,3 +690,32 @@ perf_read_bw_32b                          32.0 B/cycle
 perf_read_bw_offset   128.0 B/cycle
 top_hit_bandwidth     127.8 B/cycle       32.0 B/cycle
 ====================  ==================  ==================
+
+With the merge landing and the rewrite requests in ``slc_data_fifo`` and the
+response code registered in D, ``make pnr-check PNR_BLOCKS=data`` passes in
+slc2 and slc8. Before, it failed in both on the select by the FIFO head
+pointer in front of ``merge_o`` (-161.7 ps in slc2, -126.4 ps in slc8) and
+``rcw_o`` (-99.4 ps), and on the poison OR and response select behind the
+select register in front of ``rsp_o`` (-24.6 ps). No latency or bandwidth
+count changes. Every ``data_*`` test passed in both variants on seeds 11 and
+1 to 3 (``make seeds VARIANT=slc2 SEEDS="1 2 3" TESTS='data_*'``), and
+``slice_smoke`` passed in both with the unloaded hit 10 cycles after its
+request. At the top level on seed 11, ``make test
+TESTS='@(smoke_basic|smoke_random|smoke_latency|top_hit_latency|perf_*|top_hit_bandwidth|top_hit_adjacent|top_rready_stall|top_stress_wb|top_scrub|top_err_log|top_excl_race)'``
+passed every test in both variants:
+
+====================  ==================  ==================
+Test                  slc8                slc2
+====================  ==================  ==================
+perf_latency          16 cycles           16 cycles
+smoke_latency         16 cycles           16 cycles
+top_hit_latency       16 cycles           16 cycles
+perf_read_bw          127.4 B/cycle       32.0 B/cycle
+perf_read_bw_32b                          32.0 B/cycle
+perf_read_bw_offset   127.9 B/cycle
+top_hit_bandwidth     127.8 B/cycle       32.0 B/cycle
+====================  ==================  ==================
+
+The unit testbench holds ``rcw_ready_i`` high, so a rewrite request that
+waits at the head is not exercised there. The same FIFO waits at the head of
+the merge landing in ``data_merge_landing``.
