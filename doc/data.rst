@@ -27,9 +27,7 @@ Module               Work
 ``slc_data`` itself holds the reset leaf of the centre, the write data buffer, the
 merge landing and the S1 outputs. Every output of ``slc_data`` leaves a flop, a
 RAM word or the select register, with at most a gate or a select by a
-registered flag behind it, and no input reaches an output in the same cycle.
-``make pnr-check PNR_BLOCKS=data`` passes in both variants with a worst
-output slack of 32.8 ps (slc2) and 32.9 ps (slc8) against the unit budgets. The op, beat and
+registered flag behind it, and no input reaches an output in the same cycle. The op, beat and
 field records are declared in ``slc_data_pkg``.
 
 ``slc_slice`` assembles the slice around it: the read request queues, the
@@ -693,7 +691,8 @@ top_hit_bandwidth     127.8 B/cycle       32.0 B/cycle
 
 With the merge landing and the rewrite requests in ``slc_data_fifo`` and the
 response code registered in D, ``make pnr-check PNR_BLOCKS=data`` passes in
-slc2 and slc8. Before, it failed in both on the select by the FIFO head
+slc2 and slc8, with a worst slack of 32.8 ps and 32.9 ps, both on the beat
+bit of ``rsp_o``. Before, it failed in both on the select by the FIFO head
 pointer in front of ``merge_o`` (-161.7 ps in slc2, -126.4 ps in slc8) and
 ``rcw_o`` (-99.4 ps), and on the poison OR and response select behind the
 select register in front of ``rsp_o`` (-24.6 ps). No latency or bandwidth
