@@ -15,9 +15,10 @@ module slc_xbar_merge #(
 
   `include "slc_assert.svh"
 
-  localparam int unsigned IdxW = (N > 1) ? $clog2(N) : 1;
+  localparam int unsigned Width = $bits(T);
 
   logic [N-1:0]    ready_q;
+  logic [N-1:0]    ready_port_q;  // copy that drives only the port
   logic [N-1:0]    land_valid_q;
   logic [N-1:0]    land_valid_d;
   T     [N-1:0]    land_q;
@@ -25,8 +26,8 @@ module slc_xbar_merge #(
   logic [N-1:0]    request;
   T     [N-1:0]    candidate;
   logic [N-1:0]    grant;
-  logic [IdxW-1:0] grant_index;
   logic            granted;
+  T                selected;
 
   // LANDING
   // A beat taken from a slice goes straight to the arbiter and lands only if it loses. The ready
@@ -34,12 +35,18 @@ module slc_xbar_merge #(
   assign offer   = valid_i & ready_q;
   assign request = land_valid_q | offer;
 
+  // The ready flop is the complement of the entry's valid flop outside reset, so the two drive an
+  // and-or select with no inverter. Both are low in the cycle after reset, when nothing is offered.
   for (genvar source = 0; source < N; source++) begin : g_candidate
-    assign candidate[source] = land_valid_q[source] ? land_q[source] : data_i[source];
+    assign candidate[source] = ({Width{land_valid_q[source]}} & land_q[source]) |
+                               ({Width{ready_q[source]}} & data_i[source]);
   end
 
   assign land_valid_d = request & ~grant;
 
+  // Synthesis would otherwise merge the ready with its port copy below, and the port would carry
+  // the selects' load. Both copies are kept for that reason.
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ready_q      <= '0;
@@ -50,13 +57,22 @@ module slc_xbar_merge #(
     end
   end
 
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_port_q <= '0;
+    end else begin
+      ready_port_q <= ~land_valid_d;
+    end
+  end
+
   // The entry reloads from its own candidate every cycle, so it holds while full, samples the
   // input while empty and shares one select per bit with the arbiter's input.
   always_ff @(posedge clk_i) begin
     land_q <= candidate;
   end
 
-  assign ready_o = ready_q;
+  assign ready_o = ready_port_q;
 
   // ARBITER AND STAGES
   slc_rr_arb #(
@@ -67,9 +83,19 @@ module slc_xbar_merge #(
     .req_i       (request),
     .advance_i   (granted),
     .gnt_o       (grant),
-    .gnt_idx_o   (grant_index),
+    // verilator lint_off PINCONNECTEMPTY
+    .gnt_idx_o   (),
+    // verilator lint_on PINCONNECTEMPTY
     .gnt_valid_o (granted)
   );
+
+  // one-hot select of the winner
+  always_comb begin
+    selected = '0;
+    for (int unsigned source = 0; source < N; source++) begin
+      selected |= {Width{grant[source]}} & candidate[source];
+    end
+  end
 
   slc_xbar_pipe #(
     .T      (T),
@@ -78,7 +104,7 @@ module slc_xbar_merge #(
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .valid_i (granted),
-    .data_i  (candidate[grant_index]),
+    .data_i  (selected),
     .valid_o (valid_o),
     .data_o  (data_o)
   );
@@ -89,6 +115,7 @@ module slc_xbar_merge #(
     `SLC_ASSERT(source_hold_a,
                 valid_i[source] && !ready_o[source] |=> valid_i[source] && $stable(data_i[source]))
     `SLC_ASSERT(ready_when_empty_a, ready_q[source] |-> !land_valid_q[source])
+    `SLC_ASSERT(ready_copy_a, ready_o[source] == ready_q[source])
     `SLC_ASSERT(ready_after_empty_a, $past(rst_ni) && !land_valid_q[source] |-> ready_q[source])
     `SLC_COVER(landed_c, offer[source] && !grant[source])
     `SLC_COVER(landing_granted_c, land_valid_q[source] && grant[source])

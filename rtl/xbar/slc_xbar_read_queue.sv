@@ -7,7 +7,6 @@ module slc_xbar_read_queue
 ) (
   input  logic               clk_i,
   input  logic               rst_ni,
-  input  logic               enable_i,
 
   // FROM THE PORT
   input  logic               push_valid_i,
@@ -39,13 +38,14 @@ module slc_xbar_read_queue
   entry_t [DEPTH+1:0] view;  // queued entries in age order, then the arriving one
   logic              push;
   logic              queued_second;
+  logic              ready_q;
+  logic              ready_port_q;  // copy that drives only the port
+  logic              full_next;
 
   assign arriving.req   = push_i;
   assign arriving.slice = push_slice_i;
 
-  // The ready comes from the count alone, so the port never waits on an arbiter.
-  assign push_ready_o = enable_i && (count_q < CountW'(DEPTH));
-  assign push         = push_valid_i && push_ready_o;
+  assign push = push_valid_i && ready_q;
 
   for (genvar index = 0; index < DEPTH; index++) begin : g_view
     assign view[index] = (CountW'(index) < count_q) ? entry_q[index] : arriving;
@@ -88,6 +88,34 @@ module slc_xbar_read_queue
     end
   end
 
+  // READY
+  // The queue can only fill in a cycle with no take, and a push needs room, so the takes come
+  // last and gate a compare on the registered count alone. The ready is low in reset and in the
+  // cycle after it.
+  assign full_next = !first_take_i && !second_take_i && (count_q + CountW'(push) == CountW'(DEPTH));
+
+  // Synthesis would otherwise merge the ready with its port copy, and the port would carry the
+  // queue's load. Both copies are kept for that reason.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= !full_next;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_port_q <= 1'b0;
+    end else begin
+      ready_port_q <= !full_next;
+    end
+  end
+
+  assign push_ready_o = ready_port_q;
+
   // Payload is not reset
   always_ff @(posedge clk_i) begin
     entry_q <= entry_d;
@@ -96,6 +124,8 @@ module slc_xbar_read_queue
   // ASSERTIONS
   // verilog_format: off
   `SLC_ASSERT(count_in_range_a, count_q <= CountW'(DEPTH))
+  `SLC_ASSERT(ready_copy_a, push_ready_o == ready_q)
+  `SLC_ASSERT(ready_is_room_a, $past(rst_ni) |-> ready_q == (count_q < CountW'(DEPTH)))
   `SLC_ASSERT(no_overflow_a,
               int'(count_q) + int'(push) - int'(first_take_i) - int'(second_take_i) inside
                 {[0 : DEPTH]})

@@ -41,18 +41,8 @@ module slc_xbar_req
   localparam int unsigned WireStages = 2;  // slices and ports sit about 2 mm apart
   localparam int unsigned PortIdxW = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned ReadQueueDepth = 4;
-
-  // The read ready stays low in the first cycle after reset, so nothing is taken while the stages
-  // reset.
-  logic active_q;
-
-  always_ff @(posedge clk_i or negedge rst_n) begin
-    if (!rst_n) begin
-      active_q <= 1'b0;
-    end else begin
-      active_q <= 1'b1;
-    end
-  end
+  localparam int unsigned ReadW = $bits(rd_req_t);
+  localparam int unsigned WriteW = $bits(wr_beat_t);
 
   // CREDITS
   logic [NUM_SLICES-1:0][NUM_PORTS-1:0] rd_grant;
@@ -102,7 +92,6 @@ module slc_xbar_req
     ) u_queue (
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
-      .enable_i       (active_q),
       .push_valid_i   (port_rd_valid_i[port]),
       .push_ready_o   (port_rd_ready_o[port]),
       .push_i         (port_rd_i[port]),
@@ -131,16 +120,14 @@ module slc_xbar_req
     logic    [NUM_PORTS-1:0] head_request;
     logic    [NUM_PORTS-1:0] second_request;
     logic    [NUM_PORTS-1:0] request;
-    rd_req_t [NUM_PORTS-1:0] candidate;
-    logic    [PortIdxW-1:0]  grant_index;
     logic                    granted;
+    rd_req_t                 selected;
 
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_request
       assign from_first[port]  = first_valid[port] && (first_slice[port] == SLICE_W'(slice));
       assign from_second[port] = second_valid[port] && (second_slice[port] == SLICE_W'(slice));
       assign head_request[port]   = from_first[port] && rd_credit_ok[slice][port];
       assign second_request[port] = from_second[port] && rd_credit_ok[slice][port];
-      assign candidate[port]      = from_first[port] ? first[port] : second[port];
     end
 
     assign request = (head_request != '0) ? head_request : second_request;
@@ -153,12 +140,23 @@ module slc_xbar_req
       .req_i       (request),
       .advance_i   (granted),
       .gnt_o       (rd_grant[slice]),
-      .gnt_idx_o   (grant_index),
+      // verilator lint_off PINCONNECTEMPTY
+      .gnt_idx_o   (),
+      // verilator lint_on PINCONNECTEMPTY
       .gnt_valid_o (granted)
     );
 
     assign first_grant[slice]  = rd_grant[slice] & from_first;
     assign second_grant[slice] = rd_grant[slice] & from_second;
+
+    // one-hot select over both candidates of every port
+    always_comb begin
+      selected = '0;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        selected |= {ReadW{first_grant[slice][port]}} & first[port];
+        selected |= {ReadW{second_grant[slice][port]}} & second[port];
+      end
+    end
 
     slc_xbar_pipe #(
       .T      (rd_req_t),
@@ -167,7 +165,7 @@ module slc_xbar_req
       .clk_i   (clk_i),
       .rst_ni  (rst_n),
       .valid_i (granted),
-      .data_i  (candidate[grant_index]),
+      .data_i  (selected),
       .valid_o (slice_rd_valid_o[slice]),
       .data_o  (slice_rd_o[slice])
     );
@@ -191,6 +189,7 @@ module slc_xbar_req
   // not accepted. The ready is low in reset and in the cycle after it, and otherwise says the
   // landing entry is empty, so a landed beat holds the port until it has left.
   logic     [NUM_PORTS-1:0]              wr_ready_q;
+  logic     [NUM_PORTS-1:0]              wr_ready_port_q;  // copy that drives only the port
   logic     [NUM_PORTS-1:0]              wr_land_valid_q;
   logic     [NUM_PORTS-1:0]              wr_land_valid_d;
   wr_beat_t [NUM_PORTS-1:0]              wr_land_q;
@@ -204,12 +203,16 @@ module slc_xbar_req
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_wr_land
     assign wr_offer[port] = port_wr_valid_i[port] && wr_ready_q[port];
     assign wr_valid[port] = wr_land_valid_q[port] || wr_offer[port];
-    assign wr_beat[port]  = wr_land_valid_q[port] ? wr_land_q[port] : port_wr_i[port];
+    assign wr_beat[port] = ({WriteW{wr_land_valid_q[port]}} & wr_land_q[port]) |
+                           ({WriteW{wr_ready_q[port]}} & port_wr_i[port]);
     assign wr_slice[port] = wr_land_valid_q[port] ? wr_land_slice_q[port] : port_wr_slice_i[port];
   end
 
   assign wr_land_valid_d = wr_valid & ~wr_taken;
 
+  // Synthesis would otherwise merge the ready with its port copy below, and the port would carry
+  // the selects' load. Both copies are kept for that reason.
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       wr_ready_q      <= '0;
@@ -220,14 +223,25 @@ module slc_xbar_req
     end
   end
 
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      wr_ready_port_q <= '0;
+    end else begin
+      wr_ready_port_q <= ~wr_land_valid_d;
+    end
+  end
+
   // The entry reloads from its own candidate every cycle, so it holds while full, samples the
-  // port while empty and shares one select per bit with the arbiters' input.
+  // port while empty and shares one select per bit with the arbiters' input. The ready flop is
+  // the complement of the valid flop outside reset, so the two drive an and-or select with no
+  // inverter.
   always_ff @(posedge clk_i) begin
     wr_land_q       <= wr_beat;
     wr_land_slice_q <= wr_slice;
   end
 
-  assign port_wr_ready_o = wr_ready_q;
+  assign port_wr_ready_o = wr_ready_port_q;
 
   // WRITE BEATS
   // A slice stays locked to one port from the first beat of a line op until its last beat.
@@ -242,6 +256,7 @@ module slc_xbar_req
     logic [PortIdxW-1:0] lock_port_q, lock_port_d;
     logic [PortIdxW-1:0]  source;
     logic                 accepted;
+    wr_beat_t             selected;
 
     for (genvar port = 0; port < NUM_PORTS; port++) begin : g_request
       assign target[port]  = wr_valid[port] && (wr_slice[port] == SLICE_W'(slice));
@@ -269,7 +284,7 @@ module slc_xbar_req
       lock_d      = lock_q;
       lock_port_d = lock_port_q;
       if (accepted) begin
-        lock_d      = !wr_beat[source].last;
+        lock_d      = !selected.last;
         lock_port_d = source;
       end
     end
@@ -284,6 +299,14 @@ module slc_xbar_req
       end
     end
 
+    // one-hot select of the accepted beat
+    always_comb begin
+      selected = '0;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        selected |= {WriteW{wr_accept[slice][port]}} & wr_beat[port];
+      end
+    end
+
     slc_xbar_pipe #(
       .T      (wr_beat_t),
       .STAGES (WireStages)
@@ -291,7 +314,7 @@ module slc_xbar_req
       .clk_i   (clk_i),
       .rst_ni  (rst_n),
       .valid_i (accepted),
-      .data_i  (wr_beat[source]),
+      .data_i  (selected),
       .valid_o (slice_wr_valid_o[slice]),
       .data_o  (slice_wr_o[slice])
     );
@@ -353,6 +376,7 @@ module slc_xbar_req
     `SLC_COVER(wr_landed_c, wr_offer[port] && !wr_taken[port])
     `SLC_COVER(wr_landing_taken_c, wr_land_valid_q[port] && wr_taken[port])
     `SLC_ASSERT(wr_ready_when_empty_a, wr_ready_q[port] |-> !wr_land_valid_q[port])
+    `SLC_ASSERT(wr_ready_copy_a, port_wr_ready_o[port] == wr_ready_q[port])
     `SLC_ASSERT(wr_ready_after_empty_a,
                 $past(rst_n) && !wr_land_valid_q[port] |-> wr_ready_q[port])
     // verilog_format: on
