@@ -21,9 +21,11 @@ Module            Channels
 ================  ======================================================
 
 Each half takes the crossbar's reset input and holds its own reset stage, so
-the wrapper has no flop. Every output leaves a flop, with at most one gate
-after it, and no input reaches an output in the same cycle. The wire stages
-never stall, so their payload registers load every cycle and have no enable.
+the wrapper has no flop. Every output leaves a flop with nothing after it, and
+no input reaches an output in the same cycle. A ready that is also used
+inside is kept in two flops, one for the port and one for the logic, so the
+port does not carry the load of the selects. The wire stages never stall, so
+their payload registers load every cycle and have no enable.
 
 Where a receiver arbitrates, it sits at the near end of its wire and takes a
 transfer straight into the arbiter. A transfer that wins goes into the first
@@ -43,7 +45,9 @@ cycle.
 
 Read requests reach the arbiters through a read queue of four entries per
 port (``slc_xbar_read_queue``). The port gets ``ready`` while its queue has a
-free entry, and this ``ready`` comes from the queue's count flop. The queue
+free entry. The ``ready`` is a flop loaded from the count of the next cycle,
+which can only reach four in a cycle with no take, so the takes enter that
+logic last. The queue
 offers two candidates each cycle, its oldest entry and the entry behind it.
 The second is offered only when it addresses a different slice from the
 oldest, so two requests of one port to one slice are never reordered and an
@@ -100,8 +104,9 @@ slice boundary either wins at once or lands, and ``slice_rsp_ready_o`` and
 ``slice_ack_ready_o`` come from flops that say the entry is empty. Every
 entry, on this side and for the write beats, reloads in every cycle from the
 same select that feeds its source into the arbiter, so it needs no load
-enable and the arbiter's result reaches none. A port still takes a beat in
-every cycle in which any beat for it is waiting.
+enable and the arbiter's result reaches none. That select is an and-or of the
+entry's valid flop and its ready flop, which are complements outside reset.
+A port still takes a beat in every cycle in which any beat for it is waiting.
 
 Latency and fairness
 ~~~~~~~~~~~~~~~~~~~~
@@ -187,7 +192,29 @@ grants over the slices and steers only that port's queue, so no grant of one
 slice reaches the arbiter of another in the same cycle. The longest path runs
 from the queue's count flop through the candidate select, a 3-bit slice
 compare, the credit gate, the choice between heads and second candidates and
-the four-input arbiter to the shift select of the queue entries. The port's ``ready`` depends on no arbiter.
+the four-input arbiter to the shift select of the queue entries and the next
+``ready``.
+
+Size and timing
+~~~~~~~~~~~~~~~
+
+Every arbiter selects its winner's payload by an and-or over its one-hot
+grant rather than a multiplexer on the grant index, and a read arbiter takes
+both candidates of every port in the same and-or. In the wide channels this
+select and the landing entries set the size of the block. We synthesized the
+blocks with ``make pnr-check`` (slc8 with ``PNR_BLOCKS='xbar_req xbar_rsp'``,
+slc2 with ``PNR_BLOCKS=xbar``), which times them against the port budgets at
+the slow corner before placement:
+
+==================  ========  =============
+Block               Cells     Worst slack
+==================  ========  =============
+``slc_xbar_req``    33,914    +43.0 ps
+``slc_xbar_rsp``    32,729    +43.0 ps
+``slc_xbar`` slc2   14,853    +43.0 ps
+==================  ========  =============
+
+No input reaches an output within the cycle in any of them.
 
 Reset
 ~~~~~
