@@ -83,6 +83,7 @@ module slc_mem_rd
       .count_o      (count)
     );
 
+    (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ready_q[slice] <= 1'b0;
@@ -133,6 +134,7 @@ module slc_mem_rd
 
   assign chosen = head[grant_index];
 
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ar_valid_q <= 1'b0;
@@ -141,7 +143,8 @@ module slc_mem_rd
     end
   end
 
-  // Synthesis would otherwise merge the port copy back into the flop with internal loads.
+  // Both flops are kept, or synthesis would merge the port copy back into the flop with
+  // internal loads.
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

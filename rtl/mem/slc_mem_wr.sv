@@ -96,6 +96,7 @@ module slc_mem_wr
                      (data_count + DataCountW'(take) - DataCountW'(data_pop[slice]) !=
                       DataCountW'(BeatDepth));
 
+    (* keep *)
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         ready_q <= 1'b0;
@@ -192,6 +193,7 @@ module slc_mem_wr
 
   assign chosen = line_head[aw_grant_index];
 
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_valid_q <= 1'b0;
@@ -200,7 +202,8 @@ module slc_mem_wr
     end
   end
 
-  // Synthesis would otherwise merge the port copies back into the flops with internal loads.
+  // Both flops of each pair are kept, or synthesis would merge the port copies back into
+  // the flops with internal loads.
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -283,6 +286,7 @@ module slc_mem_wr
 
   assign order_pop = w_load && slice_beat_done && current.last;
 
+  (* keep *)
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       w_valid_q <= 1'b0;
