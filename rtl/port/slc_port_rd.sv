@@ -88,7 +88,6 @@ module slc_port_rd
   logic                  issue_valid;
   issue_t                issue;
   issue_t                issue_head;
-  logic [1:0]            unused_issue_count;
 
   assign space     = issue_ready && slot_valid;
   assign arready_o = enable_i && !cur_valid_q && space;
@@ -198,19 +197,19 @@ module slc_port_rd
     issue.slice         = slice_hash(op_line, SLICE_BITS);
   end
 
-  slc_fifo #(
-    .T     (issue_t),
-    .DEPTH (2)
+  // The head of the queue is its output register, which a push into an empty queue loads
+  // directly, so the op still leaves one cycle after AR and rd_req_o comes from flops.
+  slc_port_reg_slice #(
+    .T(issue_t)
   ) u_issue (
-    .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
-    .push_valid_i (emit),
-    .push_ready_o (issue_ready),
-    .push_data_i  (issue),
-    .pop_valid_o  (issue_valid),
-    .pop_ready_i  (rd_req_ready_i),
-    .pop_data_o   (issue_head),
-    .count_o      (unused_issue_count)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .in_valid_i  (emit),
+    .in_ready_o  (issue_ready),
+    .in_data_i   (issue),
+    .out_valid_o (issue_valid),
+    .out_ready_i (rd_req_ready_i),
+    .out_data_o  (issue_head)
   );
 
   assign rd_req_valid_o = issue_valid;

@@ -377,8 +377,10 @@ module slc_port_wr
   );
 
   // SEND
-  // The beat on wr_o is the RAM output. A beat that is not taken is read again, so the
-  // buffer needs no output register.
+  // The send stage holds the beat being read from the line buffer, and the output stage the
+  // beat on wr_o. The RAM is addressed from the send stage's next state, so its read data
+  // belongs to the send stage. A beat that cannot move on to the output is read again, which
+  // keeps the send stage free of a data register.
   logic                  send_valid_q;
   wr_hdr_t               send_hdr_q;
   logic [SLICE_W-1:0]    send_slice_q;
@@ -386,21 +388,28 @@ module slc_port_wr
   logic                  send_last_q;
   logic [LineW-1:0]      send_line_q;
   logic [LineW-1:0]      send_next_q;
-  logic                  send_taken;
+  logic                  out_valid_q;
+  wr_beat_t              out_q;
+  logic [SLICE_W-1:0]    out_slice_q;
+  logic                  out_load;
+  logic                  send_move;
+  logic                  send_second;
   logic                  slot_valid;
   logic [WR_SLOT_W-1:0]  slot;
   logic                  first_beat;
 
-  assign send_taken = send_valid_q && wr_ready_i;
-  assign send_start = (!send_valid_q || (send_taken && send_last_q)) && sop_valid && slot_valid;
-  assign first_beat = !sop_head.beat_mask[0];
+  assign out_load    = !out_valid_q || wr_ready_i;
+  assign send_move   = send_valid_q && out_load;
+  assign send_second = send_move && !send_last_q;
+  assign send_start  = (!send_valid_q || (send_move && send_last_q)) && sop_valid && slot_valid;
+  assign first_beat  = !sop_head.beat_mask[0];
 
   always_comb begin
     ram_re    = 1'b0;
     ram_raddr = {send_line_q, send_beat_q};
-    if (send_valid_q && !wr_ready_i) begin
+    if (send_valid_q && !out_load) begin
       ram_re = 1'b1;
-    end else if (send_taken && !send_last_q) begin
+    end else if (send_second) begin
       ram_re    = 1'b1;
       ram_raddr = {send_line_q, 1'b1};
     end else if (send_start) begin
@@ -418,7 +427,7 @@ module slc_port_wr
       send_next_q  <= '0;
       lines_used_q <= '0;
     end else begin
-      if (send_taken && !send_last_q) begin
+      if (send_second) begin
         send_beat_q <= 1'b1;
         send_last_q <= 1'b1;
       end else if (send_start) begin
@@ -427,10 +436,10 @@ module slc_port_wr
         send_last_q  <= (sop_head.beat_mask != 2'b11);
         send_line_q  <= send_next_q;
         send_next_q  <= send_next_q + 1'b1;
-      end else if (send_taken) begin
+      end else if (send_move) begin
         send_valid_q <= 1'b0;
       end
-      lines_used_q <= lines_used_q + wop_done - (send_taken && send_last_q);
+      lines_used_q <= lines_used_q + wop_done - (send_move && send_last_q);
     end
   end
 
@@ -448,17 +457,31 @@ module slc_port_wr
     end
   end
 
-  always_comb begin
-    wr_o.hdr    = send_hdr_q;
-    wr_o.beat   = send_beat_q;
-    wr_o.last   = send_last_q;
-    wr_o.data   = ram_rdata[BEAT_W-1:0];
-    wr_o.strb   = ram_rdata[BEAT_W+:BEAT_STRB_W];
-    wr_o.poison = ram_rdata[RamW-1-:WORDS_PER_BEAT];
+  // OUTPUT STAGE
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= send_valid_q;
+    end
   end
 
-  assign wr_valid_o = send_valid_q;
-  assign wr_slice_o = send_slice_q;
+  // Payload is not reset
+  always_ff @(posedge clk_i) begin
+    if (send_move) begin
+      out_q.hdr    <= send_hdr_q;
+      out_q.beat   <= send_beat_q;
+      out_q.last   <= send_last_q;
+      out_q.data   <= ram_rdata[BEAT_W-1:0];
+      out_q.strb   <= ram_rdata[BEAT_W+:BEAT_STRB_W];
+      out_q.poison <= ram_rdata[RamW-1-:WORDS_PER_BEAT];
+      out_slice_q  <= send_slice_q;
+    end
+  end
+
+  assign wr_valid_o = out_valid_q;
+  assign wr_o       = out_q;
+  assign wr_slice_o = out_slice_q;
 
   // B RESPONSES
   slc_port_bresp #(
@@ -495,7 +518,8 @@ module slc_port_wr
   `SLC_ASSERT(line_count_a, lines_used_q <= LinesCountW'(LINES))
   `SLC_ASSERT(excl_single_op_a, emit && split.excl |-> op_last)
   `SLC_ASSERT(send_beats_consecutive_a,
-              send_taken && !send_last_q |=> wr_valid_o && wr_o.last)
+              wr_valid_o && wr_ready_i && !wr_o.last |=> wr_valid_o && wr_o.last)
+  `SLC_ASSERT(second_beat_behind_a, out_valid_q && !out_q.last |-> send_valid_q && send_last_q)
   // verilog_format: on
 
 endmodule
