@@ -25,7 +25,7 @@ puts R and B back into AXI order. One RTL serves both variants through
    * - ``slc_port_bresp``
      - write burst table, write slots, B channel
    * - ``slc_port_reg_slice``
-     - two-entry register slice on AW
+     - two-entry register slice on AW and read issue queue
    * - ``slc_port_pkg``
      - WRAP container, hint and exclusive decoding
 
@@ -40,13 +40,17 @@ puts R and B back into AXI order. One RTL serves both variants through
      - line op split, last R beat of the op read out
    * - Write slots
      - 32 (``WR_SLOTS``)
-     - first beat of the op presented, ack received
+     - first beat of the op read from the line buffer, ack received
    * - Write line buffer (1R1W RAM, 2 x 292 bits per line)
      - 8 lines
-     - first W beat of the op, last beat of the op taken by the crossbar
+     - first W beat of the op, last beat of the op loaded into the output
+       register
    * - AW register slice
      - 2 bursts
      - AW handshake, split of the first op
+   * - Read issue queue
+     - 2 line ops
+     - split, taken by the crossbar
    * - Write burst table
      - 16 bursts
      - split of the first op, B handshake
@@ -87,7 +91,10 @@ Reads
 -----
 
 A read op is split only with a free return slot, and the slot goes out in
-``rd_req_o.slot``. Responses are written into the return buffer as they
+``rd_req_o.slot``. Split ops wait in a two-entry issue queue built as a
+register slice. Its head is the register that drives ``rd_req_o``, and an op
+split into an empty queue is loaded straight into it, so the queue adds no
+cycle and the crossbar sees only flops. Responses are written into the return buffer as they
 arrive, in any order, so the crossbar never waits on RREADY.
 
 Each ID keeps its ops in a list in split order. Only the oldest op of an ID
@@ -126,9 +133,13 @@ beat or ends. Each 64-bit word is marked poisoned when a transfer writes any
 byte of it with its WUSER bit set. An op enters the send queue only with all
 its data in the buffer.
 
-The beats of an op are read from the line buffer and presented on
-consecutive cycles, beat 0 first. A beat that the crossbar does not take is
-read again, so the RAM output is the send register.
+The beats of an op are presented on consecutive cycles, beat 0 first, from
+an output register that drives ``wr_o``. A send stage reads the next beat
+from the line buffer while the output register holds the current one, so the
+second beat of an op is always ready behind the first and a new op follows
+without a gap. A beat that cannot move into the output register is read
+again in the next cycle, so the send stage holds no data. The output
+register costs one cycle from AW to the first write op.
 
 B is returned for the oldest burst in the table once it has emitted all its
 ops and every op has been acked. The table counts an emitted op one cycle
@@ -166,7 +177,8 @@ Latency and throughput
      - 2
    * - AW handshake to the first beat of its op on ``wr_valid_o``, aligned
        64 B write with its W beats waiting and the crossbar ready
-     - 5 in slc8 and 7 in slc2, of which 1 is the AW register slice
+     - 6 in slc8 and 8 in slc2, of which 1 is the AW register slice and 1
+       the write output register
 
 R runs at one beat per cycle when data is buffered, across op and ID
 boundaries. The split runs at one op per cycle, so 64 B bursts on a 256-bit
@@ -195,7 +207,8 @@ matches the burst length and that no strobe lies outside the transfer's lanes.
 On its own side it asserts stable R, B and crossbar outputs, that responses
 and acks name a busy slot of this port, that no response beat comes twice or
 outside the op's mask, that ``last`` marks the final beat of the mask, and that
-the slot counters match the busy slots. The AW register slice asserts a stable
+the slot counters match the busy slots, and that the second beat of a write op
+waits in the send stage while its first beat is on ``wr_o``. The AW register slice asserts a stable
 output while it is held, and that its second entry fills only behind a held
 output and moves to the output in the next cycle.
 
@@ -243,8 +256,8 @@ in the testbench. Results at seed 11:
    * - ``port_latency``
      - single WRAP reads, crossbar and slice modeled as 10 cycles, then
        single aligned 64 B writes with W ahead of AW
-     - 13 cycles AR to R, 5 cycles AW to the write op
-     - 13 cycles AR to R, 7 cycles AW to the write op
+     - 13 cycles AR to R, 6 cycles AW to the write op
+     - 13 cycles AR to R, 8 cycles AW to the write op
    * - ``port_bandwidth``
      - aligned 64 B reads, no backpressure
      - 1.00 R beat per cycle

@@ -30,7 +30,8 @@ module slc_port_split
   logic [OffW:0]   op_end;
   logic [OffW:0]   blocks;
   logic [AXLEN_W:0] count;
-  logic [OffW-1:0] last_offset;
+  logic [OffW:0]   to_upper;
+  logic            upper;
   logic [11:0]     step_addr;
   logic [11:0]     keep_mask;
 
@@ -61,7 +62,11 @@ module slc_port_split
     end
   end
 
-  assign last_offset = offset_aligned + (OffW'(count - 1'b1) << size_i);
+  // The upper beat is decided from the remaining transfers rather than from the count, which
+  // keeps it off the AR input's longest path. Below offset 32 the op reaches the upper beat
+  // when it has more than to_upper transfers and its end lies beyond byte 32.
+  assign to_upper = (7'd32 - {1'b0, offset_aligned}) >> size_i;
+  assign upper    = offset[5] || ((remaining_i > {2'b0, to_upper}) && (op_end > 7'd32));
 
   // BEATS AND WALK
   always_comb begin
@@ -72,7 +77,7 @@ module slc_port_split
       beat_mask_o = {offset[5] | wrap_mask_i[5], !(offset[5] & !wrap_mask_i[5])};
       walk_mask_o = wrap_mask_i[OffW-1:0];
     end else begin
-      beat_mask_o = {last_offset > 6'd31, !offset[5]};
+      beat_mask_o = {upper, !offset[5]};
       walk_mask_o = 6'h3F;
     end
   end
