@@ -23,6 +23,7 @@ sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -zinit -w
 
 [match *]
 gold-nomatch u_wr.send_beat_q
+gold-nomatch u_wr.send_move
 gold-nomatch u_wr.wr_o
 gold-nomatch beat
 gold-nomatch u_wr.ram_re
