@@ -401,7 +401,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign b_fire   = bvalid_o || bready_i;``
      - ``port_reset``
      - killed by port_reset, line moved to 84
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="port"``
    * - m10
      - slice
      - control
@@ -410,7 +410,7 @@ The table below is rewritten from the mutant table after every run.
      - ``if (other_go) prefer_wb_q <= !other_wb;``
      - ``if (other_go) prefer_wb_q <= other_wb;``
      - ``slice_smoke``
-     - killed by slice_smoke, line moved to 132
+     - killed by slice_smoke, line moved to 155
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m13
      - mshr
@@ -541,7 +541,7 @@ The table below is rewritten from the mutant table after every run.
      - ``bytes   = (13'(len) - 13'd1) << size;``
      - ``port_reset``
      - killed by port_reset, line moved to 186
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="port"``
    * - m30
      - tagpipe
      - datapath
@@ -560,8 +560,8 @@ The table below is rewritten from the mutant table after every run.
      - ``if (Halves > 1) begin``
      - ``if (Halves >= 1) begin``
      - ``port_*``
-     - killed by port_random port_same_id port_backpressure port_reset port_reset_access, line moved to 346
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by port_random port_same_id port_backpressure port_reset port_reset_access, line moved to 352
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="port"``
    * - m33
      - csr
      - control
@@ -585,13 +585,13 @@ The table below is rewritten from the mutant table after every run.
    * - m35
      - port
      - control
-     - ``rtl/port/slc_port_rd.sv:95``
+     - ``rtl/port/slc_port_rd.sv:94``
      - and-to-or
      - ``assign ar_fire   = arvalid_i && arready_o;``
      - ``assign ar_fire   = arvalid_i || arready_o;``
      - ``port_*``
      - killed by port_random port_same_id port_backpressure port_reset port_latency port_bandwidth port_aw_rate port_reset_access
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="port"``
    * - m36
      - mshr
      - control
@@ -655,12 +655,12 @@ The table below is rewritten from the mutant table after every run.
    * - m42
      - port
      - datapath
-     - ``rtl/port/slc_port_wr.sv:415``
+     - ``rtl/port/slc_port_wr.sv:424``
      - zero-to-one
      - ``send_beat_q  <= 1'b0;``
      - ``send_beat_q  <= 1'b1;``
      - ``port_*``
-     - survived, proved equivalent by eqy (equivalent: send_beat_q is loaded with the first beat in the cycle a line op starts sending and reaches the buffer read address and wr_o only while a send is valid, so the reset value is never read. Every output compared from reset with free inputs, wr_o while wr_valid_o is asserted, proved by dv/mutants/eqy/m42.eqy (bash dv/mutants/eqy/prove.sh m42))
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - survived, proved equivalent by eqy (equivalent: send_beat_q is loaded with the first beat in the cycle a line op starts sending and reaches the buffer read address and the output register only while a send is valid, so the reset value is never read. Every output compared from reset with free inputs, wr_o while wr_valid_o is asserted, proved by dv/mutants/eqy/m42.eqy (bash dv/mutants/eqy/prove.sh m42))
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="port"``
 
 .. mutant rows end

@@ -377,10 +377,9 @@ module slc_port_wr
   );
 
   // SEND
-  // The send stage holds the beat being read from the line buffer, and the output stage the
-  // beat on wr_o. The RAM is addressed from the send stage's next state, so its read data
-  // belongs to the send stage. A beat that cannot move on to the output is read again, which
-  // keeps the send stage free of a data register.
+  // The RAM is addressed from the send stage's next state, so its read data belongs to the
+  // send stage. A beat that cannot move on to the output register is read again, so the send
+  // stage holds no data.
   logic                  send_valid_q;
   wr_hdr_t               send_hdr_q;
   logic [SLICE_W-1:0]    send_slice_q;
@@ -520,6 +519,7 @@ module slc_port_wr
   `SLC_ASSERT(send_beats_consecutive_a,
               wr_valid_o && wr_ready_i && !wr_o.last |=> wr_valid_o && wr_o.last)
   `SLC_ASSERT(second_beat_behind_a, out_valid_q && !out_q.last |-> send_valid_q && send_last_q)
+  `SLC_COVER(send_reread_c, send_valid_q && !out_load)
   // verilog_format: on
 
 endmodule
