@@ -94,8 +94,8 @@ A read op is split only with a free return slot, and the slot goes out in
 ``rd_req_o.slot``. Split ops wait in a two-entry issue queue built as a
 register slice. Its head is the register that drives ``rd_req_o``, and an op
 split into an empty queue is loaded straight into it, so the queue adds no
-cycle and the crossbar sees only flops. Responses are written into the return buffer as they
-arrive, in any order, so the crossbar never waits on RREADY.
+cycle and the crossbar sees only flops. Responses are written into the return
+buffer as they arrive, in any order, so the crossbar never waits on RREADY.
 
 Each ID keeps its ops in a list in split order. Only the oldest op of an ID
 can start draining, and it starts once its critical beat is buffered or
@@ -180,6 +180,12 @@ Latency and throughput
      - 6 in slc8 and 8 in slc2, of which 1 is the AW register slice and 1
        the write output register
 
+Every output towards the crossbar leaves a flop with no logic behind it. The
+boundary check of the synthesized port (``make pnr-check VARIANT=slc8
+PNR_BLOCKS=port``, and the same for slc2) finds no input that reaches an
+output within the cycle, and a worst setup slack at WC of +51.2 ps in slc8
+(``wr_valid_o``) and +57.2 ps in slc2 (``rd_req_valid_o``).
+
 R runs at one beat per cycle when data is buffered, across op and ID
 boundaries. The split runs at one op per cycle, so 64 B bursts on a 256-bit
 port need one AR per cycle, and 48 slots cover about 48 cycles of response
@@ -208,9 +214,9 @@ On its own side it asserts stable R, B and crossbar outputs, that responses
 and acks name a busy slot of this port, that no response beat comes twice or
 outside the op's mask, that ``last`` marks the final beat of the mask, and that
 the slot counters match the busy slots, and that the second beat of a write op
-waits in the send stage while its first beat is on ``wr_o``. The AW register slice asserts a stable
-output while it is held, and that its second entry fills only behind a held
-output and moves to the output in the next cycle.
+waits in the send stage while its first beat is on ``wr_o``. The AW register
+slice asserts a stable output while it is held, and that its second entry
+fills only behind a held output and moves to the output in the next cycle.
 
 Unit testbench
 --------------
