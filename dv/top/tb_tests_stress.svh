@@ -1520,6 +1520,7 @@
       if (NPORTS == 4) cpu_traffic(1, count, cpu_pool, 0, 12);
       gpu_traffic((NPORTS == 4) ? 2 : 1, count / 4, cpu_pool[0] & ~34'hFFF, 16, 2);
       io_traffic(NPORTS - 1, count / 2, io_pool, 3);
+      failed_fills(count / 100, cpu_pool, 400);
     join
     stress_stop = 1;
     wait_workers();
