@@ -613,12 +613,13 @@ A test fails when its stimulus did not reach the limit it is about.
        held B waves and partition 1 switching between 2 and 4 ways; a CLEAN
        flush of every way at the end and every CPU line compared with memory.
        The first port sends 1,000 bursts in slc8 and 1,500 in slc2. Every
-       200 to 400 cycles one more port reads a line that no other requester
-       touches and memory fails its fill, so the test drops failed fills
-       (``OUT_INSTALL_DROP``) whatever the timing of the other fills. In slc8
-       it dropped 12 at seed 11 (``make test VARIANT=slc8
-       TESTS=top_stress_mix``) and 12, 16 and 14 at seeds 1 to 3 (the same
-       bench run with ``+seed=1`` to ``3``)
+       200 to 400 cycles the ports in turn read a line that no other
+       requester touches and memory fails its fill, so the test drops failed
+       fills (``OUT_INSTALL_DROP``) whatever the timing of the other fills.
+       At seed 11 it dropped 12 in slc8 and 17 in slc2 (``make test
+       VARIANT=slc8 TESTS=top_stress_mix``, and the same for slc2), and in
+       slc8 12, 16 and 14 at seeds 1 to 3 (the same bench run with
+       ``+seed=1`` to ``3``)
    * - ``top_stress_long_waits``
      - both
      - every port reads resident lines of slice 0, writes full lines into
