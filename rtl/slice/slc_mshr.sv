@@ -8,14 +8,12 @@ module slc_mshr
   parameter int unsigned TARGETS    = MSHR_TARGETS   // a power of two
 ) (
   input  logic              clk_i,
-  input  logic              rst_ni,
+  input  logic              rst_ni,         // slice reset, ahead of this unit's leaf
 
-  // LOOKUP AT T1
+  // LOOKUP AT T1, ANSWER AT T2
   input  line_addr_t        lookup_line_i,
   input  logic [SET_W-1:0]  lookup_set_i,
   output mshr_cam_t         cam_o,
-  output logic              free_valid_o,
-  output logic [MSHR_W-1:0] free_index_o,
 
   // COMMIT
   // verilator lint_off UNUSEDSIGNAL
@@ -82,9 +80,17 @@ module slc_mshr
     logic [WAY_W-1:0]  way;
   } error_place_t;
 
+  // RESET LEAF
+  logic rst_n;
+
+  slc_rst_stage u_rst_stage (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
   // COMMIT DECODE
   logic             commit_alloc;
-  logic             free_alloc;
   logic             commit_rd_merge;
   logic             commit_wr_merge;
   logic             commit_install;
@@ -116,11 +122,6 @@ module slc_mshr
     end
   end
 
-  // The free index reads the allocation in the cycle that the T4 decision uses it. That path
-  // gets its own decode, because commit_alloc drives every entry and is slow to settle.
-  assign free_alloc = commit_i.valid && (commit_i.outcome[4:1] == 4'(OUT_RD_MISS >> 1) ||
-                                        commit_i.outcome == OUT_WR_MISS_PARTIAL);
-
   // Only merges, installs and parks hold the release of the entry they name. Maintenance
   // commits carry a zero entry field, and a walker burst would otherwise hold entry 0 for a pass.
   assign commit_names_entry = commit_rd_merge || commit_wr_merge || commit_install ||
@@ -128,16 +129,14 @@ module slc_mshr
   assign commit_beats = OwedW'(commit_i.beat_mask[0]) + OwedW'(commit_i.beat_mask[1]);
 
   // FILL REGISTER
-  // Fill beats are registered on arrival and take the line buffer port in the next cycle. The
-  // data array issues on merge_ready_o within its cycle, and fill_valid_i arrives late over the
-  // wire from the memory port, so the readies are decoded from this register.
+  // Fill beats are registered on arrival and take the line buffer port in the next cycle.
   logic       fill_valid_q;
   // verilator lint_off UNUSEDSIGNAL
   fill_beat_t fill_q;   // beats are counted, last is not needed
   // verilator lint_on UNUSEDSIGNAL
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       fill_valid_q <= 1'b0;
     end else begin
       fill_valid_q <= fill_valid_i;
@@ -150,11 +149,25 @@ module slc_mshr
   end
 
   // LINE BUFFER PORT ARBITRATION
-  // Fills are always accepted, so they take the read port first; merges and install reads come
-  // from the in-order data queue and go ahead of target responses.
+  // Fills take the read port first, then a landed install read, then merges and install reads
+  // from the in-order data queue, then target responses. An install read that arrives with a
+  // merge lands in a register and goes in the next cycle without a fill beat. Both readies are
+  // registered and low while a fill beat or a landed read holds the port.
+  logic              merge_ready_q;
+  logic              inst_ready_q;
+  logic              land_valid_q;
+  logic [MSHR_W-1:0] land_entry_q;
+  logic              land_beat_q;
+  logic              inst_take;
+  logic              inst_land;
+  logic              land_go;
+  logic              land_next;
   logic              fill_go;
   logic              merge_go;
   logic              inst_go;
+  logic [MSHR_W-1:0] inst_entry;
+  logic              inst_beat;
+  logic              port_busy;
   logic              rsp_go;
   logic              rsp_free;
   logic              rsp_allowed;
@@ -163,16 +176,65 @@ module slc_mshr
   logic              retry_last;
   logic              retry_go;
 
-  assign merge_ready_o   = !fill_valid_q;
-  assign inst_rd_ready_o = !fill_valid_q && !merge_valid_i;
+  // The readies leave flops of their own, which synthesis would otherwise merge with the
+  // internal copies that load the port logic. Both sides are kept.
+  logic merge_ready_port_q;
+  logic inst_ready_port_q;
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_ready_port_q <= 1'b0;
+    end else begin
+      merge_ready_port_q <= !fill_valid_i && !land_next;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      inst_ready_port_q <= 1'b0;
+    end else begin
+      inst_ready_port_q <= !fill_valid_i && !land_next;
+    end
+  end
+
+  assign merge_ready_o   = merge_ready_port_q;
+  assign inst_rd_ready_o = inst_ready_port_q;
+
+  assign inst_take = inst_rd_valid_i && inst_ready_q;
+  assign inst_land = inst_take && merge_valid_i;
+  assign land_go   = land_valid_q && !fill_valid_q;
+  assign land_next = inst_land || (land_valid_q && fill_valid_q);
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_ready_q <= 1'b0;
+      inst_ready_q  <= 1'b0;
+      land_valid_q  <= 1'b0;
+    end else begin
+      merge_ready_q <= !fill_valid_i && !land_next;
+      inst_ready_q  <= !fill_valid_i && !land_next;
+      land_valid_q  <= land_next;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (inst_land) begin
+      land_entry_q <= inst_rd_mshr_i;
+      land_beat_q  <= inst_rd_beat_i;
+    end
+  end
 
   assign fill_go     = fill_valid_q;
-  assign merge_go    = merge_valid_i && merge_ready_o;
-  assign inst_go     = inst_rd_valid_i && inst_rd_ready_o;
-  assign retry_go    = retry_valid && rsp_free && !fill_valid_q && !merge_valid_i &&
-                       !inst_rd_valid_i;
-  assign rsp_allowed = !retry_valid && rsp_free && !fill_valid_q && !merge_valid_i &&
-                       !inst_rd_valid_i;
+  assign merge_go    = merge_valid_i && merge_ready_q;
+  assign inst_go     = (inst_take && !merge_valid_i) || land_go;
+  assign inst_entry  = land_valid_q ? land_entry_q : inst_rd_mshr_i;
+  assign inst_beat   = land_valid_q ? land_beat_q : inst_rd_beat_i;
+  assign port_busy   = fill_valid_q || land_valid_q || merge_valid_i || inst_rd_valid_i;
+  assign retry_go    = retry_valid && rsp_free && !port_busy;
+  assign rsp_allowed = !retry_valid && rsp_free && !port_busy;
 
   // ENTRY STATE
   logic [ENTRIES-1:0]             valid;
@@ -188,6 +250,7 @@ module slc_mshr
   logic [ENTRIES-1:0]             inst_done;
   logic [ENTRIES-1:0][CountW-1:0] count;
   logic [ENTRIES-1:0]             answered;
+  logic [ENTRIES-1:0]             freed;
   logic [ENTRIES-1:0]             retire;
   // verilator lint_off UNUSEDSIGNAL
   logic [CountW-1:0]              commit_count;   // a full list takes no target
@@ -200,6 +263,8 @@ module slc_mshr
   logic                           access_error;
   axi_resp_e                      access_error_resp;
   logic                           install_fire;
+  logic                           install_request;
+  logic                           install_held;
   logic [MSHR_W-1:0]              install_index;
   logic [ENTRIES-1:0]             rsp_pending;
 
@@ -209,10 +274,9 @@ module slc_mshr
     .OWED_W (OwedW)
   ) u_state (
     .clk_i              (clk_i),
-    .rst_ni             (rst_ni),
+    .rst_ni             (rst_n),
     .commit_index_i     (commit_i.mshr),
     .alloc_i            (commit_alloc),
-    .free_alloc_i       (free_alloc),
     .alloc_noalloc_i    (commit_i.outcome == OUT_RD_MISS_NOALLOC),
     .write_i            (commit_write),
     .write_beats_i      (commit_beats),
@@ -230,8 +294,8 @@ module slc_mshr
     .merge_index_i      (merge_mshr_i),
     .merge_beat_i       (merge_beat_i),
     .inst_read_i        (inst_go),
-    .inst_read_index_i  (inst_rd_mshr_i),
-    .inst_read_beat_i   (inst_rd_beat_i),
+    .inst_read_index_i  (inst_entry),
+    .inst_read_beat_i   (inst_beat),
     .fill_complete_o    (fill_complete),
     .fill_failed_o      (fill_failed),
     .access_index_i     (access_entry),
@@ -254,11 +318,11 @@ module slc_mshr
     .dropped_o          (dropped),
     .inst_done_o        (inst_done),
     .count_o            (count),
-    .release_o          (freed_o),
-    .retire_o           (retire),
-    .free_valid_o       (free_valid_o),
-    .free_index_o       (free_index_o)
+    .release_o          (freed),
+    .retire_o           (retire)
   );
+
+  assign freed_o = freed;
 
   // CAM
   logic [ENTRIES-1:0] has_reads;
@@ -276,12 +340,13 @@ module slc_mshr
     .SLICE_BITS(SLICE_BITS)
   ) u_cam (
     .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
+    .rst_ni        (rst_n),
     .alloc_i       (commit_alloc),
     .alloc_index_i (commit_i.mshr),
     .alloc_line_i  (commit_i.line),
     .alloc_way_i   (commit_i.way),
     .open_i        (open),
+    .release_i     (freed),
     .noalloc_i     (noalloc),
     .has_reads_i   (has_reads),
     .targets_full_i(targets_full),
@@ -296,8 +361,8 @@ module slc_mshr
   logic               rsp_access_q;
   logic [EntryW-1:0]  rsp_access_entry_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       rsp_access_q       <= 1'b0;
       rsp_access_entry_q <= '0;
     end else begin
@@ -326,7 +391,7 @@ module slc_mshr
     .TARGETS(TARGETS)
   ) u_serve (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (rst_n),
     .add_i          ((commit_alloc && !commit_write) || commit_rd_merge),
     .add_entry_i    (commit_i.mshr),
     .add_index_i    (commit_alloc ? '0 : commit_count[TargetW-1:0]),
@@ -358,7 +423,7 @@ module slc_mshr
     .ENTRIES(ENTRIES)
   ) u_install (
     .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
+    .rst_ni       (rst_n),
     .alloc_i      (commit_alloc),
     .alloc_index_i(commit_i.mshr),
     .alloc_line_i (commit_i.line),
@@ -373,10 +438,11 @@ module slc_mshr
     .valid_o      (install_valid_o),
     .ready_i      (install_ready_i),
     .install_o    (install_o),
-    .fire_o       (install_fire)
+    .fire_o       (install_fire),
+    .request_o    (install_request),
+    .request_index_o(install_index),
+    .held_o       (install_held)
   );
-
-  assign install_index = install_o.mshr;
 
   // FILL REQUESTS
   fill_req_t                      fill_push;
@@ -392,7 +458,7 @@ module slc_mshr
     .DEPTH(FillDepth)
   ) u_fill_queue (
     .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
+    .rst_ni     (rst_n),
     .push_i     (commit_alloc),
     .push_req_i (fill_push),
     .req_valid_o(fill_req_valid_o),
@@ -423,35 +489,46 @@ module slc_mshr
     .rdata_o(error_place)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       err_valid_q <= 1'b0;
     end else begin
       err_valid_q <= fill_valid_q && fill_complete && fill_failed;
     end
   end
 
-  always_comb begin
-    err_evt_o = '0;
-    if (err_valid_q) begin
-      err_evt_o.valid = 1'b1;
-      err_evt_o.kind  = ERR_FILL;
-      err_evt_o.set   = error_place.set;
-      err_evt_o.way   = error_place.way;
-      err_evt_o.line  = error_place.line;
+  // The event leaves a register, a cycle after the place is read.
+  err_evt_t err_evt_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      err_evt_q <= '0;
+    end else begin
+      err_evt_q <= '0;
+      if (err_valid_q) begin
+        err_evt_q.valid <= 1'b1;
+        err_evt_q.kind  <= ERR_FILL;
+        err_evt_q.set   <= error_place.set;
+        err_evt_q.way   <= error_place.way;
+        err_evt_q.line  <= error_place.line;
+      end
     end
   end
 
+  assign err_evt_o = err_evt_q;
+
   // FLUSH MARKS
-  // An allocation committed in the mark cycle is a candidate too, because its tag is already in
-  // the set as fill-pending and the sweep would pass it by.
+  // An entry whose install op the tag pipeline has taken by the mark cycle is left out. That op
+  // is ahead of every sweep step in the pipeline, so the sweep finds its line in the tag array.
+  // An allocation committed in the mark cycle is a candidate, because its tag is already in the
+  // set as fill-pending and the sweep would pass it by.
   logic [ENTRIES-1:0] mark_candidates;
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       mark_candidates[entry] =
-          (open[entry] && !noalloc[entry] &&
-           !(commit_install && commit_i.mshr == MSHR_W'(entry))) ||
+          (open[entry] && !noalloc[entry] && !sent[entry] &&
+           !(install_fire && install_index == MSHR_W'(entry))) ||
           (commit_alloc && commit_i.mshr == MSHR_W'(entry) &&
            commit_i.outcome != OUT_RD_MISS_NOALLOC);
     end
@@ -461,7 +538,7 @@ module slc_mshr
     .ENTRIES(ENTRIES)
   ) u_mark (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (rst_n),
     .flush_mark_i   (flush_mark_i),
     .flush_sel_i    (flush_sel_i),
     .candidates_i   (mark_candidates),
@@ -470,8 +547,8 @@ module slc_mshr
     .alloc_line_i   (commit_i.line),
     .alloc_way_i    (commit_i.way),
     .alloc_part_i   (commit_i.part),
-    .sent_i         (install_fire),
-    .sent_index_i   (install_index),
+    .request_i      (install_request),
+    .request_index_i(install_index),
     .install_i      (commit_install),
     .install_index_i(commit_i.mshr),
     .retire_i       (retire),
@@ -496,8 +573,8 @@ module slc_mshr
       access_data   = merge_i.data;
       access_poison = merge_i.poison;
     end else if (inst_go) begin
-      access_entry = inst_rd_mshr_i;
-      access_beat  = inst_rd_beat_i;
+      access_entry = inst_entry;
+      access_beat  = inst_beat;
     end else if (retry_valid) begin
       access_entry = MSHR_W'(retry_addr[EntryW:1]);
       access_beat  = retry_addr[0];
@@ -508,7 +585,7 @@ module slc_mshr
     .ENTRIES(ENTRIES)
   ) u_buf (
     .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
+    .rst_ni       (rst_n),
     .valid_i      (fill_go || merge_go || inst_go || rsp_go || retry_go),
     .fill_i       (fill_go),
     .merge_i      (merge_go),
@@ -559,7 +636,7 @@ module slc_mshr
   end
 
   assign rsp_held   = rsp_valid_o && !rsp_ready_i;
-  assign port_taken = fill_valid_q || merge_valid_i || inst_rd_valid_i;
+  assign port_taken = port_busy;
 
   // RETIREMENT BOUND
   // Cycles are counted from the last fill beat, leaving out those in which the entry waits on
@@ -574,13 +651,13 @@ module slc_mshr
     logic            waiting;
 
     assign waiting = owed[entry] || rsp_held || retry_go || port_taken ||
-                     (install_valid_o && !install_fire) ||
+                     install_held ||
                      (sent[entry] && !installed[entry]) ||
                      (installed[entry] && !dropped[entry] && !inst_done[entry]) ||
                      (commit_names_entry && at_commit[entry]);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         age_q <= '0;
       end else if (!valid[entry] || !filled[entry]) begin
         age_q <= '0;
@@ -607,13 +684,13 @@ module slc_mshr
 `ifdef FORMAL
   // The interface rules on the inputs are assumed in slc_mshr_state and slc_mshr_cam
   always_comb begin
-    if (rst_ni) begin
+    if (rst_n) begin
       assume (!commit_i.valid || 32'(commit_i.mshr) < ENTRIES);
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rst_ni) begin
+    if (rst_n) begin
       retire_bound_p : assert (age_over == '0);
     end
   end

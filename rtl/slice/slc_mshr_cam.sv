@@ -18,11 +18,12 @@ module slc_mshr_cam
 
   // ENTRY STATE
   input  logic [ENTRIES-1:0] open_i,
+  input  logic [ENTRIES-1:0] release_i,      // closes at the end of this cycle
   input  logic [ENTRIES-1:0] noalloc_i,
   input  logic [ENTRIES-1:0] has_reads_i,
   input  logic [ENTRIES-1:0] targets_full_i,
 
-  // LOOKUP AT T1
+  // LOOKUP AT T1, ANSWER AT T2
   // verilator lint_off UNUSEDSIGNAL
   input  line_addr_t         lookup_line_i,  // only the tag bits are compared
   // verilator lint_on UNUSEDSIGNAL
@@ -55,30 +56,47 @@ module slc_mshr_cam
   end
 
   // COMPARE
-  // The set bits of the line are compared with lookup_set_i, once for both answers. The tag
-  // pipeline drives it with the set of the looked-up line for every request op, and other ops
-  // read only fill_pending, which needs the set alone.
+  // The answer is registered and read in the next cycle. An entry released now is left out,
+  // because the tag pipeline drops a hit only on a release it sees while the op is in T2-T4.
+  // A commit of this cycle is not seen, which is safe because the tag pipeline never looks up
+  // an op of the set that it commits in the same cycle. The set bits of the line are compared
+  // with lookup_set_i, once for both answers. The tag pipeline drives it with the set of the
+  // looked-up line for every request op, and other ops read only fill_pending, which needs
+  // the set alone.
   logic [ENTRIES-1:0] set_match;
   logic [ENTRIES-1:0] line_match;
+  mshr_cam_t          answer;
+  mshr_cam_t          cam_q;
 
   always_comb begin
-    cam_o = '0;
+    answer = '0;
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      set_match[entry]  = open_i[entry] && key_q[entry][SET_W-1:0] == lookup_set_i;
+      set_match[entry]  = open_i[entry] && !release_i[entry] &&
+                          key_q[entry][SET_W-1:0] == lookup_set_i;
       line_match[entry] = set_match[entry] &&
                           key_q[entry][KeyW-1:SET_W] == lookup_tag;
-      cam_o.index       = cam_o.index | (MSHR_W'(entry) & {MSHR_W{line_match[entry]}});
+      answer.index      = answer.index | (MSHR_W'(entry) & {MSHR_W{line_match[entry]}});
       for (int unsigned way = 0; way < WAYS; way++) begin
-        cam_o.fill_pending[way] = cam_o.fill_pending[way] ||
-                                  (set_match[entry] && !noalloc_i[entry] &&
-                                   way_q[entry] == WAY_W'(way));
+        answer.fill_pending[way] = answer.fill_pending[way] ||
+                                   (set_match[entry] && !noalloc_i[entry] &&
+                                    way_q[entry] == WAY_W'(way));
       end
     end
-    cam_o.hit          = |line_match;
-    cam_o.has_reads    = |(line_match & has_reads_i);
-    cam_o.targets_full = |(line_match & targets_full_i);
-    cam_o.noalloc      = |(line_match & noalloc_i);
+    answer.hit          = |line_match;
+    answer.has_reads    = |(line_match & has_reads_i);
+    answer.targets_full = |(line_match & targets_full_i);
+    answer.noalloc      = |(line_match & noalloc_i);
   end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cam_q <= '0;
+    end else begin
+      cam_q <= answer;
+    end
+  end
+
+  assign cam_o = cam_q;
 
   // ASSERTIONS
   // No two open entries hold one line. An allocation takes a line that no open entry holds,

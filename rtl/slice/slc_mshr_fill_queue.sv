@@ -21,6 +21,8 @@ module slc_mshr_fill_queue
 
   logic [PtrW-1:0] head_q;
   logic [PtrW-1:0] tail_q;
+  logic            valid_q;         // the queue holds a request
+  logic            single;
   logic [PtrW-1:0] after_head;
   logic            pop;
   logic            popped_q;
@@ -30,8 +32,15 @@ module slc_mshr_fill_queue
   fill_req_t       bypass_q;
   logic            bypass_valid_q;
 
-  assign req_valid_o = head_q != tail_q;
-  assign pop         = req_valid_o && req_ready_i;
+  // The head goes to an output register, which takes it whenever it is empty or sent.
+  logic      out_valid_q;
+  fill_req_t out_q;
+  logic      out_load;
+  fill_req_t head_word;
+
+  assign out_load    = !out_valid_q || req_ready_i;
+  assign pop         = valid_q && out_load;
+  assign single      = tail_q == after_head;
   assign after_head  = head_q + 1'b1;
 
   // STORAGE
@@ -57,11 +66,13 @@ module slc_mshr_fill_queue
     if (!rst_ni) begin
       head_q         <= '0;
       tail_q         <= '0;
+      valid_q        <= 1'b0;
       popped_q       <= 1'b0;
       bypass_valid_q <= 1'b0;
     end else begin
       head_q         <= head_q + PtrW'(pop);
       tail_q         <= tail_q + PtrW'(push_i);
+      valid_q        <= push_i || (valid_q && !(pop && single));
       popped_q       <= pop;
       bypass_valid_q <= push_i && tail_q == after_head;
     end
@@ -69,19 +80,35 @@ module slc_mshr_fill_queue
 
   // HEAD
   assign next_word = bypass_valid_q ? bypass_q : ram_word;
-  assign req_o     = popped_q ? next_word : head_word_q;
+  assign head_word = popped_q ? next_word : head_word_q;
 
   // A push into an empty queue is the next head
   always_ff @(posedge clk_i) begin
     bypass_q    <= push_req_i;
-    head_word_q <= (push_i && tail_q == head_q) ? push_req_i : req_o;
+    head_word_q <= (push_i && tail_q == head_q) ? push_req_i : head_word;
   end
 
-  assign count_o = tail_q - head_q;
+  // OUTPUT REGISTER
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      out_valid_q <= 1'b0;
+    end else if (out_load) begin
+      out_valid_q <= valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (out_load) out_q <= head_word;
+  end
+
+  assign req_valid_o = out_valid_q;
+  assign req_o       = out_q;
+  assign count_o     = tail_q - head_q + PtrW'(out_valid_q);
 
   // ASSERTIONS
   // verilog_format: off
   `SLC_ASSERT(push_room_a, push_i |-> count_o != '1)
+  `SLC_ASSERT(valid_count_a, valid_q == (tail_q != head_q))
   // verilog_format: on
 
 endmodule

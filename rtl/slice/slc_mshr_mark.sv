@@ -12,7 +12,7 @@ module slc_mshr_mark
   // verilator lint_off UNUSEDSIGNAL
   input  flush_cmd_t        flush_sel_i,    // the operation does not change what is marked
   // verilator lint_on UNUSEDSIGNAL
-  input  logic [ENTRIES-1:0]  candidates_i,   // open allocating entries of the mark cycle
+  input  logic [ENTRIES-1:0]  candidates_i,   // allocating entries whose install is not taken
 
   // ENTRY PLACE AT ALLOCATION
   input  logic              alloc_i,
@@ -21,9 +21,9 @@ module slc_mshr_mark
   input  logic [WAY_W-1:0]  alloc_way_i,
   input  logic [PART_W-1:0] alloc_part_i,
 
-  // INSTALL OPS
-  input  logic              sent_i,          // install op taken by the tag pipeline
-  input  logic [MSHR_W-1:0] sent_index_i,
+  // INSTALL REQUEST AND COMMIT
+  input  logic              request_i,       // install request shown to the tag pipeline
+  input  logic [MSHR_W-1:0] request_index_i,
   input  logic              install_i,       // install committed
   input  logic [MSHR_W-1:0] install_index_i,
 
@@ -65,52 +65,17 @@ module slc_mshr_mark
     endcase
   endfunction
 
-  // INSTALLS IN FLIGHT
-  // Installs commit in the order the tag pipeline takes them. The next one to commit is read
-  // ahead, so an entry whose install commits before the scan reaches it is still compared by
-  // its commit cycle.
-  localparam int unsigned InflightDepth = 8;
-  localparam int unsigned InflightW = $clog2(InflightDepth);
-
-  logic [InflightDepth-1:0][MSHR_W-1:0] inflight_q;
-  logic [InflightW-1:0]                 inflight_head_q;
-  logic [InflightW-1:0]                 inflight_tail_q;
-  logic [InflightW:0]                   inflight_count_q;
-  logic [InflightW-1:0]                 next_head;
-  logic                                 next_valid;
-  logic [MSHR_W-1:0]                    next_index;
-
-  assign next_head  = inflight_head_q + InflightW'(install_i);
-  assign next_valid = inflight_count_q > (InflightW + 1)'(install_i);
-  assign next_index = inflight_q[next_head];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      inflight_head_q  <= '0;
-      inflight_tail_q  <= '0;
-      inflight_count_q <= '0;
-    end else begin
-      inflight_head_q  <= next_head;
-      inflight_tail_q  <= inflight_tail_q + InflightW'(sent_i);
-      inflight_count_q <= inflight_count_q + (InflightW + 1)'(sent_i) -
-                          (InflightW + 1)'(install_i);
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (sent_i) inflight_q[inflight_tail_q] <= sent_index_i;
-  end
-
   // PLACE COPY
   // One entry is compared per cycle, read from its own copy of the place so that no wide mux
-  // over the entry flops is needed. The next install to commit goes ahead of the scan while it
-  // is unmarked and not yet compared.
+  // over the entry flops is needed. The entry of the install request goes ahead of the scan
+  // while it is unmarked and not yet compared, so that its mark is out by the time its install
+  // can commit.
   logic [ENTRIES-1:0]  pending_q;
   logic [ENTRIES-1:0]  uncompared;
   logic              scan_active_q;
   logic [MSHR_W-1:0] scan_index_q;
   logic              scan_last;
-  logic              read_next;
+  logic              read_ahead;
   logic              read_scan;
   logic [MSHR_W-1:0] read_index;
   logic              read_q;
@@ -119,9 +84,9 @@ module slc_mshr_mark
   mark_place_t       read_place;
 
   assign scan_last  = scan_index_q == MSHR_W'(ENTRIES - 1);
-  assign read_next  = next_valid && (flush_mark_i || uncompared[next_index]);
-  assign read_scan  = scan_active_q && !read_next;
-  assign read_index = read_next ? next_index : scan_index_q;
+  assign read_ahead = request_i && uncompared[request_index_i];
+  assign read_scan  = scan_active_q && !read_ahead;
+  assign read_index = read_ahead ? request_index_i : scan_index_q;
 
   assign alloc_place = '{
     line: alloc_line_i,
@@ -138,7 +103,7 @@ module slc_mshr_mark
     .we_i   (alloc_i),
     .waddr_i(alloc_index_i),
     .wdata_i(alloc_place),
-    .re_i   (read_next || read_scan),
+    .re_i   (read_ahead || read_scan),
     .raddr_i(read_index),
     .rdata_o(read_place)
   );
@@ -151,7 +116,7 @@ module slc_mshr_mark
       read_q        <= 1'b0;
       read_index_q  <= '0;
     end else begin
-      read_q       <= read_next || read_scan;
+      read_q       <= read_ahead || read_scan;
       read_index_q <= read_index;
       if (flush_mark_i) begin
         scan_active_q <= 1'b1;
@@ -193,17 +158,13 @@ module slc_mshr_mark
     end
   end
 
-  assign marked_o = marked_q | selected;
+  assign marked_o = marked_q;
 
   // ASSERTIONS
   // verilog_format: off
   `SLC_ASSERT(mark_during_scan_a, flush_mark_i |-> !scan_active_q && !read_q)
   `SLC_ASSERT(pending_scanned_a, !scan_active_q && !read_q |-> pending_q == '0)
-  `SLC_ASSERT(inflight_room_a, sent_i |-> inflight_count_q < (InflightW + 1)'(InflightDepth))
-  `SLC_ASSERT(install_in_order_a,
-              install_i |-> inflight_count_q != '0 && inflight_q[inflight_head_q] == install_index_i)
-  `SLC_ASSERT(install_compared_a,
-              install_i && pending_q[install_index_i] |-> read_q && read_index_q == install_index_i)
+  `SLC_ASSERT(install_compared_a, install_i |-> !pending_q[install_index_i])
   `SLC_ASSERT(alloc_not_pending_a, alloc_i |-> !pending_q[alloc_index_i] && !marked_q[alloc_index_i])
   // verilog_format: on
 

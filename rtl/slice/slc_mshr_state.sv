@@ -13,7 +13,6 @@ module slc_mshr_state
   // COMMIT
   input  logic [MSHR_W-1:0]             commit_index_i,
   input  logic                          alloc_i,
-  input  logic                          free_alloc_i,     // the same, decoded apart for timing
   input  logic                          alloc_noalloc_i,
   input  logic                          write_i,          // allocating or merging write
   input  logic [OWED_W-1:0]             write_beats_i,
@@ -68,9 +67,7 @@ module slc_mshr_state
 
   // RELEASE
   output logic [ENTRIES-1:0]            release_o,
-  output logic [ENTRIES-1:0]            retire_o,
-  output logic                          free_valid_o,
-  output logic [MSHR_W-1:0]             free_index_o
+  output logic [ENTRIES-1:0]            retire_o
 );
 
   `include "slc_assert.svh"
@@ -285,52 +282,7 @@ module slc_mshr_state
   assign dropped_o   = dropped_q;
   assign count_o     = count_q;
 
-  // FREE ENTRY
-  // The two lowest free entries of the next cycle are kept in registers. The entry that the
-  // commit allocates is already taken, because the commit trails the T4 decision by a cycle
-  // and the next decision reads the free index now, so the second one stands in for it.
-  logic [ENTRIES-1:0] valid_next;
-  logic [ENTRIES-1:0] free_next;
-  logic [ENTRIES-1:0] free_rest;
-  logic               first_valid_q;
-  logic [MSHR_W-1:0]  first_index_q;
-  logic               second_valid_q;
-  logic [MSHR_W-1:0]  second_index_q;
-  logic               first_taken;
-
-  function automatic logic [MSHR_W-1:0] lowest(logic [ENTRIES-1:0] vector);
-    lowest = '0;
-    for (int entry = ENTRIES - 1; entry >= 0; entry--) begin
-      if (vector[entry]) lowest = MSHR_W'(entry);
-    end
-  endfunction
-
-  always_comb begin
-    valid_next = (valid_q & ~retire_o) | (at_commit & {ENTRIES{alloc_i}});
-    free_next  = ~valid_next;
-    free_rest  = free_next & (free_next - 1'b1);
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      first_valid_q  <= 1'b1;
-      first_index_q  <= MSHR_W'(0);
-      second_valid_q <= ENTRIES > 1;
-      second_index_q <= MSHR_W'(1);
-    end else begin
-      first_valid_q  <= |free_next;
-      first_index_q  <= lowest(free_next);
-      second_valid_q <= |free_rest;
-      second_index_q <= lowest(free_rest);
-    end
-  end
-
-  assign first_taken  = free_alloc_i && commit_index_i == first_index_q;
-  assign free_valid_o = first_taken ? second_valid_q : first_valid_q;
-  assign free_index_o = first_taken ? second_index_q : first_index_q;
-
   // ASSERTIONS
-  logic [ENTRIES-1:0] at_free;
   logic               commit_open;
   logic               commit_rule;
   logic               fill_rule;
@@ -340,18 +292,20 @@ module slc_mshr_state
 
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
-      at_free[entry]        = free_index_o == MSHR_W'(entry);
       inst_read_beat[entry] = inst_read_q[entry][inst_read_beat_i];
     end
   end
 
-  // Rules of the inputs, checked in simulation and assumed by the proofs
+  // Rules of the inputs, checked in simulation and assumed by the proofs. The proofs check the
+  // allocation rule instead, against a free vector built from the releases.
+  logic alloc_rule;
+
+  assign alloc_rule  = !alloc_i || !(|(at_commit & valid_q));
   assign commit_open = |(at_commit & open_q);
   assign commit_rule =
-      (!alloc_i || !(|(at_commit & valid_q))) &&
       (!write_i || owed_commit <= OWED_W'((1 << OWED_W) - 1 - BEATS)) &&
       (!rd_merge_i || (commit_open && commit_count_o < CountW'(TARGETS))) &&
-      (!wr_merge_i || (commit_open && !(|(at_commit & sent_q)) && commit_count_o == '0)) &&
+      (!wr_merge_i || (commit_open && commit_count_o == '0)) &&
       (!install_i || |(at_commit & valid_q & sent_q & ~installed_q)) &&
       (!(names_entry_i && |(at_commit & release_q)) ||
        (rd_merge_i && |(at_commit & noalloc_q)) || (!rd_merge_i && !wr_merge_i && !install_i));
@@ -364,21 +318,32 @@ module slc_mshr_state
 
 `ifndef SYNTHESIS
   // verilog_format: off
+  `SLC_ASSERT(alloc_free_a, alloc_rule)
   `SLC_ASSERT(commit_rule_a, commit_rule)
   `SLC_ASSERT(fill_expected_a, fill_rule)
   `SLC_ASSERT(merge_owed_a, merge_rule)
   `SLC_ASSERT(inst_read_expected_a, inst_read_rule)
   `SLC_ASSERT(open_valid_a, (open_q & ~valid_q) == '0)
-  `SLC_ASSERT(free_alloc_a, free_alloc_i == alloc_i)
-  `SLC_ASSERT(free_index_a,
-              free_valid_o |-> !(|(valid_q & at_free)) &&
-                               !(alloc_i && commit_index_i == free_index_o))
   // verilog_format: on
 `endif
 
 `ifdef FORMAL
+  // FREE VECTOR OF THE TAG PIPELINE
+  // A release adds the entry from the next cycle, unless a read merge commits into it in the
+  // release cycle, and an allocation takes it out.
+  logic [ENTRIES-1:0] free_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      free_q <= '1;
+    end else begin
+      free_q <= (free_q | retire_o) & ~(at_commit &{ENTRIES{alloc_i}});
+    end
+  end
+
   always_comb begin
     if (rst_ni) begin
+      assume (!alloc_i || |(at_commit & free_q));
       assume (commit_rule);
       assume (fill_rule);
       assume (merge_rule);
@@ -392,6 +357,8 @@ module slc_mshr_state
   always_ff @(posedge clk_i) begin
     if (rst_ni) begin
       open_valid_p : assert ((open_q & ~valid_q) == '0);
+      free_idle_p : assert ((free_q & valid_q) == '0);
+      alloc_free_p : assert (alloc_rule);
     end
   end
 `endif

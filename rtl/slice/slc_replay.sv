@@ -39,7 +39,7 @@ module slc_replay
   output logic [ENTRIES-1:0]                 cam_match_o,
   output logic [ENTRIES-1:0][ENTRIES-1:0]    older_o,
 
-  // Wake events
+  // Wake events, registered here before use
   input  logic [MSHRS-1:0]                   mshr_freed_i,
   input  logic [WBS-1:0]                     wb_freed_i,
   input  logic [WBS-1:0]                     wb_spare_i,      // releases not kept for an owner
@@ -103,7 +103,12 @@ module slc_replay
   line_addr_t [ENTRIES-1:0]        line_q;
   logic [Pairs-1:0]                first_q;         // low entry of the pair parked first
   logic [EntryW:0]                 count_q;
-  logic [ENTRIES-1:0]              offer_q;         // entry offered to T0, one-hot
+  logic [ENTRIES-1:0]              offer_q;         // entry chosen for T0, one-hot
+  logic                            issued_q;        // the last cycle issued, no offer now
+  logic [ENTRIES-1:0]              offer;
+  logic [MSHRS-1:0]                mshr_freed_q;
+  logic [WBS-1:0]                  wb_freed_q;
+  logic [WBS-1:0]                  wb_spare_q;
   logic                            late_release_q;  // commit of the last cycle
   logic                            late_woken_q;
   logic                            late_replay_q;
@@ -116,7 +121,6 @@ module slc_replay
   logic [ENTRIES-1:0]              free_first;
   logic [EntryW-1:0]               free_index;
   logic [EntryW-1:0]               park_index;
-  logic                            park_event;
   logic                            issue;
 
   // AGE ORDER
@@ -139,12 +143,26 @@ module slc_replay
   assign older_o = older;
 
   // WAKE EVENTS
-  // A commit reaches the wake-up a cycle later through the late registers. The release of an
-  // entry wakes its line waiters, and a park woken at commit wakes its own entry.
+  // Releases and commits reach the wake-up a cycle later through registers, so the offer
+  // below starts from flops. A release in the cycle of a park is thus seen against the new
+  // entry. One in the cycle before is the commit decision's business (woken at park). The
+  // release of an entry wakes its line waiters, and a park woken at commit its own entry.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mshr_freed_q <= '0;
+      wb_freed_q   <= '0;
+      wb_spare_q   <= '0;
+    end else begin
+      mshr_freed_q <= mshr_freed_i;
+      wb_freed_q   <= wb_freed_i;
+      wb_spare_q   <= wb_spare_i;
+    end
+  end
+
   always_comb begin
     for (int unsigned entry = 0; entry < ENTRIES; entry++) begin
       miss[entry]      = parked_miss(wait_q[entry].kind);
-      event_now[entry] = wait_met(wait_q[entry], mshr_freed_i, wb_freed_i, wb_spare_i) ||
+      event_now[entry] = wait_met(wait_q[entry], mshr_freed_q, wb_freed_q, wb_spare_q) ||
                          (late_release_q && (wait_q[entry].kind == WAIT_LINE) &&
                           (EntryW'(wait_q[entry].index) == late_entry_q)) ||
                          (late_woken_q && (EntryW'(entry) == late_entry_q)) ||
@@ -152,9 +170,7 @@ module slc_replay
     end
   end
 
-  assign park_event = wait_met('{kind: park_wait_i, index: park_index_i}, mshr_freed_i, wb_freed_i,
-                               wb_spare_i);
-  assign live       = valid_q & ~busy_q;
+  assign live = valid_q & ~busy_q;
 
   // FREE ENTRY FOR A NEW PARK
   assign free_first = ~valid_q & (valid_q + 1'b1);
@@ -164,8 +180,9 @@ module slc_replay
   // NEXT OFFER
   // The offer is registered, so it is chosen a cycle ahead from the queue state and the
   // wake events. Entries changed by the commit of this cycle are busy or invalid now and are
-  // first offered in the cycle after next. An issue leaves a cycle without an offer, so the
-  // late issue input only clears the next offer and never enters the age compare.
+  // first offered in the cycle after next. The issue decision of T0 comes late, so it does
+  // not enter the offer register at all. The cycle after an issue has no offer instead,
+  // because the register may still hold the entry that issued.
   logic [ENTRIES-1:0] awake;
   logic [ENTRIES-1:0] barrier;         // parked miss or replaying
   logic [ENTRIES-1:0] blocked;         // a barrier is older
@@ -173,7 +190,8 @@ module slc_replay
   logic [ENTRIES-1:0] candidate_older;
   logic [ENTRIES-1:0] offer_next;
 
-  assign issue   = (|offer_q) && issue_ready_i;
+  assign offer   = offer_q & {ENTRIES{!issued_q}};
+  assign issue   = (|offer) && issue_ready_i;
   assign awake   = live & (woken_q | event_now);
   assign barrier = valid_q & (miss | busy_q);
 
@@ -198,7 +216,7 @@ module slc_replay
     end
   end
 
-  assign offer_next = (candidate & ~candidate_older) & {ENTRIES{!issue}};
+  assign offer_next = candidate & ~candidate_older;
 
   // KEEP CANDIDATE
   // Only the oldest barrier can replay next, so a write-back entry is kept for it alone, and
@@ -211,9 +229,11 @@ module slc_replay
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      offer_q <= '0;
+      offer_q  <= '0;
+      issued_q <= 1'b0;
     end else begin
-      offer_q <= offer_next;
+      offer_q  <= offer_next;
+      issued_q <= issue;
     end
   end
 
@@ -226,7 +246,7 @@ module slc_replay
     end
   end
 
-  assign issue_valid_o = |offer_q;
+  assign issue_valid_o = |offer;
   assign issue_entry_o = encode(offer_q);
   assign issue_set_o   = set_of(issue_line_o, SLICE_BITS);
 
@@ -280,8 +300,8 @@ module slc_replay
     busy_d  = busy_q;
     woken_d = woken_q | (live & event_now);
     if (issue) begin
-      busy_d  = busy_d | offer_q;
-      woken_d = woken_d & ~offer_q;
+      busy_d  = busy_d | offer;
+      woken_d = woken_d & ~offer;
     end
     if (park_valid_i) begin
       valid_d[park_index] = 1'b1;
@@ -310,7 +330,7 @@ module slc_replay
       busy_q         <= busy_d;
       woken_q        <= woken_d;
       late_release_q <= release_valid_i;
-      late_woken_q   <= park_valid_i && (park_woken_i || park_event);
+      late_woken_q   <= park_valid_i && park_woken_i;
       late_replay_q  <= release_valid_i || (park_valid_i && !park_new_i);
       late_entry_q   <= release_valid_i ? release_entry_i : park_index;
       count_q        <= count_q + (EntryW + 1)'(park_valid_i && park_new_i) -
@@ -339,20 +359,11 @@ module slc_replay
   // An entry is ready when it is woken, and a parked miss only with no older barrier. An
   // entry that left the barriers in the last cycle still counts, because the offer is
   // chosen a cycle ahead. The cycle after an issue has no offer.
-  logic               issued_q;
   logic [ENTRIES-1:0] barrier_seen;
   logic [ENTRIES-1:0] ready;
   logic [ENTRIES-1:0] offer_older;    // the offered entry is older
   logic [ENTRIES-1:0] release_older;  // older than the released entry
   logic [ENTRIES-1:0] release_select;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      issued_q <= 1'b0;
-    end else begin
-      issued_q <= issue;
-    end
-  end
 
   assign release_select = ENTRIES'(1) << release_entry_i;
 
@@ -365,7 +376,7 @@ module slc_replay
       release_older[entry] = 1'b0;
       for (int unsigned other = 0; other < ENTRIES; other++) begin
         if (miss[entry] && barrier_seen[other] && older[other][entry]) ready[entry] = 1'b0;
-        if (offer_q[other] && older[other][entry]) offer_older[entry] = 1'b1;
+        if (offer[other] && older[other][entry]) offer_older[entry] = 1'b1;
         if (release_select[other] && older[entry][other]) release_older[entry] = 1'b1;
       end
     end
@@ -383,12 +394,12 @@ module slc_replay
 
   // Age order: the offer is the oldest ready entry, and it is there whenever one is ready.
   `SLC_ASSERT(issue_oldest_ready_a,
-              issue_valid_o |-> ((ready & offer_q) != '0) && ((ready & ~offer_q & ~offer_older) == '0))
+              issue_valid_o |-> ((ready & offer) != '0) && ((ready & ~offer & ~offer_older) == '0))
   `SLC_ASSERT(issue_candidate_a, !issued_q |-> issue_valid_o == (|ready))
 
   // Miss order: a parked miss replays with no older parked miss or replay, and leaves the
   // queue with no older parked miss left behind it.
-  `SLC_ASSERT(miss_issue_order_a, issue && ((offer_q & miss) != '0) |-> (offer_q & blocked) == '0)
+  `SLC_ASSERT(miss_issue_order_a, issue && ((offer & miss) != '0) |-> (offer & blocked) == '0)
   `SLC_ASSERT(miss_release_order_a,
               release_valid_i && miss[release_entry_i] |-> (valid_q & miss & release_older) == '0)
   `SLC_ASSERT(one_miss_replaying_a, $onehot0(busy_q & miss))

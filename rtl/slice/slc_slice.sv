@@ -52,16 +52,9 @@ module slc_slice
 
   `include "slc_assert.svh"
 
-  // RESET TREE
-  // The tag pipeline, MSHRs, write-backs and each data bank group have their own leaf, and the
-  // glue holds its own, so that no reset net crosses the slice.
-  logic rst_n;
-
-  slc_rst_stage u_rst_stage (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .rst_no (rst_n)
-  );
+  // RESET LEAVES
+  // Every unit holds its own leaf (the data unit one per bank group), so that no reset net
+  // crosses the slice.
 
   // REQUEST SIDE
   logic             req_valid;
@@ -90,10 +83,6 @@ module slc_slice
   logic [SET_W-1:0]   lookup_set;
   mshr_cam_t          mshr_cam;
   wb_cam_t            wb_cam;
-  logic               mshr_free_valid;
-  logic [MSHR_W-1:0]  mshr_free_index;
-  logic               wb_free_valid;
-  logic [WB_W-1:0]    wb_free_index;
   logic [MSHRS-1:0]   mshr_freed;
   logic [WBS-1:0]     wb_freed;
   commit_t            commit;
@@ -110,15 +99,6 @@ module slc_slice
   logic               maint_keeper;
   logic               flush_wait;
   logic               grant_flush;
-  logic               grant_replay;
-  logic [WBS-1:0]     wb_spare;
-  logic               kept_valid;
-  logic [WB_W-1:0]    kept_index;
-  logic               kept_flush;
-  logic [REPLAY_W-1:0] kept_entry;
-  logic               keep_replay_valid;
-  logic [REPLAY_W-1:0] keep_replay_entry;
-  logic               keep_end;
   data_launch_t       launch;
 
   assign init_done_o  = init_done;
@@ -132,7 +112,7 @@ module slc_slice
     .HAS_STAMP   (HAS_STAMP)
   ) u_tagpipe (
     .clk_i             (clk_i),
-    .rst_ni            (rst_n),
+    .rst_ni            (rst_ni),
     .slice_index_i     (slice_index_i),
     .req_valid_i       (req_valid),
     .req_ready_o       (req_ready),
@@ -148,6 +128,8 @@ module slc_slice
     .maint_ready_o     (maint_ready),
     .maint_i           (maint),
     .maint_keeper_i    (maint_keeper),
+    .flush_wait_i      (flush_wait),
+    .grant_flush_o     (grant_flush),
     .flush_sel_i       (flush_sel),
     .pass_start_o      (pass_start),
     .lookup_line_o     (lookup_line),
@@ -155,21 +137,8 @@ module slc_slice
     .lookup_valid_o    (),
     .mshr_cam_i        (mshr_cam),
     .wb_cam_i          (wb_cam),
-    .mshr_free_valid_i (mshr_free_valid),
-    .mshr_free_index_i (mshr_free_index),
-    .wb_free_valid_i   (wb_free_valid),
-    .wb_free_index_i   (wb_free_index),
     .mshr_freed_i      (mshr_freed),
     .wb_freed_i        (wb_freed),
-    .wb_spare_i        (wb_spare),
-    .kept_valid_i      (kept_valid),
-    .kept_index_i      (kept_index),
-    .kept_flush_i      (kept_flush),
-    .kept_entry_i      (kept_entry),
-    .grant_replay_i    (grant_replay),
-    .keep_replay_valid_o (keep_replay_valid),
-    .keep_replay_entry_o (keep_replay_entry),
-    .keep_end_o        (keep_end),
     .commit_o          (commit),
     .ack_valid_o       (ack_valid),
     .ack_o             (ack),
@@ -203,12 +172,10 @@ module slc_slice
     .SLICE_BITS (SLICE_BITS)
   ) u_mshr (
     .clk_i                (clk_i),
-    .rst_ni               (rst_n),
+    .rst_ni               (rst_ni),
     .lookup_line_i        (lookup_line),
     .lookup_set_i         (lookup_set),
     .cam_o                (mshr_cam),
-    .free_valid_o         (mshr_free_valid),
-    .free_index_o         (mshr_free_index),
     .commit_i             (commit),
     .install_valid_o      (install_valid),
     .install_ready_i      (install_ready),
@@ -253,24 +220,11 @@ module slc_slice
     .SLICE_BITS(SLICE_BITS)
   ) u_wb (
     .clk_i          (clk_i),
-    .rst_ni         (rst_n),
+    .rst_ni         (rst_ni),
     .lookup_line_i  (lookup_line),
     .cam_o          (wb_cam),
-    .free_valid_o   (wb_free_valid),
-    .free_index_o   (wb_free_index),
     .commit_i       (commit),
     .freed_o        (wb_freed),
-    .keep_flush_i   (flush_wait),
-    .keep_replay_valid_i (keep_replay_valid),
-    .keep_replay_entry_i (keep_replay_entry),
-    .keep_end_i     (keep_end),
-    .spare_o        (wb_spare),
-    .kept_valid_o   (kept_valid),
-    .kept_index_o   (kept_index),
-    .kept_flush_o   (kept_flush),
-    .kept_entry_o   (kept_entry),
-    .grant_flush_o  (grant_flush),
-    .grant_replay_o (grant_replay),
     .wr_valid_i     (wr_valid),
     .wr_ready_o     (wr_ready),
     .wr_wb_i        (wr_wb),

@@ -9,10 +9,10 @@ module slc_tagpipe
   parameter bit          HAS_STAMP   = 1'b1
 ) (
   input  logic                clk_i,
-  input  logic                rst_ni,
+  input  logic                rst_ni,         // slice reset, before this unit's own leaf
   input  logic [SLICE_W-1:0]  slice_index_i,
 
-  // Issue sources
+  // Issue sources, each with a one-entry landing
   input  logic                req_valid_i,
   output logic                req_ready_o,
   input  req_t                req_i,
@@ -27,6 +27,8 @@ module slc_tagpipe
   output logic                maint_ready_o,
   input  maint_op_t           maint_i,
   input  logic                maint_keeper_i,  // flush step the kept write-back entry is for
+  input  logic                flush_wait_i,    // a flush step waits for a write-back release
+  output logic                grant_flush_o,   // a release is kept for that flush step
   // The start pulse is slc_maint's business, the selector is held for the whole flush.
   /* verilator lint_off UNUSEDSIGNAL */
   input  flush_cmd_t          flush_sel_i,
@@ -40,24 +42,9 @@ module slc_tagpipe
   input  mshr_cam_t           mshr_cam_i,
   input  wb_cam_t             wb_cam_i,
 
-  // Resources at T4
-  input  logic                mshr_free_valid_i,
-  input  logic [MSHR_W-1:0]   mshr_free_index_i,
-  input  logic                wb_free_valid_i,
-  input  logic [WB_W-1:0]     wb_free_index_i,
+  // Releases of MSHRs and write-back entries
   input  logic [MSHRS-1:0]    mshr_freed_i,
   input  logic [WBS-1:0]      wb_freed_i,
-  input  logic [WBS-1:0]      wb_spare_i,      // releases not kept for an owner
-
-  // Write-back entry kept for one op
-  input  logic                kept_valid_i,
-  input  logic [WB_W-1:0]     kept_index_i,
-  input  logic                kept_flush_i,
-  input  logic [REPLAY_W-1:0] kept_entry_i,
-  input  logic                grant_replay_i,  // first cycle of a keep for a parked op
-  output logic                keep_replay_valid_o,
-  output logic [REPLAY_W-1:0] keep_replay_entry_o,
-  output logic                keep_end_o,      // the owner's commit is on commit_o
 
   // Commit
   output commit_t             commit_o,
@@ -79,6 +66,15 @@ module slc_tagpipe
   `include "slc_assert.svh"
 
   localparam int unsigned InflightW = 3;
+
+  // RESET LEAF
+  logic rst_n;
+
+  slc_rst_stage u_rst_stage (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .rst_no (rst_n)
+  );
 
   // STAGE REGISTERS
   logic            tag_read_q;    // the op in T1 reads in this cycle
@@ -105,12 +101,9 @@ module slc_tagpipe
   logic            t4_first_q;    // first cycle of the op in T4
   logic            t4_crit_beat_q;
   logic            t3_crit_beat;
-  req_fields_t     t4_fields;     // request fields of the op in T4, from its second cycle on
+  logic            t3_hit;        // the op in T3 hits
+  req_fields_t     t4_fields;     // request fields of the op in T4
 
-  logic            mshr_alloc_valid_q;
-  logic [MSHR_W-1:0] mshr_alloc_q;
-  logic            wb_alloc_valid_q;
-  logic [WB_W-1:0] wb_alloc_q;
   logic            mshr_freed_recent_q;
   logic            any_freed_recent_q;
 
@@ -143,6 +136,7 @@ module slc_tagpipe
   logic t1_reads;
   logic t2_needs_data;
   logic t4_stall;
+  decision_t decision;
   logic excl_wait;               // exclusive op in its first T4 cycle, its fields not yet read
   logic excl_live;
 
@@ -161,17 +155,171 @@ module slc_tagpipe
     return result;
   endfunction
 
-  assign t4_free = !t4_valid_q || commit_fire;
-  assign t3_move = t3_valid_q && t4_free && !t3_fix;
-  assign t3_free = !t3_valid_q || t3_move;
+  // Every move is split into the part known from the stage flops and the part that waits
+  // for data_ready_i, so the late ready passes one AND-OR before the T3 and T4 set loads.
+  logic t4_commit_ok;    // T4 commits if the data unit is ready
+  logic t3_can;
+  logic t3_move_now;
+  logic t3_move_ready;   // moves if T4 commits
+  logic t2_can;
+  logic t2_move_now;
+  logic t2_move_ready;
+
+  assign t4_commit_ok = t4_valid_q && !t4_stall;
+  assign commit_fire  = t4_commit_ok && data_ready_i;
+  assign t4_free      = !t4_valid_q || commit_fire;
+
+  assign t3_can        = t3_valid_q && !t3_fix;
+  assign t3_move_now   = t3_can && !t4_valid_q;
+  assign t3_move_ready = t3_can && t4_commit_ok;
+  assign t3_move       = t3_move_now || (t3_move_ready && data_ready_i);
+  assign t3_free       = !t3_valid_q || t3_move;
 
   assign t2_needs_data = op_reads_tags(t2_op_q.op);
-  assign t2_move       = t2_valid_q && t3_free && (!t2_needs_data || t2_word_q);
+  assign t2_can        = t2_valid_q && (!t2_needs_data || t2_word_q);
+  assign t2_move_now   = t2_can && (!t3_valid_q || t3_move_now);
+  assign t2_move_ready = t2_can && t3_move_ready;
+  assign t2_move       = t2_move_now || (t2_move_ready && data_ready_i);
   assign t2_free       = !t2_valid_q || t2_move;
 
   assign t1_reads = op_reads_tags(t1_op_q.op);
   assign t1_move  = t1_valid_q && t2_free && (!t1_reads || tag_read_q);
   assign t1_free  = !t1_valid_q || t1_move;
+
+  // LANDINGS
+  // Every ready is the empty flag of a landing. An input that finds its landing empty goes
+  // straight into the arbiter below and lands only if it does not issue.
+  typedef struct packed {
+    req_t        req;
+    req_fields_t fields;
+  } req_land_t;
+
+  typedef struct packed {
+    maint_op_t step;
+    logic      keeper;
+  } maint_land_t;
+
+  logic         req_valid;
+  req_land_t    req_land;
+  logic         req_landed;
+  logic         req_take;
+  logic         install_valid;
+  install_req_t install_op;
+  logic         install_landed;
+  logic         install_take;
+  logic         rcw_valid;
+  rcw_req_t     rcw_op;
+  logic         rcw_landed;
+  logic         rcw_take;
+  logic         maint_valid;
+  maint_land_t  maint_land;
+  logic         maint_landed;
+  logic         maint_take;
+  logic         maint_urgent_q;  // a landed walk step has fallen behind its schedule
+  logic         maint_urgent;
+
+  slc_tagpipe_land #(
+    .T(req_land_t)
+  ) u_req_land (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_n),
+    .valid_i  (req_valid_i),
+    .ready_o  (req_ready_o),
+    .data_i   ('{req: req_i, fields: req_fields_i}),
+    .valid_o  (req_valid),
+    .data_o   (req_land),
+    .landed_o (req_landed),
+    .take_i   (req_take)
+  );
+
+  slc_tagpipe_land #(
+    .T(install_req_t)
+  ) u_install_land (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_n),
+    .valid_i  (install_valid_i),
+    .ready_o  (install_ready_o),
+    .data_i   (install_i),
+    .valid_o  (install_valid),
+    .data_o   (install_op),
+    .landed_o (install_landed),
+    .take_i   (install_take)
+  );
+
+  slc_tagpipe_land #(
+    .T(rcw_req_t)
+  ) u_rcw_land (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_n),
+    .valid_i  (rcw_valid_i),
+    .ready_o  (rcw_ready_o),
+    .data_i   (rcw_i),
+    .valid_o  (rcw_valid),
+    .data_o   (rcw_op),
+    .landed_o (rcw_landed),
+    .take_i   (rcw_take)
+  );
+
+  slc_tagpipe_land #(
+    .T(maint_land_t)
+  ) u_maint_land (
+    .clk_i    (clk_i),
+    .rst_ni   (rst_n),
+    .valid_i  (maint_valid_i),
+    .ready_o  (maint_ready_o),
+    .data_i   ('{step: maint_i, keeper: maint_keeper_i}),
+    .valid_o  (maint_valid),
+    .data_o   (maint_land),
+    .landed_o (maint_landed),
+    .take_i   (maint_take)
+  );
+
+  // The walker offers its next step while one waits here, with the urgency of the moment.
+  // A landed walk step on schedule turns urgent when the offer behind it is urgent, so that
+  // it does not keep waiting for an idle slot once the walker is behind.
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      maint_urgent_q <= 1'b0;
+    end else if (!maint_landed || maint_take) begin
+      maint_urgent_q <= 1'b0;
+    end else if (maint_valid_i && (maint_i.op == OP_WALK) && maint_i.urgent) begin
+      maint_urgent_q <= 1'b1;
+    end
+  end
+
+  assign maint_urgent = maint_land.step.urgent || maint_urgent_q;
+
+  // The MSHRs mark an install dirty from the cycle after a write merge into it is on
+  // commit_o, and a landed install misses every merge after it landed. The merges of the
+  // last cycle and, while an install waits here, of every cycle since are added to it.
+  logic              merge_q;       // commit_o carries a write merge
+  logic [MSHR_W-1:0] merge_mshr_q;
+  logic              merge_now;
+  logic              install_dirty_q;
+  logic              install_dirty;
+
+  assign merge_now = commit_fire && (decision.outcome == OUT_WR_MERGE);
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      merge_q         <= 1'b0;
+      merge_mshr_q    <= '0;
+      install_dirty_q <= 1'b0;
+    end else begin
+      merge_q      <= merge_now;
+      merge_mshr_q <= decision.mshr;
+      if (install_landed) begin
+        install_dirty_q <= install_dirty_q || (merge_now && (decision.mshr == install_op.mshr));
+      end else begin
+        install_dirty_q <= (merge_q && (merge_mshr_q == install_i.mshr)) ||
+                           (merge_now && (decision.mshr == install_i.mshr));
+      end
+    end
+  end
+
+  assign install_dirty = install_op.dirty ||
+                         (install_landed ? install_dirty_q :
+                                           (merge_q && (merge_mshr_q == install_op.mshr)));
 
   // T0 ISSUE
   // An op is held while any op of its set is in T1-T4. A set write scheduled at T4 is
@@ -205,9 +353,11 @@ module slc_tagpipe
     return valid && op_is_request(op) && !replay;
   endfunction
 
-  assign req_set = set_of(req_i.line, SLICE_BITS);
+  assign req_set = set_of(req_land.req.line, SLICE_BITS);
 
-  // Park credit: every new request in T1-T4 may still need a replay entry.
+  // Park credit: every new request in T1-T4 may still need a replay entry. A landed request
+  // takes neither a replay credit nor a read slot before it issues, and it is checked here
+  // like one that arrives straight, so the landing needs no credit of its own.
   assign new_inflight = InflightW'(new_request(t1_valid_q, t1_op_q.op, t1_op_q.replay)) +
                         InflightW'(new_request(t2_valid_q, t2_op_q.op, t2_op_q.replay)) +
                         InflightW'(new_request(t3_valid_q, t3_op_q.op, t3_op_q.replay)) +
@@ -215,35 +365,33 @@ module slc_tagpipe
   assign credit_ok = (REPLAY_W + 2)'(replay_count) + (REPLAY_W + 2)'(new_inflight) <
                      (REPLAY_W + 2)'(REPLAYS);
 
-  assign install_go = install_valid_i && !held(install_i.set);
+  assign install_go = install_valid && !held(install_op.set);
   assign replay_go  = replay_valid && !held(replay_set);
-  assign rcw_go     = rcw_valid_i && !held(rcw_i.set);
-  assign maint_go   = maint_valid_i && !held(maint_i.set);
-  assign new_go     = req_valid_i && init_done_i && credit_ok && !held(req_set);
+  assign rcw_go     = rcw_valid && !held(rcw_op.set);
+  assign maint_go   = maint_valid && !held(maint_land.step.set);
+  assign new_go     = req_valid && init_done_i && credit_ok && !held(req_set);
 
   // A walk step on schedule takes only a slot that no new request can use.
-  assign maint_first = maint_go && ((maint_i.op != OP_WALK) || maint_i.urgent);
+  assign maint_first = maint_go && ((maint_land.step.op != OP_WALK) || maint_urgent);
 
-  assign install_ready_o = t1_free && install_go;
-  assign issue_replay    = t1_free && !install_go && replay_go;
-  assign rcw_ready_o     = t1_free && !install_go && !replay_go && rcw_go;
-  assign req_ready_o     = t1_free && !install_go && !replay_go && !rcw_go && !maint_first &&
-                           new_go;
-  assign maint_ready_o   = t1_free && !install_go && !replay_go && !rcw_go && maint_go &&
-                           (maint_first || !new_go);
-  assign issue_valid     = install_ready_o || issue_replay || rcw_ready_o || maint_ready_o ||
-                           req_ready_o;
+  assign install_take = t1_free && install_go;
+  assign issue_replay = t1_free && !install_go && replay_go;
+  assign rcw_take     = t1_free && !install_go && !replay_go && rcw_go;
+  assign req_take     = t1_free && !install_go && !replay_go && !rcw_go && !maint_first && new_go;
+  assign maint_take   = t1_free && !install_go && !replay_go && !rcw_go && maint_go &&
+                        (maint_first || !new_go);
+  assign issue_valid  = install_take || issue_replay || rcw_take || maint_take || req_take;
 
   always_comb begin
     issue_op = '0;
     if (install_go) begin
       issue_op.op         = OP_INSTALL;
-      issue_op.way        = install_i.way;
-      issue_op.mshr       = install_i.mshr;
-      issue_op.fill_dirty = install_i.dirty;
-      issue_op.fill_error = install_i.error;
-      issue_op.req.line   = install_i.line;
-      issue_op.req.part   = install_i.part;
+      issue_op.way        = install_op.way;
+      issue_op.mshr       = install_op.mshr;
+      issue_op.fill_dirty = install_dirty;
+      issue_op.fill_error = install_op.error;
+      issue_op.req.line   = install_op.line;
+      issue_op.req.part   = install_op.part;
     end else if (replay_go) begin
       issue_op.op       = OP_READ;
       issue_op.replay   = 1'b1;
@@ -251,18 +399,18 @@ module slc_tagpipe
       issue_op.req.line = replay_line;
     end else if (rcw_go) begin
       issue_op.op       = OP_RCW;
-      issue_op.way      = rcw_i.way;
-      issue_op.req.line = rcw_i.line;
-    end else if (maint_ready_o) begin
-      issue_op.op    = maint_i.op;
-      issue_op.req.line = set_line(maint_i.set, SLICE_BITS);
-      issue_op.way    = maint_i.scrub_way;
-      issue_op.scrub  = maint_i.scrub && (maint_i.op == OP_WALK);
-      issue_op.keeper = maint_keeper_i && (maint_i.op == OP_FLUSH);
+      issue_op.way      = rcw_op.way;
+      issue_op.req.line = rcw_op.line;
+    end else if (maint_take) begin
+      issue_op.op       = maint_land.step.op;
+      issue_op.req.line = set_line(maint_land.step.set, SLICE_BITS);
+      issue_op.way      = maint_land.step.scrub_way;
+      issue_op.scrub    = maint_land.step.scrub && (maint_land.step.op == OP_WALK);
+      issue_op.keeper   = maint_land.keeper && (maint_land.step.op == OP_FLUSH);
     end else begin
-      issue_op.op  = req_i.write ? OP_WRITE : OP_READ;
-      issue_op.req = req_i;
-      if (!req_i.write) issue_op.req.slot = read_slot;
+      issue_op.op  = req_land.req.write ? OP_WRITE : OP_READ;
+      issue_op.req = req_land.req;
+      if (!req_land.req.write) issue_op.req.slot = read_slot;
     end
   end
 
@@ -279,8 +427,8 @@ module slc_tagpipe
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       t1_valid_q <= 1'b0;
       t1_fill_q  <= 1'b0;
     end else begin
@@ -327,8 +475,8 @@ module slc_tagpipe
   assign tag_reread_next = !set_write && t2_valid_q && !t2_move && t2_needs_data;
   assign tag_read_next   = !set_write && !tag_reread_next && t1_valid_next && t1_reads_next;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       tag_read_q   <= 1'b0;
       tag_reread_q <= 1'b0;
     end else begin
@@ -340,7 +488,7 @@ module slc_tagpipe
   // SET STORE AND SET WRITE
   slc_tagpipe_store u_store (
     .clk_i        (clk_i),
-    .rst_ni       (rst_ni),
+    .rst_ni       (rst_n),
     .tag_req_i    (set_write || tag_reread_next || tag_read_next),
     .tag_we_i     (set_write),
     .tag_addr_i   (set_write ? t4_set : (tag_reread_next ? t2_set : t1_set_next)),
@@ -362,8 +510,8 @@ module slc_tagpipe
   );
 
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       t2_valid_q <= 1'b0;
       t2_word_q  <= 1'b0;
     end else begin
@@ -377,35 +525,67 @@ module slc_tagpipe
   end
 
   // T2 HAZARD LOOKUP
-  // The MSHR, write-back and replay-queue CAMs answer for the op in T2 in every cycle, and
-  // the answer of the cycle in which it moves goes to T3. A commit is visible to them from
-  // the cycle after it is presented, and an op of a set being decided is held at T0, so no
-  // op can see stale state. Holding an op in T2 needs no copy of the answers.
+  // The MSHR and write-back CAMs take the line of the op in T1 and register their answer,
+  // which arrives in the op's first T2 cycle and is kept here while the op stays in T2. An
+  // answer leaves out the releases of its lookup cycle and the commit on commit_o in that
+  // cycle. Releases from the op's first T2 cycle on are tracked here, and an op of a set being
+  // decided is held at T0, so no op can see stale state. The replay queue's CAM answers for
+  // the op in T2 in every cycle.
+  logic    t2_first_q;  // the CAMs answer for the op in T2
+  hazard_t t2_cam;
+  hazard_t t2_cam_q;
   hazard_t t2_hazard;
 
-  assign lookup_valid_o = t2_valid_q && op_is_request(t2_op_q.op);
-  assign lookup_line_o  = t2_op_q.req.line;
-  assign lookup_set_o   = t2_set;
+  // The CAM valid has its own flop, which follows t1_valid_q for request ops.
+  logic lookup_valid_q;
 
-  always_comb begin
-    t2_hazard = '0;
-    if (op_is_request(t2_op_q.op)) begin
-      t2_hazard.mshr_hit          = mshr_cam_i.hit;
-      t2_hazard.mshr_index        = mshr_cam_i.index;
-      t2_hazard.mshr_has_reads    = mshr_cam_i.has_reads;
-      t2_hazard.mshr_targets_full = mshr_cam_i.targets_full;
-      t2_hazard.mshr_noalloc      = mshr_cam_i.noalloc;
-      t2_hazard.fill_pending      = mshr_cam_i.fill_pending;
-      t2_hazard.wb_hit            = wb_cam_i.hit;
-      t2_hazard.wb_index          = wb_cam_i.index;
-      t2_hazard.wb_full_line      = wb_cam_i.full_line;
-      t2_hazard.parked            = replay_match;
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_valid_q <= 1'b0;
+    end else if (t1_free) begin
+      lookup_valid_q <= issue_valid && op_is_request(issue_op.op);
     end
-    if (op_is_maint(t2_op_q.op)) t2_hazard.fill_pending = mshr_cam_i.fill_pending;
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  assign lookup_valid_o = lookup_valid_q;
+  assign lookup_line_o  = t1_op_q.req.line;
+  assign lookup_set_o   = t1_set;
+
+  always_comb begin
+    t2_cam = '0;
+    if (op_is_request(t2_op_q.op)) begin
+      t2_cam.mshr_hit          = mshr_cam_i.hit;
+      t2_cam.mshr_index        = mshr_cam_i.index;
+      t2_cam.mshr_has_reads    = mshr_cam_i.has_reads;
+      t2_cam.mshr_targets_full = mshr_cam_i.targets_full;
+      t2_cam.mshr_noalloc      = mshr_cam_i.noalloc;
+      t2_cam.fill_pending      = mshr_cam_i.fill_pending;
+      t2_cam.wb_hit            = wb_cam_i.hit;
+      t2_cam.wb_index          = wb_cam_i.index;
+      t2_cam.wb_full_line      = wb_cam_i.full_line;
+    end
+    if (op_is_maint(t2_op_q.op)) t2_cam.fill_pending = mshr_cam_i.fill_pending;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      t2_first_q <= 1'b0;
+    end else begin
+      t2_first_q <= t1_move;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    t2_cam_q <= track(t2_first_q ? t2_cam : t2_cam_q);
+  end
+
+  always_comb begin
+    t2_hazard = t2_first_q ? t2_cam : t2_cam_q;
+    if (op_is_request(t2_op_q.op)) t2_hazard.parked = replay_match;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       t3_valid_q <= 1'b0;
     end else if (t3_free) begin
       t3_valid_q <= t2_move;
@@ -428,7 +608,7 @@ module slc_tagpipe
     .HAS_STAMP  (HAS_STAMP)
   ) u_lookup (
     .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
+    .rst_ni           (rst_n),
     .slice_index_i    (slice_index_i),
     .valid_i          (t3_valid_q),
     .op_i             (t3_op_q),
@@ -442,11 +622,12 @@ module slc_tagpipe
     .e_prev_i         (e_prev_q),
     .walk_ptr_i       (walk_ptr_q),
     .move_i           (t3_move),
-    .t4_o             (t4_lookup)
+    .t4_o             (t4_lookup),
+    .hit_o            (t3_hit)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       t4_valid_q <= 1'b0;
     end else if (t4_free) begin
       t4_valid_q <= t3_move;
@@ -466,27 +647,65 @@ module slc_tagpipe
 
   // T4 COMMIT
   hazard_t    t4_hazard;
-  decision_t  decision;
-  logic       t4_request;
-  logic       mshr_conflict;
-  logic       wb_conflict;
   logic [WAY_W-1:0] focus_way;    // the one way a decision or record reads
   tag_entry_t focus_entry;
 
-  assign t4_hazard  = track(t4_hazard_q);
-  assign t4_request = op_is_request(t4_op_q.op) || (t4_op_q.op == OP_FLUSH);
+  assign t4_hazard = track(t4_hazard_q);
 
-  // Kept write-back entry
-  // Only its owner sees it, the flush step marked at issue or the replay of the parked op it
-  // was kept for. Every other op sees the free list, which leaves it out.
-  logic            keep_owner;
-  logic            wb_valid;
-  logic [WB_W-1:0] wb_index;
+  // FREE ENTRIES AND KEPT ENTRY
+  // The free vectors are held here and picked from at T4. A write-back release can be kept
+  // for one waiter, which only that owner sees: the flush step marked at issue or the replay
+  // of the parked op it was kept for. Every other op sees the free vector, which leaves it out.
+  logic                mshr_free_valid;
+  logic [MSHR_W-1:0]   mshr_free_index;
+  logic                wb_free_valid;
+  logic [WB_W-1:0]     wb_free_index;
+  logic                kept_valid;
+  logic [WB_W-1:0]     kept_index;
+  logic                kept_flush;
+  logic [REPLAY_W-1:0] kept_entry;
+  logic                grant_replay;
+  logic [WBS-1:0]      wb_spare;
+  logic                keep_replay_valid;
+  logic [REPLAY_W-1:0] keep_replay_entry;
+  logic                keep_owner;
+  logic                wb_valid;
+  logic [WB_W-1:0]     wb_index;
 
-  assign keep_owner = kept_valid_i && (kept_flush_i ? t4_op_q.keeper :
-                                       (t4_op_q.replay && (t4_op_q.entry == kept_entry_i)));
-  assign wb_valid   = keep_owner || wb_free_valid_i;
-  assign wb_index   = keep_owner ? kept_index_i : wb_free_index_i;
+  slc_tagpipe_alloc u_alloc (
+    .clk_i             (clk_i),
+    .rst_ni            (rst_n),
+    .mshr_freed_i      (mshr_freed_i),
+    .wb_freed_i        (wb_freed_i),
+    .mshr_take_i       (commit_fire && decision.alloc_mshr),
+    .mshr_take_index_i (decision.mshr),
+    .wb_take_i         (commit_fire && decision.alloc_wb),
+    .wb_take_index_i   (decision.wb),
+    .owner_commit_i    (commit_fire && keep_owner),
+    .mshr_merge_i      (commit_fire && (decision.outcome == OUT_RD_MERGE)),
+    .mshr_merge_index_i(decision.mshr),
+    .wb_forward_i      (commit_fire && (decision.outcome == OUT_RD_FORWARD)),
+    .wb_forward_index_i(decision.wb),
+    .mshr_free_valid_o (mshr_free_valid),
+    .mshr_free_index_o (mshr_free_index),
+    .wb_free_valid_o   (wb_free_valid),
+    .wb_free_index_o   (wb_free_index),
+    .flush_wait_i      (flush_wait_i),
+    .replay_wait_i     (keep_replay_valid),
+    .replay_entry_i    (keep_replay_entry),
+    .kept_valid_o      (kept_valid),
+    .kept_index_o      (kept_index),
+    .kept_flush_o      (kept_flush),
+    .kept_entry_o      (kept_entry),
+    .grant_flush_o     (grant_flush_o),
+    .grant_replay_o    (grant_replay),
+    .spare_o           (wb_spare)
+  );
+
+  assign keep_owner = kept_valid && (kept_flush ? t4_op_q.keeper :
+                                     (t4_op_q.replay && (t4_op_q.entry == kept_entry)));
+  assign wb_valid   = keep_owner || wb_free_valid;
+  assign wb_index   = keep_owner ? kept_index : wb_free_index;
 
   // Focus way
   // A walk step reads its scrub way, a flush step its lowest matching way, a request its hit
@@ -528,8 +747,8 @@ module slc_tagpipe
     .hit_stale_i         (hit_stale),
     .hit_view_i          (hit_view),
     .flush_sel_i         (flush_sel_i),
-    .mshr_free_valid_i   (mshr_free_valid_i),
-    .mshr_free_index_i   (mshr_free_index_i),
+    .mshr_free_valid_i   (mshr_free_valid),
+    .mshr_free_index_i   (mshr_free_index),
     .wb_free_valid_i     (wb_valid),
     .wb_free_index_i     (wb_index),
     .excl_live_i         (excl_live),
@@ -538,13 +757,7 @@ module slc_tagpipe
     .decision_o          (decision)
   );
 
-  // The free lists see an allocation one cycle after its commit. A request behind it
-  // waits a cycle when the offered entry is the one just taken.
-  assign mshr_conflict = mshr_alloc_valid_q && mshr_free_valid_i &&
-                         (mshr_free_index_i == mshr_alloc_q);
-  assign wb_conflict   = wb_alloc_valid_q && wb_valid && (wb_index == wb_alloc_q);
-  assign t4_stall      = (t4_request && (mshr_conflict || wb_conflict)) || excl_wait;
-  assign commit_fire   = t4_valid_q && data_ready_i && !t4_stall;
+  assign t4_stall = excl_wait;
 
   // EPOCH VIEW
   // The walk step of set 0 starts a pass when it moves from T3 to T4: the epochs the lookup
@@ -555,8 +768,8 @@ module slc_tagpipe
 
   assign pass_start = HAS_STAMP && t3_move && (t3_op_q.op == OP_WALK) && (t3_set == '0);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       e_cur_q      <= '0;
       e_prev_q     <= '0;
       walk_ptr_q   <= (SET_W + 1)'(SETS);
@@ -580,7 +793,7 @@ module slc_tagpipe
 
   slc_tagpipe_setwr u_setwr (
     .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
+    .rst_ni        (rst_n),
     .plru_write_i  (commit_fire && decision.plru_write),
     .set_i         (t4_set),
     .words_i       (t4_words),
@@ -605,7 +818,7 @@ module slc_tagpipe
     .SLICE_BITS(SLICE_BITS)
   ) u_replay (
     .clk_i           (clk_i),
-    .rst_ni          (rst_ni),
+    .rst_ni          (rst_n),
     .park_valid_i    (commit_fire && decision.park),
     .park_new_i      (!t4_op_q.replay),
     .park_entry_i    (t4_op_q.entry),
@@ -629,39 +842,50 @@ module slc_tagpipe
     .older_o         (replay_older),
     .mshr_freed_i    (mshr_freed_i),
     .wb_freed_i      (wb_freed_i),
-    .wb_spare_i      (wb_spare_i),
-    .keep_wake_i     (grant_replay_i),
-    .keep_wake_entry_i (kept_entry_i),
+    .wb_spare_i      (wb_spare),
+    .keep_wake_i     (grant_replay),
+    .keep_wake_entry_i (kept_entry),
     .keep_valid_o    (keep_candidate_valid),
     .keep_entry_o    (keep_candidate_entry),
     .count_o         (replay_count)
   );
 
   // A parked op in T4 gets no new keep, so that a keep never outlives its owner's commit.
-  assign keep_replay_valid_o = keep_candidate_valid &&
-                               !(t4_valid_q && t4_op_q.replay && (t4_op_q.entry == keep_candidate_entry));
-  assign keep_replay_entry_o = keep_candidate_entry;
+  assign keep_replay_valid = keep_candidate_valid &&
+                             !(t4_valid_q && t4_op_q.replay &&
+                               (t4_op_q.entry == keep_candidate_entry));
+  assign keep_replay_entry = keep_candidate_entry;
 
   // REQUEST FIELDS
-  // The table is read for the op in T4 in every cycle, so its fields arrive from the second
-  // T4 cycle on and with the commit record. Only the exclusive monitor needs them at T4,
-  // so an exclusive op spends at least two cycles there.
+  // The table is read for the op in T3 in every cycle, so the word arrives in the first T4
+  // cycle and is held from then on. The commit record and the exclusive monitor thus take
+  // the fields from flops. The monitor reads the held copy only, so an exclusive op still
+  // spends at least two cycles in T4.
+  req_fields_t field_word;
+  req_fields_t t4_fields_q;
+
   slc_tagpipe_fields u_fields (
     .clk_i          (clk_i),
-    .rst_ni         (rst_ni),
+    .rst_ni         (rst_n),
     .read_slot_o    (read_slot),
-    .store_i        (req_ready_o),
+    .store_i        (req_take),
     .store_slot_i   (issue_op.req.slot),
-    .store_fields_i (req_fields_i),
-    .take_read_i    (req_ready_o && !req_i.write),
-    .read_i         (t4_valid_q),
-    .read_slot_i    (t4_op_q.req.slot),
-    .fields_o       (t4_fields),
+    .store_fields_i (req_land.fields),
+    .take_read_i    (req_take && !req_land.req.write),
+    .read_i         (t3_valid_q),
+    .read_slot_i    (t3_op_q.req.slot),
+    .fields_o       (field_word),
     .crit_slot_i    (t3_op_q.req.slot[SLOT_W-2:0]),
     .crit_beat_o    (t3_crit_beat),
     .release_i      (commit_fire && (t4_op_q.op == OP_READ) && !decision.park),
     .release_slot_i (t4_op_q.req.slot)
   );
+
+  always_ff @(posedge clk_i) begin
+    if (t4_first_q) t4_fields_q <= field_word;
+  end
+
+  assign t4_fields = t4_first_q ? field_word : t4_fields_q;
 
   assign excl_wait = t4_op_q.req.excl && op_is_request(t4_op_q.op) && t4_first_q;
 
@@ -671,9 +895,9 @@ module slc_tagpipe
     .SLICE_BITS (SLICE_BITS)
   ) u_excl (
     .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .port_i        (t4_fields.port),
-    .id_i          (t4_fields.id),
+    .rst_ni        (rst_n),
+    .port_i        (t4_fields_q.port),
+    .id_i          (t4_fields_q.id),
     .line_i        (t4_op_q.req.line),
     .live_o        (excl_live),
     .set_valid_i   (commit_fire && decision.excl_set),
@@ -681,42 +905,46 @@ module slc_tagpipe
   );
 
   // T4 LAUNCH
-  // Every term is a T4 stage flop, because the launch reaches the bank group registers of
-  // the data unit in this cycle. It is offered in every T4 cycle of a non-exclusive read that
-  // hit at T3, also one that will merge, forward or park, and the data unit keeps the beat
-  // only when the commit record of the next cycle is that read hit.
+  // Every term is a flop, because the launch reaches the bank group registers of the data
+  // unit in this cycle. It is offered in every T4 cycle of a non-exclusive read that hit at
+  // T3, also one that will merge, forward or park, except in the cycle after a commit that
+  // gave the data unit an op. The data unit keeps the beat only when the commit record of
+  // the next cycle is that read hit. The read hit flag has its own flop, loaded with T4, so
+  // that the valid is one gate behind two flops.
+  logic launch_hit_q;  // T4 holds a non-exclusive read that hit at T3
+  logic data_op_q;     // the last cycle committed a data op
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      launch_hit_q <= 1'b0;
+    end else if (t4_free) begin
+      launch_hit_q <= t3_move && (t3_op_q.op == OP_READ) && !t3_op_q.req.excl && t3_hit;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      data_op_q <= 1'b0;
+    end else begin
+      data_op_q <= commit_fire && sends_data_op(decision);
+    end
+  end
+
   assign launch_o = '{
-      valid: t4_valid_q && (t4_op_q.op == OP_READ) && !t4_op_q.req.excl && t4_lookup.hit,
+      valid: launch_hit_q && !data_op_q,
       set: t4_set,
       way: t4_lookup.hit_way,
       beat: t4_crit_beat_q
     };
 
   // COMMIT OUTPUTS
-  logic keep_end_q;
-
-  assign keep_end_o = keep_end_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      mshr_alloc_valid_q  <= 1'b0;
-      wb_alloc_valid_q    <= 1'b0;
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       mshr_freed_recent_q <= 1'b0;
       any_freed_recent_q  <= 1'b0;
-      keep_end_q          <= 1'b0;
     end else begin
-      mshr_alloc_valid_q  <= commit_fire && decision.alloc_mshr;
-      wb_alloc_valid_q    <= commit_fire && decision.alloc_wb;
       mshr_freed_recent_q <= |mshr_freed_i;
-      any_freed_recent_q  <= (|mshr_freed_i) || (|wb_spare_i);
-      keep_end_q          <= commit_fire && keep_owner;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (commit_fire) begin
-      mshr_alloc_q <= decision.mshr;
-      wb_alloc_q   <= decision.wb;
+      any_freed_recent_q  <= (|mshr_freed_i) || (|wb_spare);
     end
   end
 
@@ -725,7 +953,7 @@ module slc_tagpipe
     .HAS_STAMP  (HAS_STAMP)
   ) u_commit (
     .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
+    .rst_ni        (rst_n),
     .slice_index_i (slice_index_i),
     .fire_i        (commit_fire),
     .op_i          (t4_op_q),
@@ -767,7 +995,7 @@ module slc_tagpipe
               commit_fire && decision.ev_install |-> (t4_victim_ways & t4_lookup.mask) != '0)
   `SLC_ASSERT(commit_needs_data_ready_a, commit_fire |-> data_ready_i)
   `SLC_ASSERT(one_issue_a,
-              $onehot0({install_ready_o, issue_replay, rcw_ready_o, maint_ready_o, req_ready_o}))
+              $onehot0({install_take, issue_replay, rcw_take, maint_take, req_take}))
   `SLC_ASSERT(one_reader_a, !(tag_read_q && tag_reread_q))
   `SLC_ASSERT(t2_word_before_move_a, t2_move && t2_needs_data |-> t2_word_q)
   `SLC_ASSERT(t1_read_before_move_a,
@@ -782,19 +1010,27 @@ module slc_tagpipe
   `SLC_ASSERT(request_port_in_range_a, req_valid_i |-> 32'(req_fields_i.port) < NUM_PORTS)
   `SLC_ASSERT(new_park_has_entry_a,
               commit_fire && decision.park && !t4_op_q.replay |-> replay_count < (REPLAY_W + 1)'(REPLAYS))
-  `SLC_ASSERT(no_request_before_init_a, !init_done_i |-> !req_ready_o)
+  `SLC_ASSERT(no_request_before_init_a, !init_done_i |-> !req_take)
   `SLC_ASSERT(flush_sel_stable_a, t3_valid_q && (t3_op_q.op == OP_FLUSH) |-> $stable(flush_sel_i))
   `SLC_ASSERT(walk_pointer_range_a, walk_ptr_q <= (SET_W + 1)'(SETS))
   `SLC_ASSERT(pass_start_in_t4_a,
               pass_start_o |-> t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == '0))
   `SLC_ASSERT(walk_on_schedule_idle_a,
-              maint_ready_o && (maint_i.op == OP_WALK) && !maint_i.urgent |-> !new_go)
+              maint_take && (maint_land.step.op == OP_WALK) && !maint_urgent |-> !new_go)
   `SLC_ASSERT(kept_only_for_owner_a,
-              commit_fire && decision.alloc_wb && kept_valid_i && (decision.wb == kept_index_i) |->
+              commit_fire && decision.alloc_wb && kept_valid && (decision.wb == kept_index) |->
               keep_owner)
   `SLC_ASSERT(owner_uses_kept_a, commit_fire && decision.alloc_wb && keep_owner |->
-                                 decision.wb == kept_index_i)
+                                 decision.wb == kept_index)
+  `SLC_ASSERT(launch_hit_a, launch_hit_q == (t4_valid_q && (t4_op_q.op == OP_READ) &&
+                                             !t4_op_q.req.excl && t4_lookup.hit))
+  `SLC_ASSERT(lookup_valid_a, lookup_valid_o == (t1_valid_q && op_is_request(t1_op_q.op)))
   `SLC_ASSERT(keeper_is_flush_a, t4_valid_q && t4_op_q.keeper |-> t4_op_q.op == OP_FLUSH)
+  `SLC_COVER(req_landed_issue_c, req_landed && req_take)
+  `SLC_COVER(install_landed_issue_c, install_landed && install_take)
+  `SLC_COVER(rcw_landed_issue_c, rcw_landed && rcw_take)
+  `SLC_COVER(maint_landed_issue_c, maint_landed && maint_take)
+  `SLC_COVER(walk_landed_urgent_c, maint_landed && maint_take && maint_urgent_q)
   `SLC_ASSERT(flush_removes_one_a,
               commit_fire && (t4_op_q.op == OP_FLUSH) |-> $onehot0(t4_valid_ways & ~new_valid_ways))
   // verilog_format: on

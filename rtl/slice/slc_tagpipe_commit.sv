@@ -18,7 +18,7 @@ module slc_tagpipe_commit
   input  decision_t           decision_i,
   input  tag_entry_t          focus_entry_i,  // entry of the scrub or flush way as read
   /* verilator lint_on UNUSEDSIGNAL */
-  input  req_fields_t         fields_i,       // request fields, read from the table at commit
+  input  req_fields_t         fields_i,       // request fields of the op, from the table
   input  tag_err_t            tag_err_i,
 
   output commit_t             commit_o,
@@ -28,8 +28,7 @@ module slc_tagpipe_commit
   output err_evt_t            err_evt_o
 );
 
-  // Registered part of the commit record. The request fields are read from the field table
-  // in the commit cycle and join it on the way out.
+  // Every field of the record and of the ack leaves a flop.
   typedef struct packed {
     op_e                   op;
     outcome_e              outcome;
@@ -46,6 +45,7 @@ module slc_tagpipe_commit
     axi_resp_e             ack_resp;
     logic                  again;
     logic                  scrub;
+    req_fields_t           fields;
   } record_t;
 
   logic      commit_valid_q;
@@ -104,6 +104,9 @@ module slc_tagpipe_commit
 
   // RECORDS
   // The records load in every cycle, because every reader takes them only with their valid.
+  // Synthesis would otherwise merge the output flops with equal ones inside, such as the PLRU
+  // write address, which load the RAM pins of the whole set store.
+  (* keep *)
   always_ff @(posedge clk_i) begin
     record_q.op          <= op_i.op;
     record_q.outcome     <= decision_i.outcome;
@@ -120,9 +123,19 @@ module slc_tagpipe_commit
     record_q.ack_resp    <= decision_i.ack_resp;
     record_q.again       <= decision_i.again;
     record_q.scrub       <= decision_i.scrub;
+    record_q.fields      <= fields_i;
+  end
 
-    err_evt_q <= '{valid: 1'b1, kind: tag_err_i.ue ? ERR_TAG_UE : ERR_TAG_CE, set: set,
-                   way: tag_err_i.way, line: '0, syndrome: 8'(tag_err_i.syndrome)};
+  (* keep *)
+  always_ff @(posedge clk_i) begin
+    err_evt_q <= '{
+      valid: 1'b1,
+      kind: tag_err_i.ue ? ERR_TAG_UE : ERR_TAG_CE,
+      set: set,
+      way: tag_err_i.way,
+      line: '0,
+      syndrome: 8'(tag_err_i.syndrome)
+    };
   end
 
   always_comb begin
@@ -134,14 +147,14 @@ module slc_tagpipe_commit
       set:         record_q.set,
       way:         record_q.way,
       part:        record_q.part,
-      hint:        fields_i.hint,
+      hint:        record_q.fields.hint,
       excl:        record_q.excl,
-      beat_mask:   fields_i.beat_mask,
-      crit_beat:   fields_i.crit_beat,
-      port:        fields_i.port,
-      id:          fields_i.id,
-      rb_slot:     fields_i.rb_slot,
-      wr_slot:     fields_i.wr_slot,
+      beat_mask:   record_q.fields.beat_mask,
+      crit_beat:   record_q.fields.crit_beat,
+      port:        record_q.fields.port,
+      id:          record_q.fields.id,
+      rb_slot:     record_q.fields.rb_slot,
+      wr_slot:     record_q.fields.wr_slot,
       wdb_slot:    record_q.wdb_slot,
       mshr:        record_q.mshr,
       victim:      record_q.victim,
@@ -156,7 +169,11 @@ module slc_tagpipe_commit
   end
 
   assign ack_valid_o = ack_valid_q;
-  assign ack_o       = '{port: fields_i.port, slot: fields_i.wr_slot, resp: record_q.ack_resp};
+  assign ack_o = '{
+      port: record_q.fields.port,
+      slot: record_q.fields.wr_slot,
+      resp: record_q.ack_resp
+    };
   assign occ_evt_o   = occ_evt_q;
 
 endmodule

@@ -13,7 +13,7 @@ module slc_tagpipe_fields
   input  req_fields_t        store_fields_i,
   input  logic               take_read_i,    // the new request is a read and takes read_slot_o
 
-  // Read at T4, for the op in T4
+  // Read for the op in T3
   input  logic               read_i,
   input  logic [SLOT_W-1:0]  read_slot_i,
   output req_fields_t        fields_o,       // valid in the cycle after a read
@@ -72,8 +72,8 @@ module slc_tagpipe_fields
   assign crit_beat_o = crit_q[crit_slot_i];
 
   // TABLE
-  // Read in every cycle that T4 holds an op, from the T4 slot register, so the fields of a
-  // committing op arrive with its registered commit record.
+  // Read in every cycle that T3 holds an op, from the T3 slot register, so the word of an op
+  // is out in its first T4 cycle.
   slc_ram_1r1w #(
     .WIDTH ($bits(req_fields_t)),
     .DEPTH (2 * ReadSlots),

@@ -32,7 +32,8 @@ module slc_tagpipe_lookup
   // The op moves from T3 to T4, and the record of its lookup is held until the next move.
   // The tables are thus read once per op, at T3, and its commit uses what was read then.
   input  logic                            move_i,
-  output lookup_t                         t4_o
+  output lookup_t                         t4_o,
+  output logic                            hit_o            // the op in T3 hits, for the launch
 );
 
   `include "slc_assert.svh"
@@ -255,7 +256,8 @@ module slc_tagpipe_lookup
     if (move_i) t4_q <= lookup;
   end
 
-  assign t4_o = t4_q;
+  assign t4_o  = t4_q;
+  assign hit_o = lookup.hit;
 
   // ASSERTIONS
   // verilog_format: off

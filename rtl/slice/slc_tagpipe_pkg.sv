@@ -138,6 +138,16 @@ package slc_tagpipe_pkg;
     return (op == OP_WALK) || (op == OP_FLUSH);
   endfunction
 
+  // A commit that gives the data unit an op to queue, as the data unit decodes the record
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic sends_data_op(decision_t decision);
+    return decision.victim || (decision.scrub && (decision.outcome == OUT_WALK)) ||
+           (decision.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_WR_MISS_FULL, OUT_WR_MISS_PARTIAL,
+                                     OUT_WR_MERGE, OUT_WR_AROUND, OUT_EXCL_FAIL, OUT_INSTALL,
+                                     OUT_RCW});
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // The line is left out, it stays in the replay queue's flops.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic replay_payload_t payload_of(req_t req);

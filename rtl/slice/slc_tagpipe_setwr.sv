@@ -81,6 +81,8 @@ module slc_tagpipe_setwr
     end
   end
 
+  // Kept apart from the equal set field of the commit record, which leaves at a port.
+  (* keep *)
   always_ff @(posedge clk_i) begin
     plru_waddr_q <= set_i;
     plru_wdata_q <= plru_touch_i ? plru_update(plru_i, way_i) : '0;

@@ -5,34 +5,19 @@ module slc_wb
   parameter int unsigned SLICE_BITS = 3
 ) (
   input  logic            clk_i,
-  input  logic            rst_ni,
+  input  logic            rst_ni,        // slice reset, ahead of this unit's leaf
 
-  // LOOKUP AT T1
+  // LOOKUP AT T1, ANSWER AT T2
   // verilator lint_off UNUSEDSIGNAL
   input  line_addr_t      lookup_line_i,  // the bits below the slice hash are not compared
   // verilator lint_on UNUSEDSIGNAL
   output wb_cam_t         cam_o,
-  output logic            free_valid_o,
-  output logic [WB_W-1:0] free_index_o,
 
   // COMMIT
   // verilator lint_off UNUSEDSIGNAL
   input  commit_t         commit_i,      // fields for other units pass by
   // verilator lint_on UNUSEDSIGNAL
   output logic [WBS-1:0]  freed_o,
-
-  // KEPT ENTRY
-  input  logic                keep_flush_i,         // a flush step waits for a release
-  input  logic                keep_replay_valid_i,  // oldest parked miss that waits for an entry
-  input  logic [REPLAY_W-1:0] keep_replay_entry_i,
-  input  logic                keep_end_i,           // the owner's commit is on commit_i
-  output logic [WBS-1:0]      spare_o,              // releases left to any op
-  output logic                kept_valid_o,
-  output logic [WB_W-1:0]     kept_index_o,
-  output logic                kept_flush_o,         // kept for the waiting flush step
-  output logic [REPLAY_W-1:0] kept_entry_o,         // or for the parked op in this entry
-  output logic                grant_flush_o,        // first cycle of a keep, for the flush
-  output logic                grant_replay_o,       // first cycle of a keep, for a parked op
 
   // LINE DATA FROM THE DATA ARRAY QUEUE
   input  logic            wr_valid_i,
@@ -64,9 +49,9 @@ module slc_wb
   // the T1 lookup and the commit, so a committed forward never finds the queue full.
   localparam int unsigned FwdSlack = 6;
   localparam int unsigned FwdCountW = $clog2(FwdDepth + 1);
-  // An entry is freed this many cycles after its B response at the earliest, so a forward
-  // decided on an older lookup still finds the line buffer intact.
-  localparam int unsigned AckDrain = 6;
+  // The release goes out seven cycles after the B response at the earliest, two more than this
+  // delay, so a forward decided on an older lookup still finds the line buffer intact.
+  localparam int unsigned AckDrain = 5;
   // Every line held here maps to this slice, so its low SLICE_BITS follow from the rest through
   // the slice hash. The CAM keeps and compares only the bits above them.
   localparam int unsigned KeyW = LA_W - SLICE_BITS;
@@ -86,6 +71,15 @@ module slc_wb
     logic [BEAT_W-1:0]         data;
   } buf_word_t;
 
+  // RESET LEAF
+  logic rst_n;
+
+  slc_rst_stage u_rst_stage (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_n)
+  );
+
   // ENTRY STATE
   logic       [WBS-1:0]                valid_q;
   logic       [WBS-1:0]                around_q;    // write-around with strobes
@@ -94,6 +88,7 @@ module slc_wb
   logic       [WBS-1:0]                busy_q;      // B response not yet received
   logic       [WBS-1:0]                drained_q;
   logic       [WBS-1:0][1:0]           forwards_q;  // forwards committed, per generation
+  logic       [WBS-1:0]                freed_q;
   logic       [WBS-1:0][KeyW-1:0]      line_q;
 
   assign wb_busy_o = busy_q;
@@ -112,39 +107,40 @@ module slc_wb
   assign commit_line    = commit_around ? commit_i.line : commit_i.victim_line;
 
   // CAM
+  // The answer is registered and read in the next cycle. An entry released now is left out,
+  // because the tag pipeline marks a hit as freed only on a release it sees while the op is in
+  // T2-T4. A commit of this cycle is not seen, which is safe because the tag pipeline never
+  // looks up an op of the set that it commits in the same cycle.
   logic                 forward_room;
   logic [FwdCountW-1:0] forward_count;
   logic [WBS-1:0]       line_match;
   logic [WBS-1:0]       full_line;
+  wb_cam_t              answer;
+  wb_cam_t              cam_q;
 
   assign forward_room = 32'(forward_count) + FwdSlack <= FwdDepth;
 
   always_comb begin
-    cam_o = '0;
+    answer = '0;
     for (int unsigned entry = 0; entry < WBS; entry++) begin
-      line_match[entry] = valid_q[entry] && line_q[entry] == lookup_line_i[LA_W-1:SLICE_BITS];
+      line_match[entry] = valid_q[entry] && !freed_q[entry] &&
+                          line_q[entry] == lookup_line_i[LA_W-1:SLICE_BITS];
       full_line[entry]  = !around_q[entry] && (&got_q[entry]) && busy_q[entry];
-      if (line_match[entry]) cam_o.index = WB_W'(entry);
+      if (line_match[entry]) answer.index = WB_W'(entry);
     end
-    cam_o.hit       = |line_match;
-    cam_o.full_line = |(line_match & full_line) && forward_room;
+    answer.hit       = |line_match;
+    answer.full_line = |(line_match & full_line) && forward_room;
   end
 
-  // FREE ENTRY
-  logic [WBS-1:0]  free_vector;
-  logic            kept_valid_q;
-  logic [WB_W-1:0] kept_index_q;
-
-  always_comb begin
-    free_vector = ~valid_q;
-    if (kept_valid_q) free_vector[kept_index_q] = 1'b0;
-    if (commit_alloc) free_vector[commit_i.wb] = 1'b0;
-    free_valid_o = |free_vector;
-    free_index_o = '0;
-    for (int entry = WBS - 1; entry >= 0; entry--) begin
-      if (free_vector[entry]) free_index_o = WB_W'(entry);
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      cam_q <= '0;
+    end else begin
+      cam_q <= answer;
     end
   end
+
+  assign cam_o = cam_q;
 
   // SEND ORDER
   logic             send_push;
@@ -165,7 +161,7 @@ module slc_wb
     .EARLY(1'b1)
   ) u_send_queue (
     .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
+    .rst_ni      (rst_n),
     .push_valid_i(send_push),
     .push_ready_o(send_push_ready),
     .push_data_i (wr_wb_i),
@@ -196,7 +192,7 @@ module slc_wb
     .DEPTH(FwdDepth)
   ) u_forward_queue (
     .clk_i       (clk_i),
-    .rst_ni      (rst_ni),
+    .rst_ni      (rst_n),
     .push_valid_i(commit_forward),
     .push_ready_o(forward_push_ready),
     .push_data_i (forward_in),
@@ -330,8 +326,8 @@ module slc_wb
     .rdata_o(ram_word)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       prefer_forward_q <= 1'b0;
       land_valid_q     <= 1'b0;
       land_retry_q     <= 1'b0;
@@ -429,8 +425,8 @@ module slc_wb
   line_addr_t      out_line_q;
   buf_word_t       out_word_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       out_valid_q <= 1'b0;
       stall_q     <= 1'b0;
     end else begin
@@ -504,8 +500,8 @@ module slc_wb
   assign forwards_after = forward_count + FwdCountW'(held_q && held_last_q) +
                           FwdCountW'(commit_forward) - FwdCountW'(forward_finish);
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       current_q    <= 1'b0;
       older_left_q <= '0;
     end else if (older_done) begin
@@ -517,12 +513,17 @@ module slc_wb
   end
 
   // ENTRY UPDATE
+  // The release goes out from a register in the cycle after the entry is ready, and the entry
+  // is idle from then on. A forward that commits in the release cycle was decided before the
+  // tag pipeline saw the release. The entry then stays valid for it and is released again
+  // once its forwards are done, and the tag pipeline must not add it to its free vector.
   logic [AckDrain-1:0]           drain_valid_q;
   logic [AckDrain-1:0][WB_W-1:0] drain_entry_q;
-  logic [WBS-1:0]                release_entry;
+  logic [WBS-1:0]                ready;
+  logic [WBS-1:0]                retire;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       drain_valid_q <= '0;
       drain_entry_q <= '0;
     end else begin
@@ -538,11 +539,12 @@ module slc_wb
     assign alloc        = commit_alloc && commit_i.wb == WB_W'(entry);
     assign forward_here = commit_forward && commit_i.wb == WB_W'(entry);
 
-    assign release_entry[entry] = valid_q[entry] && drained_q[entry] && forwards_q[entry] == '0 &&
-                                  !forward_here;
+    assign ready[entry]  = valid_q[entry] && drained_q[entry] && forwards_q[entry] == '0 &&
+                           !forward_here && !freed_q[entry];
+    assign retire[entry] = freed_q[entry] && !forward_here;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
+    always_ff @(posedge clk_i or negedge rst_n) begin
+      if (!rst_n) begin
         valid_q[entry]    <= 1'b0;
         around_q[entry]   <= 1'b0;
         got_q[entry]      <= '0;
@@ -550,7 +552,9 @@ module slc_wb
         busy_q[entry]     <= 1'b0;
         drained_q[entry]  <= 1'b0;
         forwards_q[entry] <= '0;
+        freed_q[entry]    <= 1'b0;
       end else begin
+        freed_q[entry] <= ready[entry];
         if (alloc) begin
           valid_q[entry]   <= 1'b1;
           around_q[entry]  <= commit_around;
@@ -558,7 +562,7 @@ module slc_wb
           sent_q[entry]    <= 1'b0;
           busy_q[entry]    <= 1'b1;
           drained_q[entry] <= 1'b0;
-        end else if (release_entry[entry]) begin
+        end else if (retire[entry]) begin
           valid_q[entry] <= 1'b0;
         end
         if (wr_valid_i && wr_wb_i == WB_W'(entry)) begin
@@ -589,112 +593,44 @@ module slc_wb
     end
   end
 
-  assign freed_o = release_entry;
-
-  // KEEP
-  // A released entry is kept for a flush step that waits for one or for the oldest parked
-  // miss that waits for one, in turns when both wait. It stays out of the free list until its
-  // owner commits, so an op already in T1-T3 cannot take it at T4. An entry the owner did not
-  // take comes back as if it had just been released, because parked ops may sleep on it.
-  logic                kept_flush_q;
-  logic [REPLAY_W-1:0] kept_entry_q;
-  logic                last_flush_q;    // the last keep went to the flush
-  logic                grant_flush_q;
-  logic                grant_replay_q;
-  logic                returned;
-  logic [WBS-1:0]      offered;
-  logic                keep_open;
-  logic                to_flush;
-  logic                grant;
-  logic [WB_W-1:0]     grant_index;
-
-  assign returned  = kept_valid_q && keep_end_i && !(commit_alloc && commit_i.wb == kept_index_q);
-  assign keep_open = !kept_valid_q || keep_end_i;
-  assign to_flush  = keep_flush_i && (!keep_replay_valid_i || !last_flush_q);
-  assign grant     = keep_open && (offered != '0) && (keep_flush_i || keep_replay_valid_i);
-
-  always_comb begin
-    offered = release_entry;
-    if (returned) offered[kept_index_q] = 1'b1;
-    grant_index = '0;
-    for (int entry = WBS - 1; entry >= 0; entry--) begin
-      if (offered[entry]) grant_index = WB_W'(entry);
-    end
-  end
-
-  always_comb begin
-    spare_o = offered;
-    if (grant) spare_o[grant_index] = 1'b0;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      kept_valid_q   <= 1'b0;
-      kept_index_q   <= '0;
-      kept_flush_q   <= 1'b0;
-      kept_entry_q   <= '0;
-      last_flush_q   <= 1'b0;
-      grant_flush_q  <= 1'b0;
-      grant_replay_q <= 1'b0;
-    end else begin
-      grant_flush_q  <= grant && to_flush;
-      grant_replay_q <= grant && !to_flush;
-      if (grant) begin
-        kept_valid_q <= 1'b1;
-        kept_index_q <= grant_index;
-        kept_flush_q <= to_flush;
-        kept_entry_q <= keep_replay_entry_i;
-        last_flush_q <= to_flush;
-      end else if (keep_end_i) begin
-        kept_valid_q <= 1'b0;
-      end
-    end
-  end
-
-  assign kept_valid_o   = kept_valid_q;
-  assign kept_index_o   = kept_index_q;
-  assign kept_flush_o   = kept_flush_q;
-  assign kept_entry_o   = kept_entry_q;
-  assign grant_flush_o  = grant_flush_q;
-  assign grant_replay_o = grant_replay_q;
+  assign freed_o = freed_q;
 
   // WRITE-BACK ERROR EVENT
   logic error_valid_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       error_valid_q <= 1'b0;
     end else begin
       error_valid_q <= wb_ack_valid_i && wb_ack_i.resp[1];
     end
   end
 
+  // The event leaves a register, a cycle after the line is read.
+  logic       error_out_q;
+  line_addr_t error_line_q;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      error_out_q <= 1'b0;
+    end else begin
+      error_out_q <= error_valid_q;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    error_line_q <= error_line;
+  end
+
   always_comb begin
     err_evt_o       = '0;
-    err_evt_o.valid = error_valid_q;
+    err_evt_o.valid = error_out_q;
     err_evt_o.kind  = ERR_WB_RESP;
-    err_evt_o.line  = error_line;
+    err_evt_o.line  = error_line_q;
   end
 
   // ASSERTIONS
 `ifndef SYNTHESIS
-  // The owner is issued at T0 behind installs, older woken replays, rewrites and urgent walk
-  // steps only, and waits at T4 for the data queue, which together stay far below this window.
-  localparam int unsigned KeepWindow = 4096;
-  localparam int unsigned KeepAgeW = $clog2(KeepWindow + 1);
-
-  logic [KeepAgeW-1:0] keep_age_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      keep_age_q <= '0;
-    end else if (grant || !kept_valid_q) begin
-      keep_age_q <= '0;
-    end else if (keep_age_q != KeepAgeW'(KeepWindow)) begin
-      keep_age_q <= keep_age_q + 1'b1;
-    end
-  end
-
   function automatic logic line_shared();
     for (int unsigned first = 0; first < WBS; first++) begin
       for (int unsigned second = first + 1; second < WBS; second++) begin
@@ -723,18 +659,8 @@ module slc_wb
   `SLC_ASSERT(send_count_a, 32'(send_count) <= $countones(valid_q))
   `SLC_ASSERT(shown_held_a, shown_q |-> held_q)
   `SLC_ASSERT(busy_valid_a, (busy_q & ~valid_q) == '0)
-  `SLC_ASSERT(kept_free_a, kept_valid_q |-> !valid_q[kept_index_q])
-  `SLC_ASSERT(kept_taken_by_owner_a,
-              commit_alloc && kept_valid_q && commit_i.wb == kept_index_q |-> keep_end_i)
-  `SLC_ASSERT(owner_takes_kept_a,
-              keep_end_i && commit_alloc |-> commit_i.wb == kept_index_q)
-  `SLC_ASSERT(keep_end_kept_a, keep_end_i |-> kept_valid_q)
-  `SLC_ASSERT(keep_window_a, kept_valid_q |-> keep_age_q < KeepAgeW'(KeepWindow))
-  `SLC_ASSERT(grant_has_waiter_a, grant_flush_q |-> $past(keep_flush_i))
-  `SLC_COVER(keep_flush_c, grant_flush_q)
-  `SLC_COVER(keep_replay_c, grant_replay_q)
-  `SLC_COVER(keep_returned_c, returned)
-  `SLC_COVER(keep_alternate_c, grant && keep_flush_i && keep_replay_valid_i)
+  `SLC_ASSERT(freed_valid_a, (freed_q & ~valid_q) == '0)
+  `SLC_COVER(forward_at_release_c, |(freed_q & ~retire))
   // verilog_format: on
 
   // Forward generations against a counter per entry
@@ -744,8 +670,8 @@ module slc_wb
   logic [FwdCountW:0]            forwards_open;
   logic [1:0]                    idle_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       open_forwards_q <= '0;
       idle_q          <= '0;
     end else begin
@@ -783,8 +709,8 @@ module slc_wb
   logic             landed_first_q;
   logic [WB_W-1:0]  landed_entry_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
       landed_first_q <= 1'b0;
       landed_entry_q <= '0;
     end else if (land) begin

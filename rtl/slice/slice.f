@@ -8,6 +8,8 @@ slc_tagpipe_commit.sv
 slc_tagpipe_store.sv
 slc_tagpipe_setwr.sv
 slc_tagpipe_fields.sv
+slc_tagpipe_land.sv
+slc_tagpipe_alloc.sv
 slc_tagpipe.sv
 slc_maint.sv
 slc_mshr_buf.sv
