@@ -40,8 +40,6 @@ module slc_mshr_proof
 
   // MSHR
   mshr_cam_t          cam;
-  logic               free_valid;
-  logic [MSHR_W-1:0]  free_index;
   logic               install_valid;
   install_req_t       install;
   logic [ENTRIES-1:0] freed;
@@ -67,8 +65,6 @@ module slc_mshr_proof
     .lookup_line_i       (lookup_line_i),
     .lookup_set_i        (lookup_set_i),
     .cam_o               (cam),
-    .free_valid_o        (free_valid),
-    .free_index_o        (free_index),
     .commit_i            (commit_i),
     .install_valid_o     (install_valid),
     .install_ready_i     (install_ready_i),

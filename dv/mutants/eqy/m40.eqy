@@ -3,7 +3,7 @@
 # assertions, so the buffers are the behavioral RAM models.
 [gold]
 plugin -i slang
-read_slang --no-synthesis-define --ignore-assertions -Igold/rtl/include gold/rtl/pkg/slc_pkg.sv gold/rtl/common/slc_ram_1r1w.sv gold/rtl/slice/slc_wb_queue.sv gold/rtl/slice/slc_wb.sv --top slc_wb
+read_slang --no-synthesis-define --ignore-assertions -Igold/rtl/include gold/rtl/pkg/slc_pkg.sv gold/rtl/common/slc_rst_stage.sv gold/rtl/common/slc_ram_1r1w.sv gold/rtl/slice/slc_wb_queue.sv gold/rtl/slice/slc_wb.sv --top slc_wb
 prep -top slc_wb
 flatten
 async2sync
@@ -11,7 +11,7 @@ sim -clock clk_i -resetn rst_ni -rstlen 1 -n 1 -zinit -w
 
 [gate]
 plugin -i slang
-read_slang --no-synthesis-define --ignore-assertions -Igate/rtl/include gate/rtl/pkg/slc_pkg.sv gate/rtl/common/slc_ram_1r1w.sv gate/rtl/slice/slc_wb_queue.sv gate/rtl/slice/slc_wb.sv --top slc_wb
+read_slang --no-synthesis-define --ignore-assertions -Igate/rtl/include gate/rtl/pkg/slc_pkg.sv gate/rtl/common/slc_rst_stage.sv gate/rtl/common/slc_ram_1r1w.sv gate/rtl/slice/slc_wb_queue.sv gate/rtl/slice/slc_wb.sv --top slc_wb
 prep -top slc_wb
 flatten
 async2sync

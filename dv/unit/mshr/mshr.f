@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/pkg/slc_pkg.sv
+rtl/common/slc_rst_stage.sv
 rtl/common/slc_fifo.sv
 rtl/common/slc_rr_arb.sv
 rtl/common/slc_ram_1r1w.sv

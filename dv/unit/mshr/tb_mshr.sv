@@ -8,7 +8,7 @@ module tb_mshr;
   localparam int unsigned MarkSettle = 2 * MSHRS + 2;  // cycles from a mark until every entry is compared
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;  // falls at time zero, so the reset leaf sees an edge
 
   always #5 clk_i = !clk_i;
 
@@ -16,8 +16,6 @@ module tb_mshr;
   line_addr_t        lookup_line;
   logic [SET_W-1:0]  lookup_set;
   mshr_cam_t         cam;
-  logic              free_valid;
-  logic [MSHR_W-1:0] free_index;
   commit_t           commit;
   logic              install_valid;
   logic              install_ready;
@@ -57,8 +55,6 @@ module tb_mshr;
     .lookup_line_i       (lookup_line),
     .lookup_set_i        (lookup_set),
     .cam_o               (cam),
-    .free_valid_o        (free_valid),
-    .free_index_o        (free_index),
     .commit_i            (commit),
     .install_valid_o     (install_valid),
     .install_ready_i     (install_ready),
@@ -192,6 +188,8 @@ module tb_mshr;
   merge_item_t merges [$];
   inst_item_t  inst_reads [$];
   inst_item_t  inst_expect [$];
+  inst_item_t  landed;  // install read that lost the port to a merge
+  bit          land_on;
   int          install_due [$];
   int          install_index [$];
   entry_m      err_expect [$];
@@ -211,6 +209,7 @@ module tb_mshr;
   int cov_error_drop, cov_error_dirty, cov_closed_realloc, cov_poison_rsp, cov_merge_withdraw;
   int cov_rsp_drop;
   int cov_fill_train, cov_merge_held, cov_inst_held_fill, cov_inst_held_merge, cov_port_contest;
+  int cov_alloc_after_free, cov_inst_landed, cov_land_held, cov_merge_at_take, cov_after_take;
   int fill_run;
   bit fill_last;  // a fill beat arrived in the previous cycle and has the line buffer port now
 
@@ -244,9 +243,22 @@ module tb_mshr;
     return busy;
   endfunction
 
-  function automatic int lowest_free();
-    foreach (entries[i]) if (entries[i] == null) return i;
-    return -1;
+  // FREE VECTOR
+  // The bench keeps the free entries as the tag pipeline does: an entry released in cycle c
+  // can be allocated from cycle c + 1, and one released in the cycle of a read merge into it
+  // stays taken. An entry released in the cycle before is chosen first, now and then.
+  int freed_at[MSHRS];
+
+  function automatic int pick_free();
+    int free[$];
+    foreach (entries[i]) begin
+      if (entries[i] == null) begin
+        if (freed_at[i] == cycle - 1 && $urandom_range(0, 1) == 0) return i;
+        free.push_back(i);
+      end
+    end
+    if (free.size() == 0) return -1;
+    return free[$urandom_range(0, free.size()-1)];
   endfunction
 
   function automatic bit [WAYS-1:0] pending_ways(logic [SET_W-1:0] set);
@@ -324,7 +336,9 @@ module tb_mshr;
     c.part = 4'($urandom);
     c.op   = write ? OP_WRITE : OP_READ;
     if (entry != null) begin
-      if (entry.installing) return '0;
+      // The tag pipeline may hold a taken install while ops on its line commit
+      if (entry.installing && $urandom_range(0, 1) == 0) return '0;
+      if (entry.installing) cov_after_take++;
       c.mshr = MSHR_W'(entry.index);
       if (!write) begin
         if (entry.targets == MSHR_TARGETS) begin
@@ -350,9 +364,12 @@ module tb_mshr;
       end
       return c;
     end
-    if (!free_valid) return '0;
-    c.valid = 1'b1;
-    c.mshr  = free_index;
+    begin
+      int index = pick_free();
+      if (index < 0) return '0;
+      c.valid = 1'b1;
+      c.mshr  = MSHR_W'(index);
+    end
     if (!write) begin
       c = read_fields(c);
       c.outcome = ($urandom_range(0, 3) == 0) ? OUT_RD_MISS_NOALLOC : OUT_RD_MISS;
@@ -378,6 +395,7 @@ module tb_mshr;
           if (entries[i] != null && !entries[i].open && entries[i].line == c.line)
             cov_closed_realloc++;
         end
+        if (freed_at[c.mshr] == cycle - 1) cov_alloc_after_free++;
         entry = new();
         entry.index   = c.mshr;
         entry.line    = c.line;
@@ -441,20 +459,58 @@ module tb_mshr;
   endfunction
 
   // CHECKS
-  task automatic check_cam();
-    entry_m entry = open_entry(lookup_line);
-    if (cam.hit != (entry != null)) begin
-      fail($sformatf("cam hit %0b for line %h", cam.hit, lookup_line));
-    end else if (entry != null) begin
-      if (cam.index != MSHR_W'(entry.index)) fail("cam index");
-      if (cam.has_reads != (entry.targets != 0)) fail("cam has_reads");
-      if (cam.targets_full != (entry.targets == MSHR_TARGETS)) fail("cam targets_full");
-      if (cam.noalloc != entry.noalloc) fail("cam noalloc");
+  // The CAM answers in the next cycle, from the entries as they are before this cycle's commit
+  // and without those released now.
+  mshr_cam_t cam_expect;
+
+  function automatic mshr_cam_t cam_answer();
+    mshr_cam_t answer = '0;
+    foreach (entries[i]) begin
+      automatic entry_m entry = entries[i];
+      if (entry == null || !entry.open || freed[i]) continue;
+      if (entry.set == lookup_set && !entry.noalloc) answer.fill_pending[entry.way] = 1'b1;
+      if (entry.line == lookup_line) begin
+        answer.hit          = 1'b1;
+        answer.index        = MSHR_W'(i);
+        answer.has_reads    = entry.targets != 0;
+        answer.targets_full = entry.targets == MSHR_TARGETS;
+        answer.noalloc      = entry.noalloc;
+      end
     end
-    if (cam.fill_pending != pending_ways(lookup_set)) fail("cam fill_pending");
-    if (free_valid != (lowest_free() >= 0)) fail("free_valid");
-    if (free_valid && int'(free_index) != lowest_free()) fail("free_index not the lowest free");
+    return answer;
+  endfunction
+
+  task automatic check_cam();
+    if (cam.hit != cam_expect.hit) begin
+      fail($sformatf("cam hit %0b, expected %0b", cam.hit, cam_expect.hit));
+    end else if (cam.hit) begin
+      if (cam.index != cam_expect.index) fail("cam index");
+      if (cam.has_reads != cam_expect.has_reads) fail("cam has_reads");
+      if (cam.targets_full != cam_expect.targets_full) fail("cam targets_full");
+      if (cam.noalloc != cam_expect.noalloc) fail("cam noalloc");
+    end
+    if (cam.fill_pending != cam_expect.fill_pending) fail("cam fill_pending");
   endtask
+
+  // Every output comes from a register, so none changes when the inputs do
+  function automatic logic [2047:0] outputs();
+    return {
+      cam,
+      install_valid,
+      install,
+      freed,
+      merge_ready,
+      inst_rd_ready,
+      inst_rd_data_valid,
+      inst_rd_data,
+      rsp_valid,
+      rsp,
+      fill_req_valid,
+      fill_req,
+      err_evt,
+      mshr_marked
+    };
+  endfunction
 
   task automatic check_response();
     target_m   t;
@@ -560,6 +616,7 @@ module tb_mshr;
   bit merge_on, inst_on;
 
   initial begin
+    rst_ni = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("error_pct=%d", error_pct)) error_pct = 20;
     fill_burst   = $test$plusargs("fill_burst");
@@ -586,8 +643,11 @@ module tb_mshr;
     fill          = '0;
     flush_mark    = 1'b0;
     flush_sel     = '0;
+    land_on       = 1'b0;
+    foreach (freed_at[i]) freed_at[i] = -2;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
+    @(negedge clk_i);  // the unit's own reset leaf releases a cycle later
 
     // No install read was issued, so the first edge out of reset sees no install data
     fork
@@ -599,7 +659,11 @@ module tb_mshr;
 
     for (cycle = 0; cycle < Watchdog; cycle++) begin
       automatic bit draining = committed >= Ops;
+      automatic logic [2047:0] registered;
+      automatic bit install_dirty;
+      automatic bit fill_held;  // the fill register holds a beat in this cycle
       @(negedge clk_i);
+      registered = outputs();
 
       // inputs of this cycle
       commit = '0;
@@ -649,18 +713,22 @@ module tb_mshr;
       if (flush_mark) flush_sel = random_selector();
 
       #1;
-      check_cam();
+      if (outputs() !== registered) fail("an output changed with the inputs of its cycle");
+      if (cycle != 0) check_cam();
+      cam_expect = cam_answer();
       check_marks();
 
-      // A fill beat takes the line buffer port in the cycle after it arrives. Merges are held
-      // off only then, and install reads then or behind a merge.
-      if (merge_ready != !fill_last) fail($sformatf("merge_ready %0b", merge_ready));
-      if (inst_rd_ready != (!fill_last && !merge_valid)) begin
+      // A fill beat takes the line buffer port in the cycle after it arrives, and an install
+      // read that arrived with a merge takes it next. Both readies are low in those cycles.
+      if (merge_ready != (!fill_last && !land_on)) fail($sformatf("merge_ready %0b", merge_ready));
+      if (inst_rd_ready != (!fill_last && !land_on)) begin
         fail($sformatf("inst_rd_ready %0b", inst_rd_ready));
       end
       if (merge_valid && fill_last) cov_merge_held++;
       if (inst_rd_valid && fill_last) cov_inst_held_fill++;
-      if (inst_rd_valid && merge_valid && !fill_last) cov_inst_held_merge++;
+      if (inst_rd_valid && merge_valid && inst_rd_ready) cov_inst_held_merge++;
+      if (land_on && fill_last) cov_land_held++;
+      fill_held = fill_last;
       if (fill_last && fill_valid && merge_valid && inst_rd_valid) cov_port_contest++;
       fill_run = fill_valid ? fill_run + 1 : 0;
       if (fill_run == 4) cov_fill_train++;
@@ -681,17 +749,31 @@ module tb_mshr;
         void'(install_due.pop_front());
         void'(install_index.pop_front());
       end else if (!draining && $urandom_range(0, 9) < 6) begin
-        commit = pick_op(candidate);
+        automatic line_addr_t line = candidate;
+        // Now and then an op on a no-allocate entry that is released in this cycle, as the tag
+        // pipeline may commit one that it decided before it saw the release
+        foreach (entries[i]) begin
+          if (freed[i] && entries[i] != null && entries[i].noalloc && entries[i].open &&
+              $urandom_range(
+              0, 1
+            ) == 0)
+            line = entries[i].line;
+        end
+        commit = pick_op(line);
       end
       #1;
       check_install_mark(commit);
+      install_dirty = install_valid && entries[install.mshr] != null && entries[install.mshr].dirty;
       take_commit(commit);
 
-      // The allocation of this cycle is marked too; an install committing now is closed already.
+      // The allocation of this cycle is marked too. An install committing now is closed
+      // already, and one taken by now is ahead of the sweep.
       if (flush_mark) begin
         last_mark = cycle;
         foreach (entries[i]) begin
-          if (entries[i] != null && entries[i].open && !entries[i].noalloc && flush_selects(
+          if (entries[i] != null && entries[i].open && !entries[i].noalloc &&
+              !entries[i].installing && !(install_valid && install_ready && int'(install.mshr) == i) &&
+              flush_selects(
               flush_sel, entries[i]
             )) begin
             entries[i].marked = 1'b1;
@@ -728,14 +810,26 @@ module tb_mshr;
         merge_on = 1'b0;
       end
 
-      if (inst_rd_valid && inst_rd_ready) begin
+      // An install read is marked read when it takes the line buffer port
+      if (land_on && !fill_held) begin
+        landed.due = cycle + 2;
+        entries[landed.index].inst_read[landed.beat] = 1'b1;
+        inst_expect.push_back(landed);
+        land_on = 1'b0;
+      end else if (inst_rd_valid && inst_rd_ready) begin
         automatic entry_m     entry = entries[inst_reads[0].index];
         automatic inst_item_t item = inst_reads.pop_front();
         item.due    = cycle + 2;
         item.data   = entry.beat_data(item.beat);
         item.poison = entry.beat_poison(item.beat, 1'b1);
-        entry.inst_read[item.beat] = 1'b1;
-        inst_expect.push_back(item);
+        if (merge_valid) begin
+          landed  = item;
+          land_on = 1'b1;
+          cov_inst_landed++;
+        end else begin
+          entry.inst_read[item.beat] = 1'b1;
+          inst_expect.push_back(item);
+        end
         inst_on = 1'b0;
       end
 
@@ -763,7 +857,12 @@ module tb_mshr;
           if (install.line != entry.line || install.set != entry.set || install.way != entry.way ||
               install.part != entry.part)
             fail("install fields");
-          if (install.dirty != entry.dirty) fail("install dirty");
+          // A write merge committed now shows on the request from the next cycle, so the tag
+          // pipeline sets dirty on an install that it takes in the cycle of such a merge.
+          if (install.dirty != install_dirty) fail("install dirty");
+          if (commit.valid && commit.outcome == OUT_WR_MERGE && commit.mshr == install.mshr) begin
+            cov_merge_at_take++;
+          end
           if (install.error != entry.error) fail("install error");
           entry.installing = 1'b1;
           // The tag pipeline commits an install five cycles after taking it at the earliest,
@@ -800,7 +899,10 @@ module tb_mshr;
       for (int i = 0; i < MSHRS; i++) begin
         if (freed[i] && named_last[i])
           fail($sformatf("entry %0d released after a commit named it", i));
-        if (freed[i]) check_retire(i);
+        if (freed[i]) begin
+          check_retire(i);
+          if (entries[i] == null) freed_at[i] = cycle;
+        end
       end
       named_last = '0;
       if (commit.valid && commit.outcome inside {OUT_RD_MERGE, OUT_WR_MERGE, OUT_INSTALL,
@@ -830,13 +932,19 @@ module tb_mshr;
     $display(
       "coverage: fill_train %0d merge_held %0d inst_held_fill %0d inst_held_merge %0d contest %0d",
       cov_fill_train, cov_merge_held, cov_inst_held_fill, cov_inst_held_merge, cov_port_contest);
+    $display(
+      "coverage: alloc_after_free %0d inst_landed %0d land_held %0d merge_at_take %0d after_take %0d",
+      cov_alloc_after_free, cov_inst_landed, cov_land_held, cov_merge_at_take, cov_after_take);
     if (cov_rd_merge == 0 || cov_wr_merge == 0 || cov_targets_full == 0 || cov_noalloc == 0 ||
         cov_single_beat == 0 || cov_merge_before_fill == 0 || cov_merge_after_fill == 0 ||
         cov_reverse_fill == 0 || cov_error_drop == 0 || cov_error_dirty == 0 ||
         cov_closed_realloc == 0 || cov_poison_rsp == 0 || cov_marked == 0 || cov_marked_install == 0 ||
-        cov_release_merge == 0 || cov_rsp_drop == 0 || cov_park == 0) begin
+        cov_release_merge == 0 || cov_rsp_drop == 0 || cov_park == 0 ||
+        cov_alloc_after_free == 0 || cov_inst_landed == 0 || cov_after_take == 0) begin
       fail("a required case was not reached");
     end
+    // Fill trains start too seldom to hold a landed install read reliably
+    if (!fill_burst && cov_land_held == 0) fail("no landed install read waited for a fill beat");
     if (fill_burst && (cov_fill_train == 0 || cov_merge_held == 0 || cov_inst_held_fill == 0 ||
                        cov_inst_held_merge == 0 || cov_port_contest == 0)) begin
       fail("a required case of the fill trains was not reached");

@@ -5,21 +5,19 @@ module tb_wb;
   localparam int unsigned Lines = 24;
   localparam int unsigned Ops = 3000;
   localparam int unsigned Watchdog = 200000;
-  localparam int unsigned LookupDelay = 4;  // T1 lookup to commit_i
+  localparam int unsigned LookupDelay = 4;  // T1 lookup to commit_i, unstalled
   localparam int unsigned SliceBits = 3;
   localparam int unsigned AckToFree = 7;  // B response to the earliest freed_o
   localparam int unsigned PatternCycles = 150;  // cycles of each wb_ready pattern
 
   logic clk_i = 1'b0;
-  logic rst_ni = 1'b0;
+  logic rst_ni = 1'b1;  // falls at time zero, so the reset leaf sees an edge
 
   always #5 clk_i = !clk_i;
 
   // DUT
   line_addr_t      lookup_line;
   wb_cam_t         cam;
-  logic            free_valid;
-  logic [WB_W-1:0] free_index;
   commit_t         commit;
   logic [WBS-1:0]  freed;
   logic            wr_valid;
@@ -39,18 +37,6 @@ module tb_wb;
 
   logic [WBS-1:0] wb_busy;
 
-  logic                keep_flush;
-  logic                keep_replay_valid;
-  logic [REPLAY_W-1:0] keep_replay_entry;
-  logic                keep_end;
-  logic [WBS-1:0]      spare;
-  logic                kept_valid;
-  logic [WB_W-1:0]     kept_index;
-  logic                kept_flush;
-  logic [REPLAY_W-1:0] kept_entry;
-  logic                grant_flush;
-  logic                grant_replay;
-
   slc_wb #(
     .SLICE_BITS(SliceBits)
   ) u_dut (
@@ -58,21 +44,8 @@ module tb_wb;
     .rst_ni        (rst_ni),
     .lookup_line_i (lookup_line),
     .cam_o         (cam),
-    .free_valid_o  (free_valid),
-    .free_index_o  (free_index),
     .commit_i      (commit),
     .freed_o       (freed),
-    .keep_flush_i  (keep_flush),
-    .keep_replay_valid_i (keep_replay_valid),
-    .keep_replay_entry_i (keep_replay_entry),
-    .keep_end_i    (keep_end),
-    .spare_o       (spare),
-    .kept_valid_o  (kept_valid),
-    .kept_index_o  (kept_index),
-    .kept_flush_o  (kept_flush),
-    .kept_entry_o  (kept_entry),
-    .grant_flush_o (grant_flush),
-    .grant_replay_o (grant_replay),
     .wr_valid_i    (wr_valid),
     .wr_ready_o    (wr_ready),
     .wr_wb_i       (wr_wb),
@@ -120,6 +93,7 @@ module tb_wb;
     int         due;
     line_addr_t line;
     int         index;
+    bit         stalled;  // held in T3 or T4 for a while
   } lookup_item_t;
 
   class forward_m;
@@ -151,6 +125,7 @@ module tb_wb;
   int rate_lines;
   int cov_not_youngest, cov_release_late, cov_commit_at_finish, cov_both_generations;
   int cov_drop_behind, cov_drop_retry, cov_drop_head, cov_drop_beat1, cov_discard;
+  int cov_alloc_after_free, cov_forward_at_release, cov_forward_cancelled;
   int ready_cycles, beats_taken;
 
   // FORWARD GENERATIONS
@@ -160,7 +135,8 @@ module tb_wb;
   bit          m_current;
   int          m_older_left;
   bit [1:0]    m_flags [WBS];
-  bit [WBS-1:0] want_freed;
+  bit [WBS-1:0] want_freed;     // releases expected in this cycle, decided in the one before
+  bit [WBS-1:0] want_next;
   int          forward_entry;  // entry of the forward committed in this cycle, or -1
 
   // RATE PHASE
@@ -169,20 +145,18 @@ module tb_wb;
   int          rate_allocated;
   int          rate_beats;
   int          rate_last;
-  int cov_keep_flush, cov_keep_replay, cov_keep_taken, cov_keep_returned, cov_keep_turn;
 
-  // KEEP MODEL
-  // A release, or a kept entry its owner did not take, is kept for a waiter when no keep is
-  // active: the lowest such entry, for the flush step or the parked op, in turns when both
-  // wait. The bench plays the owner and commits it a few cycles later, taking the entry or not.
-  bit          m_kept;
-  int          m_kept_index;
-  bit          m_kept_flush;
-  int          m_kept_entry;
-  bit          m_last_flush;
-  bit          m_grant_flush;
-  bit          m_grant_replay;
-  int          owner_due;
+  // FREE VECTOR
+  // The bench keeps the free entries as the tag pipeline does: an entry released in cycle c
+  // can be allocated from cycle c + 1, and one released in the cycle of a forward to it stays
+  // taken. An entry released in the cycle before is chosen first, now and then.
+  int freed_at [WBS];
+
+  // CAM answer expected in the next cycle
+  bit       exp_hit;
+  int       exp_index;
+  bit       exp_full_ok;  // full_line may be set
+  line_addr_t exp_line;
 
   function automatic void fail(string msg);
     errors++;
@@ -195,9 +169,21 @@ module tb_wb;
     return null;
   endfunction
 
-  function automatic int lowest_free();
-    foreach (entries[i]) if (entries[i] == null && !(m_kept && m_kept_index == i)) return i;
-    return -1;
+  function automatic int pick_free();
+    int free[$];
+    foreach (entries[i]) begin
+      if (entries[i] == null) begin
+        if (freed_at[i] == cycle - 1 && $urandom_range(0, 1) == 0) return i;
+        free.push_back(i);
+      end
+    end
+    if (free.size() == 0) return -1;
+    return free[$urandom_range(0, free.size()-1)];
+  endfunction
+
+  // Every output comes from a register or a RAM read port, so none changes when the inputs do
+  function automatic logic [1023:0] outputs();
+    return {cam, freed, wr_ready, rsp_valid, rsp, wb_valid, wb, err_evt, wb_busy};
   endfunction
 
   function automatic int busy_entries();
@@ -235,6 +221,7 @@ module tb_wb;
 
   function automatic void allocate(commit_t c);
     entry_m entry = new();
+    if (freed_at[c.wb] == cycle - 1) cov_alloc_after_free++;
     entry.index  = c.wb;
     entry.around = c.outcome == OUT_WR_AROUND;
     entry.line   = entry.around ? c.line : c.victim_line;
@@ -261,85 +248,13 @@ module tb_wb;
     if (!entry.around) cov_victim++;
   endfunction
 
-  // Outputs of this cycle against the model, then the model's next state
-  bit keep_took;
-
-  task automatic check_keep();
-    bit             returned;
-    bit [WBS-1:0]   offered;
-    bit [WBS-1:0]   want_spare;
-    bit             grant;
-    bit             to_flush;
-    int             index;
-    if (kept_valid !== m_kept) fail($sformatf("kept_valid %b, model %b", kept_valid, m_kept));
-    if (m_kept && (int'(kept_index) != m_kept_index || kept_flush !== m_kept_flush ||
-                   (!m_kept_flush && int'(kept_entry) != m_kept_entry))) begin
-      fail($sformatf(
-           "kept entry %0d for %s %0d, model %0d for %s %0d",
-           kept_index,
-           kept_flush ? "flush" : "entry",
-           kept_entry,
-           m_kept_index,
-           m_kept_flush ? "flush" : "entry",
-           m_kept_entry
-           ));
-    end
-    if (grant_flush !== m_grant_flush || grant_replay !== m_grant_replay) begin
-      fail($sformatf(
-           "grants %b%b, model %b%b", grant_flush, grant_replay, m_grant_flush, m_grant_replay));
-    end
-    returned = m_kept && keep_end && !keep_took;
-    offered = freed;
-    if (returned) offered[m_kept_index] = 1'b1;
-    grant = (!m_kept || keep_end) && offered != '0 && (keep_flush || keep_replay_valid);
-    to_flush = keep_flush && (!keep_replay_valid || !m_last_flush);
-    index = -1;
-    for (int entry = WBS - 1; entry >= 0; entry--) if (offered[entry]) index = entry;
-    want_spare = offered;
-    if (grant) want_spare[index] = 1'b0;
-    if (spare !== want_spare) fail($sformatf("spare %h, model %h", spare, want_spare));
-
-    next_grant    = grant;
-    next_to_flush = to_flush;
-    next_index    = index;
-  endtask
-
-  // The kept entry leaves the free list from the cycle after its grant and until the cycle
-  // after its owner's commit, so the model moves on after the free list check.
-  bit next_grant;
-  bit next_to_flush;
-  int next_index;
-
-  task automatic advance_keep();
-    bit grant;
-    bit to_flush;
-    int index;
-    grant    = next_grant;
-    to_flush = next_to_flush;
-    index    = next_index;
-    m_grant_flush  = grant && to_flush;
-    m_grant_replay = grant && !to_flush;
-    if (grant) begin
-      if (keep_flush && keep_replay_valid) cov_keep_turn++;
-      if (to_flush) cov_keep_flush++;
-      else cov_keep_replay++;
-      m_kept       = 1'b1;
-      m_kept_index = index;
-      m_kept_flush = to_flush;
-      m_kept_entry = int'(keep_replay_entry);
-      m_last_flush = to_flush;
-      owner_due    = cycle + $urandom_range(2, 30);
-    end else if (keep_end) begin
-      m_kept = 1'b0;
-    end
-  endtask
-
   // MAIN LOOP
   commit_t    c;
   line_addr_t candidate;
   bit         wr_on;
 
   initial begin
+    rst_ni = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("rsp_pct=%d", rsp_pct)) rsp_pct = 70;
     if (!$value$plusargs("forward_pct=%d", forward_pct)) forward_pct = 50;
@@ -363,61 +278,29 @@ module tb_wb;
     wb_ready     = 1'b0;
     wb_ack_valid = 1'b0;
     wb_ack       = '0;
-    keep_flush   = 1'b0;
-    keep_replay_valid = 1'b0;
-    keep_replay_entry = '0;
-    keep_end     = 1'b0;
-    m_kept       = 1'b0;
-    m_last_flush = 1'b0;
-    m_grant_flush  = 1'b0;
-    m_grant_replay = 1'b0;
     m_current    = 1'b0;
     m_older_left = 0;
     foreach (m_flags[i]) m_flags[i] = '0;
+    foreach (freed_at[i]) freed_at[i] = -2;
+    want_freed   = '0;
+    exp_hit      = 1'b0;
     rate_beats   = 0;
     rate_last    = -1;
     repeat (3) @(negedge clk_i);
     rst_ni = 1'b1;
+    @(negedge clk_i);  // the unit's own reset leaf releases a cycle later
 
     for (cycle = 0; cycle < Watchdog; cycle++) begin
       automatic bit draining = committed >= Ops;
+      automatic logic [1023:0] registered;
+      automatic bit stalled = 1'b0;
+      automatic bit early;  // a held forward leaves T4 just before its entry's release
       @(negedge clk_i);
+      registered = outputs();
 
-      commit    = '0;
-      keep_end  = 1'b0;
-      keep_took = 1'b0;
-      keep_flush = !draining && !rate_phase() && $urandom_range(0, 99) < 40;
-      keep_replay_valid = !draining && !rate_phase() && $urandom_range(0, 99) < 40;
+      commit = '0;
       forward_entry = -1;
-      keep_replay_entry = REPLAY_W'($urandom);
-
-      // The owner commits when due, unless a forward is due, and takes the entry or not.
-      if (m_kept && cycle >= owner_due && !(lookups.size() != 0 && lookups[0].due <= cycle)) begin
-        automatic line_addr_t line = pool[$urandom_range(0, Lines-1)];
-        keep_end = 1'b1;
-        c = '0;
-        c.valid = 1'b1;
-        if ($urandom_range(0, 1) == 0 && entry_of(line) == null) begin
-          c.wb = WB_W'(m_kept_index);
-          if ($urandom_range(0, 1) == 0) begin
-            c.op        = OP_WRITE;
-            c.outcome   = OUT_WR_AROUND;
-            c.line      = line;
-            c.beat_mask = 2'($urandom_range(1, 3));
-          end else begin
-            c.op          = OP_READ;
-            c.outcome     = OUT_RD_MISS;
-            c.line        = pool[0] ^ 34'h1_0000_0000;
-            c.victim      = 1'b1;
-            c.victim_line = line;
-          end
-          keep_took = 1'b1;
-        end else begin
-          c.op      = OP_READ;
-          c.outcome = OUT_RD_HIT;
-        end
-        commit = c;
-      end
+      foreach (lookups[i]) stalled |= lookups[i].stalled;
       candidate = pool[$urandom_range(0, (hot_lines != 0 ? hot_lines : Lines) - 1)];
       lookup_line = candidate;
       rsp_ready = draining || $urandom_range(0, 99) < rsp_pct;
@@ -443,7 +326,7 @@ module tb_wb;
       end
 
       #1;
-      check_keep();
+      if (outputs() !== registered) fail("an output changed with the inputs of its cycle");
 
       // busy flags: allocated, victims and write-arounds alike, until the B response
       for (int i = 0; i < WBS; i++) begin
@@ -452,39 +335,38 @@ module tb_wb;
         end
       end
 
-      // CAM against the model
+      // CAM answer to the lookup of the previous cycle. A read that finds the full line is
+      // committed as a forward three cycles later, or later still when held in T3 or T4, which
+      // holds the ops behind it as well.
+      if (cam.hit != exp_hit) fail($sformatf("cam hit %0b", cam.hit));
+      else if (exp_hit) begin
+        if (int'(cam.index) != exp_index) fail("cam index");
+        if (cam.full_line && !exp_full_ok) fail("cam full_line");
+        if (cam.full_line && !stalled && !draining && !rate_phase() && $urandom_range(
+            0, 99
+          ) < forward_pct) begin
+          lookup_item_t item;
+          item.stalled = $urandom_range(0, 9) == 0;
+          item.due     = cycle + LookupDelay - 1 + (item.stalled ? $urandom_range(2, 12) : 0);
+          item.line    = exp_line;
+          item.index   = exp_index;
+          lookups.push_back(item);
+        end
+      end
       begin
         automatic entry_m entry = entry_of(candidate);
-        if (cam.hit != (entry != null)) fail($sformatf("cam hit %0b", cam.hit));
-        else if (entry != null) begin
-          if (cam.index != WB_W'(entry.index)) fail("cam index");
-          if (cam.full_line && (entry.around || entry.got != 2'b11 || entry.acked))
-            fail("cam full_line");
-          if (cam.full_line && !draining && !rate_phase() && $urandom_range(
-              0, 99
-            ) < forward_pct) begin
-            lookup_item_t item;
-            item.due   = cycle + LookupDelay;
-            item.line  = candidate;
-            item.index = entry.index;
-            lookups.push_back(item);
-          end
-        end
-        if (free_valid != (lowest_free() >= 0)) fail("free_valid");
-        if (free_valid && int'(free_index) != lowest_free()) fail("free_index not the lowest free");
+        exp_hit     = entry != null && !freed[entry.index];
+        exp_index   = exp_hit ? entry.index : 0;
+        exp_full_ok = exp_hit && !entry.around && entry.got == 2'b11 && !entry.acked;
+        exp_line    = candidate;
       end
-      advance_keep();
 
-      // commit of this cycle: the owner's, a forward looked up earlier, else a new write-back
-      if (keep_end) begin
-        if (keep_took) begin
-          allocate(commit);
-          committed++;
-          cov_keep_taken++;
-        end else begin
-          cov_keep_returned++;
-        end
-      end else if (lookups.size() != 0 && lookups[0].due <= cycle) begin
+      // commit of this cycle: a forward that is due, else a new write-back. A held forward
+      // whose entry is released now may commit in this cycle, as one that left T4 before the
+      // release was seen.
+      early = lookups.size() != 0 && lookups[0].stalled && freed[lookups[0].index] &&
+              $urandom_range(0, 1) == 0;
+      if (lookups.size() != 0 && (lookups[0].due <= cycle || early)) begin
         automatic lookup_item_t item = lookups.pop_front();
         automatic forward_m     f = new();
         automatic int           key = free_key();
@@ -512,13 +394,15 @@ module tb_wb;
           forward_entry = item.index;
           entry.forwarded++;
           if (entry.acked) cov_forward_after_ack++;
+          if (freed[item.index]) cov_forward_at_release++;
           cov_forward++;
         end
       end else if (rate_phase() && rate_allocated < rate_lines) begin
-        if (free_valid) begin
+        automatic int index = pick_free();
+        if (index >= 0) begin
           c = '0;
           c.valid       = 1'b1;
-          c.wb          = free_index;
+          c.wb          = WB_W'(index);
           c.op          = OP_READ;
           c.outcome     = OUT_RD_MISS;
           c.line        = pool[0] ^ 34'h1_0000_0000;
@@ -529,12 +413,13 @@ module tb_wb;
           committed++;
           rate_allocated++;
         end
-      end else if (!draining && !rate_phase() && free_valid && $urandom_range(0, 9) < 3) begin
+      end else if (!draining && !rate_phase() && $urandom_range(0, 9) < 3) begin
         automatic line_addr_t line = pool[$urandom_range(0, Lines-1)];
-        if (entry_of(line) == null) begin
+        automatic int index = pick_free();
+        if (index >= 0 && entry_of(line) == null) begin
           c = '0;
           c.valid = 1'b1;
-          c.wb    = free_index;
+          c.wb    = WB_W'(index);
           if ($urandom_range(0, 2) == 0) begin
             c.op        = OP_WRITE;
             c.outcome   = OUT_WR_AROUND;
@@ -552,13 +437,22 @@ module tb_wb;
           committed++;
         end
       end
+
+      // The tag pipeline parks a read that sees the release of its entry before it commits
+      for (int i = lookups.size() - 1; i >= 0; i--) begin
+        if (freed[lookups[i].index]) begin
+          lookups.delete(i);
+          cov_forward_cancelled++;
+        end
+      end
       #1;
 
-      // releases expected in this cycle
+      // Releases of the next cycle: an entry ready in this one, by the flags before this
+      // cycle's generation step
       for (int i = 0; i < WBS; i++) begin
-        want_freed[i] = entries[i] != null && entries[i].acked &&
-                        cycle >= entries[i].ack_cycle + AckToFree && m_flags[i] == '0 &&
-                        forward_entry != i;
+        want_next[i] = entries[i] != null && entries[i].acked &&
+                       cycle + 1 >= entries[i].ack_cycle + AckToFree && m_flags[i] == '0 &&
+                       forward_entry != i && !freed[i];
       end
 
       // read port retries inside the unit
@@ -685,17 +579,18 @@ module tb_wb;
         if (freed[i]) begin
           if (entries[i] == null || !entries[i].acked)
             fail($sformatf("entry %0d freed before its B response", i));
-          else begin
+          else if (forward_entry != i) begin
             if (entries[i].forwarded != 0 &&
                 cycle > entries[i].ack_cycle + AckToFree && cycle > entries[i].last_finish + 1)
               cov_release_late++;
             entries[i] = null;
+            freed_at[i] = cycle;
           end
         end
       end
+      want_freed = want_next;
 
-      if (draining && busy_entries() == 0 && forwards.num() == 0 && lookups.size() == 0 && !m_kept)
-        break;
+      if (draining && busy_entries() == 0 && forwards.num() == 0 && lookups.size() == 0) break;
     end
 
     if (cycle >= Watchdog) fail("watchdog: entries still busy");
@@ -711,13 +606,11 @@ module tb_wb;
     $display("coverage: drop_behind %0d drop_retry %0d drop_head %0d drop_beat1 %0d discard %0d",
              cov_drop_behind, cov_drop_retry, cov_drop_head, cov_drop_beat1, cov_discard);
     $display("wb_ready high in %0d cycles, %0d beats taken", ready_cycles, beats_taken);
-    $display(
-      "coverage: keep_flush %0d keep_replay %0d keep_taken %0d keep_returned %0d keep_turn %0d",
-      cov_keep_flush, cov_keep_replay, cov_keep_taken, cov_keep_returned, cov_keep_turn);
+    $display("coverage: alloc_after_free %0d forward_at_release %0d forward_cancelled %0d",
+             cov_alloc_after_free, cov_forward_at_release, cov_forward_cancelled);
     if (cov_victim == 0 || cov_around_single == 0 || cov_forward == 0 || cov_forward_after_ack == 0 ||
         cov_b_error == 0 || cov_poison == 0 || cov_send_drop == 0 || cov_forward_again == 0 ||
-        cov_keep_flush == 0 || cov_keep_replay == 0 || cov_keep_taken == 0 ||
-        cov_keep_returned == 0 || cov_keep_turn == 0) begin
+        cov_alloc_after_free == 0 || cov_forward_at_release == 0) begin
       fail("a required case was not reached");
     end
     if (hot_lines != 0 && (cov_not_youngest == 0 || cov_release_late == 0 ||

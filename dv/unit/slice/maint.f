@@ -5,4 +5,5 @@ rtl/pkg/slc_ecc_pkg.sv
 rtl/slice/slc_wb_queue.sv
 rtl/slice/slc_wb.sv
 rtl/slice/slc_maint.sv
+rtl/slice/slc_tagpipe_alloc.sv
 dv/unit/slice/tb_maint.sv

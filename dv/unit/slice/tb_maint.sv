@@ -150,21 +150,8 @@ module tb_maint;
     .rst_ni              (rst_n),
     .lookup_line_i       ('0),
     .cam_o               (),
-    .free_valid_o        (wb_free_valid),
-    .free_index_o        (wb_free_index),
     .commit_i            (commit),
     .freed_o             (wb_freed),
-    .keep_flush_i        (flush_wait),
-    .keep_replay_valid_i (keep_replay_valid),
-    .keep_replay_entry_i (keep_replay_entry),
-    .keep_end_i          (keep_end),
-    .spare_o             (wb_spare),
-    .kept_valid_o        (kept_valid),
-    .kept_index_o        (kept_index),
-    .kept_flush_o        (kept_flush),
-    .kept_entry_o        (kept_entry),
-    .grant_flush_o       (grant_flush),
-    .grant_replay_o      (grant_replay),
     .wr_valid_i          (wr_valid),
     .wr_ready_o          (),
     .wr_wb_i             (wr_wb),
@@ -182,6 +169,43 @@ module tb_maint;
     .wb_busy_o           (wb_busy)
   );
   // verilator lint_on PINCONNECTEMPTY
+
+  // FREE VECTOR AND KEPT ENTRY OF THE MODEL TAG PIPELINE
+  // The MSHRs are the bench's own, so only the write-back side is used. The bench sends no
+  // reads, so no forward holds a release.
+  logic wb_take;
+
+  assign wb_take = commit.valid && (commit.victim || commit.outcome == OUT_WR_AROUND);
+
+  slc_tagpipe_alloc u_alloc (
+    .clk_i             (clk),
+    .rst_ni            (rst_n),
+    .mshr_freed_i      ('0),
+    .wb_freed_i        (wb_freed),
+    .mshr_take_i       (1'b0),
+    .mshr_take_index_i ('0),
+    .wb_take_i         (wb_take),
+    .wb_take_index_i   (commit.wb),
+    .owner_commit_i    (keep_end),
+    .mshr_merge_i      (1'b0),
+    .mshr_merge_index_i('0),
+    .wb_forward_i      (1'b0),
+    .wb_forward_index_i('0),
+    .mshr_free_valid_o (),
+    .mshr_free_index_o (),
+    .wb_free_valid_o   (wb_free_valid),
+    .wb_free_index_o   (wb_free_index),
+    .flush_wait_i      (flush_wait),
+    .replay_wait_i     (keep_replay_valid),
+    .replay_entry_i    (keep_replay_entry),
+    .kept_valid_o      (kept_valid),
+    .kept_index_o      (kept_index),
+    .kept_flush_o      (kept_flush),
+    .kept_entry_o      (kept_entry),
+    .grant_flush_o     (grant_flush),
+    .grant_replay_o    (grant_replay),
+    .spare_o           (wb_spare)
+  );
 
   // STATE
   tag_t        tags [SETS][WAYS];
@@ -272,16 +296,21 @@ module tb_maint;
     return cmd.op != FLUSH_CLEAN || entry.dirty;
   endfunction
 
-  // Write-back entry an op in T4 may take: the kept one for its owner, else the free list
+  // Write-back entry an op in T4 may take: the kept one for its owner, else the lowest free
+  // one. The commit goes out in the next cycle, so both come from the keep reference and the
+  // free vector as they stand in that cycle.
+  bit [WBS-1:0] b_free;  // free vector of the commit cycle
+
   function automatic bit keep_owner(bop_t op);
-    if (!kept_valid) return 1'b0;
-    if (kept_flush) return op.kind == K_MAINT && op.keeper;
-    return op.parked_id >= 0 && op.parked_id == int'(kept_entry);
+    if (!k_kept || k_end_q) return 1'b0;
+    if (k_flush) return op.kind == K_MAINT && op.keeper;
+    return op.parked_id >= 0 && op.parked_id == k_entry;
   endfunction
 
   function automatic int free_wb(bop_t op);
-    if (keep_owner(op)) return int'(kept_index);
-    return wb_free_valid ? int'(wb_free_index) : -1;
+    if (keep_owner(op)) return k_index;
+    for (int entry = 0; entry < WBS; entry++) if (b_free[entry]) return entry;
+    return -1;
   endfunction
 
   function automatic int free_mshr();
@@ -615,6 +644,7 @@ module tb_maint;
     logic [MSHRS-1:0] marked_next;
     bit               owner;
     bit               wake;
+    int               want_index;
 
     // data beats of earlier allocations, one a cycle
     wr_valid <= wr_queue.size() > 0;
@@ -670,6 +700,22 @@ module tb_maint;
       if (wake || (grant_replay && parked[index].id == int'(kept_entry)))
         parked[index].woken = 1'b1;
     end
+
+    // free vector: releases no waiter keeps come in, the last commit's entry goes out
+    want_index = -1;
+    for (int entry = WBS - 1; entry >= 0; entry--) if (b_free[entry]) want_index = entry;
+    if (wb_free_valid !== (b_free != '0) ||
+        (b_free != '0 && int'(wb_free_index) != want_index)) begin
+      fail($sformatf(
+           "free write-back entry %b %0d, model %b %0d",
+           wb_free_valid,
+           wb_free_index,
+           b_free != '0,
+           want_index
+           ));
+    end
+    if (wb_take) b_free[commit.wb] = 1'b0;
+    b_free = b_free | wb_spare;
 
     // commit of the op leaving T4
     record = '0;
@@ -1121,6 +1167,8 @@ module tb_maint;
   bit          k_last_flush;
   bit          k_grant_flush;
   bit          k_grant_replay;
+  bit          k_end_q;         // the owner committed in the last cycle
+  bit          k_took_q;        // and took the kept entry
   int unsigned keeps_flush;
   int unsigned keeps_replay;
   int unsigned keep_turns;
@@ -1134,7 +1182,9 @@ module tb_maint;
     bit           grant;
     bit           to_flush;
     int           index;
-    if (kept_valid !== k_kept) fail($sformatf("kept_valid %b, model %b", kept_valid, k_kept));
+    bit           took;
+    if (kept_valid !== (k_kept && !k_end_q))
+      fail($sformatf("kept_valid %b, model %b", kept_valid, k_kept && !k_end_q));
     if (k_kept && (int'(kept_index) != k_index || kept_flush !== k_flush ||
                    (!k_flush && int'(kept_entry) != k_entry))) begin
       fail($sformatf(
@@ -1150,11 +1200,11 @@ module tb_maint;
     if (grant_flush !== k_grant_flush || grant_replay !== k_grant_replay)
       fail($sformatf(
            "grants %b%b, model %b%b", grant_flush, grant_replay, k_grant_flush, k_grant_replay));
-    returned = k_kept && keep_end && !((commit.victim || commit.outcome == OUT_WR_AROUND) &&
-                                       int'(commit.wb) == k_index);
+    returned = k_kept && k_end_q && !k_took_q;
+    took = keep_end && wb_take && int'(commit.wb) == k_index;
     offered = wb_freed;
     if (returned) offered[k_index] = 1'b1;
-    grant = (!k_kept || keep_end) && offered != '0 && (flush_wait || keep_replay_valid);
+    grant = (!k_kept || k_end_q) && offered != '0 && (flush_wait || keep_replay_valid);
     to_flush = flush_wait && (!keep_replay_valid || !k_last_flush);
     index = -1;
     for (int entry = WBS - 1; entry >= 0; entry--) if (offered[entry]) index = entry;
@@ -1175,9 +1225,11 @@ module tb_maint;
       k_flush      = to_flush;
       k_entry      = int'(keep_replay_entry);
       k_last_flush = to_flush;
-    end else if (keep_end) begin
+    end else if (k_end_q) begin
       k_kept = 1'b0;
     end
+    k_end_q  = keep_end;
+    k_took_q = took;
   endtask
 
   task automatic flush_check();
@@ -1214,6 +1266,7 @@ module tb_maint;
       traffic_want = 1'b0;
       traffic_replay = 1'b0;
       walk_started = 1'b0;
+      b_free       = '1;
       for (int stage = 0; stage <= MaxDepth; stage++) pipe[stage].kind = K_NONE;
     end else begin
       init_check();
@@ -1627,9 +1680,13 @@ module tb_maint;
           run_flush('{start: 1'b0, toggle: 1'b0, op: FLUSH_CLEAN_INV, sel: SEL_WAY, part: '0,
                     base: '0, lines: '0, ways: 16'hFFFF});
           begin
-            // a stall that catches a flush step on offer while the walker falls behind
+            // stalls that catch a flush step on offer while the walker falls behind
             repeat (6000) @(negedge clk);
-            stall_until = cycles + 300;
+            for (int stall = 0; stall < 8 && withdrawals == 0 && flush_busy; stall++) begin
+              while (flush_busy && !(maint_valid && maint.op == OP_FLUSH)) @(negedge clk);
+              stall_until = cycles + 300;
+              repeat (1500) @(negedge clk);
+            end
           end
         join
         if (lates_seen != 0 || lates_expected != 0)

@@ -54,10 +54,6 @@ module tb_tagpipe;
   logic               lookup_valid;
   mshr_cam_t          mshr_cam;
   wb_cam_t            wb_cam;
-  logic               mshr_free_valid;
-  logic [MSHR_W-1:0]  mshr_free_index;
-  logic               wb_free_valid;
-  logic [WB_W-1:0]    wb_free_index;
   logic [MSHRS-1:0]   mshr_freed;
   logic [WBS-1:0]     wb_freed;
   commit_t            commit;
@@ -73,15 +69,8 @@ module tb_tagpipe;
   logic               pass_start;
   data_launch_t       launch;
   logic               maint_keeper;
-  logic [WBS-1:0]     wb_spare;
-  logic               kept_valid;
-  logic [WB_W-1:0]    kept_index;
-  logic               kept_flush;
-  logic [REPLAY_W-1:0] kept_entry;
-  logic               grant_replay;
-  logic               keep_replay_valid;
-  logic [REPLAY_W-1:0] keep_replay_entry;
-  logic               keep_end;
+  logic               flush_wait;
+  logic               grant_flush;
 
   slc_tagpipe #(
     .NUM_PORTS   (NumPorts),
@@ -105,6 +94,8 @@ module tb_tagpipe;
     .maint_ready_o     (maint_ready),
     .maint_i           (maint),
     .maint_keeper_i    (maint_keeper),
+    .flush_wait_i      (flush_wait),
+    .grant_flush_o     (grant_flush),
     .flush_sel_i       (flush_sel),
     .pass_start_o      (pass_start),
     .lookup_line_o     (lookup_line),
@@ -112,21 +103,8 @@ module tb_tagpipe;
     .lookup_valid_o    (lookup_valid),
     .mshr_cam_i        (mshr_cam),
     .wb_cam_i          (wb_cam),
-    .mshr_free_valid_i (mshr_free_valid),
-    .mshr_free_index_i (mshr_free_index),
-    .wb_free_valid_i   (wb_free_valid),
-    .wb_free_index_i   (wb_free_index),
     .mshr_freed_i      (mshr_freed),
     .wb_freed_i        (wb_freed),
-    .wb_spare_i        (wb_spare),
-    .kept_valid_i      (kept_valid),
-    .kept_index_i      (kept_index),
-    .kept_flush_i      (kept_flush),
-    .kept_entry_i      (kept_entry),
-    .grant_replay_i    (grant_replay),
-    .keep_replay_valid_o (keep_replay_valid),
-    .keep_replay_entry_o (keep_replay_entry),
-    .keep_end_o        (keep_end),
     .commit_o          (commit),
     .ack_valid_o       (ack_valid),
     .ack_o             (ack),
@@ -154,10 +132,11 @@ module tb_tagpipe;
   int wb_free_min, wb_free_max;
   int    stall_percent;    // data_ready low
   int    gap_percent;      // idle cycles between requests
+  int    land_gap_percent; // cycles in which install, rewrite and maintenance offers are withdrawn
   int    error_percent;    // fill errors
-  bit    free_lag;         // free lists learn allocations a cycle late
   bit    mshr_hold;        // no MSHR retires until released by the test
   bit    wb_hold;          // no write-back entry is released
+  int    race_percent;     // releases sent in the cycle of a read merge or forward into the entry
 
   // REFERENCE MODEL STATE
   typedef struct {
@@ -210,6 +189,7 @@ module tb_tagpipe;
   int          wb_freed_at [line_addr_t];
   int          mshr_freed_at [MSHRS];
   int          wb_full_cycle [WBS];
+  int          wb_freed_cycle [WBS];
   bit [15:0]   mask_history [int][PARTS];
   bit          decay_history [int][PARTS];
   bit          armed_history [int][PARTS];
@@ -260,8 +240,22 @@ module tb_tagpipe;
   int drive_mshr_free_index, decide_mshr_free_index;
   bit drive_wb_free_valid, decide_wb_free_valid;
   int drive_wb_free_index, decide_wb_free_index;
-  bit [MSHRS-1:0] lag_mshr_busy;
-  bit [WBS-1:0]   lag_wb_busy;
+  bit [MSHRS-1:0] mshr_hidden;  // beyond mshr_limit, taken out of the DUT's free vector
+  bit [WBS-1:0]   wb_hidden;
+  mshr_cam_t      mshr_cam_next;  // registered CAM answers of the next cycle
+  wb_cam_t        wb_cam_next;
+  int             last_mshr_take;   // cycle of the last commit that took an MSHR
+  int             last_wb_take;
+  int             mshr_pair_parks;  // parks for want of an MSHR right behind a commit that took one
+  int             wb_pair_parks;
+  int             mshr_reuses;      // MSHR taken in the cycle after its release
+  bit drive_keep_on, decide_keep_on;
+  int drive_keep_index, decide_keep_index;
+  bit drive_keep_flush, decide_keep_flush;
+  int drive_keep_key, decide_keep_key;
+  int             wb_reuses;
+  int             mshr_races;       // releases in the cycle of a read merge into the entry
+  int             wb_races;         // releases in the cycle of a forward from the entry
 
   // Stimulus
   full_req_t        pending [$];
@@ -290,17 +284,19 @@ module tb_tagpipe;
   // T4 launch: the launch seen in the cycle before, the launches of earlier cycles that
   // committed nothing, and the launch the model wants for the commit being checked
   data_launch_t launch_last;
+  bit          launch_gate_last;  // the cycle before it committed a data op
   data_launch_t launch_held [$];
   data_launch_t launch_want;
-  int          launch_commits;    // commit cycles with a launch
+  int          launch_commits;    // commits of ops launched in some T4 cycle
   int          launch_hits;       // of them, read hits
   int          launch_stalled;    // launches in T4 cycles that did not commit
   int          launch_beats [BEATS];
 
   // KEPT WRITE-BACK ENTRY
-  // With keep_mode set the bench keeps a release as the write-back unit does: for a flush step
-  // that found no entry, else for the parked op the test named, in turns when both wait. Only
-  // the owner may take the entry at T4, the flush step marked at issue or the named op.
+  // The model keeps a release as the tag pipeline must: for a flush step that found no entry
+  // (with keep_mode set), else for the tag pipeline's candidate parked miss, in turns when both
+  // wait. Only the owner may take the entry at T4, the flush step marked at issue or the
+  // parked op. A release is offered in its own cycle and is free or kept from the next.
   bit          keep_mode;
   bit          keep_on;
   int          keep_index;
@@ -308,11 +304,8 @@ module tb_tagpipe;
   int          keep_key;          // model key of the parked owner
   int          keep_entry;        // its replay entry, as the tag pipeline names it
   bit          keep_last_flush;
-  bit          keep_wake;         // first cycle of a keep for a parked op
-  bit          decide_keep_on;    // keep as seen by the op in T4 in the cycle checked
-  int          decide_keep_index;
-  bit          decide_keep_flush;
-  int          decide_keep_key;
+  bit          keep_returned;     // the owner gave the entry back in this cycle
+  bit          expect_grant_flush;  // a keep went to the flush step in the last cycle
   bit          flush_waiting;     // a flush step found no entry and waits
   int          flush_wait_set;
   bit          keeper_queued;     // the waiting step is queued again, as owner
@@ -324,6 +317,12 @@ module tb_tagpipe;
   int          keeps_replay;
   int          keeps_taken;
   int          keeps_returned;
+
+  // Landed ops issued, per landing
+  int          landed_req;
+  int          landed_install;
+  int          landed_rcw;
+  int          landed_maint;
 
   // Directed-test observations
   int          hit_commits_window;
@@ -792,6 +791,23 @@ module tb_tagpipe;
     end
     if (want.evict && int'(trace.victim_part) != want.victim_part) fail("trace victim partition");
 
+    // Entries taken in the cycle after their release, and parks right behind a commit that
+    // took the last free entry
+    if (observed.outcome inside {OUT_RD_MISS, OUT_RD_MISS_NOALLOC, OUT_WR_MISS_PARTIAL}) begin
+      if (mshr_freed_at[observed.mshr] == cycle_count - 2 && cycle_count > 2) mshr_reuses++;
+      last_mshr_take = cycle_count;
+    end
+    if (observed.victim || observed.outcome == OUT_WR_AROUND) begin
+      if (wb_freed_cycle[observed.wb] == cycle_count - 2) wb_reuses++;
+      last_wb_take = cycle_count;
+    end
+    if (observed.outcome == OUT_PARK && !decide_mshr_free_valid &&
+        last_mshr_take == cycle_count - 1) begin
+      mshr_pair_parks++;
+    end
+    if (observed.outcome == OUT_PARK && !decide_wb_free_valid && last_wb_take == cycle_count - 1)
+      wb_pair_parks++;
+
     // Order on a line and acknowledgements
     write_outcome = observed.outcome inside {OUT_WR_HIT, OUT_WR_MERGE, OUT_WR_MISS_FULL,
                                               OUT_WR_MISS_PARTIAL, OUT_WR_AROUND};
@@ -919,10 +935,10 @@ module tb_tagpipe;
   // take comes back and is offered again like a release.
   function automatic void check_keep_end(bit owner, commit_t observed, int want_wb);
     bit taken;
-    if (keep_end !== owner) begin
+    if (dut.u_alloc.keep_end_q !== owner) begin
       fail($sformatf(
            "keep end %b at the commit of %s line %h, model %b",
-           keep_end,
+           dut.u_alloc.keep_end_q,
            observed.outcome.name(),
            observed.line,
            owner
@@ -943,18 +959,38 @@ module tb_tagpipe;
     if (taken) keeps_taken++;
     else keeps_returned++;
     keep_on = 1'b0;
-    if (!taken) offer_keep(keep_index);
+    keep_returned = !taken;
   endfunction
 
-  // A release, or a kept entry given back, goes to a waiter if there is one.
-  function automatic void offer_keep(int index);
+  // Oldest parked op of the model on a line
+  function automatic int parked_key(line_addr_t line);
+    int found;
+    found = -1;
+    foreach (model_ops[key]) begin
+      if (model_ops[key].parked && model_ops[key].req.line == line &&
+          (found < 0 || model_ops[key].seq < model_ops[found].seq)) begin
+        found = key;
+      end
+    end
+    return found;
+  endfunction
+
+  // The releases of a cycle, and a kept entry given back, go to a waiter if there is one: the
+  // lowest of them, to the flush step and the parked miss in turns.
+  function automatic void offer_keep(bit [WBS-1:0] offered);
     bit to_flush;
-    if (!keep_mode || keep_on || !(flush_waiting || keep_waiter_key >= 0)) return;
-    to_flush = flush_waiting && (keep_waiter_key < 0 || !keep_last_flush);
+    bit flush_wants;
+    int index;
+    flush_wants = keep_mode && flush_waiting;
+    if (keep_on || offered == '0 || !(flush_wants || keep_waiter_key >= 0)) return;
+    index = 0;
+    for (int entry = WBS - 1; entry >= 0; entry--) if (offered[entry]) index = entry;
+    to_flush = flush_wants && (keep_waiter_key < 0 || !keep_last_flush);
     keep_on = 1'b1;
     keep_index = index;
     keep_flush = to_flush;
     keep_last_flush = to_flush;
+    expect_grant_flush = to_flush;
     if (to_flush) begin
       keeps_flush++;
       flush_waiting = 1'b0;
@@ -964,22 +1000,30 @@ module tb_tagpipe;
       keeps_replay++;
       keep_key = keep_waiter_key;
       keep_entry = keep_waiter_entry;
-      keep_wake = 1'b1;
-      keep_waiter_key = -1;
     end
   endfunction
 
   // T4 LAUNCH CHECK
   // Every T4 cycle of an op belongs to the op that commits next, so the launch of the commit
   // cycle must be exactly the model's, and every launch of an earlier cycle must match it.
+  // No launch follows a commit that gave the data unit an op, as the data unit decodes it.
+  function automatic bit data_op_of(commit_t record);
+    return record.valid && (record.victim || (record.scrub && record.outcome == OUT_WALK) ||
+                            (record.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_WR_MISS_FULL,
+                                                    OUT_WR_MISS_PARTIAL, OUT_WR_MERGE,
+                                                    OUT_WR_AROUND, OUT_EXCL_FAIL, OUT_INSTALL,
+                                                    OUT_RCW}));
+  endfunction
+
   function automatic bit same_launch(data_launch_t seen, data_launch_t want);
     return (seen.valid === want.valid) && (!want.valid || seen === want);
   endfunction
 
   function automatic void check_launch(commit_t observed);
     string name;
+    bit    launched;
     name = (observed.op inside {OP_READ, OP_WRITE}) ? observed.outcome.name() : observed.op.name();
-    if (!same_launch(launch_last, launch_want)) begin
+    if (!same_launch(launch_last, launch_gate_last ? '0 : launch_want)) begin
       fail($sformatf(
            "launch %b set %0d way %0d beat %0d at the commit of %s line %h, model %b set %0d way %0d beat %0d",
            launch_last.valid,
@@ -1002,10 +1046,11 @@ module tb_tagpipe;
           ));
       end
     end
+    launched = launch_last.valid || launch_held.size() != 0;
     launch_stalled += launch_held.size();
     launch_held.delete();
-    if (launch_want.valid) launch_commits++;
-    if (launch_want.valid && observed.outcome == OUT_RD_HIT) begin
+    if (launched) launch_commits++;
+    if (launched && observed.outcome == OUT_RD_HIT) begin
       launch_hits++;
       launch_beats[launch_want.beat]++;
     end
@@ -1017,11 +1062,11 @@ module tb_tagpipe;
     if (!commit.valid) begin
       if (ack_valid) fail("ack without commit");
       if (launch_last.valid) launch_held.push_back(launch_last);
-      if (keep_end) fail("keep end without a commit");
+      if (dut.u_alloc.keep_end_q) fail("keep end without a commit");
       return;
     end
     launch_want = '0;
-    if (!(commit.op inside {OP_READ, OP_WRITE, OP_FLUSH}) && keep_end) begin
+    if (!(commit.op inside {OP_READ, OP_WRITE, OP_FLUSH}) && dut.u_alloc.keep_end_q) begin
       fail($sformatf("keep end at the commit of %s", commit.op.name()));
     end
     commits++;
@@ -1318,17 +1363,54 @@ module tb_tagpipe;
   endfunction
 
   // AGENTS
+  // A release sent in the cycle that commit_o carries a read merge into the entry or a forward
+  // from it was decided before the unit saw that commit. The entry then stays valid, serves
+  // the read and is released again later. Its line no longer matches for a merge or forward.
+  function automatic bit mshr_merged(int index);
+    return commit.valid && commit.outcome == OUT_RD_MERGE && int'(commit.mshr) == index;
+  endfunction
+
+  function automatic bit wb_forwarded(int index);
+    return commit.valid && commit.outcome == OUT_RD_FORWARD && int'(commit.wb) == index &&
+           model_wb[index].busy;
+  endfunction
+
+  function automatic void race_mshr(int index);
+    model_mshr[index].closed = 1'b1;
+    model_mshr[index].retire_at = cycle_count + 1 + rand_range(retire_min, retire_max);
+    mshr_races++;
+  endfunction
+
+  function automatic void race_wb(int index);
+    model_wb[index].full = 1'b0;
+    model_wb[index].full_at = cycle_count + wb_free_max + 100;
+    model_wb[index].free_at = cycle_count + 1 + rand_range(wb_free_min, wb_free_max);
+    wb_races++;
+  endfunction
+
   function automatic void release_entries();
+    bit [WBS-1:0] offered;
+    bit [WBS-1:0] wb_raced;
+    bit           forced;
     mshr_freed = '0;
     wb_freed = '0;
     for (int index = 0; index < MSHRS; index++) begin
       if (!model_mshr[index].busy || mshr_hold) continue;
       if ((model_mshr[index].closed || model_mshr[index].noalloc) &&
           model_mshr[index].retire_at != 0 && cycle_count >= model_mshr[index].retire_at) begin
-        model_mshr[index].busy = 1'b0;
         mshr_freed[index] = 1'b1;
         mshr_freed_at[index] = cycle_count;
+        if (mshr_merged(index)) race_mshr(index);
+        else model_mshr[index].busy = 1'b0;
       end
+    end
+    if (race_percent > 0 && commit.valid && commit.outcome == OUT_RD_MERGE &&
+        model_mshr[commit.mshr].busy &&
+        model_mshr[commit.mshr].noalloc && !mshr_freed[commit.mshr] && !mshr_hold &&
+        ($urandom % 100) < race_percent) begin
+      mshr_freed[commit.mshr] = 1'b1;
+      mshr_freed_at[commit.mshr] = cycle_count;
+      race_mshr(int'(commit.mshr));
     end
     for (int index = 0; index < MSHRS; index++) begin
       if (model_mshr[index].busy && model_mshr[index].noalloc && model_mshr[index].retire_at == 0 &&
@@ -1336,6 +1418,7 @@ module tb_tagpipe;
         model_mshr[index].retire_at = cycle_count + rand_range(retire_min, retire_max);
       end
     end
+    wb_raced = '0;
     for (int index = 0; index < WBS; index++) begin
       if (!model_wb[index].busy) continue;
       if (model_wb[index].victim && !model_wb[index].full && cycle_count >= model_wb[index].full_at) begin
@@ -1343,77 +1426,121 @@ module tb_tagpipe;
         wb_full_cycle[index] = cycle_count;
       end
       if ((cycle_count >= model_wb[index].free_at && !wb_hold) || wb_release_now[index]) begin
-        model_wb[index].busy = 1'b0;
         wb_freed[index] = 1'b1;
         wb_freed_at[model_wb[index].line] = cycle_count;
-        wb_release_now[index] = 1'b0;
+        if (wb_forwarded(index)) begin
+          wb_raced[index] = 1'b1;
+          race_wb(index);
+        end else begin
+          model_wb[index].busy = 1'b0;
+          wb_freed_cycle[index] = cycle_count;
+          wb_release_now[index] = 1'b0;
+        end
       end
     end
-    keep_wake = 1'b0;
-    wb_spare = wb_freed;
-    for (int index = 0; index < WBS; index++) begin
-      if (wb_freed[index] && !keep_on) begin
-        offer_keep(index);
-        if (keep_on) wb_spare[index] = 1'b0;
+    forced = race_percent > 0 && ($urandom % 100) < race_percent;
+    if (forced && wb_forwarded(int'(commit.wb)) && !wb_freed[commit.wb] && !wb_hold) begin
+      wb_freed[commit.wb] = 1'b1;
+      wb_raced[commit.wb] = 1'b1;
+      wb_freed_at[model_wb[commit.wb].line] = cycle_count;
+      race_wb(int'(commit.wb));
+    end
+    // The tag pipeline's candidate parked miss, named by the model's key
+    keep_waiter_key = -1;
+    if (dut.keep_replay_valid) begin
+      keep_waiter_entry = int'(dut.keep_replay_entry);
+      keep_waiter_key = parked_key(dut.u_replay.line_q[dut.keep_replay_entry]);
+      if (keep_waiter_key < 0) begin
+        fail($sformatf(
+             "keep candidate on line %h, which the model has not parked",
+             dut.u_replay.line_q[dut.keep_replay_entry]
+             ));
       end
     end
+    flush_wait = keep_mode && flush_waiting;
+    offered = wb_freed & ~wb_raced;
+    if (keep_returned) offered[keep_index] = 1'b1;
+    keep_returned = 1'b0;
+    expect_grant_flush = 1'b0;
+    offer_keep(offered);
   endfunction
 
+  // FREE VECTORS
+  // The tag pipeline's vectors hold the releases up to the last cycle and the allocations of
+  // the commits up to the last cycle, which the model has applied by now. Entries past the
+  // test's limits are taken out of the DUT's vectors by the back door.
   function automatic void drive_free_lists();
     drive_mshr_free_valid = 1'b0;
     drive_mshr_free_index = 0;
     drive_wb_free_valid = 1'b0;
     drive_wb_free_index = 0;
-    for (int index = mshr_limit - 1; index >= 0; index--) begin
-      if (free_lag ? !lag_mshr_busy[index] : !model_mshr[index].busy) begin
-        drive_mshr_free_valid = 1'b1;
-        drive_mshr_free_index = index;
+    for (int index = MSHRS - 1; index >= 0; index--) begin
+      if (model_mshr[index].busy) continue;
+      if (index >= mshr_limit) begin
+        if (!mshr_hidden[index]) dut.u_alloc.mshr_free_q[index] = 1'b0;
+        mshr_hidden[index] = 1'b1;
+        continue;
       end
+      if (mshr_hidden[index]) dut.u_alloc.mshr_free_q[index] = 1'b1;
+      mshr_hidden[index]    = 1'b0;
+      drive_mshr_free_valid = 1'b1;
+      drive_mshr_free_index = index;
     end
-    for (int index = wb_limit - 1; index >= 0; index--) begin
-      if ((free_lag ? !lag_wb_busy[index] : !model_wb[index].busy) &&
-          !(keep_on && keep_index == index)) begin
-        drive_wb_free_valid = 1'b1;
-        drive_wb_free_index = index;
+    for (int index = WBS - 1; index >= 0; index--) begin
+      if (model_wb[index].busy || (keep_on && keep_index == index) ||
+          (keep_returned && keep_index == index)) begin
+        continue;
       end
+      if (index >= wb_limit) begin
+        if (!wb_hidden[index]) dut.u_alloc.wb_free_q[index] = 1'b0;
+        wb_hidden[index] = 1'b1;
+        continue;
+      end
+      if (wb_hidden[index]) dut.u_alloc.wb_free_q[index] = 1'b1;
+      wb_hidden[index]    = 1'b0;
+      drive_wb_free_valid = 1'b1;
+      drive_wb_free_index = index;
     end
-    mshr_free_valid = drive_mshr_free_valid;
-    mshr_free_index = MSHR_W'(drive_mshr_free_index);
-    wb_free_valid = drive_wb_free_valid;
-    wb_free_index = WB_W'(drive_wb_free_index);
-    kept_valid = keep_on;
-    kept_index = WB_W'(keep_index);
-    kept_flush = keep_flush;
-    kept_entry = REPLAY_W'(keep_entry);
-    grant_replay = keep_wake;
+    drive_keep_on    = keep_on;
+    drive_keep_index = keep_index;
+    drive_keep_flush = keep_flush;
+    drive_keep_key   = keep_key;
   endfunction
 
-  // With a lagging free list an entry reads free for one more cycle after it is taken.
-  function automatic void snapshot_busy();
-    for (int index = 0; index < MSHRS; index++) lag_mshr_busy[index] = model_mshr[index].busy;
-    for (int index = 0; index < WBS; index++) lag_wb_busy[index] = model_wb[index].busy;
-  endfunction
-
-  function automatic void drive_cams();
+  // CAMS
+  // The CAMs register their answer to the lookup of the op in T1. An answer leaves out the
+  // commit on commit_o in its lookup cycle and the entries released in that cycle.
+  function automatic void lookup_cams();
     int mshr;
     int wb;
     mshr = open_mshr(lookup_line);
     wb = busy_wb(lookup_line);
-    mshr_cam = '0;
-    wb_cam = '0;
+    mshr_cam_next = '0;
+    wb_cam_next = '0;
     if (mshr >= 0) begin
-      mshr_cam.hit = 1'b1;
-      mshr_cam.index = MSHR_W'(mshr);
-      mshr_cam.has_reads = model_mshr[mshr].reads > 0;
-      mshr_cam.targets_full = model_mshr[mshr].reads >= MSHR_TARGETS;
-      mshr_cam.noalloc = model_mshr[mshr].noalloc;
+      mshr_cam_next.hit = 1'b1;
+      mshr_cam_next.index = MSHR_W'(mshr);
+      mshr_cam_next.has_reads = model_mshr[mshr].reads > 0;
+      mshr_cam_next.targets_full = model_mshr[mshr].reads >= MSHR_TARGETS;
+      mshr_cam_next.noalloc = model_mshr[mshr].noalloc;
     end
-    mshr_cam.fill_pending = WAYS'(fill_pending_of(int'(lookup_set)));
+    mshr_cam_next.fill_pending = WAYS'(fill_pending_of(int'(lookup_set)));
     if (wb >= 0) begin
-      wb_cam.hit = 1'b1;
-      wb_cam.index = WB_W'(wb);
-      wb_cam.full_line = model_wb[wb].full;
+      wb_cam_next.hit = 1'b1;
+      wb_cam_next.index = WB_W'(wb);
+      wb_cam_next.full_line = model_wb[wb].full;
     end
+  endfunction
+
+  function automatic void drop_released_hits();
+    if (mshr_cam_next.hit && mshr_freed[mshr_cam_next.index]) begin
+      mshr_cam_next.hit = 1'b0;
+      mshr_cam_next.index = '0;
+      mshr_cam_next.has_reads = 1'b0;
+      mshr_cam_next.targets_full = 1'b0;
+      mshr_cam_next.noalloc = 1'b0;
+    end
+    if (wb_cam_next.hit && wb_freed[wb_cam_next.index]) wb_cam_next = '0;
   endfunction
 
   function automatic void drive_install();
@@ -1430,17 +1557,18 @@ module tb_tagpipe;
         break;
       end
     end
+    if (($urandom % 100) < land_gap_percent) install_valid = 1'b0;
   endfunction
 
   function automatic void drive_maint();
-    maint_valid = maint_queue.size() > 0;
+    maint_valid = maint_queue.size() > 0 && ($urandom % 100) >= land_gap_percent;
     maint = maint_valid ? maint_queue[0] : '0;
     maint_keeper = maint_valid && keeper_queued && maint.op == OP_FLUSH &&
                    int'(maint.set) == flush_wait_set;
   endfunction
 
   function automatic void drive_rcw();
-    rcw_valid = rcw_queue.size() > 0;
+    rcw_valid = rcw_queue.size() > 0 && ($urandom % 100) >= land_gap_percent;
     rcw = rcw_valid ? rcw_queue[0] : '0;
   endfunction
 
@@ -1519,25 +1647,31 @@ module tb_tagpipe;
       decide_mshr_free_index = drive_mshr_free_index;
       decide_wb_free_valid = drive_wb_free_valid;
       decide_wb_free_index = drive_wb_free_index;
-      decide_keep_on = kept_valid;
-      decide_keep_index = int'(kept_index);
-      decide_keep_flush = kept_flush;
-      decide_keep_key = keep_key;
-      // The CAMs see a commit one cycle after it is presented, as the MSHRs and write-back
-      // entries register it.
+      decide_keep_on = drive_keep_on;
+      decide_keep_index = drive_keep_index;
+      decide_keep_flush = drive_keep_flush;
+      decide_keep_key = drive_keep_key;
+      if (grant_flush !== expect_grant_flush) begin
+        fail($sformatf("flush grant %b, model %b", grant_flush, expect_grant_flush));
+      end
       tag_read_last = tag_read_next;
       tag_row_last = tag_row_next;
       plru_read_last = plru_read_next;
       scramble_outputs();
-      drive_cams();
+      // The CAM answers of this cycle, and the lookup of the op now in T1 against the model
+      // before it takes the commit now on commit_o
+      mshr_cam = mshr_cam_next;
+      wb_cam = wb_cam_next;
+      lookup_cams();
       if (rst_n) check_commit();
       launch_last = launch;
+      launch_gate_last = data_op_of(commit);
       if (pass_start) pass_starts++;
       if (dut.tag_reread_q) rereads++;
       if (init_done_at != 0 && cycle_count >= init_done_at) init_done = 1'b1;
-      release_entries();
       drive_free_lists();
-      snapshot_busy();
+      release_entries();
+      drop_released_hits();
       drive_install();
       drive_request();
       drive_maint();
@@ -1555,6 +1689,10 @@ module tb_tagpipe;
         maint_issued.push_back(maint_queue.pop_front());
       end
       if (rcw_valid && rcw_ready) rcw_issued.push_back(rcw_queue.pop_front());
+      if (dut.req_landed && dut.req_take) landed_req++;
+      if (dut.install_landed && dut.install_take) landed_install++;
+      if (dut.rcw_landed && dut.rcw_take) landed_rcw++;
+      if (dut.maint_landed && dut.maint_take) landed_maint++;
       if (req_valid && req_ready) begin
         model_op_t op;
         op.seq = seq_next++;
@@ -1754,6 +1892,13 @@ module tb_tagpipe;
              launch_hits, launch_stalled);
     $display("commits %0d, parks %0d, cycles %0d, dead victims %0d", commits, parks, cycle_count,
              dead_victims);
+    $display("entries taken right after release: %0d MSHRs, %0d write-back entries", mshr_reuses,
+             wb_reuses);
+    $display("releases racing a read merge: %0d, a forward: %0d", mshr_races, wb_races);
+    $display("parks right behind the commit that took the last entry: %0d MSHR, %0d write-back",
+             mshr_pair_parks, wb_pair_parks);
+    $display("landed ops issued: %0d requests, %0d installs, %0d rewrites, %0d steps", landed_req,
+             landed_install, landed_rcw, landed_maint);
     if (errors == 0) $display("RESULT: PASS %s", test_name);
     else $display("RESULT: FAIL %s with %0d errors", test_name, errors);
     $finish;
@@ -1779,12 +1924,14 @@ module tb_tagpipe;
     wb_free_max = 60;
     stall_percent = 10;
     gap_percent = 10;
+    land_gap_percent = 0;
     error_percent = 5;
-    free_lag = 1'b0;
     mshr_hold = 1'b0;
     wb_hold = 1'b0;
+    race_percent = 0;
     foreach (model_mshr[index]) model_mshr[index].busy = 1'b0;
     foreach (model_wb[index]) model_wb[index].busy = 1'b0;
+    foreach (wb_freed_cycle[index]) wb_freed_cycle[index] = -10;
     foreach (model_resv[index]) model_resv[index].valid = 1'b0;
     for (int set = 0; set < SETS; set++) begin
       model_plru[set] = '0;
@@ -1805,13 +1952,25 @@ module tb_tagpipe;
     wb_cam = '0;
     data_ready = 1'b1;
     launch_last = '0;
+    launch_gate_last = 1'b0;
     maint_keeper = 1'b0;
-    wb_spare = '0;
-    kept_valid = 1'b0;
-    kept_index = '0;
-    kept_flush = 1'b0;
-    kept_entry = '0;
-    grant_replay = 1'b0;
+    flush_wait = 1'b0;
+    mshr_hidden = '0;
+    wb_hidden = '0;
+    mshr_cam_next = '0;
+    wb_cam_next = '0;
+    last_mshr_take = -10;
+    last_wb_take = -10;
+    keep_returned = 1'b0;
+    expect_grant_flush = 1'b0;
+    drive_keep_on = 1'b0;
+    drive_keep_index = 0;
+    drive_keep_flush = 1'b0;
+    drive_keep_key = -1;
+    drive_mshr_free_valid = 1'b1;
+    drive_mshr_free_index = 0;
+    drive_wb_free_valid = 1'b1;
+    drive_wb_free_index = 0;
     keep_mode = 1'b0;
     keep_on = 1'b0;
     keep_key = -1;
@@ -1837,7 +1996,6 @@ module tb_tagpipe;
     tables.version = '1;
     foreach (masks[part]) masks[part] = 16'hFFFF;
     set_masks(masks);
-    drive_free_lists();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
     running = 1'b1;

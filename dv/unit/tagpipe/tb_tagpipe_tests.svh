@@ -30,6 +30,7 @@ task automatic test_random_set();
   split_masks();
   mshr_limit = 4;
   wb_limit = 3;
+  land_gap_percent = 25;
   for (int count = 0; count < 3000; count++) begin
     push_random(lines, 4);
     if (pending.size() > 8) wait_idle_some(8);
@@ -48,8 +49,8 @@ task automatic test_random_sets();
   line_addr_t lines [$];
   bit [15:0]  masks [PARTS];
   for (int set = 0; set < 4; set++) lines_in_set(lines, 300 + set * 5, 12, 40);
-  free_lag = 1'b1;
   stall_percent = 20;
+  land_gap_percent = 25;
   mshr_limit = 6;
   wb_limit = 4;
   for (int count = 0; count < 4000; count++) begin
@@ -65,6 +66,7 @@ task automatic test_random_sets();
   end
   wait_idle();
   drain_resources();
+  if (landed_req == 0 || landed_install == 0 || landed_maint == 0) fail("a landing was never used");
 endtask
 
 // A miss evicts dirty Y and a read of Y follows right behind it.
@@ -147,6 +149,7 @@ task automatic test_l2();
   int parked_now;
   gap_percent = 0;
   stall_percent = 0;
+  error_percent = 0;
   mshr_limit = 1;
   mshr_hold = 1'b1;
   for (int index = 0; index < 40; index++)
@@ -519,7 +522,9 @@ task automatic test_ord_l2();
   push(line_c, 0, 0, HINT_NORMAL, 2, 0, 1, 2);
   run_cycles(60);
   if (parked_count() != REPLAYS) fail("the read of A did not take the last replay entry");
-  if (pending.size() != 1) fail("the read of C was issued with no replay entry left");
+  // The read of C is accepted into the landing, where it waits for a park credit.
+  if (pending.size() == 0 && !(dut.u_req_land.full_q && dut.u_req_land.data_q.req.line == line_c))
+    fail("the read of C was issued with no replay entry left");
   wb_hold = 1'b0;
   wait_idle();
   drain_resources();
@@ -1129,12 +1134,14 @@ task automatic test_rcw();
   wait_idle();
   drain_resources();
   $display("rewrites: %0d committed OUT_RCW, %0d skipped", outcome_count[OUT_RCW], rcw_skips);
+  if (landed_rcw == 0) fail("no rewrite waited in its landing");
 endtask
 
 // Read hits on lines in place, mixed with misses, writes, exclusive reads and walk steps,
 // under data stalls that hold ops in T4. The launch of every commit is checked by the model.
 task automatic test_launch();
   line_addr_t lines[$];
+  line_addr_t line;
   for (int set = 0; set < 8; set++) lines_in_set(lines, 500 + set * 3, 6, 20);
   foreach (lines[index]) push(lines[index], 0, 0, HINT_NORMAL, 0);
   wait_idle();
@@ -1145,6 +1152,12 @@ task automatic test_launch();
   for (int count = 0; count < 3000; count++) begin
     push_random(lines, 2);
     if (count % 200 == 0) push_walk(500 + (count / 200) % 24);
+    // A read right behind the miss of its line finds the new tag and merges.
+    if (count % 100 == 50) begin
+      line = make_line(500 + ($urandom % 8) * 3, 100 + count);
+      push(line, 0, 0, HINT_NORMAL, 0);
+      push(line, 0, 0, HINT_NORMAL, 0, 0, 1, 1);
+    end
     if (pending.size() > 8) wait_idle_some(8);
   end
   wait_idle();
@@ -1181,28 +1194,23 @@ function automatic void push_stash_stream(int count, int first_tag);
   end
 endfunction
 
-// Names the parked op that waits for an entry, after checking that the tag pipeline's
-// candidate holds its line
+// Checks that the tag pipeline's candidate for a kept entry is the parked op on the line
 task automatic name_waiter(line_addr_t line);
   int start;
   start = cycle_count;
-  while (!keep_replay_valid && cycle_count - start < 100) step();
-  if (!keep_replay_valid) begin
+  while (!dut.keep_replay_valid && cycle_count - start < 100) step();
+  if (!dut.keep_replay_valid) begin
     fail($sformatf("no keep candidate for the parked op on line %h", line));
     return;
   end
-  if (dut.u_replay.line_q[keep_replay_entry] != line) begin
+  if (dut.u_replay.line_q[dut.keep_replay_entry] != line) begin
     fail($sformatf(
          "keep candidate holds line %h, the parked op waits on %h",
-         dut.u_replay.line_q[keep_replay_entry],
+         dut.u_replay.line_q[dut.keep_replay_entry],
          line
          ));
   end
-  keep_waiter_entry = int'(keep_replay_entry);
-  keep_waiter_key = -1;
-  foreach (model_ops[key])
-    if (model_ops[key].parked && model_ops[key].req.line == line) keep_waiter_key = key;
-  if (keep_waiter_key < 0) fail($sformatf("the model has no parked op on line %h", line));
+  if (parked_key(line) < 0) fail($sformatf("the model has no parked op on line %h", line));
 endtask
 
 function automatic void release_one(int index);
@@ -1312,6 +1320,67 @@ task automatic test_keep_alternate();
   drain_resources();
 endtask
 
+// RESOURCE TRACKING TESTS
+// One free MSHR: read misses on different sets reach T4 in consecutive cycles, so the second
+// finds the entry taken by the first and parks, and a released entry is taken in the cycle
+// after its release.
+task automatic test_alloc_mshr();
+  gap_percent = 0;
+  stall_percent = 0;
+  error_percent = 0;
+  fill_min = 2;
+  fill_max = 6;
+  retire_min = 1;
+  retire_max = 2;
+  mshr_limit = 1;
+  for (int count = 0; count < 400; count++) begin
+    push(make_line(100 + count % 64, 200 + count), 0, 0, HINT_NORMAL, 0);
+    if (pending.size() > 8) wait_idle_some(8);
+  end
+  wait_idle();
+  drain_resources();
+  if (mshr_pair_parks == 0) fail("no miss parked right behind the commit that took the last MSHR");
+  if (mshr_reuses == 0) fail("no MSHR was taken in the cycle after its release");
+endtask
+
+// One spare write-back entry: write-arounds on different sets reach T4 in consecutive cycles.
+task automatic test_alloc_wb();
+  gap_percent = 0;
+  stall_percent = 0;
+  wb_full_min = 1;
+  wb_full_max = 2;
+  wb_free_min = 1;
+  wb_free_max = 4;
+  wb_limit = 1;
+  for (int count = 0; count < 400; count++) begin
+    push(make_line(100 + count % 64, 300 + count), 1, 0, HINT_NOALLOC, 0);
+    if (pending.size() > 8) wait_idle_some(8);
+  end
+  wait_idle();
+  drain_resources();
+  if (wb_pair_parks == 0) fail("no write parked right behind the commit that took the last entry");
+  if (keeps_taken == 0) fail("no release was kept for a parked write and taken by it");
+endtask
+
+// Releases race the read merges and forwards that extend the life of their entries. The
+// entry must stay out of the free vectors until its next release.
+task automatic test_release_race();
+  line_addr_t lines[$];
+  lines_in_set(lines, 77, 24);
+  split_masks();
+  mshr_limit = 4;
+  wb_limit = 3;
+  race_percent = 50;
+  for (int count = 0; count < 3000; count++) begin
+    push_random(lines, 4);
+    if (pending.size() > 8) wait_idle_some(8);
+  end
+  wait_idle();
+  drain_resources();
+  if (mshr_races == 0) fail("no MSHR release raced a read merge into it");
+  if (wb_races == 0) fail("no write-back release raced a forward from it");
+endtask
+
 task automatic run_test();
   case (test_name)
     "random_set":  test_random_set();
@@ -1350,6 +1419,9 @@ task automatic run_test();
     "keep_flush":   test_keep_flush();
     "keep_replay":  test_keep_replay();
     "keep_alternate": test_keep_alternate();
+    "alloc_mshr":   test_alloc_mshr();
+    "alloc_wb":     test_alloc_wb();
+    "release_race": test_release_race();
     default:       fail($sformatf("unknown test %s", test_name));
   endcase
 endtask
