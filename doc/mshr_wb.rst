@@ -5,6 +5,15 @@ Each slice has 24 MSHRs (``slc_mshr``) and 16 write-back entries (``slc_wb``).
 Both keep their control state and the CAM in flops and their line data in
 1R1W SRAM through ``slc_ram_1r1w``. Both act on the registered commit record
 of the tag pipeline (``commit_i``), which trails the T4 decision by one cycle.
+The tag pipeline holds the free vector of both units. It picks an entry at
+T4, sends it in the commit record (``commit_i.mshr``, ``commit_i.wb``), and
+gets it back from ``freed_o``.
+
+Each unit is a layout block of its own. Every output leaves a register or a
+RAM read port, with at most a gate behind it, and no input reaches an output
+in its own cycle. Each unit takes the slice reset on ``rst_ni`` and holds its
+own reset leaf (``slc_rst_stage``), so its flops leave reset one cycle after
+``rst_ni`` rises.
 
 MSHR entries
 ------------
@@ -28,13 +37,18 @@ Line buffer         48 x 300  One word per entry and beat (below)
 
 We keep three copies of the place because the install request, the error
 event and the flush mark compare read it at unrelated times. The install
-place is read again in every cycle, so its word stays valid while the request
-waits. The fill queue keeps its head request in a register and reads the word
-after the head in every cycle, so its read address never waits for
+place is read for the selected entry in a read stage, again in every cycle
+that the entry waits there, and the word then moves into the request
+register. The fill queue keeps its head request in a register and reads the
+word after the head in every cycle, so its read address never waits for
 ``fill_req_ready_i``, which comes from the memory port. A fill request pushed
 into the word that is being read in the same cycle is taken from a bypass
 register instead, because that read returns the old word, and one pushed into
-an empty queue goes straight to the head register.
+an empty queue goes straight to the head register. The head then moves into
+an output register, which drives ``fill_req_o`` and takes the next head in
+the cycle that its request is sent, so requests still leave one per cycle.
+No output of either unit is read straight from a RAM, apart from the
+forwarded beats of the write-back buffer.
 
 ``slc_mshr`` decodes the commit record, arbitrates the line buffer port and
 connects these units:
@@ -43,8 +57,8 @@ connects these units:
 Module                     Contents
 =========================  =====================================================
 ``slc_mshr_state``         Entry flags, fill and install progress, merges owed,
-                           read target count, release and the free index
-``slc_mshr_cam``           Line keys and ways, the T1 line match and
+                           read target count and release
+``slc_mshr_cam``           Line keys and ways, the registered line match and
                            ``fill_pending``
 ``slc_mshr_serve``         Target array, beat order, target responses served,
                            response arbiter
@@ -100,19 +114,31 @@ Life cycle
    read out of the buffer and has landed in the response output register,
    and when the install has committed and both install reads are taken (or
    the install was a drop). ``freed_o`` pulses from a register in the next
-   cycle, which is the last cycle the entry is valid.
+   cycle, which is the last cycle the entry is valid. A commit in the cycle
+   after the pulse can allocate the entry again.
 
 A no-allocate entry skips the install and stays matchable until its release.
 The write merge rule of the tag pipeline means a no-allocate entry never takes
 a write, because its primary op is a read.
 
-CAM and free index
-~~~~~~~~~~~~~~~~~~
+CAM
+~~~
+
+The CAM compares the line of the op in T1 (``lookup_line_i``,
+``lookup_set_i``) and registers the answer, which ``cam_o`` shows in the next
+cycle, when the op is in T2. The tag pipeline must drive the lookup from its
+T1 register and keep the answer of the cycle in which the op enters T2, since
+``cam_o`` then moves on to the next op.
 
 ``cam_o`` looks only at open entries, so an entry leaves the CAM at its
 install commit. ``fill_pending`` has the allocated way of every open
-allocating entry whose set equals ``lookup_set_i``. The CAM sees a commit from
-the cycle after ``commit_i`` carries it.
+allocating entry whose set equals ``lookup_set_i``. The answer shows the
+entries as they are in the lookup cycle. It leaves out an entry whose
+``freed_o`` is high in that cycle, because the tag pipeline drops a hit only
+on a pulse it sees while the op is in T2 to T4. It does not show a commit of
+the lookup cycle. This is safe because an op of the committing set is held
+at T0 while that op is in T1 to T4, so no op of that set is in T1 when the
+commit is on ``commit_i``.
 
 The CAM keeps only the line bits above the low ``SLICE_BITS`` (31 bits in
 slc8, 33 in slc2), as the write-back CAM does. Every line held here maps to
@@ -124,17 +150,6 @@ both the line match and ``fill_pending``, so the line match relies on
 The tag pipeline drives both from the same op, and maintenance ops, whose
 line is not defined, read only ``fill_pending``. ``alloc_set_a`` checks that
 every allocation carries the set of its line.
-
-``free_index_o`` is the lowest free entry, leaving out the entry that
-``commit_i`` allocates in the same cycle. The decision in T4 therefore never
-picks an entry that is about to be taken. The two lowest free entries of the
-next cycle are computed ahead and registered, and the output picks the second
-only when ``commit_i`` allocates the first. The path from ``commit_i`` to T4
-is an outcome decode of its own, a 5-bit compare and a 2:1 mux. The decode
-that drives the entry updates is not used there, because its fanout to every
-entry makes it slow. ``commit_i`` must still
-come from a register, or the free index and the commit form a combinational
-loop.
 
 Merge rules and poison
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -162,7 +177,7 @@ Error fills
 
 The first SLVERR or DECERR on either fill beat marks the entry failed and is
 kept as its response code. One ``ERR_FILL`` event with line, set and way is
-raised two cycles after the last fill beat arrives.
+raised three cycles after the last fill beat arrives.
 
 - Without merged writes the install carries ``error = 1, dirty = 0`` and the
   tag pipeline drops the way.
@@ -184,10 +199,12 @@ robin, one beat at a time. The beat order of every target is in flops because
 it picks the buffer address. Port, slot and exclusive flag are read from the
 target array together with the buffer word and join the beat in the buffer's
 access stage. The line buffer read port goes to a registered fill beat
-first, then a merge, then an install read, then a response. Merges are
-therefore held off (``merge_ready_o`` low) only in the cycle after a fill beat
-arrives, and install reads (``inst_rd_ready_o`` low) in that cycle or in a
-cycle with a merge.
+first, then a landed install read, then a merge, then an install read, then
+a response. An install read that arrives together with a merge is taken and
+lands in a register, and it takes the port in the next cycle without a fill
+beat. ``merge_ready_o`` and ``inst_rd_ready_o`` come from registers and are
+low in the cycle after a fill beat arrives and while a landed install read
+waits.
 
 A response beat goes to one output register, which drives ``rsp_o``. A beat
 is read only in a cycle in which that register is empty or is being taken,
@@ -199,11 +216,23 @@ waits for the retry. Unloaded, a response beat is on ``rsp_o`` two cycles
 after the arbiter picks it, as before. Under backpressure a drop costs the
 cycles until the port and the output are free again.
 
-Install read data appears exactly two cycles after the ``inst_rd`` handshake,
-with all strobes set. The install request names the entry chosen round robin
-and holds it until taken. A write merge that commits into that entry while
-the request waits sets ``dirty`` on the request in the same cycle, and the
-request stays up.
+Install read data appears two cycles after the install read takes the line
+buffer port, with all strobes set. That is two cycles after the ``inst_rd``
+handshake, or later when the read landed. Data comes back in handshake order.
+
+The install request names the entry chosen round robin and holds it until
+taken. The chosen entry spends one cycle in the read stage while its place is
+read, so a request is shown two cycles after its entry is filled at the
+earliest, and the request register loads from the read stage whenever it is
+empty or taken. Its ``dirty`` and ``error`` bits come from registers that follow the
+entry's flags. A write merge that commits into the entry while the request
+waits sets ``dirty`` from the next cycle, and the request stays up. The tag
+pipeline holds a taken install in a landing register until it can issue it,
+and ops on the line can commit meanwhile. It must therefore set ``dirty``
+itself on the install op for every ``OUT_WR_MERGE`` into that entry that
+``commit_i`` carries from the handshake cycle until the op issues. Such a
+merge is accepted like any other, and the data array performs it ahead of
+the install reads.
 
 Retirement bound
 ~~~~~~~~~~~~~~~~
@@ -220,7 +249,7 @@ holds the entry back. A cycle is not counted while:
   output dropped is read again (a beat is dropped at most once, because its
   second read always lands);
 - the line buffer port is taken by a fill beat (in the cycle after it
-  arrives), a merge or an install read;
+  arrives), a merge, an install read or a landed install read;
 - ``install_valid_o`` is held by a low ``install_ready_i``;
 - the entry's install op is in the tag pipeline, or its install reads have
   not all been asked for by the data array;
@@ -239,12 +268,16 @@ testbench, and the ``mshr_retire`` proof checks the same counter.
 Flush marks
 ~~~~~~~~~~~
 
-A flush marks every allocating entry that is still open and matches
-``flush_sel_i`` in the cycle ``flush_mark_i`` is asserted. An allocation that
-``commit_i`` carries in that cycle is a candidate as well, because its tag is
-already in the set as fill-pending and the sweep would pass it by. An entry
-whose install commits in the mark cycle is not marked, since its line is then
-in the tag array for the sweep to find.
+A flush marks every allocating entry that is still open, whose install op
+the tag pipeline has not taken, and that matches ``flush_sel_i`` in the cycle
+``flush_mark_i`` is asserted. An allocation that ``commit_i`` carries in that
+cycle is a candidate as well, because its tag is already in the set as
+fill-pending and the sweep would pass it by. An entry whose install op was
+taken by the end of the mark cycle is not marked. The first sweep step is
+offered two cycles after the mark, and the tag pipeline issues a taken
+install ahead of every maintenance op of its set offered later, so the
+install commits ahead of the sweep step of its set and the sweep finds the
+line in the tag array.
 
 =========  ===============================================================
 Selector   Entry selected
@@ -260,19 +293,26 @@ are never marked. A mark clears when its entry retires.
 The candidates are compared one per cycle in ``slc_mshr_mark``. The selector
 is registered in the mark cycle with the range end (``base + lines``, 35
 bits), and one shared pair of magnitude compares reads the place of each
-candidate from the mark place array. A flush takes far longer than the
-compare, so the flush engine sees no difference at ``mshr_marked_o != 0``.
-The one place where it reads a single mark early is the install commit of a
-marked entry, which pushes a revisit of its set. To keep that exact, the
-entries whose install ops the tag pipeline has taken are queued in order
-(installs commit in that order), and the next one to commit is compared
-ahead of the scan. Its mark therefore shows by the commit cycle.
+candidate from the mark place array. The result is registered, so
+``mshr_marked_o`` shows a mark one cycle after its compare. A flush takes far
+longer than the compare, so the flush engine sees no difference at
+``mshr_marked_o != 0``. It cannot finish while a mark is still to come,
+because every mark shows within 50 cycles and the sweep alone takes 1,024,
+so ``slc_maint`` needs no change for the registered marks.
+
+The one place where the flush engine reads a single mark early is the install
+commit of a marked entry, which pushes a revisit of its set. To keep that
+exact, the entry of the install request (``install_o.mshr``) is compared
+ahead of the scan while it is a candidate not yet compared. A candidate's
+install is taken after the mark cycle, when the entry is the request, so its
+mark shows two cycles after that handshake at the latest.
 
 The compare obeys these rules, which the testbench checks:
 
 - A mark never shows for an entry that the selector does not choose.
 - Every mark shows within ``2 * MSHRS + 2`` cycles (50) of the mark cycle,
-  because each candidate is read at most once ahead of the scan.
+  because the scan starts in the next cycle and each candidate is read at
+  most once ahead of it.
 - At an install commit the mark of that entry is exact.
 - ``flush_mark_i`` is not asserted again within those 50 cycles. The flush
   engine asserts it once per flush, and the sweep alone takes 1,024 cycles.
@@ -282,29 +322,28 @@ The compare obeys these rules, which the testbench checks:
 Timing relations the slice relies on
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-- ``merge_ready_o`` comes straight from the fill register, and
-  ``inst_rd_ready_o`` from it and ``merge_valid_i``. No input from the memory
-  port reaches an output or a RAM address in its own cycle, because fill
-  beats and ``fill_req_ready_i`` end in registers. The data sequencer can
-  therefore issue on the readies without the memory port's wire in the path.
-- ``freed_o`` comes straight from a register, so the commit record does not
-  reach the replay wake through the MSHR. ``freed_o[i]`` is asserted in the
-  last cycle entry *i* is valid, one cycle after the entry became ready. A
-  merge, install or park that ``commit_i`` names in the ready cycle holds
-  the release. Other commits, walk and flush steps among them, carry entry 0
-  in that field and do not hold it.
+- ``merge_ready_o``, ``inst_rd_ready_o``, ``install_valid_o`` and the index
+  of ``install_o`` come from registers of their own, apart from the equal
+  ones that load the unit's logic. No input
+  from the memory port reaches an output or a RAM address in its own cycle,
+  because fill beats and ``fill_req_ready_i`` end in registers, and
+  ``fill_req_valid_o`` has its own register.
+- ``freed_o[i]`` comes straight from a register. It is asserted in the last
+  cycle entry *i* is valid, one cycle after the entry became ready, and the
+  entry is idle from that cycle on. A merge, install or park that
+  ``commit_i`` names in the ready cycle holds the release. Other commits,
+  walk and flush steps among them, carry entry 0 in that field and do not
+  hold it.
 - The tag pipeline decides the op that commits in the release cycle without
   seeing the pulse. Only two such commits can name the entry. A park is woken
   by the pulse in the same cycle. A read merge into a no-allocate entry is
   taken, and the entry then stays valid but closed, serves that target and
-  pulses ``freed_o`` again when it retires. The early pulse costs at most a
-  replay. ``release_merge_a`` checks that no other commit names a released
-  entry.
-- The tag pipeline must treat a pulse seen between T1 and T4 as a CAM miss.
-- After the install commit of an entry is accepted at T0, no op on its set
-  commits before the install (same-set interlock), so the ``dirty`` bit seen
-  at the handshake is final. ``wr_merge_no_reads_a`` fires if a write merges
-  after the install was taken.
+  pulses ``freed_o`` again when it retires. The tag pipeline must not add the
+  entry to its free vector for a pulse in the cycle of such a read merge.
+  ``commit_rule_a`` checks that no other commit names a released entry, and
+  ``alloc_free_a`` that an allocation takes an idle entry.
+- The tag pipeline must treat a pulse seen while the op is in T2 to T4 as a
+  CAM miss.
 
 Write-back entries
 ------------------
@@ -322,13 +361,13 @@ buffer is a 32 x 292 bit RAM with data, strobes and poison per beat.
 #. **Send.** Entries whose line is complete are sent in completion order,
    beat 0 then beat 1, with strobes and poison on ``wb_o``.
 #. **B response.** ``wb_ack_i`` marks the entry acked. SLVERR or DECERR
-   raises an ``ERR_WB_RESP`` event with the line address in the next cycle,
+   raises an ``ERR_WB_RESP`` event with the line address two cycles later,
    because the only copy of the line is lost.
 #. **Free.** The entry frees seven cycles after its B response at the
    earliest, and only once no forward can be left for it (Forward
-   generations, below). ``freed_o`` pulses in the last valid cycle. The
-   freed entry may then be kept for one op (Kept entry, below) before it
-   returns to the free list.
+   generations, below). ``freed_o`` pulses from a register in the last
+   valid cycle, and a commit in the next cycle can allocate the entry again.
+   The tag pipeline decides which op a released entry is kept for.
 
 ``wb_busy_o[i]`` is high from the cycle after the allocating commit until the
 cycle of the B response, for victims, flush write-backs and write-arounds
@@ -349,7 +388,7 @@ else is placed in ``slc_ram_1r1w`` arrays mapped onto macros.
 State               Kept in      Read by
 ==================  ===========  ====================================================
 line (CAM copy)     flops        the T1 lookup
-entry state         flops        CAM, free index, release
+entry state         flops        CAM, release
 line buffer         32 x 292     sends and forwards, one read per cycle
 line (send copy)    16 x 34      each send beat, read with its line buffer word
 line (error copy)   16 x 34      the ``ERR_WB_RESP`` event
@@ -370,10 +409,14 @@ read. An entry pushed into an empty forward queue therefore reaches the head
 one cycle after the push. The send queue keeps a register copy of such an
 entry, so the entry is at its head in the next cycle.
 
-Every output that ``slc_data`` or ``slc_slice_rsp`` decides on is a register:
-``wb_valid_o``, ``rsp_valid_o``, ``rsp_o.port`` and ``wb_busy_o``. The data
-and response code of a forwarded beat come from the line buffer word. The
-whole of ``wb_o``, its line included, comes from the memory beat register.
+Every output comes from a register, apart from the data and response code of
+a forwarded beat, which come from the line buffer word through one gate, and
+the line of the error event, which comes from the error copy. The whole of
+``wb_o``, its line included, comes from the memory beat register.
+
+``cam_o`` answers a lookup in the next cycle, from registers, as the MSHR CAM
+does (CAM, above). The answer leaves out an entry whose ``freed_o`` is high
+in the lookup cycle and does not show a commit of that cycle.
 
 Read port
 ~~~~~~~~~
@@ -437,9 +480,15 @@ track them in two generations instead of with a counter per entry:
 - When it is zero, the older generation's flags clear in every entry, the
   current generation becomes the older one, and the count takes every
   forward open after that cycle.
-- ``freed_o[i]`` is asserted in cycle *c* exactly when entry *i* is valid,
-  its B response came at least seven cycles before *c*, both its flags are
-  clear, and no forward to entry *i* commits in cycle *c*.
+- ``freed_o[i]`` is asserted in cycle *c* exactly when, in cycle *c - 1*,
+  entry *i* was valid, its B response came at least six cycles before,
+  both its flags were clear, no forward to entry *i* committed and
+  ``freed_o[i]`` was low. The pulse is thus at least seven cycles after the
+  B response.
+- A forward to entry *i* that commits in the pulse cycle was decided before
+  the tag pipeline saw the pulse. The entry then stays valid, and it is
+  released again once that forward's generation closes. The tag pipeline
+  must not add the entry to its free vector for that pulse.
 
 The limit of the sharing is that an entry frees when its generations close,
 not when its own last forward finishes. It can wait for the forwards of
@@ -454,50 +503,6 @@ kept for simulation only, must be zero wherever both flags are clear.
 ``forwards_clear_a`` that two cycles with no forward open or committing clear
 every flag. Its area is given in Synthesis, Slice area budget.
 
-Kept entry
-~~~~~~~~~~
-
-A freed entry is kept for one owner when one waits: the flush step that
-found no entry (``keep_flush_i``, from ``slc_maint``) or the oldest parked
-miss that found none (``keep_replay_*_i``, from the tag pipeline). When both
-wait they take turns, so the flush cannot starve a parked miss behind a
-stream of stash writes with dirty victims, nor the misses the flush. The
-entry leaves the free list until its owner commits, so an op already in
-T1-T3 cannot take it at T4.
-
-==========================  =========  ==========================================================
-Port                        Direction  Meaning
-==========================  =========  ==========================================================
-``keep_flush_i``            in         a flush step waits for a release
-``keep_replay_valid_i``     in         a parked miss waits for an entry
-``keep_replay_entry_i``     in         its replay entry
-``keep_end_i``              in         the owner's commit is on ``commit_i``
-``spare_o``                 out        releases and returned entries that are not kept
-``kept_valid_o``            out        an entry is kept, from a flop
-``kept_index_o``            out        the kept entry
-``kept_flush_o``            out        kept for the flush, else for ``kept_entry_o``
-``kept_entry_o``            out        replay entry of the parked owner
-``grant_flush_o``           out        first cycle of a keep for the flush
-``grant_replay_o``          out        first cycle of a keep for a parked op
-==========================  =========  ==========================================================
-
-The rule is applied in every cycle in which no entry is kept, or in which the
-owner's commit ends the keep:
-
-- The entries offered are those that ``freed_o`` releases, and the kept entry
-  if its owner committed without taking it.
-- If an owner waits, the lowest offered entry is kept for it, from the next
-  cycle. With both waiting, it goes to the one that did not get the last
-  keep.
-- Every other offered entry is spare (``spare_o``). Spare entries wake the
-  parked misses, and a kept entry wakes only its parked owner.
-
-An entry given back is offered again because parked ops may sleep on it.
-``kept_taken_by_owner_a`` checks that only the owner's commit allocates the
-kept entry, and ``keep_window_a`` that no keep lasts 4,096 cycles. The owner is
-issued at T0 behind installs, older woken replays, rewrites and urgent walk
-steps only, and it waits at T4 for the data queue, all far inside that window.
-
 Verification notes
 ------------------
 
@@ -510,21 +515,35 @@ Verification notes
   install commit. It fails if any of these cases is not reached, marks at an
   install commit during the compare and a read merge in the release cycle
   included.
+- Both unit testbenches keep their own free vector as the tag pipeline does
+  and allocate only from it. An entry released in cycle *c* is free from
+  *c + 1*, and is taken then in about half the cases. Both fail unless an
+  entry was allocated in the cycle after its release. Both compare ``cam_o``
+  with the model's answer to the previous cycle's lookup, and fail if any
+  output changes between the clock edge and the inputs of its cycle.
 - The MSHR testbench checks ``merge_ready_o`` and ``inst_rd_ready_o`` every
-  cycle against the port order above. A second run (``mshr_fill_trains``)
+  cycle against the port order above, and the install read data against the
+  cycle in which the read took the port. It fails unless an install read
+  landed behind a merge and, outside the fill trains, a landed read waited
+  for a fill beat. It checks the install ``dirty`` bit against the entry
+  before the commit of the handshake cycle. A second run (``mshr_fill_trains``)
   holds the fill beats back and delivers them in trains every 64 cycles, with
   merges and install reads offered nine cycles in ten. It fails unless a
   train of four beats, a merge and an install read held off by a fill beat,
-  an install read held off by a merge, and a cycle with a fill beat, a merge
-  and an install read all waiting were reached.
+  an install read arriving with a merge, and a cycle with a fill beat, a
+  merge and an install read all waiting were reached.
 - The write-back testbench covers victims, write-arounds with strobes,
   forwards committed four cycles after their lookup (some after the B
-  response), B errors and poison. It compares ``wb_busy_o`` and ``freed_o``
-  with the model every cycle, the release by the rule of the forward
-  generations, and checks the line of every ``ERR_WB_RESP`` event. A stress run with a slow response side
-  checks that committed forwards always fit the forward queue. Both runs fail
-  unless a send beat was dropped at the memory beat register and a forwarded
-  beat was read again.
+  response), B errors and poison. One forward in ten is held 2 to 12 cycles
+  more, as in T3 or T4, and no other read is looked up meanwhile. A held
+  forward whose entry is released is dropped, as the tag pipeline parks it,
+  or committed in the release cycle in half the cases. It compares
+  ``wb_busy_o`` and ``freed_o`` with the model every cycle, the release by
+  the rule of the forward generations, and checks the line of every
+  ``ERR_WB_RESP`` event. A stress run with a slow response side checks that
+  committed forwards always fit the forward queue. Every run fails unless a
+  send beat was dropped at the memory beat register, a forwarded beat was
+  read again and a forward committed in the release cycle of its entry.
 - ``mshr_wb_forward_shared`` looks up only three lines, forwards every read
   that finds the full line and lets the response side take 30% of beats. It
   fails unless a forward finished while a younger one to its entry was open,
@@ -538,12 +557,6 @@ Verification notes
   dropped with a read behind it, a dropped beat came from the retry
   register, a dropped beat 0 stayed at the send queue head, a beat 1 from
   the queue was dropped, and a discarded word arrived.
-- The write-back testbench also drives random waiters and plays the owner,
-  which commits 2 to 30 cycles after its keep and takes the entry or not. Its
-  model of the keep rule is compared every cycle with ``kept_*_o``,
-  ``grant_*_o`` and ``spare_o``, and the free list must leave the kept entry
-  out. Both runs fail unless keeps went to the flush and to parked ops, one
-  was made with both waiting, and an entry was taken and one given back.
 - The MSHR asserts that no two open entries hold one line, that merges owed
   never underflow or overflow, and the retirement bound. The rules that it
   checks on its inputs (an allocation takes a free entry and a line that no
@@ -561,11 +574,19 @@ input rules above, which are written as assumptions in the RTL under
 ``FORMAL``, next to the assertions that check them in simulation. The read
 word of a RAM is free in every cycle that the read contract leaves undefined.
 
+The allocation index is free as well, but it must be in a free vector that
+the proofs build from ``freed_o`` as the tag pipeline does: an entry is
+added in the cycle after its pulse unless a read merge committed into it in
+the pulse cycle, and removed by its allocation. Both jobs prove that this
+vector never holds a valid entry, so an allocation never takes one.
+
 ==================  ======================  ==================================
 Job                 Size                    Property and engine
 ==================  ======================  ==================================
-``mshr_unique``     4 entries, 2 targets    No two open entries hold one line.
-                                            k-induction (smtbmc, yices), depth 4
+``mshr_unique``     4 entries, 2 targets    No two open entries hold one line,
+                                            and no allocation takes a valid
+                                            entry. k-induction (smtbmc,
+                                            yices), depth 4
 ``mshr_retire``     2 entries, 2 targets    The retirement bound above, with
                                             its counted cycles. abc pdr
 ==================  ======================  ==================================

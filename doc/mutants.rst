@@ -421,7 +421,7 @@ The table below is rewritten from the mutant table after every run.
      - ``inst_valid_q <= 1'b1;``
      - ``mshr_random``
      - killed by mshr_random, line moved to 274
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr wb"``
    * - m14
      - tagpipe
      - control
@@ -450,8 +450,8 @@ The table below is rewritten from the mutant table after every run.
      - ``sent_q[entry] <= 1'b1;``
      - ``sent_q[entry] <= 1'b0;``
      - ``mshr_wb_random``
-     - killed by mshr_wb_random, line moved to 568
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by mshr_wb_random, line moved to 572
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr wb"``
    * - m18
      - csr
      - datapath
@@ -510,8 +510,8 @@ The table below is rewritten from the mutant table after every run.
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b1;``
      - ``OUT_RD_MISS, OUT_RD_MISS_NOALLOC: commit_alloc = 1'b0;``
      - ``mshr_random``
-     - killed by mshr_random, line moved to 103
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by mshr_random, line moved to 109
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr wb"``
    * - m27
      - tagpipe
      - datapath
@@ -601,7 +601,7 @@ The table below is rewritten from the mutant table after every run.
      - ``retry_valid_q <= 1'b1;``
      - ``@(mshr_random|mshr_fill_errors)``
      - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr wb"``
    * - m37
      - mshr
      - control
@@ -610,8 +610,8 @@ The table below is rewritten from the mutant table after every run.
      - ``(commit_i.valid && commit_i.outcome == OUT_PARK);``
      - ``(commit_i.valid && commit_i.outcome != OUT_PARK);``
      - ``@(mshr_random|mshr_fill_errors)``
-     - killed by mshr_random mshr_fill_errors, line moved to 127
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by mshr_random mshr_fill_errors, line moved to 128
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr wb"``
    * - m38
      - wb
      - control
@@ -620,8 +620,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign send_ready      = retry_valid_q || send_valid;``
      - ``assign send_ready      = retry_valid_q && send_valid;``
      - ``mshr_wb_*``
-     - killed by mshr_wb_random mshr_wb_forward_stress mshr_wb_forward_shared mshr_wb_ready_patterns, line moved to 236
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by mshr_wb_random mshr_wb_forward_stress mshr_wb_forward_shared mshr_wb_ready_patterns, line moved to 232
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr wb"``
    * - m39
      - maint
      - control
@@ -640,8 +640,8 @@ The table below is rewritten from the mutant table after every run.
      - ``around_q[entry]   <= 1'b0;``
      - ``around_q[entry]   <= 1'b1;``
      - ``mshr_wb_*``
-     - survived, line moved to 547, proved equivalent by eqy (equivalent: around_q is read only in the full-line flag of forwarding, which also needs busy_q, and busy_q is set only by the allocation that loads around_q, so the reset value is never read. Every output compared from reset with free inputs, proved by dv/mutants/eqy/m40.eqy (bash dv/mutants/eqy/prove.sh m40))
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - survived, line moved to 549, proved equivalent by eqy (equivalent: around_q is read only in the full-line flag of forwarding, which also needs busy_q, and busy_q is set only by the allocation that loads around_q, so the reset value is never read. Every output compared from reset with free inputs, proved by dv/mutants/eqy/m40.eqy (bash dv/mutants/eqy/prove.sh m40))
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr wb"``
    * - m41
      - mshr
      - datapath
@@ -651,7 +651,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign drop       = rsp_access || !out_free;``
      - ``@(mshr_random|mshr_fill_errors)``
      - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr wb"``
    * - m42
      - port
      - datapath

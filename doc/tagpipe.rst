@@ -19,6 +19,8 @@ Module                      Work
 ``slc_tagpipe_commit``      registered commit record, write ack and events
 ``slc_tagpipe_setwr``       set write register and PLRU write register
 ``slc_tagpipe_fields``      request field table and read slots
+``slc_tagpipe_land``        one-entry landing of an issue source (four instances)
+``slc_tagpipe_alloc``       free MSHR and write-back vectors and the kept write-back entry
 ``slc_replay``              replay queue
 ``slc_excl``                exclusive monitor
 ==========================  ==========================================================
@@ -60,10 +62,10 @@ Pipeline
 ========  ====================================================================
 Stage     Work
 ========  ====================================================================
-T0        Pick one op: install, replay, correctable-data rewrite, maintenance, new request;
-          a new request stores its fields in the field table
+T0        Pick one op: install, replay, correctable-data rewrite, maintenance, new request,
+          each from its input or its landing; a new request stores its fields in the field table
 T1        Tag and PLRU read
-T2        RAM outputs taken into T3; MSHR and write-back CAMs (``lookup_*_o``), replay-queue CAM
+T2        RAM outputs taken into T3; registered MSHR and write-back CAM answers, replay-queue CAM
 T3        SECDED syndromes of the 16 ways; one correction cycle per bad way. Tag compare,
           epoch view, dead and restamp test, flush match, victim choice, partition tables,
           youngest parked op (``slc_tagpipe_lookup``)
@@ -101,8 +103,8 @@ T2 works straight from the RAM outputs, and it moves only in a cycle in
 which they carry its set. We keep no copy of the words. An op held in T2
 reads its set again, so it can move from the cycle after its hold ends, and
 the op behind it in T1 can move one cycle after that. A hold at T2 thus
-costs one issue cycle. Holds come from T4 (``data_ready_i`` low or a lagging
-free list), when the slice is limited by its data path and not by issue. A
+costs one issue cycle. Holds come from T4 (``data_ready_i`` low or an
+exclusive op waiting for its fields), when the slice is limited by its data path and not by issue. A
 read hit that is not held takes no extra cycle.
 
 The per-way work is placed as follows. T3 holds the tag compare, and next
@@ -203,28 +205,44 @@ T1 read and the T2 CAM lookups of the next op on that set. Back-to-back ops on o
 cycles apart, and ops on different sets issue every cycle, so read hits
 spread over many sets run at one per cycle.
 
-The MSHR, write-back and replay-queue CAMs answer for the op in T2 in every
-cycle (``lookup_*_o`` carry its line and set), and the answer of the cycle
-in which the op moves goes to T3. An op held in T2 thus needs no copy of the
-answers. The MSHR and write-back CAMs must reflect a commit from the cycle
-after it is presented on ``commit_o``, and the write-back CAM must never
-report ``full_line`` for a write-around entry. Releases that do not pass
-through the pipe are tracked from T2 to T4:
+The MSHR and write-back units compare the line of the op in T1
+(``lookup_*_o``) and register the answer, which arrives in the op's first T2
+cycle. We keep that answer while the op is held in T2. An answer shows
+neither the commit on ``commit_o`` in its lookup cycle nor the entries
+released in that cycle. The first cannot concern the op, because an op of
+the committing set is held at T0, and releases are tracked from the op's
+first T2 cycle to T4:
 
 - an MSHR match is dropped when that MSHR retires (``mshr_freed_i``), and
   the op is then decided as if the CAM had missed;
 - a write-back match whose entry is released (``wb_freed_i``) parks the op
-  already woken;
-- free MSHRs and free write-back entries are taken live at T4, except that
-  a write-back entry kept for one op is seen by that op alone (Kept
-  write-back entry, below).
+  already woken.
 
-The free lists may learn an allocation one cycle after the commit that made
-it. A request in T4 waits a cycle when the offered MSHR or write-back entry
-is the one allocated by the commit presented in that cycle.
+The write-back CAM must never report ``full_line`` for a write-around entry.
+The replay-queue CAM answers for the op in T2 in every cycle. Free MSHRs and
+write-back entries come from the tag pipeline's own free vectors (Free
+entries and the kept write-back entry, below).
 
 Issue order at T0
 -----------------
+
+Each of the four issue sources (``req``, ``install``, ``rcw``, ``maint``) has
+a one-entry landing at T0, and its ready is the landing's empty flag, a
+flop that is also low in the first cycle after reset. An op that finds its
+landing empty goes straight into the arbiter and, if it wins, into T1 in the
+same cycle, so a read hit gains no cycle. Only an op that does not issue
+lands. A landed op competes under the same rules until it issues, and its
+source offers nothing more in the meantime. Note that a ready therefore
+means that the op is taken, not that it issued:
+
+- A landed request holds neither a park credit nor a read slot. It takes
+  both when it issues, and the credit is checked then, as for a request
+  that arrives straight.
+- A walk step on schedule that waits in the landing turns urgent when the
+  walker offers an urgent walk step behind it.
+- A landed install is marked dirty by every write merge into its MSHR that
+  commits while it waits, and so is an install taken in the cycle after such
+  a merge, which the MSHRs show only a cycle later.
 
 Installs come first, then the oldest woken replay, then correctable-data
 rewrites, then maintenance steps, then new requests. A walk step with
@@ -283,9 +301,8 @@ open MSHR on a way of the mask, or the lowest busy write-back entry). We wake
 on any release instead, because the CAMs do not name those entries. Every
 event the rules name is among ours, and a wake-up that comes too early costs
 one replay and never an error. An op that parks on ``WAIT_ANY_MSHR`` is woken at once if an MSHR
-or a spare write-back entry was freed in the cycle before, which covers a free
-list that lags by one cycle. A spare release (``wb_spare_i``) is one that no
-owner keeps. The last two rows also mark the entry as waiting for a
+or a spare write-back entry was freed in the cycle before. A spare release is
+one that no owner keeps. The last two rows also mark the entry as waiting for a
 write-back entry, which makes it a candidate for a kept one.
 
 Exclusive writes are checked where they would write. An exclusive write
@@ -338,52 +355,69 @@ A write-back takes a write-back entry and sets ``victim``, so ``slc_wb`` and
 ``slc_data`` treat it as the eviction of a dirty victim. ``again`` is also
 set when more than one way matched. The commit carries the processed way,
 its line in both ``line`` and ``victim_line``, and its owner in ``part``.
-The write-back entry is taken live at T4 and waits a cycle for a lagging
-free list as a request does. Flush and walk steps never change the PLRU
+The write-back entry comes from the free vector at T4 as for a request. Flush and walk steps never change the PLRU
 bits.
 
-Kept write-back entry
----------------------
+Free entries and the kept write-back entry
+------------------------------------------
 
-``slc_wb`` can keep a released write-back entry for one op until that op
-commits: the flush step that waits for one, or the oldest parked miss that
-found none (MSHRs and write-back entries, Kept entry). The tag pipeline names
-the parked candidate and enforces the owner at T4.
+``slc_tagpipe_alloc`` holds one free bit per MSHR (24) and per write-back
+entry (16), all set at reset. A commit that allocates clears its bit, and a
+pulse on ``mshr_freed_i`` or ``wb_freed_i`` sets it, both from the next
+cycle. T4 takes the lowest free entry of the registered vector, so two
+commits in consecutive cycles never share an entry, and an entry released in
+cycle *c* can be allocated by a commit in cycle *c* + 1. ``commit_o.mshr`` and
+``commit_o.wb`` name the entry, and the owning unit allocates exactly that
+one.
 
-=========================  =========  ==============================================================
-Port                       Direction  Meaning
-=========================  =========  ==============================================================
-``kept_valid_i``           in         an entry is kept
-``kept_index_i``           in         its index
-``kept_flush_i``           in         kept for the marked flush step, else for a parked op
-``kept_entry_i``           in         replay entry of that parked op
-``grant_replay_i``         in         one-cycle pulse in the first cycle of a keep for a parked op
-``wb_spare_i``             in         releases that no owner keeps
-``maint_keeper_i``         in         the step on ``maint_i`` is the flush step the entry is kept for
-``keep_replay_valid_o``    out        a parked miss waits for a write-back entry
-``keep_replay_entry_o``    out        its replay entry
-``keep_end_o``             out        the owner committed, in the cycle of its ``commit_o``
-=========================  =========  ==============================================================
+A release can race a commit that extends the life of its entry. The units
+see a commit on ``commit_o``, a cycle after T4 decided it, and a release
+pulse in that cycle was sent before the unit saw the commit. A read merge
+into a no-allocate MSHR (``OUT_RD_MERGE``) or a forward from a write-back
+entry (``OUT_RD_FORWARD``) keeps such an entry valid, and the unit releases
+it again later. We register the MSHR and write-back index of every read
+merge and forward at T4 and drop a release of that entry in the next cycle,
+so it is neither added to the free vector nor kept. The pulse still reaches
+the hazard tracking and the replay queue, which treat it as a CAM miss and a
+wake-up.
+
+A write-back release can be kept for one op until that op commits: the flush
+step that waits for one (``flush_wait_i``), or the oldest parked miss that
+found none. When both wait, the releases go to them in turns. A kept entry
+stays out of the free vector, so an op that was already in T1-T3 when it was
+kept cannot take it at T4 and parks if no other entry is free.
+
+==================  =========  ==============================================================
+Port                Direction  Meaning
+==================  =========  ==============================================================
+``mshr_freed_i``    in         MSHR *i* is idle from this cycle on
+``wb_freed_i``      in         write-back entry *i* is idle from this cycle on
+``flush_wait_i``    in         a flush step found no write-back entry and waits for one
+``grant_flush_o``   out        one-cycle pulse from a flop, a release is now kept for that step
+``maint_keeper_i``  in         the step on ``maint_i`` is the flush step the entry is kept for
+==================  =========  ==============================================================
 
 The op in T4 is the owner when an entry is kept and either it is a flush step
 marked at issue and the entry is kept for the flush, or it is the replay of
-the entry named by ``kept_entry_i``. The owner sees the kept index as its
-free write-back entry. Every other op sees only ``wb_free_*_i``, which leaves
-the kept entry out, so an op that was already in T1-T3 when the entry was
-kept cannot take it at T4 and parks if no other entry is free. The owner
-commits as it would with a free entry. It may take the kept entry or need
-none. ``keep_end_o`` is registered with the commit record in both cases.
+the parked op it is kept for. The owner sees the kept index as its free
+write-back entry, and every other op sees the free vector. The owner commits
+as it would with a free entry, and it may take the kept entry or need none.
+The keep ends with that commit. An entry that the owner did not take is
+offered again in the next cycle together with that cycle's releases, because
+parked ops may sleep on it. A release that is not kept is spare.
 
-The candidate is the replay queue's oldest barrier when that entry is a
-parked miss whose last park found no write-back entry. Only it can replay
+The parked candidate is the replay queue's oldest barrier when that entry is
+a parked miss whose last park found no write-back entry. Only it can replay
 next, so a kept entry never waits on a younger miss. An entry whose op is in
-T4 is not offered, because its commit would come before the keep. A keep for
-a parked op wakes it through ``grant_replay_i``. Releases kept for an owner do
-not wake other parked misses, since they could not take the entry.
+T4 is not a candidate, because its commit would come before the keep. A keep
+for a parked op wakes it, and releases kept for an owner do not wake other
+parked misses, since they could not take the entry.
 
 ``kept_only_for_owner_a`` checks that a kept entry is allocated only by its
 owner, and ``owner_uses_kept_a`` that the owner allocates the kept entry and
-no other.
+no other. ``slc_tagpipe_alloc`` checks that an allocation takes a free or its
+kept entry, that no free or kept entry is released, that a keep ends within
+4096 cycles and that a flush grant follows a waiting step.
 
 Write acks and events
 ---------------------
@@ -493,9 +527,8 @@ not ordered against parked ops, so a new request in T1-T4 can take an entry
 released while a woken miss is still at T0.
 
 The offer is a register. It is chosen a cycle ahead from the queue state and
-the wake events of that cycle (``mshr_freed_i``, ``wb_freed_i``), so the
-commit in T4 and the issue at T0, which settle last, are kept off the age
-compare:
+the wake events, which come from registers, so the releases, the commit in T4
+and the issue at T0, which settle last, are kept off the age compare:
 
 - A commit changes only an entry that is replaying or free, so it never
   removes a candidate. Its wake-ups reach the queue from registers a cycle
@@ -503,14 +536,17 @@ compare:
   commit (``park_woken_i``, or an event of its own cycle) wakes its entry.
   An entry that stops being a parked miss or replaying at a commit still
   counts as one in the next cycle.
-- An issue leaves the next cycle without an offer.
+- A release reaches the queue a cycle later. A release in the cycle before
+  a park is covered by the park's woken flag.
+- An issue leaves the next cycle without an offer. The issue does not enter
+  the offer register, which is masked for that one cycle instead.
 
 This puts the following bounds on throughput:
 
 =============================================  ===================================
 Case                                           Earliest offer
 =============================================  ===================================
-Woken by a release in cycle *c*                *c* + 1
+Woken by a release in cycle *c*                *c* + 2
 Woken or released by a commit in cycle *c*     *c* + 2
 Next replay after an issue in cycle *c*        *c* + 2
 Next parked miss after a miss issued in *c*    *c* + 6, with T4 not held
@@ -541,13 +577,14 @@ regfile macro) when a new request issues at T0, under its slot:
   while fewer than 16 ops are parked or new in T1-T4, so a read slot is always
   free when a read issues.
 
-The table is read in every cycle that T4 holds an op, with the address taken
-from the T4 op register, so the fields of a committing op arrive in the next
-cycle together with the registered commit record and the write ack, and the
-read needs no logic in front of the macro. Only the exclusive monitor needs
-the port and ID at T4: an exclusive op therefore commits no earlier than its
-second T4 cycle, one cycle later than before. No figure moves, because no
-figure is measured with exclusive accesses; the exclusive tests cover it.
+The table is read in every cycle that T3 holds an op, with the address taken
+from the T3 op register, so the word is out in the op's first T4 cycle and is
+held in a T4 register from the next. The commit record and the write ack
+register the fields with the rest of the record, so every bit of
+``commit_o`` and ``ack_o`` leaves a flop, and the read needs no logic in front
+of the macro. Only the exclusive monitor needs the port and ID at T4, and it
+reads the held copy, so an exclusive op commits no earlier than its second
+T4 cycle.
 
 The launch of a read hit (below) needs the critical beat in the first T4
 cycle, a cycle before the table gives it. Each read slot therefore keeps its
@@ -566,16 +603,21 @@ access of a read hit at T4, one cycle before the commit record reaches it.
 Field      Value
 =========  ================================================================
 ``valid``  an op is in T4, it is a read (not a replayed write, a maintenance step
-           or an install), it is not exclusive, and its T3 lookup hit a valid way
+           or an install), it is not exclusive, its T3 lookup hit a valid way, and
+           T4 committed no data op in the cycle before
 ``set``    set of that op
 ``way``    hit way of its lookup record
 ``beat``   its critical beat
 =========  ================================================================
 
-Every term is a T4 stage flop (the T4 op register, the lookup record and the
-critical beat flop), and no decision logic of T4 lies in the path, because
-the launch reaches the bank group registers of the data unit in the same
-cycle.
+``valid`` is one AND of two flops: a read hit flag loaded with T4 from the
+T3 lookup, and the flag of the last commit. The other fields are the T4 op,
+lookup record and critical beat flops. No decision logic of T4 lies in the
+path, because the launch reaches the bank group registers
+of the data unit in the same cycle. A data op is a commit that the data unit
+queues: a dirty victim, ``OUT_RD_HIT``, ``OUT_WR_HIT``, ``OUT_WR_MISS_FULL``,
+``OUT_WR_MISS_PARTIAL``, ``OUT_WR_MERGE``, ``OUT_WR_AROUND``,
+``OUT_EXCL_FAIL``, ``OUT_INSTALL``, ``OUT_RCW`` and a walk step with a scrub.
 
 ``valid`` is high in every cycle that such an op stays in T4, including the
 cycles in which it does not commit. It is also high for a read whose tag hit
@@ -719,11 +761,19 @@ against its own view: a launch with the set, the model's way and the
 request's critical beat for a non-exclusive read whose line is in the
 model's tags, and no launch for any other op.
 
-In the ``keep_*`` tests the bench keeps releases as ``slc_wb`` does, for the
-flush step or for the parked op the test names after checking that the tag
-pipeline's candidate holds its line. Its model gives the kept entry to the
-owner alone, expects every other op to park, and checks ``keep_end_o`` at
-every commit. Every test ends by comparing the
+The model holds the free vectors and the kept entry with the timing of the
+tag pipeline and drives the CAM answers registered, a cycle after the
+lookup. It keeps releases for the candidate parked miss in every test and,
+in the ``keep_*`` tests, for the waiting flush step, gives the kept entry to
+the owner alone, expects every other op to park, and checks the end of the
+keep at every commit and ``grant_flush_o`` in every cycle. The MSHR and
+write-back limits of a test are set by clearing entries past them in the
+tag pipeline's free vectors. A release that the model sends in the cycle
+that ``commit_o`` carries a read merge into the entry or a forward from it
+leaves the entry busy and closed, as the units do, and the model releases it
+again later. The random tests withdraw install, rewrite and
+maintenance offers at random, and the bench counts the landed ops each
+landing issued. Every test ends by comparing the
 whole tag array with the model and by checking that every stored word is a
 clean codeword, with check bits from the package encoder function
 (``tag_check``). In every cycle after which a RAM carries no
@@ -734,7 +784,7 @@ tag array, every wrapper but the one read).
 Test                Covers
 ==================  ============================================================
 random_set          one set, 24 lines, disjoint masks and an empty mask, 4 MSHRs
-random_sets         four sets, table changes, lagging free lists, 20% data stalls
+random_sets         four sets, table changes, 20% data stalls, every landing used
 o1                  read of a dirty victim right behind its eviction
 o2                  write stream on a line across its fetch-and-merge install
 o3                  partial write parked on full MSHRs, full-line write behind it
@@ -776,6 +826,13 @@ keep_replay         the next release is kept for a read miss parked on a dirty v
                     entry on replay
 keep_alternate      with the flush step and the parked miss both waiting, the first
                     release goes to the flush and the next to the miss
+alloc_mshr          one MSHR: read misses reach T4 in consecutive cycles, the second parks,
+                    and an MSHR is taken in the cycle after its release
+alloc_wb            one write-back entry: write-arounds reach T4 in consecutive cycles, the
+                    second parks, and a kept release is taken by its parked owner
+release_race        releases sent with a read merge into a no-allocate MSHR or a forward
+                    from a write-back entry on ``commit_o`` (half of them forced), which
+                    keep the entry busy until its next release
 ==================  ============================================================
 
 The ``ord_*`` tests replay, at the unit level, the counterexamples of the
