@@ -314,10 +314,14 @@ says so, and the case is in the known-issues list.
        victims with one spare write-back entry
      - data corruption or hang
      - the tag pipeline holds the free vector of every resource that T4
-       allocates and gets entries back from registered releases; not yet in
-       the design (known issues)
-     - not in this RTL; the tag pipeline bench cases and the proof on the
-       new interface are listed in the known issues
+       allocates and the kept write-back entry, takes an entry at commit and
+       gets it back from the owner's registered release; a release that
+       meets a read merge or forward into the same entry in the cycle after
+       its commit is dropped, and the entry is released again later
+     - ``tagpipe_alloc_mshr`` and ``tagpipe_alloc_wb`` (misses and victims
+       at T4 in consecutive cycles with one free MSHR or one spare entry),
+       ``tagpipe_release_race``, the MSHR uniqueness proof on the free
+       vector interface (``make prove``), ``top_stress_wb`` in both variants
    * - D5
      - a flush command is written at APB cycle c, and the slices' busy
        returns through their output flops after a status read at c+2 has

@@ -24,10 +24,6 @@ Failing tests
   more than 64. The request ports reserve a return slot for every read, so
   a held RREADY never backs up the data op queue, and another way to hold
   T4 is needed.
-- ``top_stress_mix`` (slc8): at seed 11 its stimulus no longer reaches a
-  failed fill that is dropped (``OUT_INSTALL_DROP``), one of its cover
-  checks, since the boundary registers moved the timing of fills and
-  installs. It made no data or model error.
 
 Features not yet built
 ----------------------
@@ -35,20 +31,7 @@ Features not yet built
 - Coverage (``make coverage``) runs outside CI, because its last run of
   both variants took about 100 minutes. That run covered every test of both
   variants on commit 1093fae, before the block boundary changes, and has
-  not been repeated on this RTL (Test plan, Coverage).
-- Registered block boundaries: the tag pipeline's T0 landings (readies
-  from flops), its resource tracking (the MSHR and write-back free vectors
-  and the kept entry held in the tag pipeline, design review D4), the
-  registered replay offer, T3 set words and commit record, and the matching
-  MSHR and write-back changes (registered CAM answer, install request,
-  marks and releases) are not in this RTL. They pass their unit benches
-  and the MSHR proofs, but together with the rest of the boundary RTL they
-  still fail ``smoke_basic``, ``smoke_random``, ``top_one_set``,
-  ``top_reset`` and ``top_stress_wb`` in slc2, and one rule between them is
-  open: a release pulse in the cycle of a merge or forward commit into the
-  same entry must not return the entry to the free vector. Until they are
-  in, the unit SDC's budgets name their new ports, so the boundary check
-  and the layout of ``tagpipe``, ``mshr`` and ``wb`` fail at the SDC.
+  not been repeated on the registered boundaries (Test plan, Coverage).
 
 Missed targets
 --------------
@@ -63,57 +46,34 @@ Missed targets
   registers) a further 1,703. The per-unit table, with the groups on their
   own line, and for each unit over its budget what would remove the rest,
   are in the Synthesis notes (Slice area budget).
-- Boundary check: ``make pnr-check VARIANT=slc2`` on this RTL passes
-  ``mem`` (+25.2 ps) and ``part`` (+8.8 ps), and finds no input that
-  reaches an output of the same block within the cycle in any block it
-  could check. Setup against the port budgets before placement still
-  misses at WC in ``data`` (-161.7 ps, the merge landing head through its
-  select to ``merge_o``; -99.4 ps on ``rcw_o``), ``xbar`` (-118.1 ps, the
-  read queue count to ``port_rd_ready_o``), ``port`` (-99.4 ps, the issue
-  queue head to ``rd_req_o``; -53.0 ps from the line RAM to ``wr_o``) and
-  the slice glue (-391.9 ps, ``wb_rsp_i`` after its 670 ps wire into the
-  response RAM's write address). Each output there has a queue head or a
-  RAM read port and a select behind its flop, where the 165 ps flop
-  figure leaves no room. slc8 has not been checked on this RTL.
 - Layout: ``make pnr`` lays out each variant unit by unit (Synthesis,
-  Layout). The release is not made, because only one block of one variant
-  has passed on this RTL:
+  Layout). Every block of both variants passes the boundary check before
+  placement (``make pnr-check``), but the release is not made, because
+  these blocks have been laid out to the end on this RTL or close to it:
 
-  - ``port`` (slc2) passes: 32,480 cells, 12 macros, 6,542 um2, routed, no
-    DRC violation, setup slack +23.3 ps at WC and +252.4 ps at BC, hold
-    +36.5 ps and +0.6 ps (``make pnr VARIANT=slc2 PNR_BLOCKS=port``). It
-    ran on this RTL's port with the unit SDC before the flop output figure
-    went from 160 to 165 ps, under which the boundary check above gives it
-    -99.4 ps before placement. Its run before the change to the read
-    return buffer's start arbiter reached -26.6 ps at WC after global
-    routing, from ``rd_rsp_i`` into the arbiter pointer.
-  - ``part`` with csr (slc2) passed on the RTL before the registers took
-    over the flush busy state (WC setup +1.6 ps, BC hold +15.9 ps) and has
-    not been laid out again.
-  - ``mem`` (slc2) missed by -7.1 ps at WC after two runs, on flop
-    outputs whose clock to output and output buffer took about 165 ps
-    against the 160 ps budget. Its outputs now leave flops that drive only
-    their port, and the SDC gives a flop output 165 ps, but it has not been
-    laid out again.
-  - The slice glue (slc2) missed by -911 ps at WC on ``wb_rsp_valid_i``
-    through the response arbiter to ``wb_rsp_ready_o``. That ready now
-    comes from a landing flop, but the glue has not been laid out again
-    and still fails the boundary check above.
-  - ``xbar`` (slc2) reached -846 ps after global routing on the response
-    ready, which now comes from a landing flop. It has not been laid out
-    again. The slc8 crossbar synthesizes to 92,647 cells (80,162 before
-    the landings), and its two halves, which ``make pnr`` lays out as
-    separate blocks, to 47,699 (``slc_xbar_req``) and 48,044
-    (``slc_xbar_rsp``), both still past the 40,000 cells that one run on
-    this machine routes. The landing entries add 10,404 flops with their
-    selects, more than the load enables saved. Narrower landings, or a
-    split into four switches, would be needed.
-  - ``data`` last ran before the flight register (-2,162 ps placed on the
-    S0 decision to the group access registers). Its D stage now holds the
-    wire from the groups, the 4:1 select and the SECDED decode, about
-    1.4 ns estimated from that placement. ``tagpipe``, ``mshr`` and ``wb``
-    wait for the boundary RTL above.
-  - No slc8 block and no assembled slc2 slice has been laid out.
+  - ``part`` with csr (slc8) passes: 29,152 cells, routed, no DRC
+    violation, setup slack +3.9 ps at WC and +93.5 ps at BC, hold +28.5 ps
+    and +19.5 ps (``make pnr VARIANT=slc8 PNR_BLOCKS=part``).
+  - ``part`` with csr (slc2) passed on the RTL before the slices got their
+    own copy of the active table: 17,378 cells, WC setup +5.6 ps, hold
+    +26.0 ps, BC setup +90.7 ps, hold +17.2 ps, no DRC violation. It has
+    not been laid out again with the copy.
+  - ``mem`` (slc2) missed by -4.3 ps at WC setup on its third run (-7.1 ps
+    on the two before), on ``fill_o``, whose flop also has an internal
+    load: 20,232 cells, routed, no DRC violation, WC hold +40.4 ps, BC
+    setup +86.9 ps, hold +12.6 ps. That run was before synthesis kept the
+    port copies of the valid and ready flops. A port copy of ``fill_o``
+    would fix the rest. MEM_RERUN
+  - ``port`` (slc2) passed on the port before its output registers, with
+    the unit SDC before the 165 ps flop output figure (32,480 cells, WC
+    setup +23.3 ps, BC hold +0.6 ps). It has not been laid out again.
+  - XBAR_WB_RESULTS
+  - ``data``, ``mshr``, ``tagpipe`` and the slice glue of slc2, every other
+    slc8 block and the assembled slc2 slice have not been laid out on this
+    RTL. ``data`` last ran before the flight register. Its D stage (group
+    read register through the 4:1 select and SECDED decode to the response
+    code register) takes 931 ps in slc2 before placement, about 1.4 ns
+    with the wire from its earlier placement.
   - ``make gate`` runs the top-level tests on the slice netlist of
     ``make synth-slice`` only, because the layout assembles the slice from
     unit abstracts and writes no flat routed slice netlist. The check from
@@ -129,9 +89,16 @@ Weaknesses found
   11 (Test plan, Flush release and walker tests), but at seed 4 the longest
   lag was 73 cycles, so a change of the issue order at T0 could make it fail
   its own reach check.
-- ``slc_mshr``'s ``inst_rd_ready_o`` still passes ``merge_valid_i`` on within
-  the cycle. The data unit never requests an install read while a merge beat
-  is landed, so the MSHRs can drop that term.
+- The tag pipeline's launch set and way bits and the commit record's port
+  field (which also drives ``ack_o``) share their flops with internal loads.
+  They meet their budgets before placement, and are the first outputs to
+  duplicate if a layout misses on them.
+- Synthesis merges a port copy of a flop back into its original unless both
+  carry ``(* keep *)`` (the registers' copy of the active table is held
+  inverted instead). Only the boundary check shows a copy that was merged.
+- Each port response queue of a slice keeps one spare entry for MSHR and
+  write-back beats, so MSHR and forwarded beats to one port cannot go back
+  to back. No test measures forward throughput.
 - The reference model takes a write-back entry's release bound from its
   forward generations, which have no cycle bound visible at the ports, so
   the bound is exact only for entries without forwards. The specification

@@ -721,6 +721,33 @@ mem      0           +41.0        none
 part     1           +20.6        ``psel_i`` and ``penable_i`` to ``pslverr_o`` (met)
 =======  ==========  ===========  ==============================================================
 
+With the block boundaries registered, we ran ``make pnr-check VARIANT=slc2``
+and ``make pnr-check VARIANT=slc8`` on commit 3ccd75c. Every block of both
+variants passes, and no input reaches an output of its block within the
+cycle. Slack is the worst setup slack at WC against the port budgets, in ps,
+and cells are those of the block's synthesis.
+
+==========  ===========  ===========  ===========  ===========
+Block       slc2 cells   slc2 slack   slc8 cells   slc8 slack
+==========  ===========  ===========  ===========  ===========
+data        26,094       +32.8        26,239       +32.9
+mshr        17,529       +30.4        17,245       +33.1
+wb          4,832        +39.5        4,708        +39.5
+tagpipe     28,398       +31.4        31,292       +24.6
+glue        11,911       +16.5        15,627       +14.8
+port        29,984       +57.2        32,419       +51.2
+xbar        14,853       +43.0
+xbar_req                              33,914       +43.0
+xbar_rsp                              32,729       +43.0
+mem         18,641       +47.5        36,032       +47.5
+part        13,942       +19.1        22,557       +17.6
+==========  ===========  ===========  ===========  ===========
+
+The slc8 crossbar is checked and laid out as its request and response
+switches, each at full width. Both are now under 40,000 cells, after the
+arbiters took their winner's payload with an and-or over the one-hot grant
+instead of a select by the grant index.
+
 Flow
 ~~~~
 

@@ -52,15 +52,11 @@ are built from one RTL.
 ## Release
 
 Release 1.0 is not made. Every feature of the specification is built, and no
-data corruption or hang is known, but a release also passes `make pnr`, and
-of all the unit blocks of both variants only the slc2 request port has been
-laid out to the end on this RTL with every net routed, no router DRC
-violation and no negative slack at both corners. The block boundaries are
-registered in the crossbar, the data unit, the slice glue, the memory ports
-and the registers, but not yet in the tag pipeline, the MSHRs and the
-write-back unit, and several outputs still miss their budgets before
-placement (`make pnr-check`). The slice logic is also above its
-60,000-cell budget.
+data corruption or hang is known, but a release also passes `make pnr`. The
+block boundaries are registered in every unit, and every layout block of
+both variants passes the boundary check before placement (`make pnr-check`),
+but only a few blocks have been laid out to the end on this RTL (Known
+issues, Layout), and the slice logic is above its 60,000-cell budget.
 The table under Measured results gives each figure against its target, and
 `doc/known_issues.rst` lists every miss with its best figure.
 
@@ -102,7 +98,7 @@ slice glue, the ports, the crossbar, the memory ports and the registers. The
 slice holds about 75,000 cells of logic and the slc2 top level about 105,000
 without its slices, both past the 40,000 cells that one run of the stock
 flow takes, and a whole-slice run stopped in detailed placement between the
-bank macros. The slc8 crossbar (about 80,000 cells) is checked and laid out
+bank macros. The slc8 crossbar (about 64,000 cells) is checked and laid out
 in two parts along its independent channels, the request switch and the
 response switch, each at full width. Every port of a unit has a minimum and
 maximum delay budgeted from the floorplan, and the slc2 slice is then
@@ -140,8 +136,8 @@ them in `build/<variant>/figures.txt`.
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
 | gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | slc8 slice netlist of `make synth-slice` (89,323 cells) on the RTL before the block boundary changes: `smoke` and `random_mix` passed with every slice a netlist and no output different from the RTL slice, and 13 of 13 reset checks from X (4,294 s for the two tests, including about 40 minutes of waiting for a build slot); slc2 passed the same on commit b9e104e; not run on this RTL | `make gate VARIANT=slc8`, `make gate VARIANT=slc2` |
-| boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | slc2: no block has an input reaching an output among those checked; `mem` +25.2 ps and `part` +8.8 ps pass; `data` -161.7, `xbar` -118.1, `port` -99.4 and glue -391.9 ps miss; `tagpipe`, `mshr` and `wb` fail at the SDC (Known issues); slc8 not run | `make pnr-check VARIANT=slc2` |
-| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | slc2 `port` passes on this RTL (WC setup +23.3 ps, hold +36.5 ps; BC setup +252.4 ps, hold +0.6 ps; routed, 0 DRC) with the SDC before the 165 ps flop figure; every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=port` |
+| boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output; worst slack slc2 +16.5 ps (glue), slc8 +14.8 ps (glue), on commit 3ccd75c (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
+| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | slc8 `part` passes (WC setup +3.9 ps, hold +28.5 ps; BC setup +93.5 ps, hold +19.5 ps; routed, 0 DRC); LAYOUT_MORE; every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc8 PNR_BLOCKS=part`, `make pnr VARIANT=slc2 PNR_BLOCKS=...` |
 
 The test figures come from `make test` with seed 11 on the current RTL
 (the figures of both variants from the selected tests of the latency,
