@@ -17,13 +17,17 @@ Failing tests
   miss stream into one slice. The hold itself is checked by ``csr_epochs``,
   which drives a starved slice directly.
 - ``top_stress_long_waits`` (both variants): it runs with no model error,
-  but its stimulus does not reach the long cases it was written for. The
-  longest walk step wait at T0 at seed 11 is 74 cycles in slc8 (57 in slc2)
-  against more than 100 wanted, T3 to commit 24 (16) against more than 64,
-  and a park on a write-back entry 17 cycles after its B response against
-  more than 64. The request ports reserve a return slot for every read, so
-  a held RREADY never backs up the data op queue, and another way to hold
-  T4 is needed.
+  but its stimulus does not reach the long cases it was written for. At
+  seed 11 on the registered boundaries the longest walk step wait at T0 is
+  79 cycles in slc8 (44 in slc2) against more than 100 wanted, T3 read to
+  commit 20 (17) against more than 64, a park on a write-back entry 21
+  (11) cycles after its B response against more than 64, and no walk step
+  straddles a WALK_CFG change. The request ports reserve a return slot for
+  every read, so a held RREADY never backs up the data op queue. Directed
+  rounds that held fills and B responses and then released them under hit
+  reads, tried outside the suite, reached a walk step wait of 165 cycles in
+  slc8 but none of the other cases, because the port's hit reads reached
+  the slice only after the held targets had drained.
 
 Features not yet built
 ----------------------
@@ -58,12 +62,13 @@ Missed targets
     own copy of the active table: 17,378 cells, WC setup +5.6 ps, hold
     +26.0 ps, BC setup +90.7 ps, hold +17.2 ps, no DRC violation. It has
     not been laid out again with the copy.
-  - ``mem`` (slc2) missed by -4.3 ps at WC setup on its third run (-7.1 ps
-    on the two before), on ``fill_o``, whose flop also has an internal
-    load: 20,232 cells, routed, no DRC violation, WC hold +40.4 ps, BC
-    setup +86.9 ps, hold +12.6 ps. That run was before synthesis kept the
-    port copies of the valid and ready flops. A port copy of ``fill_o``
-    would fix the rest. MEM_RERUN
+  - ``mem`` (slc2) misses by -0.5 ps at WC setup after four runs (-7.1 ps,
+    -7.1 ps, -4.3 ps before), on ``fill_o``, whose flop also has an
+    internal load: 20,259 cells, 3 macros, routed, no DRC violation, WC hold
+    +30.1 ps, BC setup +81.6 ps and hold +14.0 ps (``make pnr VARIANT=slc2
+    PNR_BLOCKS=mem``, on the RTL whose valid and ready flops have kept port
+    copies). A port copy of ``fill_o`` would remove the internal load from
+    the output flop.
   - ``port`` (slc2) passed on the port before its output registers, with
     the unit SDC before the 165 ps flop output figure (32,480 cells, WC
     setup +23.3 ps, BC hold +0.6 ps). It has not been laid out again.
