@@ -327,9 +327,11 @@
   // SAME-SLICE ORDER
   // Reads of one resident line with several IDs, each followed by a read of
   // another slice on its own ID, and a write of the line from another port.
-  function automatic void line_run(int port, la_t line, la_t other, txn_list run, txn_list others);
+  // The second pair of reads is sent gap cycles after the first.
+  task automatic line_run(int port, la_t line, la_t other, int gap, txn_list run, txn_list others);
     for (int k = 0; k < 4; k++) begin
       axi_txn t;
+      if (k == 2) wait_cycles(gap);
       case (k)
         0: t = line_read(port, 1, line, 0);
         1: t = make_read(port, 2, {line, 6'd8}, 0, 3, 1, 0, 0);
@@ -342,7 +344,7 @@
       submit(t);
       others.q.push_back(t);
     end
-  endfunction
+  endtask
 
   // Reads of one port to one line commit in AR order, and once one of them
   // has seen the write, every later one sees it as well.
@@ -401,6 +403,7 @@
     line_val_t old_values[4];
     longint release_cycle;
     int writer;
+    int shift;
     int split;
     int passed;
     int slice;
@@ -425,10 +428,17 @@
       run = new;
       old_value = image_get(targets[round]);
       write = make_write(writer, 6, {targets[round], 6'd0}, MEM_BEATS - 1, BUS_SIZE, 1, 0, 0, 0, 1);
+      // A write reaches T0 about 10 cycles later than a read sent with it and
+      // waits behind the reads already queued for the line, so it is swept
+      // from 22 cycles ahead of the reads to 9 behind them, 2 cycles a round.
+      shift = 2 * round - 22 + urange(0, 1);
       fork
-        line_run(0, targets[round], fast[round], run, others);
         begin
-          wait_cycles(urange(0, 30));
+          wait_cycles(shift < 0 ? -shift : 0);
+          line_run(0, targets[round], fast[round], 12, run, others);
+        end
+        begin
+          wait_cycles(shift > 0 ? shift : 0);
           submit(write);
         end
       join
@@ -464,7 +474,7 @@
       old_values[round] = image_get(targets[16+round]);
       writes[round] = make_write(writer, 6, {targets[16+round], 6'd0}, MEM_BEATS - 1, BUS_SIZE, 1,
                                  0, 0, 0, 1);
-      line_run(0, targets[16+round], fast[16+round], runs[round], others);
+      line_run(0, targets[16+round], fast[16+round], 0, runs[round], others);
       if (round == 1) submit(writes[0]);
       if (round == 3) submit(writes[1]);
     end
