@@ -717,14 +717,17 @@ case it is about, as noted in the table.
    * - ``top_read_queue_same_slice``
      - both
      - 16 rounds in which port 0 reads one resident line of slice 1 on IDs
-       1, 2, 1 and 3, each followed by a read of the next slice on ID 9, while the
-       other ports keep slice 1 busy and the last port writes the line with
-       sparse strobes at a random moment. Then four such rounds are sent
-       while slice 1 takes no request, because its 24 MSHRs wait for held
-       fills and 16 replay entries are parked, and after port 0 has used its
-       read credits into the slice. No read of slice 1 may finish before the
-       fills are released, and a read of the next slice must pass the blocked head.
-       The write must land between two reads of a line in at least one round
+       1, 2, 1 and 3, each followed by a read of the next slice on ID 9, the
+       last two pairs 12 cycles after the first two, while the other ports
+       keep slice 1 busy and the last port writes the line with sparse
+       strobes. The write is sent from 22 cycles before the first read to 9
+       cycles after it, 2 cycles later in each round. Then four rounds with
+       the pairs back to back are sent while slice 1 takes no request,
+       because its 24 MSHRs wait for held fills and 16 replay entries are
+       parked, and after port 0 has used its read credits into the slice.
+       No read of slice 1 may finish before the fills are released, and a
+       read of the next slice must pass the blocked head. The write must
+       land between two reads of a line in at least one round
    * - ``top_read_queue_full``
      - both
      - every port sends 44 line reads that miss in one slice (2 in slc8, 0
@@ -818,6 +821,18 @@ blocked head in every run, which is what the queue allows, because only the
 entry right behind the head can pass it. Of the 40 racing reads of
 ``top_read_queue_rw_line``, 1 to 7 returned the old line in slc8 and 35 to
 38 in slc2.
+
+Once the slice and the tag pipeline took requests through landing registers,
+a write sent with the reads of a busy round of
+``top_read_queue_same_slice`` reached T0 behind all four of them, and no
+round had the write between two reads. The write is now swept from ahead of
+the reads to behind them, and the second pair of reads goes later. In slc2 the
+write landed between two reads of the line in 7 of the 16 busy rounds at
+seed 11 (``make test VARIANT=slc2 TESTS=top_read_queue_same_slice``) and in
+7 or 8 over seeds 1 to 10 (``make seeds VARIANT=slc2 SEEDS='1 2 3 4 5 6 7 8
+9 10' TESTS=top_read_queue_same_slice``). The blocked rounds had no such
+round, because their writes reach the slice before the reads. The slc8 runs
+of the new stimulus are not recorded here yet.
 
 Flush release and walker tests
 ------------------------------
