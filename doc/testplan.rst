@@ -827,12 +827,11 @@ a write sent with the reads of a busy round of
 ``top_read_queue_same_slice`` reached T0 behind all four of them, and no
 round had the write between two reads. The write is now swept from ahead of
 the reads to behind them, and the second pair of reads goes later. In slc2 the
-write landed between two reads of the line in 7 of the 16 busy rounds at
-seed 11 (``make test VARIANT=slc2 TESTS=top_read_queue_same_slice``) and in
-7 or 8 over seeds 1 to 10 (``make seeds VARIANT=slc2 SEEDS='1 2 3 4 5 6 7 8
-9 10' TESTS=top_read_queue_same_slice``). The blocked rounds had no such
-round, because their writes reach the slice before the reads. The slc8 runs
-of the new stimulus are not recorded here yet.
+write landed between two reads of the line in 7 rounds at seed 11
+(``make test VARIANT=slc2 TESTS=top_read_queue_same_slice``) and in 7 or 8
+over seeds 1 to 10 (``make seeds VARIANT=slc2 SEEDS='1 2 3 4 5 6 7 8 9 10'
+TESTS=top_read_queue_same_slice``), and every run passed. The slc8 runs of
+the new stimulus are not recorded here yet.
 
 Flush release and walker tests
 ------------------------------
