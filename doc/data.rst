@@ -687,7 +687,9 @@ At the top level on seed 11 (``make test VARIANT=slc8
 TESTS='@(top_*|smoke*|perf_*)'``), every slc8 test outside the known-issues
 list passed. In slc2 every test passed except ``top_read_queue_same_slice``,
 which misses its cover point of a write landing between two reads of one
-port to its line, while the data it checks is right. The figures were:
+port to its line, while the data it checks is right. Its stimulus now
+sweeps the write across the reads and reaches that case again (Test plan).
+The figures were:
 
 ====================  ==================  ==================
 Test                  slc8                slc2
