@@ -120,13 +120,13 @@ them in `build/<variant>/figures.txt`.
 | item | figure | target | measured | make target |
 |---|---|---|---|---|
 | read-hit bandwidth, 64 B reads, slc8 | `read_hit_bw_64b_sweep` | at least 115 B/cycle | 127.4 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw`) |
-| read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 127.9 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
+| read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 128.0 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
 | read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 127.8 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
 | read-hit bandwidth, slc2 (64 B and 32 B reads) | `read_hit_bw_64b_sweep`, `read_hit_bw_32b_sweep` | at least 29 B/cycle | 32.0 B/cycle for both | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
 | unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b` | at most 16 cycles | 16 cycles, both variants (the data array's group read and decode stages add two, the T4 launch wins one back) | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`, `top_hit_latency`) |
-| longest wait of a read into a slice under a CLEAN flush with slow B responses | `flush_walker_flushed_slice_read_wait` | none set | 446 cycles (397 before the block boundary registers, 4,071 before the flush waited for a kept write-back entry) | `make test VARIANT=slc8 SEED=11` (`top_flush_walker`) |
+| longest wait of a read into a slice under a CLEAN flush with slow B responses | `flush_walker_flushed_slice_read_wait` | none set | 203 cycles (446 before the tag pipeline's registered boundaries, 397 before any boundary registers, 4,071 before the flush waited for a kept write-back entry) | `make test VARIANT=slc8 SEED=11` (`top_flush_walker`) |
 | reset release to first PREADY and first ARREADY | `reset_release_to_pready`, `reset_release_to_arready` | none set | 6 and 1,040 rising edges, both variants | `make test VARIANT=slc8 SEED=11` (`top_reset_first_cycle`) |
-| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.1 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
+| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.4 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
 | read-hit bandwidth of the other ports while one port's RREADY is held low, then slow | `rready_stall_others_read_hit_bw_alone`, `_held`, `_slow` | none set | slc8 95.8, 96.0 and 96.0 B/cycle over three ports; slc2 16.0 B/cycle for the one other port in all three phases; no beat of the held port lost | `make test VARIANT=slc8 SEED=11` (`top_rready_stall`) |
 | isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 0 hits apart, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
 | read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.7 B/cycle, no late pass | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
