@@ -491,17 +491,19 @@ module slc_maint
   assign flush_select_d = !init_offer_d && flush_offer_d && !walk_first_d;
   assign walk_select_d  = !init_offer_d && walk_offer_d && !(flush_offer_d && !walk_first_d);
 
+  // The urgency goes out in every cycle, with any step or none, because the walk step waiting
+  // in the tag pipeline's landing may have no walk step behind it (the last set of a pass) and
+  // must still learn that the walker has fallen behind.
   always_comb begin
     chan_valid_d  = init_offer_d || flush_select_d || walk_select_d;
     chan_keeper_d = resume_d && flush_select_d;
-    chan_d        = '{op: OP_INIT, set: init_set_d, default: '0};
+    chan_d        = '{op: OP_INIT, set: init_set_d, urgent: urgent_d, default: '0};
     if (flush_select_d) begin
       chan_d.op  = OP_FLUSH;
       chan_d.set = resume_d ? wait_set_d : offer_set_d[offer_head_d];
     end else if (walk_select_d) begin
       chan_d.op        = OP_WALK;
       chan_d.set       = walk_set_d;
-      chan_d.urgent    = urgent_d;
       chan_d.scrub     = walk_scrub_d;
       chan_d.scrub_way = scrub_way_d;
     end
@@ -525,12 +527,14 @@ module slc_maint
 
   // ASSERTIONS
   // A walk step on schedule gives way to a flush step, and a flush step to an urgent walk step.
+  // The urgency is left out of a waiting flush step, because it follows the walker.
   // verilog_format: off
   `SLC_ASSERT(init_stable_a, maint_valid_o && !maint_ready_i && maint_o.op == OP_INIT |=>
                              maint_valid_o && $stable(maint_o))
   `SLC_ASSERT(flush_stable_a, maint_valid_o && !maint_ready_i && maint_o.op == OP_FLUSH |=>
                               (maint_valid_o &&
-                               ($stable(maint_o) || (maint_o.op == OP_WALK && maint_o.urgent))) ||
+                               ($stable({maint_o.op, maint_o.set, maint_o.scrub, maint_o.scrub_way}) ||
+                                (maint_o.op == OP_WALK && maint_o.urgent))) ||
                               wait_q)
   `SLC_ASSERT(offer_kept_a, offer_valid_q[offer_head_q] && !offer_take |=>
                             $stable(offer_head_q) && offer_valid_q[offer_head_q] &&

@@ -274,15 +274,15 @@ module slc_tagpipe
     .take_i   (maint_take)
   );
 
-  // The walker offers its next step while one waits here, with the urgency of the moment.
-  // A landed walk step on schedule turns urgent when the offer behind it is urgent, so that
-  // it does not keep waiting for an idle slot once the walker is behind.
+  // A landed walk step on schedule turns urgent once the walker is behind, so that it does not
+  // keep waiting for an idle slot. The walker shows its urgency on maint_i in every cycle,
+  // valid or not, because the last step of a pass has no step behind it.
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       maint_urgent_q <= 1'b0;
     end else if (!maint_landed || maint_take) begin
       maint_urgent_q <= 1'b0;
-    end else if (maint_valid_i && (maint_i.op == OP_WALK) && maint_i.urgent) begin
+    end else if (maint_i.urgent) begin
       maint_urgent_q <= 1'b1;
     end
   end
@@ -1031,6 +1031,8 @@ module slc_tagpipe
   `SLC_COVER(rcw_landed_issue_c, rcw_landed && rcw_take)
   `SLC_COVER(maint_landed_issue_c, maint_landed && maint_take)
   `SLC_COVER(walk_landed_urgent_c, maint_landed && maint_take && maint_urgent_q)
+  `SLC_COVER(walk_landed_urgent_alone_c, maint_landed && !maint_valid_i && maint_i.urgent &&
+                                         (maint_land.step.op == OP_WALK) && !maint_urgent)
   `SLC_ASSERT(flush_removes_one_a,
               commit_fire && (t4_op_q.op == OP_FLUSH) |-> $onehot0(t4_valid_ways & ~new_valid_ways))
   // verilog_format: on

@@ -566,8 +566,9 @@ module tb_maint;
   // first, then replays, then maintenance, then new traffic, except that a walk step that is
   // not urgent only takes a slot no traffic wants. The maintenance input has a one-entry
   // landing, as in the tag pipeline: maint_ready is a flop that is high while the landing is
-  // empty, an offer taken that does not issue at once lands, and a landed step issues ahead of
-  // new traffic.
+  // empty, and an offer taken that does not issue at once lands. A landed step keeps the rule
+  // of its kind, except that a walk step on schedule turns urgent in the cycle after the walker
+  // shows urgency on maint_o, with or without a step on offer.
   function automatic bit held(int set);
     for (int stage = 1; stage <= int'(depth); stage++) begin
       if (pipe[stage].kind != K_NONE && pipe[stage].set == set) return 1'b1;
@@ -596,6 +597,7 @@ module tb_maint;
   bit          land_valid;
   maint_op_t   land_maint;
   bit          land_keeper;
+  bit          land_urgent;     // the walker showed urgency while the step waited
 
   always @(negedge clk) begin
     snap_valid     = maint_valid;
@@ -619,7 +621,8 @@ module tb_maint;
     go_keeper      = land_valid ? land_keeper : maint_keeper;
     maint_go       = rst_n && (land_valid || offer_taken) && !install_go && !parked_go &&
                      !replay_go && !held(int'(go_maint.set)) &&
-                     (land_valid || go_maint.op != OP_WALK || go_maint.urgent || !traffic_want);
+                     (go_maint.op != OP_WALK || go_maint.urgent || (land_valid && land_urgent) ||
+                      !traffic_want);
     if (ready_patterns && maint_valid && maint.op == OP_FLUSH) ready_offer_count++;
     traffic_go     = rst_n && !install_go && !parked_go &&
                      (replay_go || (!maint_go && traffic_want && !held(traffic_op.set) &&
@@ -766,6 +769,7 @@ module tb_maint;
     pipe[1] = issued;
 
     // an offer taken that did not issue lands
+    land_urgent = go_from_land && land_valid && (land_urgent || snap_maint.urgent);
     if (offer_taken && !maint_go) begin
       land_valid  = 1'b1;
       land_maint  = snap_maint;
@@ -899,6 +903,12 @@ module tb_maint;
     end
 
     rule_now = pass_late || (walk_issued * Schedule < elapsed * SETS);
+
+    // The urgency is shown in every cycle, whatever the channel carries.
+    if (cycles > pass_start && snap_maint.urgent != urgent_rule_q) begin
+      fail($sformatf("walker urgency %0d on %s with %0d sets after %0d cycles", snap_maint.urgent,
+                     snap_valid ? snap_maint.op.name() : "no step", walk_issued, elapsed));
+    end
     if (snap_valid && snap_maint.op == OP_WALK) begin
       if (int'(snap_maint.set) != walk_issued) begin
         fail($sformatf("walk step on set %0d, expected %0d", snap_maint.set, walk_issued));
@@ -913,12 +923,6 @@ module tb_maint;
         fail($sformatf("pass %0d scrub way %0d", pass_number, snap_maint.scrub_way));
       end
       if (snap_maint.scrub) scrubs_checked++;
-      if (cycles > pass_start && snap_maint.urgent != urgent_rule_q) begin
-        fail(
-          $sformatf(
-          "walk urgency %0d with %0d sets after %0d cycles", snap_maint.urgent, walk_issued, elapsed
-          ));
-      end
       if (maint_ready) begin
         walk_issued++;
         if (snap_maint.urgent) urgent_steps++;
@@ -1262,6 +1266,7 @@ module tb_maint;
       marked_late = '0;
       maint_ready <= 1'b0;
       land_valid   = 1'b0;
+      land_urgent  = 1'b0;
       install_want = 1'b0;
       traffic_want = 1'b0;
       traffic_replay = 1'b0;
@@ -1536,6 +1541,25 @@ module tb_maint;
         if (urgent_steps == 0 || scrubs_checked == 0) fail("no urgent or scrub step seen");
         $display("%0d passes, %0d late, %0d urgent steps, %0d scrub steps", passes_done,
                  lates_seen, urgent_steps, scrubs_checked);
+      end
+      "walk_starved": begin
+        // The walker runs ahead on an idle pipeline, and read hits start to want every slot
+        // just as the last step of the pass is offered. That step lands on schedule with no
+        // step behind it and must still go before the deadline, and later passes get their
+        // slots only as urgent steps.
+        while (walk_issued != SETS - 2) @(negedge clk);
+        hit_pct = 100;
+        traffic_pct = 100;
+        repeat (3) @(negedge clk);
+        if (!(land_valid && int'(land_maint.set) == SETS - 1 && !land_maint.urgent))
+          fail("the last walk step of the pass did not land on schedule");
+        repeat (5 * PassCycles) @(negedge clk);
+        if (lates_seen != 0 || lates_expected != 0)
+          fail($sformatf("%0d late passes under a hit stream", lates_expected));
+        if (passes_done < 4) fail($sformatf("only %0d passes under a hit stream", passes_done));
+        if (urgent_steps == 0) fail("no urgent walk step under a hit stream");
+        $display("%0d passes, %0d urgent walk steps, longest wait of a hit %0d cycles",
+                 passes_done, urgent_steps, hit_wait_longest);
       end
       "flush_way": begin
         // Flush by way with many dirty lines and few write-back entries, so steps run out of

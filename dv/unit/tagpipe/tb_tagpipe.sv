@@ -133,6 +133,7 @@ module tb_tagpipe;
   int    stall_percent;    // data_ready low
   int    gap_percent;      // idle cycles between requests
   int    land_gap_percent; // cycles in which install, rewrite and maintenance offers are withdrawn
+  bit    walker_behind;    // urgency shown on the maintenance input in every cycle
   int    error_percent;    // fill errors
   bit    mshr_hold;        // no MSHR retires until released by the test
   bit    wb_hold;          // no write-back entry is released
@@ -1563,6 +1564,7 @@ module tb_tagpipe;
   function automatic void drive_maint();
     maint_valid = maint_queue.size() > 0 && ($urandom % 100) >= land_gap_percent;
     maint = maint_valid ? maint_queue[0] : '0;
+    maint.urgent = maint.urgent || walker_behind;  // shown with or without a step
     maint_keeper = maint_valid && keeper_queued && maint.op == OP_FLUSH &&
                    int'(maint.set) == flush_wait_set;
   endfunction
@@ -1925,6 +1927,7 @@ module tb_tagpipe;
     stall_percent = 10;
     gap_percent = 10;
     land_gap_percent = 0;
+    walker_behind = 1'b0;
     error_percent = 5;
     mshr_hold = 1'b0;
     wb_hold = 1'b0;

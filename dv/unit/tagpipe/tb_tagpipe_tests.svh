@@ -905,6 +905,34 @@ task automatic test_walk_priority();
   wait_maint();
 endtask
 
+// The last walk step of a pass lands on schedule under a request stream, with no step behind
+// it. It goes ahead of the requests once the walker shows urgency with no step on offer.
+task automatic test_walk_last();
+  line_addr_t lines [$];
+  int         walks_before;
+  stall_percent = 0;
+  gap_percent = 0;
+  for (int set = 0; set < 64; set++) lines.push_back(make_line(set * 16 + 1, 2));
+  foreach (lines[index]) push(lines[index], 1, 1, HINT_NORMAL, 0);
+  wait_idle();
+  drain_resources();
+  for (int count = 0; count < 1000; count++) push(lines[count%64], 0, 0, HINT_NORMAL, 0);
+  run_cycles(20);
+  walks_before = outcome_count[OUT_WALK];
+  push_walk(SETS - 1);
+  run_cycles(200);
+  if (maint_queue.size() != 0 || !dut.maint_landed) fail("the walk step did not land");
+  if (outcome_count[OUT_WALK] != walks_before) fail("a walk step on schedule took a request slot");
+  walker_behind = 1'b1;
+  run_cycles(20);
+  if (pending.size() == 0) fail("the request stream ended too early");
+  if (outcome_count[OUT_WALK] - walks_before != 1)
+    fail("the landed walk step stayed behind the requests after the walker fell behind");
+  walker_behind = 1'b0;
+  wait_idle();
+  wait_maint();
+endtask
+
 // FLUSH TESTS
 // Four sets of mixed lines: partitions 0-3, dirty and clean.
 task automatic fill_flush_sets(int sets[$]);
@@ -1408,6 +1436,7 @@ task automatic run_test();
     "decay_random": test_decay_random();
     "walk_scrub":   test_walk_scrub();
     "walk_priority": test_walk_priority();
+    "walk_last":    test_walk_last();
     "init":         test_init();
     "flush_clean":  test_flush_clean();
     "flush_inv":    test_flush_inv();
