@@ -18,7 +18,7 @@ Port                Dir     Meaning
 ==================  ======  ==========================================================
 ``maint_valid_o``   out     a step is offered, from the step register
 ``maint_ready_i``   in      the tag pipeline takes the step in this cycle, from its landing flop
-``maint_o``         out     op, set, ``urgent``, ``scrub`` and ``scrub_way``, from the step register
+``maint_o``         out     op, set, ``urgent``, ``scrub`` and ``scrub_way``, from the step register; ``urgent`` is driven in every cycle
 ``init_done_o``     out     initialization finished, from a flop
 ``commit_i``        in      registered commit record of the tag pipeline
 ``walk_cfg_i``      in      WALK_CFG.SCRUB_EN and SCRUB_SHIFT
@@ -39,7 +39,8 @@ with the step that the next state of the engine selects, so it always shows
 the step that the registered state selects, one cycle after reset at the
 earliest. ``maint_ready_i`` comes from the tag pipeline's landing, which takes
 an offered step whenever it is empty, whether or not the step wins T0 in that
-cycle. A landed step goes ahead of new requests.
+cycle. A landed step keeps the priority of its kind, so a landed walk step on
+schedule still waits for a slot that no new request can use.
 
 Initialization steps are offered first. After that the channel carries, in
 this order of priority:
@@ -87,7 +88,14 @@ number of walk steps of the pass taken by the tag pipeline and ``t`` is the
 pass timer, and it is always urgent once the pass is late. This is the linear
 schedule that reaches 1,024 sets at ``t`` = 3,840, 256 cycles before the end
 of the pass. The flag is registered, so it follows the counts of the previous
-cycle, and a step in flight counts as done.
+cycle, and a step in flight counts as done. A step counts as taken when the
+tag pipeline's landing takes it, which may be before it issues.
+
+The flag goes out as ``maint_o.urgent`` in every cycle, with a step of any
+kind or with none. A walk step that waits in the landing turns urgent from
+it, because the last step of a pass has no walk step behind it to carry the
+urgency. Without this, that step waited for an idle slot under a stream of
+hits into the slice and the pass ran late (``top_walker_starved``).
 
 We chose this schedule over one with a lead at the start of the pass, because
 a lead makes the first steps of every pass urgent even when the walker is
@@ -95,8 +103,8 @@ alone, and a read arriving then would wait behind them and miss the 16-cycle
 hit latency.
 
 A walk step that is not urgent must only take a tag slot that no new request
-wants. ``slc_slice`` offers it to the tag pipeline only in cycles in which no
-new request is waiting.
+wants. The tag pipeline issues it only in cycles in which no new request can
+issue, whether the step arrives straight or waits in the landing.
 
 The pass number ``n`` counts passes from 0 after reset and wraps at 2^14. With
 ``k`` = SCRUB_SHIFT (values above 10 act as 10), walk step ``s`` of pass ``n``
@@ -318,8 +326,10 @@ come from the RTL. It issues installs, replays of parked misses, maintenance
 and new ops in that order, with the same-set hold of the tag pipeline and
 its park credit, and it plays the data queue and the memory for ``slc_wb``.
 Its tag pipeline has a one-entry landing at the maintenance input, with
-``maint_ready_i`` from a flop, and its MSHR marks reach ``slc_maint`` through
-one more register, as from ``slc_mshr``. Its own reference of the write-back
+``maint_ready_i`` from a flop, in which a walk step on schedule turns urgent
+in the cycle after ``maint_o.urgent`` is seen, and its MSHR marks reach
+``slc_maint`` through one more register, as from ``slc_mshr``. The bench
+checks ``maint_o.urgent`` against its schedule in every cycle of a pass. Its own reference of the write-back
 wait and of the keep rule is checked in every cycle: ``flush_wait_o``, no flush step on offer while one waits, the
 waiting set sent again first and marked as the owner after its keep, and
 which release is kept for whom. At T4 only the owner may take a kept
@@ -341,6 +351,7 @@ Test                              What it checks
 ``slice_maint_flush_pressure``    CLEAN_INV of 768 dirty lines under misses with dirty victims in a quarter of the cycles and B responses after 200 to 600 cycles; the flush finishes, every parked miss replays, and keeps went to the flush, to parked misses and in turns
 ``slice_maint_flush_ready``       ready held low and high over flush offers in every pattern of six cycles, through a CLEAN_INV of 80 percent dirty lines with revisits and write-back waits and a flush by partition with marked MSHRs; all 64 patterns must occur
 ``slice_maint_walk_flush``        CLEAN_INV of 96 sets of dirty lines with B responses after 200 to 400 cycles, under read hits in every cycle, so the flush runs for several passes; no pass is late, and a flush step withdrawn for an urgent walk step comes back on the same set
+``slice_maint_walk_starved``      the walker runs ahead on an idle pipeline, then read hits want every slot from the cycle the last step of the pass is offered, so that step lands on schedule with nothing behind it; five passes of hits follow, and no pass may be late
 ``slice_maint_init_stall``        no initialization step taken for 300 cycles after reset and then 30 percent refused; every set initialized once, a refused step offered again unchanged, ``init_done_o`` eight cycles after the last step
 ``slice_maint_flush_bound``       INV by partition of 64 sets full of matching lines with all 24 MSHRs marked and held back, and a model pipeline of eight stages after T0; once the flush holds 10 tokens the maintenance input stalls and the marked MSHRs install, and the revisit list must reach 32 sets, no more (cover point ``revisit_full_c``)
 ================================  ==============================================================

@@ -238,8 +238,10 @@ means that the op is taken, not that it issued:
 - A landed request holds neither a park credit nor a read slot. It takes
   both when it issues, and the credit is checked then, as for a request
   that arrives straight.
-- A walk step on schedule that waits in the landing turns urgent when the
-  walker offers an urgent walk step behind it.
+- A walk step on schedule that waits in the landing turns urgent in the
+  cycle after ``maint_i.urgent`` is high. The walker drives that bit in every
+  cycle, with or without a step on offer, because the last step of a pass
+  has no step behind it.
 - A landed install is marked dirty by every write merge into its MSHR that
   commits while it waits, and so is an install taken in the cycle after such
   a merge, which the MSHRs show only a cycle later.
@@ -685,7 +687,8 @@ Maintenance ports
 ================  =========  ================================================================
 Port              Direction  Meaning
 ================  =========  ================================================================
-``maint_i``       in         step with ``op``, ``set``, ``urgent``, ``scrub`` and ``scrub_way``
+``maint_i``       in         step with ``op``, ``set``, ``urgent``, ``scrub`` and ``scrub_way``;
+                             ``urgent`` is read also while ``maint_valid_i`` is low
 ``flush_sel_i``   in         active flush selector, stable for the whole flush (``start`` unused)
 ``pass_start_o``  out        one-cycle pulse from a flop, in the cycle after the walk step of
                              set 0 moved from T3 to T4 (zero in slc2)
@@ -810,6 +813,8 @@ decay_stale_hit     read and write hits rewrite a stale stamp, not for a decay-o
 decay_random        random traffic over three sets while epochs step and passes run
 walk_scrub          scrub queued only for valid ways that are not fill-pending
 walk_priority       walk steps on schedule wait for idle slots, urgent ones go first
+walk_last           a walk step on schedule lands under a request stream with no step behind
+                    it and goes first once ``maint_i.urgent`` is high with no step on offer
 flush_clean         CLEAN by partition, range and way over four mixed sets
 flush_inv           INV by partition, range and way over four mixed sets
 flush_clean_inv     CLEAN_INV by partition, range and way over four mixed sets

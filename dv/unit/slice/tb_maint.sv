@@ -906,8 +906,13 @@ module tb_maint;
 
     // The urgency is shown in every cycle, whatever the channel carries.
     if (cycles > pass_start && snap_maint.urgent != urgent_rule_q) begin
-      fail($sformatf("walker urgency %0d on %s with %0d sets after %0d cycles", snap_maint.urgent,
-                     snap_valid ? snap_maint.op.name() : "no step", walk_issued, elapsed));
+      fail($sformatf(
+           "walker urgency %0d on %s with %0d sets after %0d cycles",
+           snap_maint.urgent,
+           snap_valid ? snap_maint.op.name() : "no step",
+           walk_issued,
+           elapsed
+           ));
     end
     if (snap_valid && snap_maint.op == OP_WALK) begin
       if (int'(snap_maint.set) != walk_issued) begin
