@@ -93,44 +93,48 @@ module slc_tagpipe_lookup
     end
   end
 
-  // STAMP TEST PER WAY
+  // STAMP TESTS PER WAY
   // A line is dead when its owner has decay on and armed and its stamp is one step past the
   // owner's view, (view - stamp) mod 4 = 3. A walk step restamps a line when its owner's
-  // epoch moved in this pass and the stamp is one step past the previous epoch. Both are the
-  // same test of a flag and an epoch of the owner, and a walk step never needs the dead
-  // test, so each partition offers the pair its op needs and each way selects its owner's
-  // pair with a one-hot AND-OR. Stale hits are tested at T4 on the hit way alone.
-  logic [PARTS-1:0]              part_flag;
-  logic [PARTS-1:0][EPOCH_W-1:0] part_epoch;
+  // epoch moved in this pass and the stamp is one step past the previous epoch. Both tests
+  // select the owner's flag and epoch with a one-hot AND-OR. They are kept apart, although
+  // only one is needed per op, so that the set-0 epoch compare of a walk step does not sit in
+  // front of the victim select, where timing cannot tell that no op uses it. Stale hits are
+  // tested at T4 on the hit way alone.
+  logic [PARTS-1:0]              dead_flag;
+  logic [PARTS-1:0]              moved_flag;
+  logic [WAYS-1:0]               dead_test;
   logic [WAYS-1:0]               stamp_test;
 
   always_comb begin
     for (int unsigned part = 0; part < PARTS; part++) begin
-      if (walk) begin
-        part_flag[part]  = walk_prev[part] != walk_cur[part];
-        part_epoch[part] = walk_prev[part];
-      end else begin
-        part_flag[part]  = tables_i.entry[part].decay && tables_i.armed[part];
-        part_epoch[part] = view[part];
-      end
+      dead_flag[part]  = tables_i.entry[part].decay && tables_i.armed[part];
+      moved_flag[part] = walk_prev[part] != walk_cur[part];
     end
   end
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin
       logic [PARTS-1:0]   owner;
-      logic               owner_flag;
-      logic [EPOCH_W-1:0] owner_epoch;
+      logic               owner_dead;
+      logic               owner_moved;
+      logic [EPOCH_W-1:0] owner_view;
+      logic [EPOCH_W-1:0] owner_prev;
       logic [STAMP_W-1:0] stamp;
       owner       = PARTS'(1) << entries_i[way].part;
-      owner_flag  = 1'b0;
-      owner_epoch = '0;
+      owner_dead  = 1'b0;
+      owner_moved = 1'b0;
+      owner_view  = '0;
+      owner_prev  = '0;
       for (int unsigned part = 0; part < PARTS; part++) begin
-        owner_flag |= part_flag[part] && owner[part];
-        owner_epoch |= part_epoch[part] & {EPOCH_W{owner[part]}};
+        owner_dead |= dead_flag[part] && owner[part];
+        owner_moved |= moved_flag[part] && owner[part];
+        owner_view |= view[part] & {EPOCH_W{owner[part]}};
+        owner_prev |= walk_prev[part] & {EPOCH_W{owner[part]}};
       end
       stamp           = entries_i[way].key[STAMP_W-1:0];
-      stamp_test[way] = HAS_STAMP && owner_flag && (STAMP_W'(stamp - 1'b1) == owner_epoch);
+      dead_test[way]  = HAS_STAMP && owner_dead && (STAMP_W'(stamp - 1'b1) == owner_view);
+      stamp_test[way] = HAS_STAMP && owner_moved && (STAMP_W'(stamp - 1'b1) == owner_prev);
     end
   end
 
@@ -198,7 +202,7 @@ module slc_tagpipe_lookup
 
   slc_repl u_repl (
     .valid_i        (valid_ways),
-    .dead_i         (stamp_test),
+    .dead_i         (dead_test),
     .fill_pending_i (hazard_i.fill_pending),
     .mask_i         (mask),
     .plru_i         (plru_i),
