@@ -108,16 +108,17 @@ exclusive op waiting for its fields), when the slice is limited by its data path
 read hit that is not held takes no extra cycle.
 
 The per-way work is placed as follows. T3 holds the tag compare, and next
-to it one stamp test and the flush match. A line is dead when its owner has
-decay on and armed and its stamp is one step past the owner's view; a walk
+to it two stamp tests and the flush match. A line is dead when its owner has
+decay on and armed and its stamp is one step past the owner's view. A walk
 step restamps a line when its owner's epoch moved in this pass and the stamp
-is one step past the previous epoch. Both are the same test of a flag and an
-epoch of the owner, and a walk step never needs the dead test, so each
-partition offers the pair its op needs (for a walk step: moved and the
-previous epoch; otherwise decay armed and the view), each way selects its
-owner's pair with a one-hot AND-OR, and the result is the dead bit of a
-request and, for valid ways, the restamp bit of a walk step. The stale test
-of a hit concerns one way only and is made at T4 (below).
+is one step past the previous epoch. Each way selects its owner's flag and
+epoch for both tests with a one-hot AND-OR. The dead bits feed the victim
+select and the restamp bits (valid ways only) go to T4. A walk step never
+needs the dead test, but we keep the two tests apart anyway, because a shared
+test put the set 0 epoch compare of a walk step in front of the victim
+select, and that path missed its budget at the slow corner
+(``make pnr-check VARIANT=slc8 PNR_BLOCKS=tagpipe``). The stale test of a hit
+concerns one way only and is made at T4 (below).
 
 The range test of a flush is the package rule (``in_range``: base <= line <
 base + lines, in ``slc_pkg``'s section "FLUSH RANGE RULE"), split at the tag.
