@@ -357,9 +357,12 @@ Test                              What it checks
 ================================  ==============================================================
 
 The bench does not depend on the variant. With the step register, the
-landing and the token limit, its eleven tests were run at seed 11 in both
-variants (``make test VARIANT=slc2 TESTS='slice_maint_*'``, the same for
-slc8), and all passed; other seeds were not run. In
+landing, the token limit and the urgency in every cycle, its twelve tests
+were run at seed 11 in both variants (``make test VARIANT=slc2
+TESTS='slice_maint_*'``, the same for slc8), and all passed; other seeds were
+not run. The earlier ``slc_maint``, which drove ``urgent`` only with a walk
+step on offer, failed ``slice_maint_walk_starved``: the last step of the
+first pass never left the landing, and no later pass started. In
 ``slice_maint_flush_pressure`` the flush took 36,544 cycles, and no miss
 stayed parked longer than 864 cycles. In ``slice_maint_flush_speed`` the two
 flushes took 1,401 and 1,033 cycles. A copy of ``slc_maint`` with a limit of
