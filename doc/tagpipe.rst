@@ -108,16 +108,17 @@ exclusive op waiting for its fields), when the slice is limited by its data path
 read hit that is not held takes no extra cycle.
 
 The per-way work is placed as follows. T3 holds the tag compare, and next
-to it one stamp test and the flush match. A line is dead when its owner has
-decay on and armed and its stamp is one step past the owner's view; a walk
+to it two stamp tests and the flush match. A line is dead when its owner has
+decay on and armed and its stamp is one step past the owner's view. A walk
 step restamps a line when its owner's epoch moved in this pass and the stamp
-is one step past the previous epoch. Both are the same test of a flag and an
-epoch of the owner, and a walk step never needs the dead test, so each
-partition offers the pair its op needs (for a walk step: moved and the
-previous epoch; otherwise decay armed and the view), each way selects its
-owner's pair with a one-hot AND-OR, and the result is the dead bit of a
-request and, for valid ways, the restamp bit of a walk step. The stale test
-of a hit concerns one way only and is made at T4 (below).
+is one step past the previous epoch. Each way selects its owner's flag and
+epoch for both tests with a one-hot AND-OR. The dead bits feed the victim
+select and the restamp bits (valid ways only) go to T4. A walk step never
+needs the dead test, but we keep the two tests apart anyway, because a shared
+test put the set 0 epoch compare of a walk step in front of the victim
+select, and that path missed its budget at the slow corner
+(``make pnr-check VARIANT=slc8 PNR_BLOCKS=tagpipe``). The stale test of a hit
+concerns one way only and is made at T4 (below).
 
 The range test of a flush is the package rule (``in_range``: base <= line <
 base + lines, in ``slc_pkg``'s section "FLUSH RANGE RULE"), split at the tag.
@@ -238,8 +239,10 @@ means that the op is taken, not that it issued:
 - A landed request holds neither a park credit nor a read slot. It takes
   both when it issues, and the credit is checked then, as for a request
   that arrives straight.
-- A walk step on schedule that waits in the landing turns urgent when the
-  walker offers an urgent walk step behind it.
+- A walk step on schedule that waits in the landing turns urgent in the
+  cycle after ``maint_i.urgent`` is high. The walker drives that bit in every
+  cycle, with or without a step on offer, because the last step of a pass
+  has no step behind it.
 - A landed install is marked dirty by every write merge into its MSHR that
   commits while it waits, and so is an install taken in the cycle after such
   a merge, which the MSHRs show only a cycle later.
@@ -685,7 +688,8 @@ Maintenance ports
 ================  =========  ================================================================
 Port              Direction  Meaning
 ================  =========  ================================================================
-``maint_i``       in         step with ``op``, ``set``, ``urgent``, ``scrub`` and ``scrub_way``
+``maint_i``       in         step with ``op``, ``set``, ``urgent``, ``scrub`` and ``scrub_way``;
+                             ``urgent`` is read also while ``maint_valid_i`` is low
 ``flush_sel_i``   in         active flush selector, stable for the whole flush (``start`` unused)
 ``pass_start_o``  out        one-cycle pulse from a flop, in the cycle after the walk step of
                              set 0 moved from T3 to T4 (zero in slc2)
@@ -810,6 +814,8 @@ decay_stale_hit     read and write hits rewrite a stale stamp, not for a decay-o
 decay_random        random traffic over three sets while epochs step and passes run
 walk_scrub          scrub queued only for valid ways that are not fill-pending
 walk_priority       walk steps on schedule wait for idle slots, urgent ones go first
+walk_last           a walk step on schedule lands under a request stream with no step behind
+                    it and goes first once ``maint_i.urgent`` is high with no step on offer
 flush_clean         CLEAN by partition, range and way over four mixed sets
 flush_inv           INV by partition, range and way over four mixed sets
 flush_clean_inv     CLEAN_INV by partition, range and way over four mixed sets
