@@ -41,15 +41,17 @@ Missed targets
 --------------
 
 - Slice area: ``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to
-  89,153 cells, of which 217 are macros, so 88,936 cells of logic against
+  97,883 cells, of which 217 are macros, so 97,666 cells of logic against
   the target of 60,000, and the slc2 slice (``make synth-slice
-  VARIANT=slc2``) holds 83,905. The best figure was 75,643 after three
-  passes (168,006 before them), before the data array was split into bank
-  groups; the four groups add 12,696 cells, and the RTL fixes for the unit
-  layouts (the MSHR fill register, the data merge stage, the flush offer
-  registers) a further 1,703. The per-unit table, with the groups on their
-  own line, and for each unit over its budget what would remove the rest,
-  are in the Synthesis notes (Slice area budget).
+  VARIANT=slc2``) holds 92,482 (both on commit 3ccd75c). The registered
+  block boundaries added 8,730 cells to the slc8 slice (88,936 before
+  them), most of them in the response queues' write-back landings (3,125),
+  the data unit and its array (4,433, less 1,165 saved in the bank
+  groups), the tag pipeline (1,140) and the request queues (1,022). The best figure was 75,643
+  after three passes (168,006 before them), before the data array was split
+  into bank groups. The per-unit table, with the groups on their own line,
+  and for each unit over its budget what would remove the rest, are in the
+  Synthesis notes (Slice area budget).
 - Layout: ``make pnr`` lays out each variant unit by unit (Synthesis,
   Layout). Every block of both variants passes the boundary check before
   placement (``make pnr-check``), but the release is not made, because
@@ -72,8 +74,15 @@ Missed targets
   - ``port`` (slc2) passed on the port before its output registers, with
     the unit SDC before the 165 ps flop output figure (32,480 cells, WC
     setup +23.3 ps, BC hold +0.6 ps). It has not been laid out again.
-  - XBAR_WB_RESULTS
-  - ``data``, ``mshr``, ``tagpipe`` and the slice glue of slc2, every other
+  - ``xbar`` (slc2) misses by -0.9 ps at WC setup on its first run on this
+    RTL, from the port copy of an ack ready flop to ``slice_ack_ready_o``,
+    where the flop and its output buffer took 0.9 ps more than the 165 ps
+    flop figure: 16,577 cells, routed, no DRC violation, WC hold +33.1 ps,
+    BC setup +88.7 ps and hold +17.1 ps (``make pnr VARIANT=slc2
+    PNR_BLOCKS=xbar``). A stronger output buffer or a second run would be
+    the next step.
+  - MSHR_RESULT
+  - ``data``, ``wb``, ``tagpipe`` and the slice glue of slc2, every other
     slc8 block and the assembled slc2 slice have not been laid out on this
     RTL. ``data`` last ran before the flight register. Its D stage (group
     read register through the 4:1 select and SECDED decode to the response

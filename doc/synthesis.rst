@@ -168,9 +168,11 @@ restructuring and the "second pass" rows the second. The rows without a
 label are the RTL after the third pass (Slice area budget), and the "bank
 groups" rows the RTL with the data array in bank groups, its decode stage,
 the T4 launch, the reset tree and the flush wait. The "layout fixes" rows
-are the RTL as it is now (commit 7154df5), which adds the fill register at
+are the RTL of commit 7154df5, which adds the fill register at
 the MSHRs, the write-back unit's registered send path and forward
 generations, the data unit's merge stage and the two flush offer registers.
+The "boundaries" rows are commit 3ccd75c, with the block boundaries
+registered in every unit.
 
 =================================  ===========================================================  ==================================
 Run                                Result                                                       Make target
@@ -214,6 +216,12 @@ slc2, whole design, layout fixes   264,879 cells (461 macros), worst slack +111,
 slc8 slice, layout fixes           89,153 cells (217 macros), worst slack +118, no failing      ``make synth-slice VARIANT=slc8``
                                    endpoint
 slc2 slice, layout fixes           84,122 cells (217 macros), worst slack +138, no failing      ``make synth-slice VARIANT=slc2``
+                                   endpoint
+slc8, whole design, boundaries     1,017,791 cells, worst slack +120, no failing endpoint        ``make synth VARIANT=slc8``
+slc2, whole design, boundaries     280,387 cells, worst slack +115, no failing endpoint          ``make synth VARIANT=slc2``
+slc8 slice, boundaries             97,883 cells (217 macros), worst slack +96, no failing       ``make synth-slice VARIANT=slc8``
+                                   endpoint
+slc2 slice, boundaries             92,699 cells (217 macros), worst slack +88, no failing       ``make synth-slice VARIANT=slc2``
                                    endpoint
 =================================  ===========================================================  ==================================
 
@@ -270,9 +278,11 @@ only the address step of the read.
 Slice area budget
 -----------------
 
-``make synth-slice VARIANT=slc8`` maps ``slc_slice`` to 89,153 cells, of
-which 217 are macros, so the slice holds 88,936 cells of logic against the
-requirement of under 60,000. After the third pass, before the data array
+With the block boundaries registered (commit 3ccd75c), ``make synth-slice
+VARIANT=slc8`` maps ``slc_slice`` to 97,883 cells, of which 217 are macros,
+so the slice holds 97,666 cells of logic against the requirement of under
+60,000, and the "Now" column below gives its units. Before the boundary
+registers it mapped to 89,153 cells, 88,936 of logic (the "Before" column). After the third pass, before the data array
 was split into bank groups, it held 75,644 (75,861 cells with 217 macros),
 and before that pass 88,365. With the bank groups it held 87,233, and the
 fixes for the unit layouts since then added 1,703: the MSHRs' fill register
@@ -292,31 +302,31 @@ pipeline is ``slc_tagpipe`` with ``slc_tagpipe_store``,
 budget does not cover. The slice meets 1667 ps in the same run, with a worst
 setup slack of +8 ps and no failing endpoint.
 
-======================  ================  ======  ======  ==========================================================
-Unit                    Third pass        Now     Budget  What it must hold
-======================  ================  ======  ======  ==========================================================
-tag pipeline                      21,860  22,202  17,000  three copies of the set, 16 syndromes, per-way tag, range
-                                                          and stamp tests, stage records, field table control,
-                                                          critical beats of the read slots
-slc_replay                         6,511   6,734   4,000  CAM on 16 line addresses, age order, wake, payload array
-slc_excl                           1,585   1,585   1,500  eight reservations, all compared at T4
-slc_mshr and parts                14,418  15,199   9,000  CAM on 24 line addresses, per-entry state, free index
-slc_mshr_buf                       3,441   3,441   3,000  merge of one beat with its strobes, one output register
-slc_wb                             4,800   4,890   4,000  16 line addresses with a CAM for forwarding, entry state,
-                                                          the kept entry
-slc_data and parts                 5,753   7,716   6,000  op queue, strobe merge and stage registers of one beat,
-                                                          launch, G, D and M stage records
-slc_data_array                     6,661   4,015   6,000  data decoder and encoder, 4:1 select and its register
-slc_data_group (four)                     12,696          access registers, write word, part select and read
-                                                          register of each bank group
-slc_slice_rsp                      6,085   5,806   5,500  per-port response heads over one 1R1W array
-slc_slice_ack                        475     475     500  per-port ack heads, ack payload in a 1R1W array
-slc_slice_err                        853     792     500  error event queues
-slc_maint                          1,489   1,670   1,500  reset initialization, walker and flush engine
-slc_slice_req                      1,707   1,698   1,500  per-port read queues and write headers in 1R1W arrays
-slc_slice                              6      17          glue and reset leaves
-Total                             75,644  88,936  60,000
-======================  ================  ======  ======  ==========================================================
+======================  ================  ======  ======  ======  ==========================================================
+Unit                    Third pass        Before  Now     Budget  What it must hold
+======================  ================  ======  ======  ======  ==========================================================
+tag pipeline                      21,860  22,202  23,342  17,000  three copies of the set, 16 syndromes, per-way tag, range
+                                                                  and stamp tests, stage records, field table control,
+                                                                  critical beats of the read slots
+slc_replay                         6,511   6,734   6,684   4,000  CAM on 16 line addresses, age order, wake, payload array
+slc_excl                           1,585   1,585   1,582   1,500  eight reservations, all compared at T4
+slc_mshr and parts                14,418  15,199  15,541   9,000  CAM on 24 line addresses, per-entry state, free index
+slc_mshr_buf                       3,441   3,441   3,441   3,000  merge of one beat with its strobes, one output register
+slc_wb                             4,800   4,890   4,702   4,000  16 line addresses with a CAM for forwarding, entry state,
+                                                                  the kept entry
+slc_data and parts                 5,753   7,716   9,956   6,000  op queue, strobe merge and stage registers of one beat,
+                                                                  launch, G, D and M stage records
+slc_data_array                     6,661   4,015   6,208   6,000  data decoder and encoder, 4:1 select and its register
+slc_data_group (four)                     12,696  11,531          access registers, write word, part select and read
+                                                                  register of each bank group
+slc_slice_rsp                      6,085   5,806   8,931   5,500  per-port response heads over one 1R1W array
+slc_slice_ack                        475     475     475     500  per-port ack heads, ack payload in a 1R1W array
+slc_slice_err                        853     792     793     500  error event queues
+slc_maint                          1,489   1,670   1,743   1,500  reset initialization, walker and flush engine
+slc_slice_req                      1,707   1,698   2,720   1,500  per-port read queues and write headers in 1R1W arrays
+slc_slice                              6      17      17          glue and reset leaves
+Total                             75,644  88,936  97,666  60,000
+======================  ================  ======  ======  ======  ==========================================================
 
 The bank groups cost more than the plan's estimate of 1,300 to 2,200
 cells. Each group maps to 3,206 cells, of which 633 are flops (its own

@@ -130,8 +130,8 @@ them in `build/<variant>/figures.txt`.
 | read-hit bandwidth of the other ports while one port's RREADY is held low, then slow | `rready_stall_others_read_hit_bw_alone`, `_held`, `_slow` | none set | slc8 95.8, 96.0 and 96.0 B/cycle over three ports; slc2 16.0 B/cycle for the one other port in all three phases; no beat of the held port lost | `make test VARIANT=slc8 SEED=11` (`top_rready_stall`) |
 | isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 0 hits apart, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
 | read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.6 B/cycle, no late pass (longest pass 3,848 cycles) | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
-| slice area without macros | | under 60,000 cells | slc8 88,936 cells of logic (89,153 with 217 macros), slc2 83,905 (84,122), missed; best figure 75,644 before the bank groups | `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
-| timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 +120 ps (1,017,791 cells) and slc2 +115 ps (280,387 cells), no failing endpoint, on commit 3ccd75c; slice alone SLICE_TIMING | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
+| slice area without macros | | under 60,000 cells | slc8 97,666 cells of logic (97,883 with 217 macros), slc2 92,482 (92,699), missed; best figure 75,644 before the bank groups and the registered boundaries | `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
+| timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 +120 ps (1,017,791 cells) and slc2 +115 ps (280,387 cells), no failing endpoint, on commit 3ccd75c; slice alone slc8 +96 ps, slc2 +88 ps | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
 | RTL line and branch coverage | | 90% of lines and of branches | 98.5% of lines (3,328 of 3,379) and 99.5% of branches (1,051 of 1,056), all 25 cover points hit, over every test of both variants at seed 11 on commit 1093fae, before the block boundary changes, and not repeated on this RTL; every line and branch not hit is an exclusion with its reason in the test plan | `make coverage` |
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
