@@ -97,6 +97,8 @@ module replay_age_harness
   logic                             replayed_q;
   logic [EntryW-1:0]                committed_q;
   logic                             issued_q;
+  logic [MSHRS-1:0]                 mshr_freed_q;   // releases reach the wake-up a cycle later
+  logic [WBS-1:0]                   wb_freed_q;
 
   logic                             issue;
   logic [EntryW-1:0]                free_entry;
@@ -131,7 +133,7 @@ module replay_age_harness
   always_comb begin
     for (int unsigned entry = 0; entry < Entries; entry++) begin
       miss[entry] = (kind_q[entry] == 3'd1) || (kind_q[entry] == 3'd5);
-      wake[entry] = resource_met(kind_q[entry], index_q[entry], mshr_freed_i, wb_freed_i) ||
+      wake[entry] = resource_met(kind_q[entry], index_q[entry], mshr_freed_q, wb_freed_q) ||
                     (released_q && kind_q[entry] == 3'd4 && index_q[entry] == WAIT_INDEX_W'(committed_q)) ||
                     (woke_q && committed_q == EntryW'(entry));
     end
@@ -159,7 +161,11 @@ module replay_age_harness
       woke_q     <= 1'b0;
       replayed_q <= 1'b0;
       issued_q   <= 1'b0;
+      mshr_freed_q <= '0;
+      wb_freed_q   <= '0;
     end else begin
+      mshr_freed_q <= mshr_freed_i;
+      wb_freed_q   <= wb_freed_i;
       for (int unsigned entry = 0; entry < Entries; entry++) begin
         if (valid_q[entry] && !busy_q[entry] && wake[entry]) woken_q[entry] <= 1'b1;
       end
@@ -190,8 +196,7 @@ module replay_age_harness
         woken_q[release_entry_i] <= 1'b0;
       end
       released_q  <= release_valid_i;
-      woke_q      <= park_valid_i &&
-                     (park_woken_i || resource_met(park_wait_i, park_index_i, mshr_freed_i, wb_freed_i));
+      woke_q      <= park_valid_i && park_woken_i;
       replayed_q  <= release_valid_i || (park_valid_i && !park_new_i);
       committed_q <= release_valid_i ? release_entry_i : parked_entry;
       issued_q    <= issue;
