@@ -137,7 +137,7 @@ them in `build/<variant>/figures.txt`.
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
 | gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | slc8 slice netlist of `make synth-slice` (89,323 cells) on the RTL before the block boundary changes: `smoke` and `random_mix` passed with every slice a netlist and no output different from the RTL slice, and 13 of 13 reset checks from X (4,294 s for the two tests, including about 40 minutes of waiting for a build slot); slc2 passed the same on commit b9e104e; not run on this RTL | `make gate VARIANT=slc8`, `make gate VARIANT=slc2` |
 | boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output; worst slack slc2 +16.5 ps (glue), slc8 +14.8 ps (glue), on commit 3ccd75c (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
-| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | slc8 `part` passes (WC setup +3.9 ps, hold +28.5 ps; BC setup +93.5 ps, hold +19.5 ps; routed, 0 DRC); LAYOUT_MORE; every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc8 PNR_BLOCKS=part`, `make pnr VARIANT=slc2 PNR_BLOCKS=...` |
+| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | slc8 `part` passes (WC setup +3.9 ps, hold +28.5 ps; BC setup +93.5 ps, hold +19.5 ps; routed, 0 DRC); slc2 `mem` misses by -0.5 ps at WC setup after four runs and slc2 `xbar` by -0.9 ps after one, both routed with 0 DRC; slc2 `mshr` reached -77.3 ps after global routing; every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc8 PNR_BLOCKS=part`, `make pnr VARIANT=slc2 PNR_BLOCKS=mem` (and `xbar`, `mshr`) |
 
 The test figures come from `make test` with seed 11 on the current RTL
 (the figures of both variants from the selected tests of the latency,
@@ -147,23 +147,19 @@ figures name the RTL they were run on in the Synthesis notes.
 
 `.ci/run` takes the phases side by side, compiles Verilator's files one by
 one instead of in a few large groups, and starts each mutant copy from the
-objects of its unchanged bench. On a clean clone of the RTL of this release with 8
-cores and an empty HOME it took 949 s of wall time, against the half-hour
-aim: lint 232 s, elab 262 s, proofs 89 s, slc8 tests 653 s (165 passed,
-0 failed, with `top_epoch_hold`, `top_stress_mix` and
-`top_stress_long_waits` listed), slc2 tests 842 s (145 passed, 0 failed,
-with `top_stress_long_waits` listed) and mutants 949 s (31 rows run: 26
-killed, 4 proved equivalent, and m18 not proved, because the register view
-of its eqy proof still had the former flush busy port). With the view
-brought to the new port, a second run on the final commit passed every
-phase in 1,110 s of wall time, with all 31 mutant rows killed or proved
-equivalent. The phases
-overlap, so their times add up to more than the wall time. An earlier run of the same RTL on a machine busy with a layout, two
-syntheses and a coverage run took 3,704 s, and there two slc2 tests missed
-their reach checks (`top_stress_mix`, `top_walker_pass_spacing`), whose
-slc2 stimulus was raised before this run (Test plan). Five mutants survive
-their tests, and the mutant run proves each of them equivalent with eqy
-(Mutation testing).
+objects of its unchanged bench. On a clean clone of commit 9a9e44e with 8
+cores, an empty build folder and a layout running beside it, it took 1,260 s
+of wall time, against the half-hour aim: lint 184 s, elab 243 s, proofs
+174 s, slc8 tests 776 s (171 passed, 0 failed, with `top_epoch_hold` and
+`top_stress_long_waits` listed), slc2 tests 1,086 s (150 passed, 0 failed,
+with `top_stress_long_waits` listed) and mutants 1,260 s (31 rows run: 26
+killed, 5 proved equivalent, none waived). The replay age proof failed in
+that run, because its harness still woke entries on releases of the same
+cycle; the next commit brings the harness to the queue's registered wake
+events, and `make prove` then passed all four proofs in 52 s. The phases
+overlap, so their times add up to more than the wall time. Five mutants
+survive their tests, and the mutant run proves each of them equivalent with
+eqy (Mutation testing).
 
 On a loaded machine, `MUTANT_JOBS=1 TEST_JOBS=2 EQY_JOBS=2 make
 mutants VARIANT=slc8 SEED=11 UNITS="csr part"` built each of the four copies
