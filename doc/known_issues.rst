@@ -81,12 +81,13 @@ Missed targets
     BC setup +88.7 ps and hold +17.1 ps (``make pnr VARIANT=slc2
     PNR_BLOCKS=xbar``). A stronger output buffer or a second run would be
     the next step.
-  - ``mshr`` (slc2) reached -77.3 ps at WC setup after global routing on
-    its first run on this RTL, on ``err_evt_o``, whose flop sits on a clock
-    leaf 71 ps later than the port reference and also drives internal
-    loads (``make pnr VARIANT=slc2 PNR_BLOCKS=mshr``, detailed routing not
-    finished). Port copies of the error event flops, placed near their
-    pins, would be the fix.
+  - ``mshr`` (slc2) misses by -69.0 ps at WC setup on its first run on
+    this RTL, on ``err_evt_o``, whose flop sits on a clock leaf about 70 ps
+    later than the port reference and also drives internal loads, and by
+    -2.1 ps at BC hold into the target RAM macro: 21,984 cells, 10 macros,
+    routed, no DRC violation, WC hold +18.4 ps, BC setup +35.8 ps (``make
+    pnr VARIANT=slc2 PNR_BLOCKS=mshr``). Port copies of the error event
+    flops, placed near their pins, would be the fix for setup.
   - ``data``, ``wb``, ``tagpipe`` and the slice glue of slc2, every other
     slc8 block and the assembled slc2 slice have not been laid out on this
     RTL. ``data`` last ran before the flight register. Its D stage (group

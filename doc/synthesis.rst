@@ -1023,7 +1023,7 @@ On the registered block boundaries we laid out these blocks with ``make pnr``
 (one ``PNR_BLOCKS`` entry at a time) and the unit SDC with the 165 ps flop
 figure. ``part`` slc8 ran on commit 01cfdff (the registers' table copy held
 inverted), ``mem`` slc2 on commit cb2ed23 (both flops of each port copy
-kept), ``xbar`` slc2 on commit 3ccd75c, and ``part`` slc2 on commit a3ede7a,
+kept), ``xbar`` and ``mshr`` slc2 on commit 3ccd75c, and ``part`` slc2 on commit a3ede7a,
 before the table copy. Cell counts include the macros and leave out fill and
 tap cells. Slack is in ps.
 
@@ -1034,15 +1034,16 @@ part   slc8     29,152  0       3,965     +3.9      +28.5     +93.5     +19.5   
 part   slc2     17,378  0       2,388     +5.6      +26.0     +90.7     +17.2     0      yes
 mem    slc2     20,259  3       3,635     -0.5      +30.1     +81.6     +14.0     0      yes
 xbar   slc2     16,577  0       3,152     -0.9      +33.1     +88.7     +17.1     0      yes
+mshr   slc2     21,984  10      5,327     -69.0     +18.4     +35.8     -2.1      0      yes
 =====  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
 
 The memory port's miss is on ``fill_o``, whose flops also feed logic inside
 the block, and the crossbar's on the port copy of an ack ready, where the
 flop and its output buffer took 0.9 ps over the 165 ps figure. Its run
 before the kept copies (commit a3ede7a) missed by -4.3 ps on the same
-output. ``mshr`` slc2 (commit 3ccd75c) reached -77.3 ps after global
-routing on ``err_evt_o``, whose flop hangs on a clock leaf 71 ps later than
-the port reference; its detailed routing had not finished.
+output. ``mshr`` slc2 (commit 3ccd75c) misses on ``err_evt_o``, whose
+flop hangs on a clock leaf about 70 ps later than the port reference, and
+at BC hold by 2.1 ps into its target RAM.
 
 The runs below are older.
 

@@ -137,7 +137,7 @@ them in `build/<variant>/figures.txt`.
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
 | gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | slc8 slice netlist of `make synth-slice` (89,323 cells) on the RTL before the block boundary changes: `smoke` and `random_mix` passed with every slice a netlist and no output different from the RTL slice, and 13 of 13 reset checks from X (4,294 s for the two tests, including about 40 minutes of waiting for a build slot); slc2 passed the same on commit b9e104e; not run on this RTL | `make gate VARIANT=slc8`, `make gate VARIANT=slc2` |
 | boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output; worst slack slc2 +16.5 ps (glue), slc8 +14.8 ps (glue), on commit 3ccd75c (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
-| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | slc8 `part` passes (WC setup +3.9 ps, hold +28.5 ps; BC setup +93.5 ps, hold +19.5 ps; routed, 0 DRC); slc2 `mem` misses by -0.5 ps at WC setup after four runs and slc2 `xbar` by -0.9 ps after one, both routed with 0 DRC; slc2 `mshr` reached -77.3 ps after global routing; every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc8 PNR_BLOCKS=part`, `make pnr VARIANT=slc2 PNR_BLOCKS=mem` (and `xbar`, `mshr`) |
+| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | slc8 `part` passes (WC setup +3.9 ps, hold +28.5 ps; BC setup +93.5 ps, hold +19.5 ps; routed, 0 DRC); slc2 `mem` misses by -0.5 ps at WC setup after four runs and slc2 `xbar` by -0.9 ps after one, both routed with 0 DRC; slc2 `mshr` misses by -69.0 ps at WC setup and -2.1 ps at BC hold, routed with 0 DRC; every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc8 PNR_BLOCKS=part`, `make pnr VARIANT=slc2 PNR_BLOCKS=mem` (and `xbar`, `mshr`) |
 
 The test figures come from `make test` with seed 11 on the current RTL
 (the figures of both variants from the selected tests of the latency,
