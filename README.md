@@ -147,16 +147,13 @@ figures name the RTL they were run on in the Synthesis notes.
 
 `.ci/run` takes the phases side by side, compiles Verilator's files one by
 one instead of in a few large groups, and starts each mutant copy from the
-objects of its unchanged bench. On a clean clone of commit 9a9e44e with 8
-cores, an empty build folder and a layout running beside it, it took 1,260 s
-of wall time, against the half-hour aim: lint 184 s, elab 243 s, proofs
-174 s, slc8 tests 776 s (171 passed, 0 failed, with `top_epoch_hold` and
-`top_stress_long_waits` listed), slc2 tests 1,086 s (150 passed, 0 failed,
-with `top_stress_long_waits` listed) and mutants 1,260 s (31 rows run: 26
-killed, 5 proved equivalent, none waived). The replay age proof failed in
-that run, because its harness still woke entries on releases of the same
-cycle; the next commit brings the harness to the queue's registered wake
-events, and `make prove` then passed all four proofs in 52 s. The phases
+objects of its unchanged bench. On a clean clone of commit 481c300 with 8
+cores and an empty build folder it took 968 s of wall time, against the
+half-hour aim: lint 180 s, elab 220 s, proofs 196 s (4 of 4), slc8 tests
+612 s (171 passed, 0 failed, with `top_epoch_hold` and
+`top_stress_long_waits` listed), slc2 tests 805 s (150 passed, 0 failed,
+with `top_stress_long_waits` listed) and mutants 968 s (31 rows run: 26
+killed, 5 proved equivalent, none waived). The phases
 overlap, so their times add up to more than the wall time. Five mutants
 survive their tests, and the mutant run proves each of them equivalent with
 eqy (Mutation testing).
