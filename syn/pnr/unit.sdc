@@ -24,12 +24,15 @@ if { $io_reference eq "" } {
 # SOURCE TIMES
 # Time after the clock edge at which a unit's output is valid at its own
 # pin. Every output between blocks leaves a flop, with at most a gate or a
-# 2:1 select after it. A flop with its output buffer is 165 ps, what the
-# launch flop's clock to output and the output buffer took on the routed
-# memory port's fill outputs at the slow corner. Both ends of a channel use
-# this figure. An output read straight from a RAM macro has the macro's
-# access and its select, 600 ps.
-set flop  165
+# 2:1 select after it. A flop with its output buffer is 200 ps at the slow
+# corner. An asynchronous-reset flop, its output inverter and the output
+# buffer took 167 ps on the routed MSHRs, and 33 ps cover a launch leaf that
+# is late against the reference leaf. The routed blocks' trees showed 26 ps
+# (registers) to 84 ps (MSHRs, with macros) of skew. Both ends of a channel
+# use this figure.
+# An output read straight from a RAM macro has the macro's access and its
+# select, 600 ps.
+set flop  200
 set macro 600
 
 # WIRES
