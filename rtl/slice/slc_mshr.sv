@@ -153,8 +153,7 @@ module slc_mshr
   // from the in-order data queue, then target responses. An install read that arrives with a
   // merge lands in a register and goes in the next cycle without a fill beat. Both readies are
   // registered and low while a fill beat or a landed read holds the port.
-  logic              merge_ready_q;
-  logic              inst_ready_q;
+  logic              ready_q;
   logic              land_valid_q;
   logic [MSHR_W-1:0] land_entry_q;
   logic              land_beat_q;
@@ -177,7 +176,7 @@ module slc_mshr
   logic              retry_go;
 
   // The readies leave flops of their own, which synthesis would otherwise merge with the
-  // internal copies that load the port logic. Both sides are kept.
+  // internal copy that loads the port logic. All three are kept.
   logic merge_ready_port_q;
   logic inst_ready_port_q;
 
@@ -202,7 +201,7 @@ module slc_mshr
   assign merge_ready_o   = merge_ready_port_q;
   assign inst_rd_ready_o = inst_ready_port_q;
 
-  assign inst_take = inst_rd_valid_i && inst_ready_q;
+  assign inst_take = inst_rd_valid_i && ready_q;
   assign inst_land = inst_take && merge_valid_i;
   assign land_go   = land_valid_q && !fill_valid_q;
   assign land_next = inst_land || (land_valid_q && fill_valid_q);
@@ -210,13 +209,11 @@ module slc_mshr
   (* keep *)
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      merge_ready_q <= 1'b0;
-      inst_ready_q  <= 1'b0;
-      land_valid_q  <= 1'b0;
+      ready_q      <= 1'b0;
+      land_valid_q <= 1'b0;
     end else begin
-      merge_ready_q <= !fill_valid_i && !land_next;
-      inst_ready_q  <= !fill_valid_i && !land_next;
-      land_valid_q  <= land_next;
+      ready_q      <= !fill_valid_i && !land_next;
+      land_valid_q <= land_next;
     end
   end
 
@@ -228,7 +225,7 @@ module slc_mshr
   end
 
   assign fill_go     = fill_valid_q;
-  assign merge_go    = merge_valid_i && merge_ready_q;
+  assign merge_go    = merge_valid_i && ready_q;
   assign inst_go     = (inst_take && !merge_valid_i) || land_go;
   assign inst_entry  = land_valid_q ? land_entry_q : inst_rd_mshr_i;
   assign inst_beat   = land_valid_q ? land_beat_q : inst_rd_beat_i;
