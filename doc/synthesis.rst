@@ -643,8 +643,10 @@ wire crosses.
 ==========================  ==========  ===============================================
 Source or wire              Budget      Reason
 ==========================  ==========  ===============================================
-flop output                 165 ps      launch flop's clock to output and the output
-                                        buffer, measured on the routed slc2 memory port
+flop output                 200 ps      an asynchronous-reset flop, its inverter and
+                                        the output buffer (167 ps on the routed slc2
+                                        MSHRs), and 33 ps for a launch leaf that is
+                                        late against the reference leaf
 RAM macro read and select   600 ps      data unit ``wr_o``, write-back ``rsp_o``
 near wire                   150 ps      regions that share an edge or a corner
 far wire                    450 ps      glue to data unit, across the tag pipeline
@@ -661,6 +663,14 @@ select by a registered signal after it, so it is budgeted as a flop output.
 The two outputs that are read straight from a RAM macro have the macro's
 time. The slc8 units come out within 10 um of their slc2 size, so the same
 SDC serves both variants.
+
+The flop figure was 165 ps until the routed wb, mem, xbar and MSHR blocks
+of slc2 missed on their outputs by 0.5 to 69 ps. ASAP7 has its
+asynchronous-reset flop only with an inverted output and one drive
+strength, so that flop, its inverter and the output buffer alone take about
+167 ps, and the clock trees of the routed blocks showed 26 to 84 ps of
+skew. The larger figure moves 35 ps from every receiving input to its
+sender and leaves each assembled path as it was.
 
 The minimum input delay (15 ps) stands for a flop at the fast corner with no
 wire, and the minimum output delay (20 ps) for the hold time of a flop right
