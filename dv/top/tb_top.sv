@@ -509,13 +509,14 @@ module tb_top;
   `include "tb_tests_reset.svh"
   `include "tb_tests_flush.svh"
   `include "tb_tests_boundary.svh"
+  `include "tb_tests_perf.svh"
 
   `undef TB_TEST
 
   function automatic bit has_test(string name);
     string word;
     string names;
-    names = {TEST_NAMES, " ", DECAY_TEST_NAMES, " ", MAINT_TEST_NAMES, " ", STRESS_TEST_NAMES, " ", CLOSURE_TEST_NAMES, " ", QUEUE_TEST_NAMES, " ", RESET_TEST_NAMES, " ", FLUSH_TEST_NAMES, " ", BOUNDARY_TEST_NAMES};
+    names = {TEST_NAMES, " ", DECAY_TEST_NAMES, " ", MAINT_TEST_NAMES, " ", STRESS_TEST_NAMES, " ", CLOSURE_TEST_NAMES, " ", QUEUE_TEST_NAMES, " ", RESET_TEST_NAMES, " ", FLUSH_TEST_NAMES, " ", BOUNDARY_TEST_NAMES, " ", PERF_TEST_NAMES};
     word = "";
     for (int i = 0; i <= names.len(); i++) begin
       if (i == names.len() || names[i] == " ") begin
