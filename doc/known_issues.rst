@@ -117,8 +117,16 @@ Weaknesses found
   carry ``(* keep *)`` (the registers' copy of the active table is held
   inverted instead). Only the boundary check shows a copy that was merged.
 - Each port response queue of a slice keeps one spare entry for MSHR and
-  write-back beats, so MSHR and forwarded beats to one port cannot go back
-  to back. No test measures forward throughput.
+  write-back beats, so MSHR and forwarded beats from one slice to one port
+  cannot go back to back. A port whose reads spread over the slices still
+  reaches its full rate, 32.0 B/cycle in slc8 and 16.0 in slc2 for
+  forwards (``perf_forward_bw``), and 32.0 and 15.7 for fills
+  (``perf_fill_bw``, where the one slc2 memory port carries the same 16 B
+  per cycle as a request port). The rate from one slice to one port is not
+  measured. A read parks when its slice has more than two forwards queued,
+  so the test keeps at most three reads open per slice, and that cap sets
+  its one-slice figure (9.1 B/cycle in slc8, 8.0 in slc2) rather than the
+  spare entry.
 - The reference model takes a write-back entry's release bound from its
   forward generations, which have no cycle bound visible at the ports, so
   the bound is exact only for entries without forwards. The specification
@@ -127,8 +135,16 @@ Weaknesses found
   sets are in the flush at once, which the maintenance bench reaches with a
   model tag pipeline of 8 stages. Whether the real pipeline ever reaches it
   has not been measured.
-- The memory ports' write credits to the slices now return a cycle later.
-  Write bandwidth has not been measured since.
+- Write hits from every port reach 115.5 B/cycle of the 128 B/cycle of the
+  slc8 ports (``perf_write_bw``, 28.5 to 29.1 per port), and 32.0 of 32 in
+  slc2. The specification sets no write target, and we have not traced the
+  loss. One candidate from the crossbar notes is that a write beat that
+  loses its slice arbiter waits in the port's one landing entry and holds
+  back the ops behind it, where reads have a queue that lets them pass.
+  Write-backs, whose credits from the memory ports now return a cycle
+  later, leave at one beat per cycle per memory port
+  (``perf_writeback_bw``, 64.00 B/cycle in slc8 and 16.00 in slc2, with B
+  after 8 cycles).
 - ``slc_data_info`` keeps 16 x 46 bits on a 32 x 46 regfile macro, which
   costs more silicon than its flops would (design review A6), and the replay
   payload (16 x 13 bits) sits on a macro for the same size. Both were kept on

@@ -123,6 +123,51 @@ Where two names carry the same plusargs (``smoke_latency`` and
 ``top_hit_latency``, ``perf_isolation`` and ``top_isolation``), the runner
 runs the line once and reports both names from that run.
 
+Write, forward and fill throughput
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The specification gives a throughput target for read hits and for the
+memory ports (interface specification, Performance), and none for write
+hits, for forwarded beats or for MSHR beats at a request port.
+``perf_write_bw``, ``perf_forward_bw`` and ``perf_fill_bw`` therefore print
+their figures with target ``none`` and fail only on data, outcomes and
+memory traffic.
+
+``perf_writeback_bw`` is held to the memory target of one write beat per
+cycle per memory port. Its stream offers twice that rate in dirty victims,
+and by their own notes the units on the way are faster than the port:
+
+- A slice performs one data access per cycle, so a victim read and its
+  full-line write take four cycles. Four slices share a memory port in
+  slc8 and two in slc2, so each slice must deliver one line every eight
+  cycles in both variants.
+- ``slc_wb`` sends one beat per cycle, and each memory port moves one beat
+  per cycle.
+- The 16 write-back entries of a slice cover 128 cycles at one line every
+  eight cycles. The latencies in the notes put the round trip from the
+  commit to the release, seven cycles after B, at about 35 cycles with B
+  after 8.
+
+The test fails when a memory port takes fewer W beats than the cycles of
+the window less the beats of one line, which the window edges can cut.
+
+A read finds the full line of a write-back entry only while the forward
+queue of its slice holds at most two reads, and otherwise parks until the
+entry frees (MSHRs and write-back entries, Forwarding). With B held that is
+the end of the test, so the forward stream keeps at most three reads open
+per slice over all ports. This cap, not the slice, sets the all-port and
+one-slice figures: three 64 B reads per AR-to-last-R latency. It also
+hides the spare entry of the response queue, which limits one port to one
+beat every two cycles from one slice. In slc8 that is 16 B per cycle, which
+would take about six reads open to one slice, twice the cap. In slc2 it
+equals the port's own 16 B per cycle.
+
+The fill stream uses allocating reads, so each line is also installed,
+which occupies the data path for about seven cycles. Four slices (two in
+slc2) then have about 0.57 (0.29) installs per cycle for a memory port
+that delivers 0.5 (0.25) lines per cycle, too close to derive the memory
+target, so ``perf_fill_bw`` prints the memory read rate without one.
+
 How the model is fed
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -401,6 +446,35 @@ at seed 35 had no dropped failed fill to cover, and ``smoke_random`` at seed
    * - ``perf_isolation``
      - both
      - the same run as ``top_isolation``
+   * - ``perf_write_bw``
+     - both
+     - 256 lines per port are installed dirty by full-line writes, then
+       every port writes them again as whole lines with four bursts queued
+       ahead of AW; W beats taken at the request ports over a 3,000-cycle
+       window. Every write must hit without parking and nothing may reach
+       memory. No target
+   * - ``perf_writeback_bw``
+     - both
+     - four sets per port in every slice are filled with dirty lines, then
+       every port writes new lines into them as whole lines, so every write
+       misses and evicts a dirty line, with B after 8 cycles. Each memory
+       port must take one W beat per cycle over a 4,000-cycle window, less
+       the beats of one line. Every write must be a full-line miss with
+       exactly one write-back, and memory must see no read
+   * - ``perf_forward_bw``
+     - both
+     - sixteen dirty lines of one set per slice are evicted while memory
+       holds every B response, so all sixteen write-back entries of every
+       slice hold a sent line. The victims are then read by port 0 over
+       every slice, by every port over every slice, and by port 0 from
+       slice 0 alone, 2,000 cycles each, with at most three reads open per
+       slice. Every read must be forwarded and none may park. No target
+   * - ``perf_fill_bw``
+     - both
+     - 64 B reads of new lines with a fixed memory latency of 10 cycles,
+       from port 0 alone and then from every port, over 3,000 cycles each.
+       Every read must miss, and memory reads must equal the fetching
+       misses. The parked reads are printed. No target
    * - ``top_paper_decay``
      - slc8
      - the decay example of Section 2.4 (Figure 5) on one set confined to
