@@ -150,6 +150,25 @@
             ));
     figure("write_hit_bw_64b", $sformatf("%.1f", bandwidth), "B/cycle", "none");
 
+    // Each port holds at most 16 bursts from their split to B
+    begin
+      longint total;
+      longint longest;
+      total = 0;
+      longest = 0;
+      foreach (perf_txns[i]) begin
+        total += perf_txns[i].t_done - perf_txns[i].t_addr;
+        if (perf_txns[i].t_done - perf_txns[i].t_addr > longest)
+          longest = perf_txns[i].t_done - perf_txns[i].t_addr;
+      end
+      tb_note($sformatf(
+              "AW handshake to B: %.1f cycles on average, %0d at most, so 16 bursts allow %.1f B/cycle per port",
+              real'(total) / perf_txns.size(),
+              longest,
+              16.0 * 64.0 * perf_txns.size() / real'(total)
+              ));
+    end
+
     other = perf_other_outcomes(OUT_WR_HIT, parks);
     if (other != 0) tb_error($sformatf("%0d writes of the resident stream did not hit", other));
     if (parks != 0) tb_error($sformatf("%0d writes of the resident stream parked", parks));
