@@ -161,12 +161,15 @@ hides the spare entry of the response queue, which limits one port to one
 beat every two cycles from one slice. In slc8 that is 16 B per cycle, which
 would take about six reads open to one slice, twice the cap. In slc2 it
 equals the port's own 16 B per cycle.
+The ports take the cap in port order within a cycle, so in slc2, whose
+two slices allow six reads, port 0 gets about two thirds of them.
 
 The fill stream uses allocating reads, so each line is also installed,
-which occupies the data path for about seven cycles. Four slices (two in
-slc2) then have about 0.57 (0.29) installs per cycle for a memory port
-that delivers 0.5 (0.25) lines per cycle, too close to derive the memory
-target, so ``perf_fill_bw`` prints the memory read rate without one.
+which occupies the data path for about seven cycles. Four slices then
+install about 0.57 lines per cycle against the 0.5 that a memory port
+delivers, and the two slc2 slices 0.29 against 0.25. That margin rests on
+an approximate figure, so ``perf_fill_bw`` prints the memory read rate
+without a target.
 
 How the model is fed
 ~~~~~~~~~~~~~~~~~~~~
