@@ -137,10 +137,15 @@ Weaknesses found
   has not been measured.
 - Write hits from every port reach 115.5 B/cycle of the 128 B/cycle of the
   slc8 ports (``perf_write_bw``, 28.5 to 29.1 per port), and 32.0 of 32 in
-  slc2. The specification sets no write target, and we have not traced the
-  loss. One candidate from the crossbar notes is that a write beat that
-  loses its slice arbiter waits in the port's one landing entry and holds
-  back the ops behind it, where reads have a queue that lets them pass.
+  slc2. The specification sets no write target. A port keeps at most 16
+  bursts in its write burst table, from the split to the B handshake
+  (Request port), and a full slc8 port needs one 64 B burst every two
+  cycles, so the table allows full rate only if a write takes at most 32
+  cycles from split to B. In this stream a write takes 36.8 cycles on
+  average from AW to B (32.5 in slc2, whose ports need a burst only every
+  four cycles), and 16 bursts in that time allow about 28 B/cycle per
+  port, close to what was measured. The table is therefore the likely
+  limit, which we have not confirmed with a larger table.
   Write-backs, whose credits from the memory ports now return a cycle
   later, leave at one beat per cycle per memory port
   (``perf_writeback_bw``, 64.00 B/cycle in slc8 and 16.00 in slc2, with B

@@ -164,6 +164,15 @@ equals the port's own 16 B per cycle.
 The ports take the cap in port order within a cycle, so in slc2, whose
 two slices allow six reads, port 0 gets about two thirds of them.
 
+We ran the four tests in both variants at seeds 11, 1 and 2 (``make test
+VARIANT=slc8 SEED=11 TESTS='@(perf_write_bw|perf_writeback_bw|perf_forward_bw|perf_fill_bw)'``,
+``make seeds VARIANT=slc8 SEEDS="1 2"`` with the same tests, and the same
+for slc2), and every run passed. The figures at seed 11 are in the README.
+Only the fill figures changed with the seed: with every port reading by
+up to 1.1 B per cycle in slc8 (63.6 to 64.7, above the memory ports'
+64 because R beats at the ports lag the memory window) and 0.3 in slc2,
+and from one port by 0.1 in slc2.
+
 The fill stream uses allocating reads, so each line is also installed,
 which occupies the data path for about seven cycles. Four slices then
 install about 0.57 lines per cycle against the 0.5 that a memory port
@@ -455,7 +464,8 @@ at seed 35 had no dropped failed fill to cover, and ``smoke_random`` at seed
        every port writes them again as whole lines with four bursts queued
        ahead of AW; W beats taken at the request ports over a 3,000-cycle
        window. Every write must hit without parking and nothing may reach
-       memory. No target
+       memory. The mean and longest time from AW to B are printed. No
+       target
    * - ``perf_writeback_bw``
      - both
      - four sets per port in every slice are filled with dirty lines, then
