@@ -10,6 +10,9 @@ slc_tagpipe_setwr.sv
 slc_tagpipe_fields.sv
 slc_tagpipe_land.sv
 slc_tagpipe_alloc.sv
+slc_tagpipe_issue.sv
+slc_tagpipe_hazard.sv
+slc_tagpipe_park.sv
 slc_tagpipe.sv
 slc_maint.sv
 slc_mshr_buf.sv

@@ -15,6 +15,9 @@ rtl/slice/slc_tagpipe_setwr.sv
 rtl/slice/slc_tagpipe_fields.sv
 rtl/slice/slc_tagpipe_land.sv
 rtl/slice/slc_tagpipe_alloc.sv
+rtl/slice/slc_tagpipe_issue.sv
+rtl/slice/slc_tagpipe_hazard.sv
+rtl/slice/slc_tagpipe_park.sv
 rtl/slice/slc_tagpipe.sv
 dv/top/tb_commit_mon.sv
 dv/unit/tagpipe/tb_tagpipe.sv

@@ -936,10 +936,10 @@ module tb_tagpipe;
   // take comes back and is offered again like a release.
   function automatic void check_keep_end(bit owner, commit_t observed, int want_wb);
     bit taken;
-    if (dut.u_alloc.keep_end_q !== owner) begin
+    if (dut.u_park.u_alloc.keep_end_q !== owner) begin
       fail($sformatf(
            "keep end %b at the commit of %s line %h, model %b",
-           dut.u_alloc.keep_end_q,
+           dut.u_park.u_alloc.keep_end_q,
            observed.outcome.name(),
            observed.line,
            owner
@@ -1063,11 +1063,11 @@ module tb_tagpipe;
     if (!commit.valid) begin
       if (ack_valid) fail("ack without commit");
       if (launch_last.valid) launch_held.push_back(launch_last);
-      if (dut.u_alloc.keep_end_q) fail("keep end without a commit");
+      if (dut.u_park.u_alloc.keep_end_q) fail("keep end without a commit");
       return;
     end
     launch_want = '0;
-    if (!(commit.op inside {OP_READ, OP_WRITE, OP_FLUSH}) && dut.u_alloc.keep_end_q) begin
+    if (!(commit.op inside {OP_READ, OP_WRITE, OP_FLUSH}) && dut.u_park.u_alloc.keep_end_q) begin
       fail($sformatf("keep end at the commit of %s", commit.op.name()));
     end
     commits++;
@@ -1448,13 +1448,13 @@ module tb_tagpipe;
     end
     // The tag pipeline's candidate parked miss, named by the model's key
     keep_waiter_key = -1;
-    if (dut.keep_replay_valid) begin
-      keep_waiter_entry = int'(dut.keep_replay_entry);
-      keep_waiter_key = parked_key(dut.u_replay.line_q[dut.keep_replay_entry]);
+    if (dut.u_park.keep_replay_valid) begin
+      keep_waiter_entry = int'(dut.u_park.keep_replay_entry);
+      keep_waiter_key = parked_key(dut.u_park.u_replay.line_q[dut.u_park.keep_replay_entry]);
       if (keep_waiter_key < 0) begin
         fail($sformatf(
              "keep candidate on line %h, which the model has not parked",
-             dut.u_replay.line_q[dut.keep_replay_entry]
+             dut.u_park.u_replay.line_q[dut.u_park.keep_replay_entry]
              ));
       end
     end
@@ -1478,11 +1478,11 @@ module tb_tagpipe;
     for (int index = MSHRS - 1; index >= 0; index--) begin
       if (model_mshr[index].busy) continue;
       if (index >= mshr_limit) begin
-        if (!mshr_hidden[index]) dut.u_alloc.mshr_free_q[index] = 1'b0;
+        if (!mshr_hidden[index]) dut.u_park.u_alloc.mshr_free_q[index] = 1'b0;
         mshr_hidden[index] = 1'b1;
         continue;
       end
-      if (mshr_hidden[index]) dut.u_alloc.mshr_free_q[index] = 1'b1;
+      if (mshr_hidden[index]) dut.u_park.u_alloc.mshr_free_q[index] = 1'b1;
       mshr_hidden[index]    = 1'b0;
       drive_mshr_free_valid = 1'b1;
       drive_mshr_free_index = index;
@@ -1493,11 +1493,11 @@ module tb_tagpipe;
         continue;
       end
       if (index >= wb_limit) begin
-        if (!wb_hidden[index]) dut.u_alloc.wb_free_q[index] = 1'b0;
+        if (!wb_hidden[index]) dut.u_park.u_alloc.wb_free_q[index] = 1'b0;
         wb_hidden[index] = 1'b1;
         continue;
       end
-      if (wb_hidden[index]) dut.u_alloc.wb_free_q[index] = 1'b1;
+      if (wb_hidden[index]) dut.u_park.u_alloc.wb_free_q[index] = 1'b1;
       wb_hidden[index]    = 1'b0;
       drive_wb_free_valid = 1'b1;
       drive_wb_free_index = index;
@@ -1691,10 +1691,10 @@ module tb_tagpipe;
         maint_issued.push_back(maint_queue.pop_front());
       end
       if (rcw_valid && rcw_ready) rcw_issued.push_back(rcw_queue.pop_front());
-      if (dut.req_landed && dut.req_take) landed_req++;
-      if (dut.install_landed && dut.install_take) landed_install++;
-      if (dut.rcw_landed && dut.rcw_take) landed_rcw++;
-      if (dut.maint_landed && dut.maint_take) landed_maint++;
+      if (dut.u_issue.req_landed && dut.u_issue.req_take) landed_req++;
+      if (dut.u_issue.install_landed && dut.u_issue.install_take) landed_install++;
+      if (dut.u_issue.rcw_landed && dut.u_issue.rcw_take) landed_rcw++;
+      if (dut.u_issue.maint_landed && dut.u_issue.maint_take) landed_maint++;
       if (req_valid && req_ready) begin
         model_op_t op;
         op.seq = seq_next++;

@@ -523,7 +523,7 @@ task automatic test_ord_l2();
   run_cycles(60);
   if (parked_count() != REPLAYS) fail("the read of A did not take the last replay entry");
   // The read of C is accepted into the landing, where it waits for a park credit.
-  if (pending.size() == 0 && !(dut.u_req_land.full_q && dut.u_req_land.data_q.req.line == line_c))
+  if (pending.size() == 0 && !(dut.u_issue.u_req_land.full_q && dut.u_issue.u_req_land.data_q.req.line == line_c))
     fail("the read of C was issued with no replay entry left");
   wb_hold = 1'b0;
   wait_idle();
@@ -921,7 +921,7 @@ task automatic test_walk_last();
   walks_before = outcome_count[OUT_WALK];
   push_walk(SETS - 1);
   run_cycles(200);
-  if (maint_queue.size() != 0 || !dut.maint_landed) fail("the walk step did not land");
+  if (maint_queue.size() != 0 || !dut.u_issue.maint_landed) fail("the walk step did not land");
   if (outcome_count[OUT_WALK] != walks_before) fail("a walk step on schedule took a request slot");
   walker_behind = 1'b1;
   run_cycles(20);
@@ -1226,15 +1226,15 @@ endfunction
 task automatic name_waiter(line_addr_t line);
   int start;
   start = cycle_count;
-  while (!dut.keep_replay_valid && cycle_count - start < 100) step();
-  if (!dut.keep_replay_valid) begin
+  while (!dut.u_park.keep_replay_valid && cycle_count - start < 100) step();
+  if (!dut.u_park.keep_replay_valid) begin
     fail($sformatf("no keep candidate for the parked op on line %h", line));
     return;
   end
-  if (dut.u_replay.line_q[dut.keep_replay_entry] != line) begin
+  if (dut.u_park.u_replay.line_q[dut.u_park.keep_replay_entry] != line) begin
     fail($sformatf(
          "keep candidate holds line %h, the parked op waits on %h",
-         dut.u_replay.line_q[dut.keep_replay_entry],
+         dut.u_park.u_replay.line_q[dut.u_park.keep_replay_entry],
          line
          ));
   end
