@@ -355,12 +355,12 @@ The table below is rewritten from the mutant table after every run.
    * - m01
      - tagpipe
      - control
-     - ``rtl/slice/slc_tagpipe.sv:548``
+     - ``rtl/slice/slc_tagpipe.sv:552``
      - and-to-or
      - ``assign set_write = commit_fire && decision.set_write;``
      - ``assign set_write = commit_fire || decision.set_write;``
      - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_ecc_multi tagpipe_ecc_shared tagpipe_bandwidth tagpipe_held_t2 tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full tagpipe_decay_victim tagpipe_decay_off tagpipe_decay_alias tagpipe_decay_stale_hit tagpipe_decay_random tagpipe_walk_scrub tagpipe_walk_priority tagpipe_flush_clean tagpipe_flush_inv tagpipe_flush_clean_inv tagpipe_flush_range tagpipe_flush_nowb tagpipe_rcw tagpipe_launch tagpipe_keep_flush tagpipe_keep_replay tagpipe_keep_alternate, line moved to 579 (back in the table: first drawn on rtl/slice/slc_tagpipe.sv:554 as if (commit_fire && decision.set_write) begin, the load enable of the set-write registers, and dropped as line gone when that condition moved into this assignment)
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_ecc_multi tagpipe_ecc_shared tagpipe_bandwidth tagpipe_held_t2 tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full tagpipe_decay_victim tagpipe_decay_off tagpipe_decay_alias tagpipe_decay_stale_hit tagpipe_decay_random tagpipe_walk_scrub tagpipe_walk_priority tagpipe_flush_clean tagpipe_flush_inv tagpipe_flush_clean_inv tagpipe_flush_range tagpipe_flush_nowb tagpipe_rcw tagpipe_launch tagpipe_keep_flush tagpipe_keep_replay tagpipe_keep_alternate, line moved to 775 (back in the table: first drawn on rtl/slice/slc_tagpipe.sv:554 as if (commit_fire && decision.set_write) begin, the load enable of the set-write registers, and dropped as line gone when that condition moved into this assignment)
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m02
      - slice
@@ -425,12 +425,12 @@ The table below is rewritten from the mutant table after every run.
    * - m14
      - tagpipe
      - control
-     - ``rtl/slice/slc_tagpipe.sv:388``
+     - ``rtl/slice/slc_tagpipe.sv:376``
      - zero-to-one
      - ``t3_valid_q <= 1'b0;``
      - ``t3_valid_q <= 1'b1;``
      - ``tagpipe_o1``
-     - killed by tagpipe_o1, line moved to 409
+     - killed by tagpipe_o1, line moved to 577
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m16
      - tagpipe
@@ -475,12 +475,12 @@ The table below is rewritten from the mutant table after every run.
    * - m20
      - tagpipe
      - datapath
-     - ``rtl/slice/slc_tagpipe.sv:528``
+     - ``rtl/slice/slc_tagpipe_park.sv:102``
      - eq-to-ne
-     - ``(mshr_free_index_i == mshr_alloc_q);``
-     - ``(mshr_free_index_i != mshr_alloc_q);``
-     - ``tagpipe_random_sets``
-     - killed by tagpipe_random_sets, line moved to 544
+     - ``(t4_op_i.replay && (t4_op_i.entry == kept_entry)));``
+     - ``(t4_op_i.replay && (t4_op_i.entry != kept_entry)));``
+     - ``tagpipe_keep_replay``
+     - killed by tagpipe_keep_replay (carried from rtl/slice/slc_tagpipe.sv:528, the compare of the offered MSHR with the one just allocated (mshr_free_index_i == mshr_alloc_q), which went away with the free vectors in the tag pipeline, to the owner match of the kept write-back entry; carried with the kept entry into slc_tagpipe_park, where the op in T4 is the port t4_op_i)
      - ``make mutants VARIANT=slc8 SEED=11``
    * - m22
      - tagpipe
@@ -601,7 +601,7 @@ The table below is rewritten from the mutant table after every run.
      - ``retry_valid_q <= 1'b1;``
      - ``@(mshr_random|mshr_fill_errors)``
      - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr wb"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m37
      - mshr
      - control
@@ -610,8 +610,8 @@ The table below is rewritten from the mutant table after every run.
      - ``(commit_i.valid && commit_i.outcome == OUT_PARK);``
      - ``(commit_i.valid && commit_i.outcome != OUT_PARK);``
      - ``@(mshr_random|mshr_fill_errors)``
-     - killed by mshr_random mshr_fill_errors, line moved to 128
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr wb"``
+     - killed by mshr_random mshr_fill_errors, line moved to 127
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m38
      - wb
      - control
@@ -620,8 +620,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign send_ready      = retry_valid_q || send_valid;``
      - ``assign send_ready      = retry_valid_q && send_valid;``
      - ``mshr_wb_*``
-     - killed by mshr_wb_random mshr_wb_forward_stress mshr_wb_forward_shared mshr_wb_ready_patterns, line moved to 232
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr wb"``
+     - killed by mshr_wb_random mshr_wb_forward_stress mshr_wb_forward_shared mshr_wb_ready_patterns, line moved to 236
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m39
      - maint
      - control
@@ -640,8 +640,8 @@ The table below is rewritten from the mutant table after every run.
      - ``around_q[entry]   <= 1'b0;``
      - ``around_q[entry]   <= 1'b1;``
      - ``mshr_wb_*``
-     - survived, line moved to 549, proved equivalent by eqy (equivalent: around_q is read only in the full-line flag of forwarding, which also needs busy_q, and busy_q is set only by the allocation that loads around_q, so the reset value is never read. Every output compared from reset with free inputs, proved by dv/mutants/eqy/m40.eqy (bash dv/mutants/eqy/prove.sh m40))
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr wb"``
+     - survived, line moved to 547, proved equivalent by eqy (equivalent: around_q is read only in the full-line flag of forwarding, which also needs busy_q, and busy_q is set only by the allocation that loads around_q, so the reset value is never read. Every output compared from reset with free inputs, proved by dv/mutants/eqy/m40.eqy (bash dv/mutants/eqy/prove.sh m40))
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m41
      - mshr
      - datapath
@@ -651,7 +651,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign drop       = rsp_access || !out_free;``
      - ``@(mshr_random|mshr_fill_errors)``
      - killed by mshr_random mshr_fill_errors
-     - ``make mutants VARIANT=slc8 SEED=11 UNITS="mshr wb"``
+     - ``make mutants VARIANT=slc8 SEED=11``
    * - m42
      - port
      - datapath

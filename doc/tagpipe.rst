@@ -4,9 +4,9 @@ Tag pipeline
 The tag pipeline (``slc_tagpipe``) is where every line operation of a slice
 is decided. It reads the tags and PLRU bits of one set, checks the line
 against the MSHRs, the write-back entries and the replay queue, and commits
-exactly one decision per op at stage T4. ``slc_tagpipe`` itself holds issue,
-the stage records, the hazard tracking and the epoch view of the slice. Its
-kept submodules are:
+exactly one decision per op at stage T4. ``slc_tagpipe`` itself holds the
+stage records, the port schedule, the epoch view of the slice and the T4
+controls around the decision. Its submodules are:
 
 ==========================  ==========================================================
 Module                      Work
@@ -19,9 +19,12 @@ Module                      Work
 ``slc_tagpipe_commit``      registered commit record, write ack and events
 ``slc_tagpipe_setwr``       set write register and PLRU write register
 ``slc_tagpipe_fields``      request field table and read slots
-``slc_tagpipe_land``        one-entry landing of an issue source (four instances)
-``slc_tagpipe_alloc``       free MSHR and write-back vectors and the kept write-back entry
-``slc_replay``              replay queue
+``slc_tagpipe_issue``       the four landings (``slc_tagpipe_land``), walk urgency, install dirty
+                            merge, park credit and the T0 pick
+``slc_tagpipe_hazard``      CAM answers for the op in T2 and the hazard records of T3 and T4,
+                            kept current against releases
+``slc_tagpipe_park``        replay queue (``slc_replay``), free MSHR and write-back vectors and
+                            the kept write-back entry (``slc_tagpipe_alloc``)
 ``slc_excl``                exclusive monitor
 ==========================  ==========================================================
 
