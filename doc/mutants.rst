@@ -355,7 +355,7 @@ The table below is rewritten from the mutant table after every run.
    * - m01
      - tagpipe
      - control
-     - ``rtl/slice/slc_tagpipe.sv:552``
+     - ``rtl/slice/slc_tagpipe.sv:550``
      - and-to-or
      - ``assign set_write = commit_fire && decision.set_write;``
      - ``assign set_write = commit_fire || decision.set_write;``
@@ -425,7 +425,7 @@ The table below is rewritten from the mutant table after every run.
    * - m14
      - tagpipe
      - control
-     - ``rtl/slice/slc_tagpipe.sv:376``
+     - ``rtl/slice/slc_tagpipe.sv:372``
      - zero-to-one
      - ``t3_valid_q <= 1'b0;``
      - ``t3_valid_q <= 1'b1;``

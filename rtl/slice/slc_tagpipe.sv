@@ -102,10 +102,6 @@ module slc_tagpipe
   logic            t3_hit;        // the op in T3 hits
   req_fields_t     t4_fields;     // request fields of the op in T4
 
-  logic            mshr_freed_recent;
-  logic            any_freed_recent;
-
-
   logic [PARTS-1:0][EPOCH_W-1:0] e_cur_q;   // epochs latched at the start of this pass
   logic [PARTS-1:0][EPOCH_W-1:0] e_prev_q;
   logic [SET_W:0]  walk_ptr_q;              // sets walked in this pass
@@ -433,6 +429,8 @@ module slc_tagpipe
   logic [MSHR_W-1:0]   mshr_free_index;
   logic                wb_valid;      // free write-back entry, or the kept one for its owner
   logic [WB_W-1:0]     wb_index;
+  logic                mshr_freed_recent;  // a release in the last cycle
+  logic                any_freed_recent;
 
   slc_tagpipe_park #(
     .SLICE_BITS(SLICE_BITS)
