@@ -360,8 +360,8 @@ The table below is rewritten from the mutant table after every run.
      - ``assign set_write = commit_fire && decision.set_write;``
      - ``assign set_write = commit_fire || decision.set_write;``
      - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_ecc_multi tagpipe_ecc_shared tagpipe_bandwidth tagpipe_held_t2 tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full tagpipe_decay_victim tagpipe_decay_off tagpipe_decay_alias tagpipe_decay_stale_hit tagpipe_decay_random tagpipe_walk_scrub tagpipe_walk_priority tagpipe_flush_clean tagpipe_flush_inv tagpipe_flush_clean_inv tagpipe_flush_range tagpipe_flush_nowb tagpipe_rcw tagpipe_launch tagpipe_keep_flush tagpipe_keep_replay tagpipe_keep_alternate, line moved to 775 (back in the table: first drawn on rtl/slice/slc_tagpipe.sv:554 as if (commit_fire && decision.set_write) begin, the load enable of the set-write registers, and dropped as line gone when that condition moved into this assignment)
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_ecc_multi tagpipe_ecc_shared tagpipe_bandwidth tagpipe_held_t2 tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full tagpipe_decay_victim tagpipe_decay_off tagpipe_decay_alias tagpipe_decay_stale_hit tagpipe_decay_random tagpipe_walk_scrub tagpipe_walk_priority tagpipe_walk_last tagpipe_flush_clean tagpipe_flush_inv tagpipe_flush_clean_inv tagpipe_flush_range tagpipe_flush_nowb tagpipe_rcw tagpipe_launch tagpipe_keep_flush tagpipe_keep_replay tagpipe_keep_alternate tagpipe_alloc_mshr tagpipe_alloc_wb tagpipe_release_race (back in the table: first drawn on rtl/slice/slc_tagpipe.sv:554 as if (commit_fire && decision.set_write) begin, the load enable of the set-write registers, and dropped as line gone when that condition moved into this assignment)
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe"``
    * - m02
      - slice
      - control
@@ -430,8 +430,8 @@ The table below is rewritten from the mutant table after every run.
      - ``t3_valid_q <= 1'b0;``
      - ``t3_valid_q <= 1'b1;``
      - ``tagpipe_o1``
-     - killed by tagpipe_o1, line moved to 577
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - killed by tagpipe_o1
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe"``
    * - m16
      - tagpipe
      - datapath
@@ -441,7 +441,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_touch = excl_fail;``
      - ``tagpipe_random_set``
      - killed by tagpipe_random_set, line moved to 151
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe"``
    * - m17
      - wb
      - datapath
@@ -481,7 +481,7 @@ The table below is rewritten from the mutant table after every run.
      - ``(t4_op_i.replay && (t4_op_i.entry != kept_entry)));``
      - ``tagpipe_keep_replay``
      - killed by tagpipe_keep_replay (carried from rtl/slice/slc_tagpipe.sv:528, the compare of the offered MSHR with the one just allocated (mshr_free_index_i == mshr_alloc_q), which went away with the free vectors in the tag pipeline, to the owner match of the kept write-back entry; carried with the kept entry into slc_tagpipe_park, where the op in T4 is the port t4_op_i)
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe"``
    * - m22
      - tagpipe
      - datapath
@@ -491,7 +491,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result.clear_set  = 1'b0;``
      - ``tagpipe_o1``
      - killed by tagpipe_o1, line moved to 276
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe"``
    * - m23
      - part
      - datapath
@@ -521,7 +521,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
      - ``tagpipe_targets_full``
      - killed by tagpipe_targets_full, line moved to 123
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe"``
    * - m28
      - tagpipe
      - datapath
@@ -531,7 +531,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result.plru_write = 1'b0;``
      - ``tagpipe_*``
      - killed by tagpipe_init, line moved to 277
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe"``
    * - m29
      - port
      - datapath
@@ -551,7 +551,7 @@ The table below is rewritten from the mutant table after every run.
      - ``result = park(result, WAIT_MSHR, WAIT_INDEX_W'(hazard_i.mshr_index), 1'b1);``
      - ``tagpipe_ord_o3``
      - killed by tagpipe_ord_o3, line moved to 131
-     - ``make mutants VARIANT=slc8 SEED=11``
+     - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe"``
    * - m31
      - port
      - control
