@@ -33,9 +33,7 @@ Features not yet built
 ----------------------
 
 - Coverage (``make coverage``) runs outside CI, because its last run of
-  both variants took about 100 minutes. That run covered every test of both
-  variants on commit 1093fae, before the block boundary changes, and has
-  not been repeated on the registered boundaries (Test plan, Coverage).
+  both variants, on commit 6c1aeb8, took 88 minutes (Test plan, Coverage).
 
 Missed targets
 --------------

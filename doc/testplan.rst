@@ -1453,10 +1453,10 @@ table, and ``COVERAGE_REPORT_ONLY=1`` merges and prints the data of an
 earlier run without running anything. The target is 90% of the lines and
 90% of the branches of ``rtl/``, with every exclusion given a reason below.
 
-Coverage runs outside CI. Its last run, of both variants side by side with
-``TEST_JOBS=4`` on a machine that was laying out two units at the same time,
-took about 100 minutes, which is more than the half hour CI aims at for all
-of its phases.
+Coverage runs outside CI. Its last run, of both variants one after the
+other with ``TEST_JOBS=3`` on a machine that was laying out two units and
+running the gate-level tests at the same time, took 88 minutes, which is
+more than the half hour CI aims at for all of its phases.
 
 Verilator's figures mean the following:
 
@@ -1475,12 +1475,13 @@ Verilator's figures mean the following:
 Results
 ~~~~~~~
 
-We ran ``make coverage`` on commit 1093fae, the RTL of this release (the
-commits after it change layout constraints and documents only), every test
-of both variants at seed 11, the two variants in two folders side by side with
-``TEST_JOBS=4``, and merged the two folders with ``COVERAGE_REPORT_ONLY=1``
-and ``COVERAGE_ALSO``. ``top_epoch_hold`` failed as the known-issues list
-says; it ends normally and its data are merged.
+We ran ``make coverage`` on commit 6c1aeb8, the registered block
+boundaries, every test of both variants at seed 11. The tests of the
+known-issues list failed as listed (``top_epoch_hold`` in slc8 and
+``top_stress_long_waits`` in both); they end normally and their data are
+merged. The tag pipeline was split into more files after this run, with
+logic proven equivalent (Tag pipeline), so its line numbers below are those
+of 6c1aeb8.
 
 .. list-table::
    :header-rows: 1
@@ -1490,12 +1491,13 @@ says; it ends normally and its data are merged.
      - Passed
      - Failed
    * - slc8
-     - 157
-     - none outside the known-issues list; ``top_epoch_hold`` failed as
-       listed
+     - 171
+     - none outside the known-issues list; ``top_epoch_hold`` and
+       ``top_stress_long_waits`` failed as listed
    * - slc2
-     - 136
-     - none
+     - 150
+     - none outside the known-issues list; ``top_stress_long_waits``
+       failed as listed
 
 .. list-table::
    :header-rows: 1
@@ -1505,15 +1507,15 @@ says; it ends normally and its data are merged.
      - Lines
      - Branches
    * - all of ``rtl/``
-     - 3,328 of 3,379 (98.5%)
-     - 1,051 of 1,056 (99.5%)
+     - 3,703 of 3,753 (98.7%)
+     - 1,161 of 1,166 (99.6%)
    * - all of ``rtl/``, without the exclusions below
      - every line
      - every branch
 
-Cover properties: all 25 ``SLC_COVER`` points were hit.
+Cover properties: all 54 ``SLC_COVER`` points were hit.
 
-Files below 95% in lines or branches, and ``slc_replay`` at 95.0%:
+Files below 100% in lines or branches:
 
 .. list-table::
    :header-rows: 1
@@ -1524,35 +1526,33 @@ Files below 95% in lines or branches, and ``slc_replay`` at 95.0%:
      - Branches
    * - ``rtl/port/slc_port.sv``
      - 11 of 15 (73.3%)
-     - none
+     - all
    * - ``rtl/csr/slc_csr.sv``
-     - 85.2%
-     - all but one
+     - 188 of 218 (86.2%)
+     - 49 of 50 (98.0%)
    * - ``rtl/slice/slc_mshr_mark.sv``
-     - 52 of 56 (92.9%)
+     - 40 of 44 (90.9%)
      - all
    * - ``rtl/port/slc_port_bresp.sv``
      - 69 of 73 (94.5%)
      - all
    * - ``rtl/slice/slc_replay.sv``
-     - 114 of 120 (95.0%)
+     - 119 of 125 (95.2%)
      - all
    * - ``rtl/pkg/slc_pkg.sv``
-     - all but two
-     - all but one
+     - 47 of 49 (95.9%)
+     - 3 of 4
    * - ``rtl/csr/slc_csr_errors.sv``
      - all
      - 13 of 14 (92.9%)
+   * - ``rtl/slice/slc_tagpipe_alloc.sv``
+     - all
+     - 19 of 20 (95.0%)
    * - ``rtl/slice/slc_wb.sv``
      - all
-     - 97.6%, all but two
+     - 69 of 70 (98.6%)
 
-Every line and every branch that was not hit is an exclusion below. Of the
-points that an earlier run missed and that the gap tests below were written
-for, the stalled initialization step of ``slc_maint`` and ``event_lost_c``
-were hit in this run; the third, the saturation of the slice's loss count,
-is gone from the RTL. The default item of ``slc_tagpipe_decide`` was hit
-too.
+Every line and every branch that was not hit is an exclusion below.
 
 Gap tests
 ~~~~~~~~~
@@ -1600,7 +1600,7 @@ Exclusions
 ~~~~~~~~~~
 
 The following points are never hit by design or by the way Verilator
-counts. Line numbers are those of commit 1093fae, and a new run gives the
+counts. Line numbers are those of commit 6c1aeb8, and a new run gives the
 current ones in its annotated sources.
 
 Verilator 5.052 never counts a block that ends in ``return``, although the
@@ -1617,42 +1617,38 @@ on each of them.
      - Lines
      - Reason
    * - ``rtl/csr/slc_csr.sv``
-     - 98 to 129, with the ``if`` arm of 119 and 120
+     - 99 to 130 but 121 and 124, with the ``if`` arm of 120
      - Returning case items of ``decode``.
    * - ``rtl/slice/slc_mshr_mark.sv``
-     - 61 to 64
+     - 62 to 65
      - Returning case items of ``selects``.
    * - ``rtl/port/slc_port_bresp.sv``
-     - 44 to 47
+     - 45 to 48
      - Returning case items of ``rank``.
    * - ``rtl/slice/slc_replay.sv``
-     - 75 to 80
+     - 76 to 81
      - Returning case items of ``wait_met``.
    * - ``rtl/port/slc_port.sv``
-     - 188 to 190, 192
+     - 189 to 191, 193
      - ``legal_burst`` is called only by the assertions ``ar_legal_a`` and
        ``aw_legal_a``, and its case items return.
    * - ``rtl/slice/slc_wb.sv``
-     - 701 (``if`` arm)
+     - 637 (``if`` arm)
      - ``line_shared`` is assertion-only. The arm is the failure of
        ``lines_unique_a``.
-   * - ``rtl/slice/slc_wb.sv``
-     - 693 (``else`` arm)
+   * - ``rtl/slice/slc_tagpipe_alloc.sv``
+     - 209 (``else`` arm)
      - Saturation of the simulation-only age of a kept write-back entry
        at 4,096 cycles, which is the failure of ``keep_window_a``. The
        longest keep in the run is not printed by any test.
    * - ``rtl/pkg/slc_pkg.sv``
-     - 22 and 23
+     - 23 and 24
      - ``port_data_width`` sets a parameter of ``slc_top`` and is evaluated
        at elaboration only.
    * - ``rtl/pkg/slc_pkg.sv``
      - 211 (``else`` arm)
      - ``slice_hash`` would take it only with no slice bits. Both variants
        have slice bits (3 and 1).
-   * - ``rtl/csr/slc_csr.sv``
-     - 298
-     - Default item of the flush state machine. Its three states are all
-       listed and the fourth encoding is never loaded.
    * - ``rtl/csr/slc_csr_errors.sv``
      - 135 (``?:`` arm)
      - Saturation of the 32-bit lost-event count, which needs 2\ :sup:`32`

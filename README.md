@@ -136,10 +136,10 @@ them in `build/<variant>/figures.txt`.
 | read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.6 B/cycle, no late pass (longest pass 3,848 cycles) | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
 | slice area without macros | | under 60,000 cells | slc8 97,666 cells of logic (97,883 with 217 macros), slc2 92,482 (92,699), missed; best figure 75,644 before the bank groups and the registered boundaries | `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
 | timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 +120 ps (1,017,791 cells) and slc2 +115 ps (280,387 cells), no failing endpoint, on commit 3ccd75c; slice alone slc8 +96 ps, slc2 +88 ps | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
-| RTL line and branch coverage | | 90% of lines and of branches | 98.5% of lines (3,328 of 3,379) and 99.5% of branches (1,051 of 1,056), all 25 cover points hit, over every test of both variants at seed 11 on commit 1093fae, before the block boundary changes, and not repeated on this RTL; every line and branch not hit is an exclusion with its reason in the test plan | `make coverage` |
+| RTL line and branch coverage | | 90% of lines and of branches | 98.7% of lines (3,703 of 3,753) and 99.6% of branches (1,161 of 1,166), all 54 cover points hit, over every test of both variants at seed 11 on commit 6c1aeb8, the registered block boundaries; every line and branch not hit is an exclusion with its reason in the test plan | `make coverage` |
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
-| gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | slc8 slice netlist of `make synth-slice` (89,323 cells) on the RTL before the block boundary changes: `smoke` and `random_mix` passed with every slice a netlist and no output different from the RTL slice, and 13 of 13 reset checks from X (4,294 s for the two tests, including about 40 minutes of waiting for a build slot); slc2 passed the same on commit b9e104e; not run on this RTL | `make gate VARIANT=slc8`, `make gate VARIANT=slc2` |
+| gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | on commit 6c1aeb8, the registered block boundaries: the slc8 slice netlist of `make synth-slice` (99,256 cells) passed `smoke` and `random_mix` with every slice a netlist and no output different from the RTL slice, and 13 of 13 reset checks from X (the bench build took 3,327 s beside two layouts); slc2 (92,809 cells) passed the same (build 1,402 s) | `make gate VARIANT=slc8`, `make gate VARIANT=slc2` |
 | boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output; worst slack slc2 +16.5 ps (glue), slc8 +14.8 ps (glue), on commit 3ccd75c (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
 | unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | slc8 `part` passes (WC setup +3.9 ps, hold +28.5 ps; BC setup +93.5 ps, hold +19.5 ps; routed, 0 DRC); slc2 `mem` misses by -0.5 ps at WC setup after four runs and slc2 `xbar` by -0.9 ps after one, both routed with 0 DRC; slc2 `mshr` misses by -69.0 ps at WC setup and -2.1 ps at BC hold, routed with 0 DRC; every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc8 PNR_BLOCKS=part`, `make pnr VARIANT=slc2 PNR_BLOCKS=mem` (and `xbar`, `mshr`) |
 
