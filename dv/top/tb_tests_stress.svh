@@ -1620,11 +1620,231 @@
     join_none
   endtask
 
+  // WALK STEPS HELD BY A HIT FLOOD
+  // The walker of an idle slice runs ahead of its schedule, so a walk step that is not urgent
+  // waits under a flood of read hits until the schedule catches up. Every way of the sets
+  // it reaches holds a line, so the step scrubs under one WALK_CFG setting and not the other.
+  localparam int LONG_WALK_SET = 240;
+  localparam int LONG_WALK_SETS = 64;
+
+  task automatic long_walk_fill(ref la_t lines[$]);
+    axi_txn open_list[$];
+    for (int tag = 0; tag < 16; tag++)
+    for (int set = 0; set < LONG_WALK_SETS; set++)
+    lines.push_back(make_line(0, LONG_WALK_SET + set, longint'(300 + tag)));
+    foreach (lines[i]) begin
+      axi_txn t;
+      while (open_count(open_list) >= 32) @(posedge clk);
+      t = line_write(i % NPORTS, i % 4, lines[i], 0);
+      submit(t);
+      open_list.push_back(t);
+    end
+    wait_all(open_list);
+  endtask
+
+  task automatic long_walk_flood(la_t lines[$], int length, int cfg_delay);
+    longint start;
+    longint passes_before;
+    passes_before = offer_cycle[0].size();
+    start = cycle;
+    while (offer_cycle[0].size() == passes_before && cycle - start < 6000) @(posedge clk);
+    while (walk_p[0] >= LONG_WALK_SET - 4 && cycle - start < 12000) @(posedge clk);
+    while (walk_p[0] < LONG_WALK_SET - 4 && cycle - start < 12000) @(posedge clk);
+    tb_note($sformatf("hit flood into slice 0 with its walker at set %0d", walk_p[0]));
+    stress_stop = 0;
+    fork
+      for (int port = 0; port < NPORTS; port++) begin
+        automatic int p = port;
+        workers++;
+        fork
+          begin
+            axi_txn open_list[$];
+            int n;
+            n = p * 7;
+            while (!stress_stop) begin
+              axi_txn t;
+              if (open_count(open_list) >= 40 || ar_queue[p].size() >= 4) begin
+                @(posedge clk);
+                continue;
+              end
+              t = sized_read(p, n % 8, {lines[(n * NPORTS + p) % lines.size()], 6'd0}, BUS_BYTES, 0);
+              n++;
+              submit(t);
+              open_list.push_back(t);
+            end
+            wait_all(open_list);
+            workers--;
+          end
+        join_none
+      end
+      begin
+        wait_cycles(cfg_delay);
+        slc_walk_cfg(1, 0);
+        wait_cycles(length - cfg_delay);
+        stress_stop = 1;
+      end
+    join
+    wait_workers();
+    slc_walk_cfg(0, 0);
+    wait_quiet();
+  endtask
+
+  // T4 HELD BY A STARVED HIT READ
+  // MSHR target beats of port 0 take the spare entry of the port's response queue each time a
+  // beat leaves it, so no credit goes back to the data unit while they last. A hit read of port
+  // 0 then waits at the head of the data op queue, and the ops behind it hold T4. Writes to
+  // lines whose write-backs wait for B look up in the held pipeline, and the B responses are
+  // let go once the hold has begun, so the writes park long after them.
+  localparam int LONG_HOLD_SET = 700;
+
+  task automatic long_hold_setup(ref la_t hits[$]);
+    for (int i = 0; i < 16; i++) hits.push_back(make_line(0, LONG_HOLD_SET + i, 400));
+    foreach (hits[i]) run_txn(line_read(i % NPORTS, 0, hits[i], 0));
+    slc_part_set(4, 16'h0001);
+    slc_commit();
+  endtask
+
+  task automatic long_hold_round(int round, la_t hits[$], la_t others[$], int fetches,
+                                 int targets, int reads, int delay, int contend);
+    la_t held[$];
+    axi_txn list[$];
+    axi_txn hit_list[$];
+    axi_txn fetch_list[$];
+    longint start;
+    longint fills_go;
+    longint last_commit;
+    longint first_hit;
+    longint fetch_first;
+    longint fetch_last;
+    int committed;
+    wait_quiet();
+
+    // Dirty lines evicted into write-back entries whose B waits
+    for (int i = 0; i < 8; i++) held.push_back(make_line(0, LONG_HOLD_SET + 64 + 8 * round + i, 500));
+    foreach (held[i]) begin
+      axi_txn t;
+      t = line_write(1 + i % (NPORTS - 1), 0, held[i], 4);
+      submit(t);
+      list.push_back(t);
+    end
+    wait_all(list);
+    mem_hold_b = 1;
+    foreach (held[i]) begin
+      axi_txn t;
+      t = line_write(1 + i % (NPORTS - 1), 1, make_line(0, set_of_line(held[i]), 501), 4);
+      submit(t);
+      list.push_back(t);
+    end
+    wait_all(list);
+
+    // No-allocate fetches of port 0 with several targets each, fills held until all are due
+    mem_hold_r = 1;
+    for (int i = 0; i < fetches; i++) begin
+      la_t line;
+      line = make_line(0, LONG_HOLD_SET + 16 + i, 600 + round);
+      for (int k = 0; k < targets; k++) begin
+        axi_txn t;
+        t = line_read(0, 4 + k, line, 0, 2);
+        submit(t);
+        list.push_back(t);
+        fetch_list.push_back(t);
+      end
+    end
+    start = cycle;
+    foreach (list[i]) while (!list[i].ops[0].committed && cycle - start < 2000) @(posedge clk);
+    wait_cycles(mem_lat_max + 10);
+
+    // Fills go, then hit reads of port 0, writes to the held lines and reads of other slices
+    // that share the port's return path
+    mem_hold_r = 0;
+    fills_go = cycle;
+    stress_stop = 0;
+    if (contend > 0) begin
+      workers++;
+      fork
+        begin
+          axi_txn open_list[$];
+          int n;
+          n = 0;
+          while (!stress_stop) begin
+            axi_txn t;
+            if (open_count(open_list) >= contend) begin
+              @(posedge clk);
+              continue;
+            end
+            t = line_read(0, 8 + n % 4, others[n % others.size()], 0);
+            n++;
+            submit(t);
+            open_list.push_back(t);
+          end
+          wait_all(open_list);
+          workers--;
+        end
+      join_none
+    end
+    wait_cycles(delay);
+    for (int i = 0; i < reads; i++) begin
+      axi_txn t;
+      t = line_read(0, i % 4, hits[(i + 5 * round) % hits.size()], 0);
+      submit(t);
+      hit_list.push_back(t);
+      list.push_back(t);
+      if (i < held.size()) begin
+        t = line_write(1 + i % (NPORTS - 1), 2, held[i], 4);
+        submit(t);
+        list.push_back(t);
+      end
+    end
+
+    // B responses go once the hit reads have stopped committing
+    start = cycle;
+    last_commit = cycle;
+    committed = 0;
+    while (cycle - start < 400) begin
+      int now;
+      now = 0;
+      foreach (hit_list[i]) if (hit_list[i].ops[0].committed) now++;
+      if (now != committed) begin
+        committed = now;
+        last_commit = cycle;
+      end
+      if (committed >= 2 && committed < hit_list.size() && cycle - last_commit >= 6) break;
+      if (committed == hit_list.size()) break;
+      @(posedge clk);
+    end
+    mem_hold_b = 0;
+    tb_note($sformatf("hold round %0d: B responses go %0d cycles after the fills, %0d of %0d hit reads committed",
+                      round, cycle - fills_go, committed, hit_list.size()));
+    wait_all(list);
+    stress_stop = 1;
+    wait_workers();
+
+    // Timeline from the fill release
+    first_hit = -1;
+    last_commit = -1;
+    foreach (hit_list[i]) begin
+      if (first_hit < 0 || hit_list[i].ops[0].commit_cycle < first_hit)
+        first_hit = hit_list[i].ops[0].commit_cycle;
+      if (hit_list[i].ops[0].commit_cycle > last_commit) last_commit = hit_list[i].ops[0].commit_cycle;
+    end
+    fetch_first = -1;
+    fetch_last = -1;
+    foreach (fetch_list[i]) begin
+      if (fetch_first < 0 || fetch_list[i].t_first < fetch_first) fetch_first = fetch_list[i].t_first;
+      if (fetch_list[i].t_done > fetch_last) fetch_last = fetch_list[i].t_done;
+    end
+    tb_note($sformatf("hold round %0d: hit reads commit from %0d to %0d, fetched targets return from %0d to %0d",
+                      round, first_hit - fills_go, last_commit - fills_go, fetch_first - fills_go,
+                      fetch_last - fills_go));
+  endtask
+
   task automatic test_stress_long_waits();
     la_t pool[$];
     la_t resident[$];
     la_t fresh[$];
     la_t others[$];
+    la_t walk_lines[$];
+    la_t hold_hits[$];
     int count;
     longint walk_wait;
     longint t3_wait;
@@ -1677,6 +1897,18 @@
     stress_knobs_off();
     mem_b_lat_min = -1;
     mem_b_lat_max = -1;
+    wait_quiet();
+
+    // Directed phases
+    long_walk_fill(walk_lines);
+    for (int round = 0; round < knob("walk_rounds", 1); round++)
+      long_walk_flood(walk_lines, knob("flood_cycles", 900), knob("cfg_delay", 100));
+    long_hold_setup(hold_hits);
+    for (int round = 0; round < knob("hold_rounds", 3); round++) begin
+      long_hold_round(round, hold_hits, others, knob("hold_fetches", 10),
+                      knob("hold_targets", 3), knob("hold_reads", 12), knob("hold_delay", 24),
+                      knob("hold_contend", 8));
+    end
     wait_quiet();
     check_counters();
 
