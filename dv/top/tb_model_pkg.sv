@@ -67,8 +67,10 @@ package tb_model_pkg;
   localparam int RELEASE_MARGIN = 3;
 
   // Commit order per slice. The tag pipeline holds one op per stage and keeps them in
-  // order, so the CAM answer of a commit (T2 to T3) is taken no earlier than the commit
-  // two records before it, and its table read (T3 to T4) no earlier than the one before.
+  // order. The CAM answer of a commit is the lookup of its last T1 cycle, when the op two
+  // records before it may still be in T3 and the one three before commits at the earliest,
+  // so the answer is taken no earlier than the commit three records before it. Its table
+  // read (T3 to T4) comes no earlier than the commit one record before.
   longint fire_log[NSLICES][$];
   longint rec_fire;
   longint rec_cam_low;
@@ -1754,9 +1756,9 @@ package tb_model_pkg;
     drain_rlast();
     rec_fire = cycle - 1;
     rec_t3_low = (fire_log[index].size() > 0) ? fire_log[index][$] : 0;
-    rec_cam_low = (fire_log[index].size() >= 2) ? fire_log[index][$-1] : 0;
+    rec_cam_low = (fire_log[index].size() >= 3) ? fire_log[index][$-2] : 0;
     fire_log[index].push_back(rec_fire);
-    if (fire_log[index].size() > 2) void'(fire_log[index].pop_front());
+    if (fire_log[index].size() > 3) void'(fire_log[index].pop_front());
 
     if (t.op != OP_INIT) apply_tag_ue(index, int'(t.set));
     if (t.op inside {OP_READ, OP_WRITE, OP_WALK, OP_FLUSH}) check_epochs(t);

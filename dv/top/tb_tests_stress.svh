@@ -1720,7 +1720,7 @@
     wait_quiet();
 
     // Dirty lines evicted into write-back entries whose B waits
-    for (int i = 0; i < 8; i++) held.push_back(make_line(0, LONG_HOLD_SET + 64 + 8 * round + i, 500));
+    for (int i = 0; i < 8; i++) held.push_back(make_line(0, LONG_HOLD_SET + 64 + 8 * (round % 32) + i, 500));
     foreach (held[i]) begin
       axi_txn t;
       t = line_write(1 + i % (NPORTS - 1), 0, held[i], 4);
@@ -1904,10 +1904,11 @@
     for (int round = 0; round < knob("walk_rounds", 1); round++)
       long_walk_flood(walk_lines, knob("flood_cycles", 900), knob("cfg_delay", 100));
     long_hold_setup(hold_hits);
-    for (int round = 0; round < knob("hold_rounds", 3); round++) begin
-      long_hold_round(round, hold_hits, others, knob("hold_fetches", 10),
-                      knob("hold_targets", 3), knob("hold_reads", 12), knob("hold_delay", 24),
-                      knob("hold_contend", 8));
+    // The hold depends on when the hit reads meet the target beats, so the rounds sweep the
+    // delay from the fill release to the hit reads and the reads that share the port
+    for (int round = 0; round < knob("hold_rounds", 32); round++) begin
+      long_hold_round(round, hold_hits, others, (round < 16) ? 16 : 14, 2, 8, 20 + 2 * (round % 16),
+                      (round < 16) ? 8 : 12);
     end
     wait_quiet();
     check_counters();
