@@ -1906,9 +1906,9 @@
     long_hold_setup(hold_hits);
     // The hold depends on when the hit reads meet the target beats, so the rounds sweep the
     // delay from the fill release to the hit reads and the reads that share the port
-    for (int round = 0; round < knob("hold_rounds", 32); round++) begin
-      long_hold_round(round, hold_hits, others, (round < 16) ? 16 : 14, 2, 8, 20 + 2 * (round % 16),
-                      (round < 16) ? 8 : 12);
+    for (int round = 0; round < knob("hold_rounds", 48); round++) begin
+      long_hold_round(round, hold_hits, others, (round < 24) ? 16 : 14, 2, 8,
+                      knob("hold_delay", 16) + 2 * (round % 24), (round < 24) ? 8 : 12);
     end
     wait_quiet();
     check_counters();
