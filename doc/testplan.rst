@@ -173,10 +173,12 @@ queue can hold T4 for as long as a port holds RREADY low, so no window would
 be safe.
 
 - Commit order. Each stage of the tag pipeline holds one op and ops never
-  pass each other, so the CAM answer of a commit is taken between the commit
-  two records earlier and two cycles before its own commit, and its table
-  and epoch read (T3 to T4) between the commit one record earlier and the
-  cycle before its own. An epoch step seen by a record was visible by that
+  pass each other. The CAM answer of a commit comes from the lookup in the
+  op's last T1 cycle, when the op two records earlier can still be in T3
+  and the op three records earlier commits at the latest, so the answer is
+  taken between the commit three records earlier and two cycles before its
+  own commit. Its table and epoch read (T3 to T4) falls between the commit
+  one record earlier and the cycle before its own. An epoch step seen by a record was visible by that
   cycle, and a step it did not see came after the lower end.
 - Write-back release. B reaches the slice two cycles after its handshake at
   the memory port, and the entry is valid for at least seven cycles more.
@@ -626,7 +628,17 @@ A test fails when its stimulus did not reach the limit it is about.
        sets confined to two ways and reads and writes the dirty victims right
        behind, with up to 32 bursts open, RREADY stalled in runs of up to 400
        cycles, B after 4 to 16 cycles and WALK_CFG.SCRUB_EN toggled every 20
-       to 80 cycles. It fails unless a walk step waited more than 100 cycles
+       to 80 cycles. Two directed phases follow. Every way of sets 240 to
+       303 of slice 0 is filled, and once the walker of the idle slice has
+       passed set 236, every port floods the slice with one-beat read hits
+       over those sets for 900 cycles, with SCRUB_EN set 100 cycles in, so
+       the walk step that is not urgent waits until its schedule catches up.
+       Then 48 rounds each hold the fills of 16 (later 14) no-allocate
+       fetches of port 0 with two targets each and the B responses of eight
+       evicted dirty lines, let the fills go, and 16 to 62 cycles later send
+       eight hit reads of port 0 to slice 0 and a write to each held line,
+       while port 0 keeps 8 (later 12) reads of other slices open. The B
+       responses go once the hit reads stop committing. It fails unless a walk step waited more than 100 cycles
        at T0, an op stayed more than 64 cycles from its T3 read to its
        commit, an op parked on a write-back entry more than 64 cycles after
        its B, and a walk step offered across a WALK_CFG change committed more

@@ -1630,8 +1630,8 @@
   task automatic long_walk_fill(ref la_t lines[$]);
     axi_txn open_list[$];
     for (int tag = 0; tag < 16; tag++)
-    for (int set = 0; set < LONG_WALK_SETS; set++)
-    lines.push_back(make_line(0, LONG_WALK_SET + set, longint'(300 + tag)));
+      for (int set = 0; set < LONG_WALK_SETS; set++)
+        lines.push_back(make_line(0, LONG_WALK_SET + set, longint'(300 + tag)));
     foreach (lines[i]) begin
       axi_txn t;
       while (open_count(open_list) >= 32) @(posedge clk);
@@ -1667,7 +1667,7 @@
                 @(posedge clk);
                 continue;
               end
-              t = sized_read(p, n % 8, {lines[(n * NPORTS + p) % lines.size()], 6'd0}, BUS_BYTES, 0);
+              t = sized_read(p, n % 8, {lines[(n*NPORTS+p)%lines.size()], 6'd0}, BUS_BYTES, 0);
               n++;
               submit(t);
               open_list.push_back(t);
@@ -1704,8 +1704,8 @@
     slc_commit();
   endtask
 
-  task automatic long_hold_round(int round, la_t hits[$], la_t others[$], int fetches,
-                                 int targets, int reads, int delay, int contend);
+  task automatic long_hold_round(int round, la_t hits[$], la_t others[$], int fetches, int targets,
+                                 int reads, int delay, int contend);
     la_t held[$];
     axi_txn list[$];
     axi_txn hit_list[$];
@@ -1720,7 +1720,8 @@
     wait_quiet();
 
     // Dirty lines evicted into write-back entries whose B waits
-    for (int i = 0; i < 8; i++) held.push_back(make_line(0, LONG_HOLD_SET + 64 + 8 * (round % 32) + i, 500));
+    for (int i = 0; i < 8; i++)
+      held.push_back(make_line(0, LONG_HOLD_SET + 64 + 8 * (round % 32) + i, 500));
     foreach (held[i]) begin
       axi_txn t;
       t = line_write(1 + i % (NPORTS - 1), 0, held[i], 4);
@@ -1772,7 +1773,7 @@
               @(posedge clk);
               continue;
             end
-            t = line_read(0, 8 + n % 4, others[n % others.size()], 0);
+            t = line_read(0, 8 + n % 4, others[n%others.size()], 0);
             n++;
             submit(t);
             open_list.push_back(t);
@@ -1785,7 +1786,7 @@
     wait_cycles(delay);
     for (int i = 0; i < reads; i++) begin
       axi_txn t;
-      t = line_read(0, i % 4, hits[(i + 5 * round) % hits.size()], 0);
+      t = line_read(0, i % 4, hits[(i+5*round)%hits.size()], 0);
       submit(t);
       hit_list.push_back(t);
       list.push_back(t);
@@ -1813,8 +1814,13 @@
       @(posedge clk);
     end
     mem_hold_b = 0;
-    tb_note($sformatf("hold round %0d: B responses go %0d cycles after the fills, %0d of %0d hit reads committed",
-                      round, cycle - fills_go, committed, hit_list.size()));
+    tb_note($sformatf(
+            "hold round %0d: B responses go %0d cycles after the fills, %0d of %0d hit reads committed",
+            round,
+            cycle - fills_go,
+            committed,
+            hit_list.size()
+            ));
     wait_all(list);
     stress_stop = 1;
     wait_workers();
@@ -1825,17 +1831,24 @@
     foreach (hit_list[i]) begin
       if (first_hit < 0 || hit_list[i].ops[0].commit_cycle < first_hit)
         first_hit = hit_list[i].ops[0].commit_cycle;
-      if (hit_list[i].ops[0].commit_cycle > last_commit) last_commit = hit_list[i].ops[0].commit_cycle;
+      if (hit_list[i].ops[0].commit_cycle > last_commit)
+        last_commit = hit_list[i].ops[0].commit_cycle;
     end
     fetch_first = -1;
     fetch_last = -1;
     foreach (fetch_list[i]) begin
-      if (fetch_first < 0 || fetch_list[i].t_first < fetch_first) fetch_first = fetch_list[i].t_first;
+      if (fetch_first < 0 || fetch_list[i].t_first < fetch_first)
+        fetch_first = fetch_list[i].t_first;
       if (fetch_list[i].t_done > fetch_last) fetch_last = fetch_list[i].t_done;
     end
-    tb_note($sformatf("hold round %0d: hit reads commit from %0d to %0d, fetched targets return from %0d to %0d",
-                      round, first_hit - fills_go, last_commit - fills_go, fetch_first - fills_go,
-                      fetch_last - fills_go));
+    tb_note($sformatf(
+            "hold round %0d: hit reads commit from %0d to %0d, fetched targets return from %0d to %0d",
+            round,
+            first_hit - fills_go,
+            last_commit - fills_go,
+            fetch_first - fills_go,
+            fetch_last - fills_go
+            ));
   endtask
 
   task automatic test_stress_long_waits();
@@ -1907,8 +1920,8 @@
     // The hold depends on when the hit reads meet the target beats, so the rounds sweep the
     // delay from the fill release to the hit reads and the reads that share the port
     for (int round = 0; round < knob("hold_rounds", 48); round++) begin
-      long_hold_round(round, hold_hits, others, (round < 24) ? 16 : 14, 2, 8,
-                      knob("hold_delay", 16) + 2 * (round % 24), (round < 24) ? 8 : 12);
+      long_hold_round(round, hold_hits, others, (round < 24) ? 16 : 14, 2, 8, knob("hold_delay", 16
+                      ) + 2 * (round % 24), (round < 24) ? 8 : 12);
     end
     wait_quiet();
     check_counters();
