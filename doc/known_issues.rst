@@ -16,18 +16,12 @@ Failing tests
   the top level: the closest was a pass of 3,937 of 4,096 cycles under a
   miss stream into one slice. The hold itself is checked by ``csr_epochs``,
   which drives a starved slice directly.
-- ``top_stress_long_waits`` (both variants): it runs with no model error,
-  but its stimulus does not reach the long cases it was written for. At
-  seed 11 on the registered boundaries the longest walk step wait at T0 is
-  79 cycles in slc8 (44 in slc2) against more than 100 wanted, T3 read to
-  commit 20 (17) against more than 64, a park on a write-back entry 21
-  (11) cycles after its B response against more than 64, and no walk step
-  straddles a WALK_CFG change. The request ports reserve a return slot for
-  every read, so a held RREADY never backs up the data op queue. Directed
-  rounds that held fills and B responses and then released them under hit
-  reads, tried outside the suite, reached a walk step wait of 165 cycles in
-  slc8 but none of the other cases, because the port's hit reads reached
-  the slice only after the held targets had drained.
+- ``top_stress_long_waits`` (slc2): it runs with no model error and
+  reaches the two walker cases, but in slc2 no hold round starves a hit
+  read of its response credits, so at seed 11 the longest stay in T4 is 17
+  cycles and the latest park on a write-back entry 14 cycles after its B
+  response, against more than 64 for both. slc8 reaches every case (Test
+  plan, Model rules).
 
 Features not yet built
 ----------------------

@@ -874,8 +874,11 @@ We ran ``make test VARIANT=slc8 TESTS='@(top_stress_long_waits|top_smoke|top_one
 and the same list without ``top_stress_resp``, ``top_flush_walker`` and
 ``top_flush_clean_inv_misses`` for slc2, at seed 11, with the rules above in
 place of the windows. The model reported no error in any of them.
-``top_stress_long_waits`` fails its reach checks in both variants, because
-its stimulus does not yet reach the long cases:
+The figures below are from ``make test VARIANT=slc8
+TESTS=top_stress_long_waits`` and the same for slc2, at seed 11, with the
+directed phases of the test (Stress tests). The model reported no error in
+either run. slc8 reaches every case. slc2 reaches the two walker cases, but
+not a T4 hold or a late park, so the test still fails there:
 
 .. list-table::
    :header-rows: 1
@@ -885,33 +888,67 @@ its stimulus does not yet reach the long cases:
      - slc2
      - needed
    * - walk step wait at T0
-     - 74 cycles
-     - 57 cycles
+     - 683 cycles
+     - 683 cycles
      - over 100
    * - T3 read to commit
-     - 24 cycles
-     - 16 cycles
+     - 94 cycles
+     - 17 cycles
      - over 64
    * - park on a write-back entry after its B
-     - 17 cycles
-     - 17 cycles
+     - 95 cycles
+     - 14 cycles
      - over 64
    * - walk step across a WALK_CFG change, write to commit
-     - none
-     - 7 cycles
+     - 590 cycles
+     - 590 cycles
      - over 64
    * - release the rule allowed after B
-     - 86 cycles
-     - 264 cycles
+     - 138 cycles
+     - 82 cycles
      - none
    * - first op on a released line after B
      - 12 cycles
-     - 13 cycles
+     - 14 cycles
      - at least 12
 
+The walk cases come from the hit flood. The walker of an idle slice runs
+ahead of its schedule, and a step that is not urgent takes only a slot that
+no new request wants, so under the flood it waits until the schedule makes
+it urgent (Maintenance, Walker).
+
 The request ports keep a return slot for every read they accept, so RREADY
-held low never backs up into the slice's data queue, and the run needs
-another way to hold T4.
+held low never backs up into the slice's data queue. T4 is held instead
+through the response credits of one port. Each port queue of a slice keeps a
+spare entry for MSHR and forwarded beats, and a beat that leaves the queue
+refills that spare before it returns a credit to the data unit (Data array
+and slice assembly, Response queues and acks). While target beats of port 0
+keep taking the spare, a hit read of port 0 at the head of the data op queue
+gets no credit, and the ops queued behind it hold T4. In slc8 this happened
+in some of the 48 hold rounds only, and the figures moved with the delay
+between the fill release and the hit reads by a few cycles. In slc2 no round
+held a hit read, and we did not find out why before this run. A sweep of the
+delay from 16 to 146 cycles (``+hold_delay=16``, ``60``, ``100``, ``140``)
+left the longest stay in T4 at 17 cycles.
+
+We also started the built testbench with the runner's plusargs at seeds 1
+to 3. slc8 passed every seed, with T4 stays of 94 cycles and parks 92 to 96
+cycles after B. slc2 failed the same two checks at every seed, with T4
+stays of 17 to 20 cycles and parks 15 to 19 cycles after B. With the new
+lower end of the CAM answer, ``top_smoke``, ``top_random_mix`` and
+``top_stress_wb`` passed at seed 11 in both variants, and ``top_one_set``,
+``top_stress_resp`` and ``top_flush_release_share`` in slc8. The other tests
+of the list above have not been run again since that change.
+
+The first slc2 run of the hold rounds showed a false error of the model. A
+write that looked up its line's write-back entry before the B response sat
+in T1 to T3 behind the held T4 and parked 28 cycles after the B, which the
+model called a park without a reason. The model took the CAM answer from no
+earlier than the commit two records before, which came after the entry's
+release. The tag pipeline compares the line in T1 and uses that answer from
+T2 on (Tag pipeline, Hazards and holds), so in the lookup cycle the op two
+records ahead can still be in T3. The model now takes the commit three
+records before as the lower end (Commit order, above).
 
 ``dv/top/model_faults.sh`` applies the deliberate test bugs of
 ``dv/top/model_faults.tsv`` to copies of the design. Its one row makes
