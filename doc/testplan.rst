@@ -954,8 +954,9 @@ records before as the lower end (Commit order, above).
 ``dv/top/model_faults.tsv`` to copies of the design. Its one row makes
 ``slc_wb`` release an entry five cycles early, from the first stage of its B
 delay instead of the last. ``top_stress_long_waits`` caught it in slc8 at
-seed 11: a full-line write miss committed 7 cycles after the B handshake of
-its line's write-back.
+seed 11 (``bash dv/top/model_faults.sh slc8 11``), after the change of the
+CAM lower end: a read miss committed 8 cycles after the B handshake of its
+line's write-back.
 
 ``top_walker_pass_spacing`` is about the pass timer. The walk step of set 0
 can wait at T0 for over 100 cycles, because installs go first and a held T4
