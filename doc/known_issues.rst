@@ -3,8 +3,9 @@ Known issues
 
 This is the one list of what does not yet work or is not yet built. Each line
 gives the item and its reason. Tests listed under failing tests still run in
-``make test``; the runner reports them separately and does not count them as
-failures.
+``make test``, and the runner reports them separately and does not count them
+as failures. A test listed with a variant in parentheses is counted so only
+in that variant.
 
 Failing tests
 -------------

@@ -17,9 +17,18 @@ build_slots=${BUILD_SLOTS:-$(( (jobs + 3) / 4 ))}
 mkdir -p "$build" "$common" "$logs"
 [ ${#seeds[@]} -gt 0 ] || { echo "no seed given"; echo "0 passed, 1 failed"; exit 1; }
 
-# Known failing tests: bullets of the form "- ``name``: reason" in the known-issues list
-mapfile -t known < <(sed -n 's/^- ``\([A-Za-z0-9_.-]*\)``.*/\1/p' "$root/doc/known_issues.rst" 2>/dev/null)
-is_known() { local name; for name in "${known[@]}"; do [ "$name" = "$1" ] && return 0; done; return 1; }
+# Known failing tests: bullets of the form "- ``name``: reason" in the known-issues list, or
+# "- ``name`` (variant): reason" for a test that fails in one variant only
+mapfile -t known < <(sed -n 's/^- ``\([A-Za-z0-9_.-]*\)``\( (\([a-z0-9]*\))\)\{0,1\}:.*/\1 \3/p' \
+  "$root/doc/known_issues.rst" 2>/dev/null)
+is_known() {
+  local entry name only
+  for entry in "${known[@]}"; do
+    read -r name only <<<"$entry"
+    [ "$name" = "$1" ] && { [ -z "$only" ] || [ "$only" = "$variant" ]; } && return 0
+  done
+  return 1
+}
 
 # TEST LIST
 names=(); benches=(); args=()
