@@ -47,51 +47,52 @@ Missed targets
   Synthesis notes (Slice area budget).
 - Layout: ``make pnr`` lays out each variant unit by unit (Synthesis,
   Layout). Every block of both variants passes the boundary check before
-  placement (``make pnr-check``), but the release is not made, because
-  these blocks have been laid out to the end on this RTL or close to it:
+  placement (``make pnr-check``), but the release is not made, because not
+  every block passes its layout. With the 200 ps flop figure, on commit
+  cf0fa1c (``make pnr VARIANT=slc2 PNR_BLOCKS=<block>``):
 
-  - ``part`` with csr (slc8) passes: 29,152 cells, routed, no DRC
-    violation, setup slack +3.9 ps at WC and +93.5 ps at BC, hold +28.5 ps
-    and +19.5 ps (``make pnr VARIANT=slc8 PNR_BLOCKS=part``).
-  - ``part`` with csr (slc2) passed on the RTL before the slices got their
-    own copy of the active table: 17,378 cells, WC setup +5.6 ps, hold
-    +26.0 ps, BC setup +90.7 ps, hold +17.2 ps, no DRC violation. It has
-    not been laid out again with the copy.
-  - ``mem`` (slc2) misses by -0.5 ps at WC setup after four runs (-7.1 ps,
-    -7.1 ps, -4.3 ps before), on ``fill_o``, whose flop also has an
-    internal load: 20,259 cells, 3 macros, routed, no DRC violation, WC hold
-    +30.1 ps, BC setup +81.6 ps and hold +14.0 ps (``make pnr VARIANT=slc2
-    PNR_BLOCKS=mem``, on the RTL whose valid and ready flops have kept port
-    copies). A port copy of ``fill_o`` would remove the internal load from
-    the output flop.
-  - ``port`` (slc2) passed on the port before its output registers, with
-    the unit SDC before the 165 ps flop output figure (32,480 cells, WC
-    setup +23.3 ps, BC hold +0.6 ps). It has not been laid out again.
-  - ``xbar`` (slc2) misses by -0.9 ps at WC setup on its first run on this
-    RTL, from the port copy of an ack ready flop to ``slice_ack_ready_o``,
-    where the flop and its output buffer took 0.9 ps more than the 165 ps
-    flop figure: 16,577 cells, routed, no DRC violation, WC hold +33.1 ps,
-    BC setup +88.7 ps and hold +17.1 ps (``make pnr VARIANT=slc2
-    PNR_BLOCKS=xbar``). A stronger output buffer or a second run would be
-    the next step.
-  - ``mshr`` (slc2) misses by -69.0 ps at WC setup on its first run on
-    this RTL, on ``err_evt_o``, whose flop sits on a clock leaf about 70 ps
-    later than the port reference and also drives internal loads, and by
-    -2.1 ps at BC hold into the target RAM macro: 21,984 cells, 10 macros,
-    routed, no DRC violation, WC hold +18.4 ps, BC setup +35.8 ps (``make
-    pnr VARIANT=slc2 PNR_BLOCKS=mshr``). Port copies of the error event
-    flops, placed near their pins, would be the fix for setup.
-  - ``data``, ``wb``, ``tagpipe`` and the slice glue of slc2, every other
-    slc8 block and the assembled slc2 slice have not been laid out on this
-    RTL. ``data`` last ran before the flight register. Its D stage (group
-    read register through the 4:1 select and SECDED decode to the response
-    code register) takes 931 ps in slc2 before placement, about 1.4 ns
-    with the wire from its earlier placement.
+  - ``xbar``, ``wb`` and ``mem`` (slc2) pass: routed, no DRC violation,
+    worst WC setup +38.2 ps, +6.7 ps and +15.2 ps, worst BC hold +21.5 ps,
+    +7.9 ps and +9.2 ps.
+  - The slice glue (slc2) misses by -7.0 ps at WC setup on its first run,
+    on ``maint_valid_o``, whose flop also feeds the offer logic inside
+    ``slc_maint``: 18,461 cells, 14 macros, routed, no DRC violation, WC
+    hold +40.0 ps, BC setup +92.0 ps and hold +2.3 ps. A kept port copy of
+    that flop would take the internal loads off the output.
+  - ``tagpipe`` (slc2) stopped in global routing with congestion
+    (``GRT-0116``, 30 overflows on M4 to M6) on its first run to the end.
+    After clock tree synthesis it missed by -379.6 ps at WC setup from
+    ``tables_i`` through the T3 victim choice. Its earlier run, on older
+    RTL, stopped after placement at -749 ps. Taking the partition tables
+    into a register at the tag pipeline would cut the path, and the commit
+    order rule of the Test plan would then have to allow the tables' view
+    one more cycle of lag. The run was before the tag pipeline was split
+    into more files, which synthesizes to a different netlist of the same
+    logic.
+  - ``data`` (slc2) was stopped after clock tree synthesis at -1,084.1 ps
+    WC setup (-1,830.1 ps after placement), from the decode stage's select
+    register through the syndrome tree and the correction to the poison
+    flags, about 2.7 ns on its 900 x 720 um die. Its two earlier runs, on
+    older RTL, stopped in placement. The decode stage needs a further split
+    between the select and the correction, with its logic near the groups,
+    which costs a cycle of read-hit latency unless the T4 launch wins it
+    back. Its power grid check still finds both supplies not connected.
+  - ``mshr`` (slc2) missed by -69.0 ps at WC setup on ``err_evt_o`` and by
+    -2.1 ps at BC hold into its target RAM with the 165 ps figure (commit
+    3ccd75c). Its run with the 200 ps figure had not finished when this
+    list was written.
+  - ``part`` with csr passed with the 165 ps figure in slc8 (commit
+    01cfdff, WC setup +3.9 ps) and in slc2 on the RTL before the slices'
+    copy of the active table (commit a3ede7a). ``port`` (slc2) passed on
+    the port before its output registers. Neither has been laid out again
+    with the 200 ps figure.
+  - Every other slc8 block and the assembled slc2 slice have not been laid
+    out. The slice needs the abstracts of all five slice units.
   - ``make gate`` runs the top-level tests on the slice netlist of
     ``make synth-slice`` only, because the layout assembles the slice from
     unit abstracts and writes no flat routed slice netlist. The check from
-    X on a routed unit (``GATE_BLOCK``) has run on no routed netlist of
-    this RTL.
+    X passed on the routed slc2 crossbar (``make gate VARIANT=slc2
+    GATE_BLOCK=xbar``) and has not run on a routed slc8 block.
 
 Weaknesses found
 ----------------

@@ -741,27 +741,38 @@ mem      0           +41.0        none
 part     1           +20.6        ``psel_i`` and ``penable_i`` to ``pslverr_o`` (met)
 =======  ==========  ===========  ==============================================================
 
-With the block boundaries registered, we ran ``make pnr-check VARIANT=slc2``
-and ``make pnr-check VARIANT=slc8`` on commit 3ccd75c. Every block of both
-variants passes, and no input reaches an output of its block within the
+With the block boundaries registered and the 200 ps flop figure, we ran
+``make pnr-check VARIANT=slc2`` on commit 40abe08 and ``make pnr-check
+VARIANT=slc8`` on commit cf0fa1c, and the tag pipeline of both variants again
+after it was split into more files (logic proven equivalent). Every block of
+both variants passes, and no input reaches an output of its block within the
 cycle. Slack is the worst setup slack at WC against the port budgets, in ps,
-and cells are those of the block's synthesis.
+and cells are those of the block's synthesis. The same RTL with the 165 ps
+figure (commit 3ccd75c) had its worst slack on flop outputs, 14.8 ps to
+57.2 ps.
 
 ==========  ===========  ===========  ===========  ===========
 Block       slc2 cells   slc2 slack   slc8 cells   slc8 slack
 ==========  ===========  ===========  ===========  ===========
-data        26,094       +32.8        26,239       +32.9
-mshr        17,529       +30.4        17,245       +33.1
-wb          4,832        +39.5        4,708        +39.5
-tagpipe     28,398       +31.4        31,292       +24.6
-glue        11,911       +16.5        15,627       +14.8
-port        29,984       +57.2        32,419       +51.2
-xbar        14,853       +43.0
-xbar_req                              33,914       +43.0
-xbar_rsp                              32,729       +43.0
-mem         18,641       +47.5        36,032       +47.5
-part        13,942       +19.1        22,557       +17.6
+data        26,094       +67.8        26,239       +67.9
+mshr        17,529       +65.4        17,223       +66.8
+wb          4,832        +74.5        4,708        +74.5
+tagpipe     29,081       +33.1        32,894       +59.2
+glue        11,904       +61.3        14,654       +51.6
+port        29,984       +81.6        32,419       +86.2
+xbar        14,853       +78.0
+xbar_req                              33,914       +78.0
+xbar_rsp                              32,729       +78.0
+mem         18,641       +82.5        36,032       +82.5
+part        13,942       +54.1        22,557       +52.6
 ==========  ===========  ===========  ===========  ===========
+
+The split tag pipeline maps to 593 more cells than before the split
+(28,488) in slc2, and its worst slack falls from +64.3 ps to +33.1 ps, on
+``tables_i`` into the T3 lookup record, although the flops and the logic
+are the same. Synthesis takes a different structure
+around the lookup, so the layout of the tag pipeline below, which ran
+before the split, is not that of this netlist.
 
 The slc8 crossbar is checked and laid out as its request and response
 switches, each at full width. Both are now under 40,000 cells, after the
@@ -1028,6 +1039,57 @@ has run.
 
 Layout results
 ~~~~~~~~~~~~~~
+
+With the 200 ps flop figure we laid out these blocks with ``make pnr``, one
+``PNR_BLOCKS`` entry at a time and two at once, on commit cf0fa1c. Cell
+counts include the macros and leave out fill and tap cells. Slack is in ps.
+
+=====  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
+Block  Variant  Cells   Macros  Area um2  WC setup  WC hold   BC setup  BC hold   DRC    Routed
+=====  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
+xbar   slc2     17,076  0       3,192     +38.2     +40.6     +123.7    +21.5     0      yes
+wb     slc2     7,939   11      2,178     +6.7      +18.3     +115.3    +7.9      0      yes
+mem    slc2     20,202  3       3,632     +15.2     +47.4     +109.4    +9.2      0      yes
+glue   slc2     18,461  14      4,662     -7.0      +40.0     +92.0     +2.3      0      yes
+=====  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
+
+``xbar``, ``wb`` and ``mem`` pass. The glue misses on ``maint_valid_o``, whose flop
+also feeds the offer logic of ``slc_maint``, with 63 ps of clock skew in
+the block. A port copy of that flop, kept apart in synthesis, would take the
+internal loads off the output. The reset check from X (``make gate
+VARIANT=slc2 GATE_BLOCK=xbar``) passed on the routed crossbar, 8 of 8
+checks in 1,216 cycles.
+
+Two blocks did not reach the end:
+
+- ``tagpipe`` (slc2, before the split, 28,488 cells after synthesis,
+  32,618 um2 at 36%) stopped in global routing with congestion
+  (``GRT-0116``) after 67 minutes, with 30 overflows left on M4 to M6.
+  After clock tree synthesis its worst WC setup slack was -379.6 ps, from
+  ``tables_i`` through the T3 victim choice into the lookup record, and
+  -55.2 ps from the T4 op register into the replay queue. The table input
+  carries 800 ps of budget (the flop and the top-level wire) and about
+  840 ps of logic before placement. Taking the partition tables into a
+  register at the tag pipeline would cut that path, but the view of the
+  tables would then lag one more cycle, which the commit order rule of the
+  Test plan (Model rules) would have to allow. More room between the macro
+  columns would remove the overflows.
+- ``data`` (slc2, 26,094 cells after synthesis, 443,694 um2 at 69%) was
+  stopped after clock tree synthesis, to free the machine for the smaller
+  blocks. Its worst WC setup slack there was -1,084.1 ps (-1,830.1 ps after
+  placement), from the decode stage's select register through the syndrome
+  tree, the correction and the poison flags to ``poison_o`` in the array,
+  about 2.7 ns of logic and wire on its 900 x 720 um die. The power grid
+  check again found both supplies not connected. The decode stage has to be
+  split once more, between the select and the correction, with the logic
+  kept near the groups, which costs a cycle of read-hit latency unless the
+  T4 launch wins it back.
+
+The wb block of slc2 also ran on commit 6c1aeb8 with the 165 ps figure. It
+missed by -22.0 ps at WC setup on ``cam_o``, a flop output, and passed
+every other check (8,040 cells, 2,188 um2, WC hold +20.9 ps, BC setup
++80.2 ps, hold +12.4 ps, routed, no DRC violation). The runs below, with the
+165 ps figure, are older.
 
 On the registered block boundaries we laid out these blocks with ``make pnr``
 (one ``PNR_BLOCKS`` entry at a time) and the unit SDC with the 165 ps flop

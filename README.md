@@ -54,9 +54,13 @@ are built from one RTL.
 Release 1.0 is not made. Every feature of the specification is built, and no
 data corruption or hang is known, but a release also passes `make pnr`. The
 block boundaries are registered in every unit, and every layout block of
-both variants passes the boundary check before placement (`make pnr-check`),
-but only a few blocks have been laid out to the end on this RTL (Known
-issues, Layout), and the slice logic is above its 60,000-cell budget.
+both variants passes the boundary check before placement (`make pnr-check`).
+Of the slc2 blocks laid out so far, the crossbar, the write-back unit and
+the memory port pass, while the glue misses by 7 ps, the tag pipeline stops
+in global routing and the data unit misses by about 1.1 ns in its decode
+stage. Most slc8 blocks and the assembled slice have not been laid out
+(Known issues, Layout). The slice logic is also above its 60,000-cell
+budget.
 The table under Measured results gives each figure against its target, and
 `doc/known_issues.rst` lists every miss with its best figure.
 
@@ -78,7 +82,7 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make mutants` | runs the drawn one-line mutants (deliberate test bugs, applied to copies, 31 rows) against their tests, then proves the survivors that the table calls equivalent with eqy, and prints the counts |
 | `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
-| `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks, `PNR_STEP` stops at a step), then the slc2 slice assembled from the unit abstracts; of the slc2 blocks only `port` passes on this RTL (see the known issues) |
+| `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks, `PNR_STEP` stops at a step), then the slc2 slice assembled from the unit abstracts; of the slc2 blocks `xbar`, `wb` and `mem` pass on this RTL (see the known issues) |
 | `make pnr-check VARIANT=slc2` | synthesis of every layout block of the variant, then OpenSTA on its netlist with the unit SDC at WC; a block fails when an input reaches an output within the cycle or a setup slack is negative (`PNR_BLOCKS` selects blocks) |
 | `make gate VARIANT=slc2` | the flat slice netlist of `make synth-slice` (synthesized first when missing or older than the RTL) started from X in Icarus, checked for known control outputs after reset, then in the top-level testbench beside the RTL slice for the smoke test and one random test, from random flop values; `GATE_BLOCK=port` runs only the check from X, on the routed netlist of that block |
 
@@ -140,8 +144,8 @@ them in `build/<variant>/figures.txt`.
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
 | gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | on commit 6c1aeb8, the registered block boundaries: the slc8 slice netlist of `make synth-slice` (99,256 cells) passed `smoke` and `random_mix` with every slice a netlist and no output different from the RTL slice, and 13 of 13 reset checks from X (the bench build took 3,327 s beside two layouts); slc2 (92,809 cells) passed the same (build 1,402 s) | `make gate VARIANT=slc8`, `make gate VARIANT=slc2` |
-| boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output; worst slack slc2 +16.5 ps (glue), slc8 +14.8 ps (glue), on commit 3ccd75c (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
-| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | slc8 `part` passes (WC setup +3.9 ps, hold +28.5 ps; BC setup +93.5 ps, hold +19.5 ps; routed, 0 DRC); slc2 `mem` misses by -0.5 ps at WC setup after four runs and slc2 `xbar` by -0.9 ps after one, both routed with 0 DRC; slc2 `mshr` misses by -69.0 ps at WC setup and -2.1 ps at BC hold, routed with 0 DRC; every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc8 PNR_BLOCKS=part`, `make pnr VARIANT=slc2 PNR_BLOCKS=mem` (and `xbar`, `mshr`) |
+| boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output, with the 200 ps flop figure; worst slack slc2 +33.1 ps (tag pipeline, after its split), slc8 +51.6 ps (glue), on commits 40abe08 (slc2) and cf0fa1c (slc8) (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
+| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | with the 200 ps flop figure on commit cf0fa1c: slc2 `xbar` (WC setup +38.2 ps, BC hold +21.5 ps), `wb` (+6.7 ps, +7.9 ps) and `mem` (+15.2 ps, +9.2 ps) pass, routed with 0 DRC; slc2 glue misses by -7.0 ps at WC setup (routed, 0 DRC); slc2 `tagpipe` stops in global routing with 30 overflows (-379.6 ps after clock tree synthesis); slc2 `data` stopped after clock tree synthesis at -1,084.1 ps; slc8 `part` passed with the 165 ps figure (WC setup +3.9 ps); every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=xbar` (and `wb`, `mem`, `glue`, `tagpipe`, `data`), `make pnr VARIANT=slc8 PNR_BLOCKS=part` |
 
 The test figures come from `make test` with seed 11 on the current RTL
 (the figures of both variants from the selected tests of the latency,
@@ -151,13 +155,14 @@ figures name the RTL they were run on in the Synthesis notes.
 
 `.ci/run` takes the phases side by side, compiles Verilator's files one by
 one instead of in a few large groups, and starts each mutant copy from the
-objects of its unchanged bench. On a clean clone of commit 481c300 with 8
-cores and an empty build folder it took 968 s of wall time, against the
-half-hour aim: lint 180 s, elab 220 s, proofs 196 s (4 of 4), slc8 tests
-612 s (171 passed, 0 failed, with `top_epoch_hold` and
-`top_stress_long_waits` listed), slc2 tests 805 s (150 passed, 0 failed,
-with `top_stress_long_waits` listed) and mutants 968 s (31 rows run: 26
-killed, 5 proved equivalent, none waived). The phases
+objects of its unchanged bench. On a clean clone of commit 4f9b338 with 8
+cores and an empty build folder, beside two unit layouts, it took 1,759 s
+of wall time, against the half-hour aim: lint 339 s, elab 358 s, proofs
+114 s (4 of 4), slc8 tests 1,069 s (176 passed, 0 failed, with
+`top_epoch_hold` listed), slc2 tests 1,546 s (154 passed, 0 failed, with
+`top_stress_long_waits` listed) and mutants 1,759 s (31 rows run: 26
+killed, 5 proved equivalent, none waived). Without a layout beside it, the
+run of commit 481c300 took 968 s. The phases
 overlap, so their times add up to more than the wall time. Five mutants
 survive their tests, and the mutant run proves each of them equivalent with
 eqy (Mutation testing).
