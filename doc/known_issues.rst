@@ -81,18 +81,20 @@ Missed targets
     -2.1 ps at BC hold into its target RAM with the 165 ps figure (commit
     3ccd75c). Its run with the 200 ps figure had not finished when this
     list was written.
-  - ``part`` with csr passed with the 165 ps figure in slc8 (commit
-    01cfdff, WC setup +3.9 ps) and in slc2 on the RTL before the slices'
-    copy of the active table (commit a3ede7a). ``port`` (slc2) passed on
-    the port before its output registers. Neither has been laid out again
-    with the 200 ps figure.
-  - Every other slc8 block and the assembled slc2 slice have not been laid
-    out. The slice needs the abstracts of all five slice units.
+  - ``part`` with csr (slc8) passes: 28,858 cells, routed, no DRC
+    violation, WC setup +23.3 ps, hold +23.6 ps, BC setup +121.9 ps, hold
+    +16.9 ps (``make pnr VARIANT=slc8 PNR_BLOCKS=part``). In slc2 it passed
+    with the 165 ps figure on the RTL before the slices' copy of the active
+    table (commit a3ede7a), and ``port`` (slc2) on the port before its
+    output registers. Neither has been laid out again.
+  - Every slc8 block but ``part`` and the assembled slc2 slice have not
+    been laid out on this RTL. The slice needs the abstracts of all five slice units.
   - ``make gate`` runs the top-level tests on the slice netlist of
     ``make synth-slice`` only, because the layout assembles the slice from
     unit abstracts and writes no flat routed slice netlist. The check from
     X passed on the routed slc2 crossbar (``make gate VARIANT=slc2
-    GATE_BLOCK=xbar``) and has not run on a routed slc8 block.
+    GATE_BLOCK=xbar``) and on the routed slc8 registers (``make gate
+    VARIANT=slc8 GATE_BLOCK=part``), 8 of 8 checks each.
 
 Weaknesses found
 ----------------

@@ -1050,15 +1050,18 @@ Block  Variant  Cells   Macros  Area um2  WC setup  WC hold   BC setup  BC hold 
 xbar   slc2     17,076  0       3,192     +38.2     +40.6     +123.7    +21.5     0      yes
 wb     slc2     7,939   11      2,178     +6.7      +18.3     +115.3    +7.9      0      yes
 mem    slc2     20,202  3       3,632     +15.2     +47.4     +109.4    +9.2      0      yes
+part   slc8     28,858  0       3,946     +23.3     +23.6     +121.9    +16.9     0      yes
 glue   slc2     18,461  14      4,662     -7.0      +40.0     +92.0     +2.3      0      yes
 =====  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
 
-``xbar``, ``wb`` and ``mem`` pass. The glue misses on ``maint_valid_o``, whose flop
+``xbar``, ``wb`` and ``mem`` of slc2 and ``part`` with csr of slc8 pass.
+The glue misses on ``maint_valid_o``, whose flop
 also feeds the offer logic of ``slc_maint``, with 63 ps of clock skew in
 the block. A port copy of that flop, kept apart in synthesis, would take the
 internal loads off the output. The reset check from X (``make gate
-VARIANT=slc2 GATE_BLOCK=xbar``) passed on the routed crossbar, 8 of 8
-checks in 1,216 cycles.
+VARIANT=slc2 GATE_BLOCK=xbar``) passed on the routed crossbar, and ``make
+gate VARIANT=slc8 GATE_BLOCK=part`` on the routed slc8 registers, 8 of 8
+checks in 1,216 cycles each.
 
 Two blocks did not reach the end:
 
