@@ -111,6 +111,24 @@ def unrouted(logs, reports):
     return int(match.group(2))
 
 
+# POWER GRID
+def unpowered(reports):
+    """Supplies that the floorplan's power grid check found not connected."""
+    path = reports / "2_4_pdn_check.rpt"
+    found = {}
+    for line in read(path):
+        fields = line.split()
+        if len(fields) == 4 and fields[0] == "macros" and fields[2] == "placed":
+            continue
+        if len(fields) == 4 and fields[0] == "supply" and fields[2] == "connected":
+            found[fields[1]] = fields[3] == "1"
+        else:
+            raise ReportError(f"cannot parse power grid line '{line}' in {path}")
+    if set(found) != {"VDD", "VSS"}:
+        raise ReportError(f"no result for both supplies in {path}")
+    return [net for net, connected in found.items() if not connected]
+
+
 # BOUNDARY CHECK
 def boundary(reports):
     """Output bits reached from an input, worst setup slack and the listed paths."""
@@ -156,6 +174,7 @@ def layout_row(build, nickname):
     slack = corners(reports)
     drc = drc_count(reports)
     left = unrouted(logs, reports)
+    supplies = unpowered(reports)
     return {
         "cells": cells,
         "macros": macros,
@@ -163,12 +182,13 @@ def layout_row(build, nickname):
         "slack": slack,
         "drc": drc,
         "unrouted": left,
+        "unpowered": supplies,
     }
 
 
 def layout_passed(row):
     slack = row["slack"]
-    return (row["unrouted"] == 0 and row["drc"] == 0
+    return (row["unrouted"] == 0 and row["drc"] == 0 and not row["unpowered"]
             and all(slack[corner][0] >= 0 and slack[corner][2] >= 0 for corner in ("WC", "BC")))
 
 
@@ -220,7 +240,7 @@ def main():
     header = f"{'block':8} {'variant':7} {'in-out':>6} {'setup':>8} {'check':>5}"
     if not arguments.boundary:
         header += (f" {'cells':>7} {'macros':>6} {'area um2':>10} {'WC setup':>9} {'WC hold':>8}"
-                   f" {'BC setup':>9} {'BC hold':>8} {'DRC':>5} {'routed':>6}")
+                   f" {'BC setup':>9} {'BC hold':>8} {'DRC':>5} {'routed':>6} {'powered':>7}")
     print(header)
     for nickname in nicknames:
         block, variant = nickname.rsplit("_", 1)
@@ -237,13 +257,15 @@ def main():
             slack = row["slack"]
             line += (f" {row['cells']:7d} {row['macros']:6d} {row['area']:10.0f}"
                      f" {slack['WC'][0]:9.1f} {slack['WC'][2]:8.1f} {slack['BC'][0]:9.1f} {slack['BC'][2]:8.1f}"
-                     f" {row['drc']:5d} {'yes' if row['unrouted'] == 0 else 'no':>6}")
+                     f" {row['drc']:5d} {'yes' if row['unrouted'] == 0 else 'no':>6}"
+                     f" {'yes' if not row['unpowered'] else 'no':>7}")
         elif not arguments.boundary:
             line += f" {'not laid out':>7}"
         print(line)
     print("in-out counts the output bits that an input reaches within the cycle, setup is the worst slack")
     print("of the synthesized block against the port budgets at WC, and the layout columns give the worst")
-    print("setup and hold slack at each corner after routing, all in ps")
+    print("setup and hold slack at each corner after routing, all in ps, and powered says whether the")
+    print("power grid check found both supplies connected")
 
     # FAILING BOUNDARY PATHS
     listed = [(nickname, path) for nickname, check in checks.items() for path in check["paths"]]
@@ -264,7 +286,8 @@ def main():
     if arguments.check and not arguments.boundary:
         for nickname, row in rows.items():
             if not layout_passed(row):
-                print(f"pnr report: FAIL, {nickname} has unrouted nets, DRC violations or negative slack")
+                print(f"pnr report: FAIL, {nickname} has unrouted nets, DRC violations, an unconnected supply"
+                      " or negative slack")
                 failed.append(nickname)
     return 1 if failed else 0
 

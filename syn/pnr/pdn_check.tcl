@@ -1,8 +1,6 @@
 # POWER GRID CHECK
-# Every macro must be placed before any cell is placed, so the floorplan
-# stops here otherwise. The supply check is written to the report but does
-# not stop the run, because on the data unit it fails on M1 rails that have
-# no via to the M2 rails above them.
+# The floorplan stops on an unplaced macro, since every macro must be placed
+# before any cell is, and on a supply that is not connected everywhere.
 set macros 0
 set placed 0
 foreach inst [[ord::get_db_block] getInsts] {
@@ -34,5 +32,5 @@ if { $failed } {
   error "macros unplaced, see $::env(REPORTS_DIR)/2_4_pdn_check.rpt"
 }
 if { $supplies_failed } {
-  puts "Warning: supplies not connected everywhere, see $::env(REPORTS_DIR)/2_4_pdn_check.rpt"
+  error "supplies not connected everywhere, see $::env(REPORTS_DIR)/2_4_pdn_check.rpt"
 }

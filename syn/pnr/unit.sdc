@@ -63,10 +63,12 @@ set external [expr { $clock_period / 3 }]
 
 # MINIMUM DELAYS
 # The fastest input is a flop at the fast corner with no wire. An output may
-# feed a flop right at the receiving pin, so it keeps that flop's hold time
-# and the skew between the two units' trees.
+# feed a flop right at the receiving pin, so it must stay stable past the
+# edge for that flop's hold time (15 ps at the fast corner) and the skew
+# between the two units' trees (25 ps). SDC takes that as a negative minimum
+# output delay.
 set input_min 15
-set output_min 20
+set output_min -40
 
 # BUDGETS
 # An input gets the time its source needs plus the wire. An output is given
