@@ -132,6 +132,7 @@ module slc_tagpipe
   logic t4_stall;
   decision_t decision;
   logic excl_wait;               // exclusive op in its first T4 cycle, its fields not yet read
+  logic t3_stale;                // the op in T3 read a set that is written before it may move
   logic excl_live;
 
   // Every move is split into the part known from the stage flops and the part that waits
@@ -148,7 +149,7 @@ module slc_tagpipe
   assign commit_fire  = t4_commit_ok && data_ready_i;
   assign t4_free      = !t4_valid_q || commit_fire;
 
-  assign t3_can        = t3_valid_q && !t3_fix;
+  assign t3_can        = t3_valid_q && !t3_fix && !t3_stale;
   assign t3_move_now   = t3_can && !t4_valid_q;
   assign t3_move_ready = t3_can && t4_commit_ok;
   assign t3_move       = t3_move_now || (t3_move_ready && data_ready_i);
@@ -294,6 +295,8 @@ module slc_tagpipe
   end
 
   // SET STORE AND SET WRITE
+  logic t3_load_written;
+
   slc_tagpipe_store u_store (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
@@ -308,6 +311,7 @@ module slc_tagpipe
     .plru_waddr_i (plru_waddr),
     .plru_wdata_i (plru_wdata),
     .t2_move_i    (t2_move),
+    .t3_load_written_i (t3_load_written),
     .t3_reads_i   (t3_valid_q && op_reads_tags(t3_op_q.op)),
     .t3_fix_o     (t3_fix),
     .t3_entries_o (t3_entries),
@@ -317,6 +321,34 @@ module slc_tagpipe
     .t4_err_o     (t4_err)
   );
 
+  // SET WRITTEN BEHIND A REQUEST
+  // A new request can follow a walk step of its set, and it then reads the set before the
+  // step's set write. It waits in T3 while the step is in T4 and in the cycle of the write,
+  // and takes the written set into T3 in that cycle. A request that moves from T2 then takes
+  // it on its way.
+  logic set_write_q;       // this cycle's tag access is a set write
+  logic set_write_walk_q;  // of a walk step
+  logic t3_reads;
+  logic t3_walk_write;
+  logic t3_written;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      set_write_q      <= 1'b0;
+      set_write_walk_q <= 1'b0;
+    end else begin
+      set_write_q      <= set_write;
+      set_write_walk_q <= set_write && (t4_op_q.op == OP_WALK);
+    end
+  end
+
+  assign t3_reads        = t3_valid_q && op_reads_tags(t3_op_q.op);
+  assign t3_walk_write   = t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == t3_set) &&
+                           ((HAS_STAMP && (t4_lookup.restamp != '0)) || t4_err.ce || t4_err.ue);
+  assign t3_written      = set_write_q && (tag_addr == t3_set);
+  assign t3_stale        = t3_reads && (t3_walk_write || t3_written);
+  assign t3_load_written = set_write_q && ((t3_reads && t3_written) ||
+                                           (t2_move && t2_needs_data && (tag_addr == t2_set)));
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -399,6 +431,7 @@ module slc_tagpipe
     .e_cur_i          (e_cur_q),
     .e_prev_i         (e_prev_q),
     .walk_ptr_i       (walk_ptr_q),
+    .walked_i         (HAS_STAMP && t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == t3_set)),
     .move_i           (t3_move),
     .t4_o             (t4_lookup),
     .hit_o            (t3_hit)
@@ -482,8 +515,9 @@ module slc_tagpipe
 
   // Stale hit
   // The epoch view of the op's set is the one the lookup saw: between T3 and T4 it changes
-  // only for the set of a walk step, and an op of that set is held at T0. A pass start moves
-  // every other set from E_cur to E_prev, which then holds the same epochs.
+  // only for the set of a walk step, and the lookup of an op behind that step already takes
+  // the walked view. A pass start moves every other set from E_cur to E_prev, which then
+  // holds the same epochs.
   logic [EPOCH_W-1:0] hit_view;
   logic               hit_stale;
 
@@ -520,8 +554,8 @@ module slc_tagpipe
   // EPOCH VIEW
   // The walk step of set 0 starts a pass when it moves from T3 to T4: the epochs the lookup
   // read for it in that cycle become E_cur, and no set has been walked in the new pass yet.
-  // Every set but 0 keeps its view, because the old E_cur becomes E_prev, and ops of set 0
-  // are held at T0 until that step commits. A walk step behind it thus reads the new pair.
+  // Every set but 0 keeps its view, because the old E_cur becomes E_prev, and an op of set 0
+  // behind that step takes the walked view. A walk step behind it thus reads the new pair.
   logic pass_start;
 
   assign pass_start = HAS_STAMP && t3_move && (t3_op_q.op == OP_WALK) && (t3_set == '0);
@@ -709,6 +743,11 @@ module slc_tagpipe
   `SLC_ASSERT(focus_is_victim_a, commit_fire && decision.ev_install |-> focus_way == decision.way)
   `SLC_ASSERT(flush_sel_stable_a, t3_valid_q && (t3_op_q.op == OP_FLUSH) |-> $stable(flush_sel_i))
   `SLC_ASSERT(walk_pointer_range_a, walk_ptr_q <= (SET_W + 1)'(SETS))
+  `SLC_ASSERT(same_set_behind_walk_a, t3_valid_q && t4_valid_q && (t3_set == t4_set) |->
+                                      (t4_op_q.op == OP_WALK) && op_is_request(t3_op_q.op))
+  `SLC_ASSERT(written_set_after_walk_a, t3_load_written |-> set_write_walk_q)
+  `SLC_COVER(request_behind_walk_c, t3_valid_q && t4_valid_q && (t3_set == t4_set))
+  `SLC_COVER(request_takes_written_set_c, t3_load_written)
   `SLC_ASSERT(pass_start_in_t4_a,
               pass_start_o |-> t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == '0))
   `SLC_ASSERT(launch_hit_a, launch_hit_q == (t4_valid_q && (t4_op_q.op == OP_READ) &&

@@ -196,6 +196,9 @@ module slc_tagpipe_issue
   // T0 ISSUE
   // An op is held while any op of its set is in T1-T4. A set write scheduled at T4 is
   // performed in the next cycle, before any younger op can read, so the T4 compare covers it.
+  // A new request is not held by a walk step of its set, so that a step taken in an idle slot
+  // never delays a read hit. The pipe gives such a request the epoch view of the walked set,
+  // and a request that read the set before the step wrote it takes the written set in T3.
   logic [SET_W-1:0]     req_set;
   logic                 install_go;
   logic                 replay_go;
@@ -214,6 +217,13 @@ module slc_tagpipe_issue
            (stage_valid_i[1] && stage_set_i[1] == set) ||
            (stage_valid_i[2] && stage_set_i[2] == set) ||
            (stage_valid_i[3] && stage_set_i[3] == set);
+  endfunction
+
+  function automatic logic held_request(logic [SET_W-1:0] set);
+    return (stage_valid_i[0] && stage_op_i[0] != OP_WALK && stage_set_i[0] == set) ||
+           (stage_valid_i[1] && stage_op_i[1] != OP_WALK && stage_set_i[1] == set) ||
+           (stage_valid_i[2] && stage_op_i[2] != OP_WALK && stage_set_i[2] == set) ||
+           (stage_valid_i[3] && stage_op_i[3] != OP_WALK && stage_set_i[3] == set);
   endfunction
 
   function automatic logic new_request(logic valid, op_e op, logic replay);
@@ -236,7 +246,7 @@ module slc_tagpipe_issue
   assign replay_go  = replay_valid_i && !held(replay_set_i);
   assign rcw_go     = rcw_valid && !held(rcw_op.set);
   assign maint_go   = maint_valid && !held(maint_land.step.set);
-  assign new_go     = req_valid && init_done_i && credit_ok && !held(req_set);
+  assign new_go     = req_valid && init_done_i && credit_ok && !held_request(req_set);
 
   // A walk step on schedule takes only a slot that no new request can use.
   assign maint_first = maint_go && ((maint_land.step.op != OP_WALK) || maint_urgent);

@@ -28,6 +28,7 @@ module slc_tagpipe_lookup
   input  logic [PARTS-1:0][EPOCH_W-1:0]   e_cur_i,
   input  logic [PARTS-1:0][EPOCH_W-1:0]   e_prev_i,
   input  logic [SET_W:0]                  walk_ptr_i,
+  input  logic                            walked_i,        // the walk step in T4 is of this set
 
   // The op moves from T3 to T4, and the record of its lookup is held until the next move.
   // The tables are thus read once per op, at T3, and its commit uses what was read then.
@@ -80,7 +81,7 @@ module slc_tagpipe_lookup
   logic [PARTS-1:0][EPOCH_W-1:0] walk_cur;
   logic                          walk;
 
-  assign view = ({1'b0, set} < walk_ptr_i) ? e_cur_i : e_prev_i;
+  assign view = (({1'b0, set} < walk_ptr_i) || walked_i) ? e_cur_i : e_prev_i;
   assign walk = op_i.op == OP_WALK;
 
   always_comb begin
