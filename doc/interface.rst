@@ -264,8 +264,9 @@ RRESP is set per beat:
   that code, on every beat of that line op.
 
 Read data for a line op that missed and whose fill failed is what memory
-returned. A later read of the same line misses again, unless writes had merged
-into the failed fill (see Poison).
+returned, with the bytes of writes merged into the fill before the read. A
+later read of the same line misses again, unless writes had merged into the
+failed fill (see Poison).
 
 Exclusive access
 ~~~~~~~~~~~~~~~~
@@ -275,7 +276,7 @@ An exclusive access (AxLOCK set) of at most 64 B that follows the AXI rules
 beats, no FIXED burst, and the whole access inside one line) is exclusive.
 Any other exclusive access is performed as a normal one and answered OKAY.
 
-Each slice keeps at least eight reservations of (port, ID, line) at its commit
+Each slice keeps eight reservations of (port, ID, line) at its commit
 point. An exclusive read sets the reservation for its port and ID, replacing
 the one it had, and returns EXOKAY. Any committed write to a line clears every
 reservation on that line. An exclusive write with a live reservation for its
@@ -297,11 +298,12 @@ word is treated as poisoned.
 
 Poison enters on WUSER or on memory RUSER and travels with the data through
 every buffer. It leaves on RUSER with SLVERR, and on memory WUSER when a
-poisoned line is written back. A word loses its poison only when one line op
-writes all eight of its bytes. The transfers of one burst that fall into one
-line op count together, but two line ops that each write part of a word leave
-it poisoned, as does any partial write into a poisoned word. A written word
-carries the poison of its WUSER lanes.
+poisoned line is written back. The data bytes of a poisoned word are not
+defined. A word loses its poison only when one line op writes all eight of
+its bytes. The transfers of one burst that fall into one line op count
+together, but two line ops that each write part of a word leave it poisoned,
+as does any partial write into a poisoned word. A written word carries the
+poison of its WUSER lanes.
 
 A fill answered with SLVERR or DECERR is not allocated and its readers get that
 code. If writes merged into it, the line is allocated dirty, the written bytes
@@ -536,8 +538,9 @@ Performance
      - Target
    * - Read-hit bandwidth, every port streaming reads over a resident set
      - at least 115 B per cycle (slc8), 29 B per cycle (slc2)
-   * - Unloaded read-hit latency, AR handshake to first R beat
-     - at most 16 cycles
+   * - Unloaded read-hit latency
+     - at most 16 cycles, counted in rising edges from the AR handshake to
+       the first R handshake
    * - Memory bandwidth
      - one data beat per cycle per memory port each way (32 B in slc8, 16 B
        in slc2)
