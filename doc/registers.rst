@@ -11,6 +11,10 @@ releases one cycle after their ``rst_ni``, and PREADY rises one cycle after
 the leaf. A write updates only the bytes whose PSTRB bit is set. PPROT is
 accepted and ignored.
 
+A write takes effect at the clock edge that ends its access phase. A cause,
+report or error that reaches its register at that same edge is kept (the bit
+stays set, the error is logged).
+
 An access to an address that holds no register, including the reserved
 ranges below, completes with PSLVERR asserted. Such a read returns 0 and such
 a write changes nothing. Writes to read-only registers are ignored without an
@@ -172,7 +176,7 @@ Bits     Field        Reset   Description
 3        FLUSH_BUSY   0       Same as FLUSH_STATUS.BUSY
 2        INEXACT      0       Sticky until reset: a tag entry was lost to an uncorrectable error, so occupancy can be too high
 1        INIT_DONE    0       Every slice has finished its reset initialization and the request ports accept transfers
-0        COMMIT_DONE  1       The active tables hold the last shadow writes; cleared by a PART_CFGn write, set by a commit
+0        COMMIT_DONE  1       The active tables hold the last shadow writes; cleared by a PART_CFGn write with any PSTRB bit set, set by a commit
 =======  ===========  ======  ==================================================
 
 A commit takes effect in the cycle after its write, so a STATUS read that
@@ -286,7 +290,8 @@ Bits     Field        Reset   Description
 
 Bits of slices that the variant does not have read as 0. A LATE bit and
 IRQ_STATUS.WALK_LATE are set two cycles after the slice reports the late
-pass, and a report in the cycle of a clearing write leaves the bit set.
+pass, and a report that reaches them at the edge at which a clearing write
+takes effect leaves the bit set.
 WALK_CFG reaches the walkers from the cycle after its write.
 
 Interrupts
@@ -295,7 +300,8 @@ Interrupts
 ``irq_o`` is high while any bit is set in both IRQ_STATUS and IRQ_ENABLE,
 and it follows a write to either register from the next cycle. A cause sets
 its IRQ_STATUS bit whatever the enable, and software clears it by writing 1.
-A cause that arrives in the cycle of the clearing write leaves the bit set.
+A cause that reaches its bit at the edge at which the clearing write takes
+effect leaves the bit set.
 The reset enables select the two fatal causes, WB_ERR and TAG_UE.
 
 IRQ_STATUS (0x060, RW, W1C, reset 0) and IRQ_ENABLE (0x064, RW, reset 0x22)
@@ -324,8 +330,8 @@ logged or not.
 
 Each slice can report one error per cycle, so several can arrive together.
 When the log is empty, the error of the lowest slice is logged and the others
-count as lost. A clearing write takes effect before the errors of its own
-cycle, so the first error that reaches the log in that cycle is logged. A slice that has to drop error
+count as lost. Errors that reach the log at the edge at which a clearing
+write takes effect find it empty, so the first of them is logged. A slice that has to drop error
 events reports their number on ``err_lost_o``, which should never happen in
 normal operation. Such an error counts in ERR_LOG_LOST and sets OVERFLOW, but its kind is
 unknown, so it reaches no ERR_COUNT register and no IRQ_STATUS bit.
@@ -339,8 +345,8 @@ ERR_LOG_INFO (0x080, RW, reset 0)
 =======  ==========  ====================================================
 Bits     Field       Description
 =======  ==========  ====================================================
-25:16    SET         Set of the error (tag and data errors)
-15:12    WAY         Way of the error (tag and data errors)
+25:16    SET         Set of the error for tag and data errors, not defined for memory response errors (kinds 5 and 6)
+15:12    WAY         Way of the error for tag and data errors, not defined for memory response errors (kinds 5 and 6)
 10:8     SLICE       Slice that reported the error
 7        FATAL       Tag UE or write-back error: the data of the line is lost
 6:4      KIND        1 tag CE, 2 tag UE, 3 data CE, 4 data UE, 5 write-back error, 6 fill error
