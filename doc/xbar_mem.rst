@@ -75,10 +75,11 @@ We hold one credit counter per (port, slice) and channel at the port end:
   a credit.
 
 A read candidate, or the first beat of a write op, is eligible only while its
-counter is non-zero, and it takes a credit when its arbiter takes it. The
-counters are reset to their full value and asserted never to go below zero or
-above that value. A credit pulse also crosses two
-stages, so it is usable from the third cycle after the pulse.
+counter is non-zero, and it takes a credit when its arbiter takes it. A port's
+requests to other slices can wait behind its requests to a slice that has no
+credit. The counters are reset to their full value and asserted never to go
+below zero or above that value. A credit pulse also crosses two stages, so it
+is usable from the third cycle after the pulse.
 
 Once a write op has its first beat accepted, the slice is locked to that port
 until the beat marked ``last``. The lock is granted without a credit and
@@ -276,6 +277,9 @@ AWSIZE        5                     4
 AWBURST       INCR                  INCR
 AWADDR        line aligned          line aligned
 ============  ====================  ====================
+
+In ARADDR, crit is the critical beat of the read that allocated the MSHR, and
+0 for a fill that a write miss started.
 
 The slice sends every write-back as both 32 B beats, beat 0 first, with byte
 strobes and one poison bit per 64-bit word. WSTRB carries the strobes as they
