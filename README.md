@@ -130,7 +130,7 @@ them in `build/<variant>/figures.txt`.
 | unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b` | at most 16 cycles | 16 cycles, both variants (the data array's group read and decode stages add two, the T4 launch wins one back) | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`, `top_hit_latency`) |
 | longest wait of a read into a slice under a CLEAN flush with slow B responses | `flush_walker_flushed_slice_read_wait` | none set | 203 cycles (446 before the tag pipeline's registered boundaries, 397 before any boundary registers, 4,071 before the flush waited for a kept write-back entry) | `make test VARIANT=slc8 SEED=11` (`top_flush_walker`) |
 | reset release to first PREADY and first ARREADY | `reset_release_to_pready`, `reset_release_to_arready` | none set | 6 and 1,040 rising edges, both variants | `make test VARIANT=slc8 SEED=11` (`top_reset_first_cycle`) |
-| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | none set | 63.4 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
+| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | one read beat per cycle per memory port (64 B/cycle) | 63.4 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
 | write-hit bandwidth, every port writing whole resident lines | `write_hit_bw_64b` | none set | slc8 115.5 B/cycle of the ports' 128 with 36.8 cycles from AW to B, which the 16 bursts of a port's write burst table allow at about 28 B/cycle per port; slc2 32.0 of 32 | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_write_bw`) |
 | write-back bandwidth, dirty victims of full-line write misses, B after 8 cycles | `writeback_bw_64b` | one write beat per cycle per memory port, less one line in the window | slc8 64.00 B/cycle of 64, slc2 16.00 of 16 | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_writeback_bw`) |
 | R bandwidth of reads forwarded from write-back entries whose B is held, at most three reads open per slice | `forward_bw_one_port`, `forward_bw_all_ports`, `forward_bw_one_slice` | none set | one port over every slice: slc8 32.0 B/cycle, slc2 16.0; every port: slc8 73.0 in all (18.2 to 18.3 per port), slc2 16.0 (10.7 and 5.3, the cap taken in port order); one port from one slice: slc8 9.1, slc2 8.0 | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_forward_bw`) |
