@@ -230,9 +230,10 @@ says so, and the case is in the known-issues list.
      - a launch is taken only when the op queue is empty, S0 issues nothing
        and no data stage is stalled, and it takes S0's slot; the critical
        beat rides the tag pipeline to T4
-     - ``data_launch_stream``, ``data_launch_stall``, ``data_launch_drop``
-       and ``data_random_launch``; the assertions ``launch_alone_a`` and
-       ``one_group_load_a``; ``tagpipe_launch``
+     - ``data_launch_stream``, ``data_merge_landing`` (launched and issued
+       reads behind merge beats that the MSHRs hold in the landing),
+       ``data_launch_drop`` and ``data_random_launch``; the assertions
+       ``launch_alone_a`` and ``one_group_load_a``; ``tagpipe_launch``
    * - C2
      - with every write-back entry busy and a flush step waiting, a parked
        miss with a dirty victim loses each released entry at T4 to a stash
