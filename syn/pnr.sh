@@ -26,7 +26,7 @@ for tool in yosys openroad sta python3 bc; do
   command -v "$tool" >/dev/null || fail "$tool not found"
 done
 case $step in
-  check | synth | floorplan | place | cts | grt | route | finish) ;;
+  check | synth | floorplan | place | cts | grt | route | finish | report) ;;
   *) fail "unknown step $step" ;;
 esac
 
@@ -128,8 +128,16 @@ for block in $blocks; do
   }
 
   # A block is checked after synthesis on every run. The check step goes on
-  # to the next block when one fails and judges them all at the end.
+  # to the next block when one fails and judges them all at the end. The
+  # report step only times the routed block again.
   start=$SECONDS
+  if [ "$step" = report ]; then
+    log=$build/pnr_report.log
+    echo "pnr $name: reporting the routed block again, log $log"
+    flow do-6_report >"$log" 2>&1 || { tail -20 "$log"; fail "the final report stopped, see $log"; }
+    python3 "$root/syn/pnr_report.py" --check "$root/build/pnr" "$nickname" || fail "the block does not pass"
+    continue
+  fi
   if [ "$block" != slice ]; then
     boundary_report=$reports/boundary.rpt
     rm -f "$boundary_report"

@@ -13,6 +13,22 @@ foreach corner $::env(CORNERS) {
 }
 close $report
 
+# OUTPUT HOLD
+# The worst hold slack at an output port, in ps, which the negative minimum
+# output delay sets.
+set report [open $::env(REPORTS_DIR)/6_output_hold.rpt w]
+puts $report "corner output_hold_ws output"
+foreach corner $::env(CORNERS) {
+  set ends [find_timing_paths -path_delay min -to [all_outputs] -scenes $corner -group_path_count 1]
+  if { [llength $ends] == 0 } {
+    puts $report "$corner none -"
+    continue
+  }
+  set end [lindex $ends 0]
+  puts $report "$corner [sta::format_time [$end slack] 1] [get_full_name [$end pin]]"
+}
+close $report
+
 # ROUTED NETS
 # A signal net with more than one pin must have a wire after detailed
 # routing.
