@@ -643,9 +643,8 @@ With the decode stage and ``launch_i`` driven by the tag pipeline, every
 ``data_*`` test passed in slc8 and slc2 on seeds 11 and 1 to 5 (``make seeds
 VARIANT=slc8 SEEDS="11 1 2" TESTS='data_*'``, then ``SEEDS="3 4 5"``, and the
 same for slc2).
-Two faults placed by hand were each caught: a select register that loads in
-every cycle (``data_launch_stall``) and no row check against D
-(``data_launch_behind`` and ``data_random``). The ``slice_*`` tests passed in
+A fault placed by hand, no row check against D, was caught by
+``data_launch_behind`` and ``data_random``. The ``slice_*`` tests passed in
 slc8 and slc2 on seed 11 (``make test VARIANT=slc8 TESTS='slice_*'``), and
 ``slice_smoke`` found the unloaded hit 10 cycles after its request in both.
 ``make elab`` passes in both variants. In ``make lint`` Verilator and slang

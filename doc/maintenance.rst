@@ -104,7 +104,9 @@ hit latency.
 
 A walk step that is not urgent must only take a tag slot that no new request
 wants. The tag pipeline issues it only in cycles in which no new request can
-issue, whether the step arrives straight or waits in the landing.
+issue, whether the step arrives straight or waits in the landing, and a new
+request of the same set that arrives while the step is in T1 to T4 is not
+held behind it (tag pipeline notes, Hazards and holds).
 
 The pass number ``n`` counts passes from 0 after reset and wraps at 2^14. With
 ``k`` = SCRUB_SHIFT (values above 10 act as 10), walk step ``s`` of pass ``n``

@@ -32,7 +32,10 @@ performed in the next tag slot, ahead of everything else at T0. Every T4
 decision on a line or set (set write, PLRU update, MSHR or write-back
 allocation, park, MSHR close) is therefore seen by the T1 read of every
 younger op on that set. The hold is per set, so T0 passes over a held op and
-issues the next eligible op on another set.
+issues the next eligible op on another set. A walk step holds no new request
+of its set, because it changes nothing that a request reads but its own set
+write and the walker pointer, which the tag pipeline gives to the request
+(tag pipeline notes, Hazards and holds).
 
 Three things change state without passing through the pipe: MSHR retirement,
 the B response of a write-back, and fill arrival. T4 re-checks them live.
@@ -181,7 +184,8 @@ enters T1 and decides at T4 from that copy. Only the free counts and the
 liveness of the MSHR and write-back entry it found are taken at T4. Fills,
 retirements and B responses may happen between any two edges. At every commit
 the model asserts that the state read at T1 is still current, which shows that
-the set hold alone is enough to make every T4 decision visible.
+the set hold alone is enough to make every T4 decision visible. The model has
+no walk steps.
 
 ==========================  ============================  ============================
 Size                        Message model                 Pipeline model

@@ -150,7 +150,8 @@ of the summary that it cannot parse. The 200 worst endpoints and the 20 worst
 full paths are written next to the synthesis report.
 
 The constraints time every data port with a maximum delay of 30% of the
-period and a minimum delay of 20 ps against the one clock. The reset input is
+period against the one clock, and with a minimum delay of 20 ps on inputs and
+-40 ps on outputs. The reset input is
 excluded, because it is asserted asynchronously and released through the
 reset synchronizer.
 
@@ -458,7 +459,7 @@ Tag pipeline, 21,572 against 17,000:
 ``slc_excl``, 1,585 against 1,500: eight reservations of 39 bits, all
 compared in every cycle, because the check of an exclusive write, the entry
 an exclusive read replaces and the entries a write clears read them at T4.
-Fewer entries would break the requirement of at least eight, and an owner
+Fewer entries would break the eight reservations of the specification, and an owner
 map on a macro would cost more silicon than the flops (design review A6).
 
 ``slc_slice_req``, 1,711 against 1,500: the held request register (71 bits)
@@ -673,9 +674,12 @@ skew. The larger figure moves 35 ps from every receiving input to its
 sender and leaves each assembled path as it was.
 
 The minimum input delay (15 ps) stands for a flop at the fast corner with no
-wire, and the minimum output delay (20 ps) for the hold time of a flop right
-at the receiving pin with the skew between two units' trees. Inputs are
-driven by a ``BUFx2``.
+wire. An output may feed a flop right at the receiving pin, so it must stay
+stable after the edge for that flop's hold time (about 15 ps at the fast
+corner) and the skew between the two units' trees (25 ps). SDC counts that
+time as a negative minimum output delay, so every output has -40 ps, and
+hold repair pads an output that changes sooner. Inputs are driven by a
+``BUFx2``.
 
 Boundary check
 ~~~~~~~~~~~~~~

@@ -146,8 +146,9 @@ depends on T4 registers only, so the read never waits for the decision.
 The stale test of a hit reads the owner and stamp of the focus way and the
 owner's view of the op's set from the epoch view. That view is the one the
 lookup saw at T3: between T3 and T4 it changes only for the set of a walk
-step, and an op of that set is held at T0 (a pass start moves every other
-set from E_cur to E_prev, which then holds the same epochs). The decay
+step, and the lookup of a request behind that step already takes the walked
+view (a pass start moves every other set from E_cur to E_prev, which then
+holds the same epochs). The decay
 enables come from the tables read at T3, kept in the lookup record.
 
 The lookup holds its record for the op in T4, loaded when the op moves from
@@ -209,12 +210,31 @@ T1 read and the T2 CAM lookups of the next op on that set. Back-to-back ops on o
 cycles apart, and ops on different sets issue every cycle, so read hits
 spread over many sets run at one per cycle.
 
+A new request is the one op that T0 does not hold behind a walk step of its
+set, so that a walk step taken in an idle slot never delays a read hit. A
+walk step allocates nothing and writes no PLRU bits, so only its walker
+pointer move and its set write can concern the request:
+
+- While the walk step is in T4, the lookup of an op of its set in T3 takes
+  the walked view, because that op can move to T4 only with the step's
+  commit.
+- A walk step writes its set only for a restamp or a tag error, both known
+  from its T4 registers. An op of that set in T3 then waits while the step
+  is in T4 and in the cycle of the write, and in that cycle it takes the
+  written set into its T3 register and drops the errors it found. An op that
+  moves from T2 in the cycle of the write takes the written set on its way,
+  and one that stays in T2 reads the set again afterwards.
+
+The request thus loses two cycles in T3 when the step writes its set and
+none otherwise, and a tag error in the set is logged once, by the walk step.
+
 The MSHR and write-back units compare the line of the op in T1
 (``lookup_*_o``) and register the answer, which arrives in the op's first T2
 cycle. We keep that answer while the op is held in T2. An answer shows
 neither the commit on ``commit_o`` in its lookup cycle nor the entries
 released in that cycle. The first cannot concern the op, because an op of
-the committing set is held at T0, and releases are tracked from the op's
+the committing set is held at T0 unless the committing op is a walk step,
+which allocates nothing, and releases are tracked from the op's
 first T2 cycle to T4:
 
 - an MSHR match is dropped when that MSHR retires (``mshr_freed_i``), and
@@ -704,9 +724,9 @@ in ``slc_tagpipe``. A pass starts when the walk step of set 0 moves from T3
 to T4: the epochs the lookup read for it in that cycle become ``E_cur``, the
 old ``E_cur`` becomes ``E_prev`` and ``P`` is cleared. Walk commits then move
 ``P`` on. Every set but 0 keeps its view across the start, because its view
-moves from ``E_cur`` to ``E_prev``, which then holds the same epochs, and ops
-of set 0 are held at T0 until that step commits. A walk step behind the one
-of set 0 thus reads the new pair without forwarding.
+moves from ``E_cur`` to ``E_prev``, which then holds the same epochs, and a
+request of set 0 behind that step takes the walked view. A walk step behind
+the one of set 0 thus reads the new pair without forwarding.
 
 Commit trace
 ------------

@@ -1431,9 +1431,6 @@ Open questions
   transfer count? We accept either.
 - The ORD-L2 stimulus parks fifteen writes from port 0, but a port has a few
   write credits per slice. We spread the parked writes over the other ports.
-- The interface specification keeps "at least eight" reservations per
-  slice, and the tag pipeline notes exactly eight with the oldest replaced.
-  The model follows the tag pipeline notes.
 - The ordering notes place the MSHR and write-back CAMs at T1, and the tag
   pipeline notes at T2. The model follows the tag pipeline notes, and the
   design commits a miss on a released line exactly 12 cycles after the B
