@@ -3,7 +3,8 @@
 
   // Back-to-back ops on one set issue five cycles apart, so a read that issues
   // in the first cycle the same-set hold allows commits five cycles after the
-  // op ahead of it on that set.
+  // op ahead of it on that set. A new request is not held behind a walk step,
+  // so that pair is left out of the spacing check.
   localparam int SET_SPACING = 5;
   localparam int GAP_BINS = 16;
 
@@ -31,7 +32,9 @@
           int bin;
           gap = longint'(t.cycle) - set_last_cycle[key];
           bin = (gap >= GAP_BINS) ? GAP_BINS - 1 : int'(gap);
-          if (gap < closest_on_set) closest_on_set = gap;
+          if (gap < closest_on_set &&
+              !(set_last_outcome[key] == OUT_WALK && t.op inside {OP_READ, OP_WRITE}))
+            closest_on_set = gap;
           if (t.op == OP_READ && t.outcome == OUT_RD_HIT && set_last_line[key] == t.line) begin
             if (set_last_outcome[key] == OUT_INSTALL) install_gaps[bin]++;
             if (set_last_outcome[key] == OUT_WR_HIT) write_gaps[bin]++;

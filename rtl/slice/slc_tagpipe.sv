@@ -133,6 +133,7 @@ module slc_tagpipe
   decision_t decision;
   logic excl_wait;               // exclusive op in its first T4 cycle, its fields not yet read
   logic t3_stale;                // the op in T3 read a set that is written before it may move
+  logic t2_written;              // the set of the op in T2 is written in this cycle
   logic excl_live;
 
   // Every move is split into the part known from the stage flops and the part that waits
@@ -156,7 +157,7 @@ module slc_tagpipe
   assign t3_free       = !t3_valid_q || t3_move;
 
   assign t2_needs_data = op_reads_tags(t2_op_q.op);
-  assign t2_can        = t2_valid_q && (!t2_needs_data || t2_word_q);
+  assign t2_can        = t2_valid_q && (!t2_needs_data || t2_word_q) && !t2_written;
   assign t2_move_now   = t2_can && (!t3_valid_q || t3_move_now);
   assign t2_move_ready = t2_can && t3_move_ready;
   assign t2_move       = t2_move_now || (t2_move_ready && data_ready_i);
@@ -323,14 +324,14 @@ module slc_tagpipe
 
   // SET WRITTEN BEHIND A REQUEST
   // A new request can follow a walk step of its set, and it then reads the set before the
-  // step's set write. It waits in T3 while the step is in T4 and in the cycle of the write,
-  // and takes the written set into T3 in that cycle. A request that moves from T2 then takes
-  // it on its way.
+  // step's set write. In T3 it waits while the step is in T4 and in the cycle of the write,
+  // and takes the written set into T3 in that cycle. In T2 it waits in the cycle of the write
+  // and reads its set again. Every term is a flop or a compare of flops, because the waits
+  // reach the T0 issue and the load select fans out to the 576 bits of the T3 set.
   logic set_write_q;       // this cycle's tag access is a set write
   logic set_write_walk_q;  // of a walk step
   logic t3_reads;
   logic t3_walk_write;
-  logic t3_written;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -345,10 +346,9 @@ module slc_tagpipe
   assign t3_reads        = t3_valid_q && op_reads_tags(t3_op_q.op);
   assign t3_walk_write   = t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == t3_set) &&
                            ((HAS_STAMP && (t4_lookup.restamp != '0)) || t4_err.ce || t4_err.ue);
-  assign t3_written      = set_write_q && (tag_addr == t3_set);
-  assign t3_stale        = t3_reads && (t3_walk_write || t3_written);
-  assign t3_load_written = set_write_q && ((t3_reads && t3_written) ||
-                                           (t2_move && t2_needs_data && (tag_addr == t2_set)));
+  assign t3_load_written = set_write_q && t3_reads && (tag_addr == t3_set);
+  assign t3_stale        = (t3_reads && t3_walk_write) || t3_load_written;
+  assign t2_written      = set_write_q && t2_valid_q && t2_needs_data && (tag_addr == t2_set);
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -745,9 +745,10 @@ module slc_tagpipe
   `SLC_ASSERT(walk_pointer_range_a, walk_ptr_q <= (SET_W + 1)'(SETS))
   `SLC_ASSERT(same_set_behind_walk_a, t3_valid_q && t4_valid_q && (t3_set == t4_set) |->
                                       (t4_op_q.op == OP_WALK) && op_is_request(t3_op_q.op))
-  `SLC_ASSERT(written_set_after_walk_a, t3_load_written |-> set_write_walk_q)
+  `SLC_ASSERT(written_set_after_walk_a, t3_load_written || t2_written |-> set_write_walk_q)
   `SLC_COVER(request_behind_walk_c, t3_valid_q && t4_valid_q && (t3_set == t4_set))
   `SLC_COVER(request_takes_written_set_c, t3_load_written)
+  `SLC_COVER(request_rereads_written_set_c, t2_written)
   `SLC_ASSERT(pass_start_in_t4_a,
               pass_start_o |-> t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == '0))
   `SLC_ASSERT(launch_hit_a, launch_hit_q == (t4_valid_q && (t4_op_q.op == OP_READ) &&

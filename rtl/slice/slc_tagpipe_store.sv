@@ -172,7 +172,6 @@ module slc_tagpipe_store
     if (t3_load_written_i) begin
       t3_words_q <= tag_wdata_i;
       t3_err_q   <= '0;
-      if (t2_move_i) t3_plru_q <= plru_rdata;
     end else if (t2_move_i) begin
       t3_words_q <= t2_words;
       t3_plru_q  <= plru_rdata;
@@ -218,7 +217,7 @@ module slc_tagpipe_store
   `SLC_ASSERT(no_move_while_fixing_a, t3_fix_o |-> !t3_move_i)
   `SLC_ASSERT(one_row_read_a, $onehot0(row_read_q))
   `SLC_ASSERT(no_fix_on_move_a, t3_fix_o |-> !t2_move_i)
-  `SLC_ASSERT(written_set_loaded_a, t3_load_written_i |-> tag_we_q)
+  `SLC_ASSERT(written_set_loaded_a, t3_load_written_i |-> tag_we_q && !t2_move_i)
   // verilog_format: on
 
 endmodule
