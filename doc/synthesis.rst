@@ -598,9 +598,13 @@ utilization, and its macro placement. The shared settings are:
   as abutting.
 - A block power grid (``pdn_block.tcl``) with M1 and M2 rails, M5 stripes at
   2.976 um, an M4 and M5 ring and the M5 shapes as pins, and a macro grid
-  that straps the macros' M4 rails to M5. ``pdn_check.tcl`` stops the
-  floorplan when a macro is unplaced and writes the result of
-  ``check_power_grid`` to ``2_4_pdn_check.rpt``.
+  that straps the macros' M4 rails to M5. The macro grid has no halo,
+  because its earlier 2 um halo cleared the M4 ring beside every macro
+  placed 1 um inside the core edge. The rows keep 3 um from the macros
+  anyway. ``pdn_check.tcl`` stops the floorplan when a macro is unplaced or
+  a supply is not connected everywhere, and writes the result of
+  ``check_power_grid`` to ``2_4_pdn_check.rpt``, with the unconnected shapes
+  in ``2_4_pdn_VDD.rpt`` and ``2_4_pdn_VSS.rpt``.
 - After the final report, ``corners.tcl`` times the routed block once per
   corner (``6_corners.rpt``) and counts the signal nets without a wire
   (``6_routed.rpt``).
@@ -611,8 +615,14 @@ sixteen macros (two parts side by side in each row), 422 x 333 um, and the
 four groups fill the corners of a 900 x 720 um die. The unit's logic, its
 access and read registers and the write data buffer macros share the 50 um
 cross between the groups and the rows of the channels inside the groups.
-The column of write data buffer macros stands back to back with the two
-left groups.
+The write data buffer macros stand back to back with the two left groups,
+half of them below the cross and half above it. As one column across the
+cross they closed the line of macros along the edge of the left groups from
+the bottom of the die to the top. No rail crossed that line, no stripe
+lands on both sides of it and the macro halos had cut the ring at the
+corners, so the grid of each supply fell into two halves and the check
+reported every shape right of x = 424.6 um, the M1 rails first. The rows of
+the cross now join the halves, and the ring joins them as well.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -1083,7 +1093,8 @@ Two blocks did not reach the end:
   placement), from the decode stage's select register through the syndrome
   tree, the correction and the poison flags to ``poison_o`` in the array,
   about 2.7 ns of logic and wire on its 900 x 720 um die. The power grid
-  check again found both supplies not connected. The decode stage has to be
+  check found both supplies not connected, which the split write data buffer
+  column has since repaired (Configuration). The decode stage has to be
   split once more, between the select and the correction, with the logic
   kept near the groups, which costs a cycle of read-hit latency unless the
   T4 launch wins it back.
@@ -1157,8 +1168,9 @@ um2 at 69% of its 900 x 720 um die) passed global and detailed placement
 with its bank groups placed as described under Configuration. No repeater
 was left off the rows (``DPL-0036`` did not occur). After detailed placement
 the worst setup slack was -3,382 ps at the slow corner, and the run was
-still in clock tree synthesis when these notes were written. The power grid
-check reported both supplies as not connected, with every M1 rail flagged.
+still in clock tree synthesis when these notes were written. Its power grid
+check reported both supplies as not connected, for the reason given under
+Configuration. Both are connected now.
 
 The wire delays were read from the placed block (``3_place.odb``) with
 ``syn/pnr/data_wires.tcl`` in the flow's timing shell
@@ -1235,11 +1247,11 @@ figure after the floorplan, macros included.
 =======  ======  ======  =============  ===========  ================  ======================
 Block    Cells   Macros  Die um         Utilization  Rowless channels  Supplies connected
 =======  ======  ======  =============  ===========  ================  ======================
-data     22,014  136     900 x 720      68%          0                 neither
+data     22,014  136     900 x 720      68%          0                 both
 mshr     16,351  10      140 x 140      25%          0                 both
 wb       4,986   11      77.7 x 77.7    36%          0                 both
 tagpipe  29,733  46      305.4 x 305.4  35%          0                 both
-glue     10,295  14      102.3 x 102.3  41%          0                 VDD only
+glue     10,295  14      102.3 x 102.3  41%          0                 both
 port     31,292  12      131.4 x 131.4  41%          0                 both
 xbar     80,162  0       162.1 x 162.1  40%                            both
 mem      33,443  0       111.8 x 111.8  40%                            both
@@ -1261,10 +1273,16 @@ to back with the groups and narrow macros kept to the back of their
 column, the slc2 data, mshr, tagpipe and glue floorplans were run again
 and have none.
 
-The power grid check finds the slc8 glue's VSS stripes to the right of
-x = 24 um, and the shapes under them, not connected. The same happens with
-the earlier macro placement, and the slc2 glue is connected. It was not
-traced.
+The power grid check first found the data unit's supplies and the slc8
+glue's VSS not connected, and the table gives the result with the repaired
+grid. In the glue the column pair between x = 23.5 and 40.2 um reached from
+the bottom of the core to 1.8 um below its top, so no rail crossed it and
+only the ring joined its two sides. The 2 um macro halos cut both rings
+along the bottom, and at the top they cut the inner ring, which is VSS,
+while the outer VDD ring passed above them. Without the halo the ring is
+whole. We confirmed this on the floorplan of commit 4f74642 (102.3 um die).
+On the current RTL the glue die is 111.2 um and its columns end more than
+20 um below the top, so it is connected with either grid.
 
 Second round of unit runs
 ^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -19,7 +19,10 @@ add_pdn_connect -grid {top} -layers {M2 M5}
 add_pdn_connect -grid {top} -layers {M4 M5}
 
 # MACRO GRID
-# The RAM macros have their supply rails on M4, under the M5 stripes.
+# The RAM macros have their supply rails on M4, under the M5 stripes. The grid
+# has no halo, because a halo clears the M4 ring beside every macro that sits
+# within about 1 um of the core edge. Rows keep 3 um from the macros, so the
+# rails do not need one.
 define_pdn_grid -name {macros} -voltage_domains {CORE} -macro -default \
-  -orient {R0 R180 MX MY} -halo {2.0 2.0 2.0 2.0}
+  -orient {R0 R180 MX MY}
 add_pdn_connect -grid {macros} -layers {M4 M5}

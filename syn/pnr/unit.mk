@@ -27,9 +27,9 @@ export MACRO_PLACEMENT_TCL ?= $(SLC_PNR_DIR)/edge_macros.tcl
 export PLACE_DENSITY   ?= 0.60
 
 # MACRO ROWS
-# Rows stop 3 um from every macro edge, 1 um past the halo, so that no sliver
-# of rows is left where no M5 stripe lands. The pin channels between macro
-# columns are wider than twice that, so they keep rows.
+# Rows stop 3 um from every macro edge, so that no sliver of rows is left
+# where no M5 stripe lands. The pin channels between macro columns are wider
+# than twice that, so they keep rows.
 export MACRO_ROWS_HALO_X = 3
 export MACRO_ROWS_HALO_Y = 3
 

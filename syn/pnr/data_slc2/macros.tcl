@@ -23,6 +23,21 @@ for {set bank 0} {$bank < 4} {incr bank} {
 }
 
 # WRITE DATA BUFFER AND OTHER ARRAYS
-# The column stands back to back with the left groups, because a gap of a
-# few um would hold no rows.
-place_columns [unplaced_macros] $group_edge 293 430 8
+# The arrays stand back to back with the left groups, because a gap of a few
+# um would hold no rows. Half of them end at the top of the lower group and
+# half start at the bottom of the upper group, so that the rows of the cross
+# between the groups run across the whole die. A column across the cross
+# would close the line of macros along the edge of the left groups, and no
+# rail would then join the two halves of the grid.
+set cross_bottom [expr { [lindex $groups 0 1] + 2 * $row_height }]
+set cross_top [lindex $groups 2 1]
+set arrays [unplaced_macros]
+set lower_count [expr { ([llength $arrays] + 1) / 2 }]
+set lower [lrange $arrays 0 [expr { $lower_count - 1 }]]
+set lower_height 0
+foreach name $lower {
+  set lower_height [expr { $lower_height + [above_grid [lindex [macro_size $name] 1]] }]
+}
+place_columns $lower $group_edge [expr { $cross_bottom - $lower_height }] $cross_top 8
+place_columns [lrange $arrays $lower_count end] $group_edge $cross_top \
+  [expr { $cross_top + 2 * $row_height }] 8
