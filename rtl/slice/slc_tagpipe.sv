@@ -133,7 +133,7 @@ module slc_tagpipe
   decision_t decision;
   logic excl_wait;               // exclusive op in its first T4 cycle, its fields not yet read
   logic t3_stale;                // the op in T3 read a set that is written before it may move
-  logic t2_written;              // the set of the op in T2 is written in this cycle
+  logic t2_stale_q;              // the op in T2 read its set before this cycle's set write
   logic excl_live;
 
   // Every move is split into the part known from the stage flops and the part that waits
@@ -157,7 +157,7 @@ module slc_tagpipe
   assign t3_free       = !t3_valid_q || t3_move;
 
   assign t2_needs_data = op_reads_tags(t2_op_q.op);
-  assign t2_can        = t2_valid_q && (!t2_needs_data || t2_word_q) && !t2_written;
+  assign t2_can        = t2_valid_q && (!t2_needs_data || t2_word_q) && !t2_stale_q;
   assign t2_move_now   = t2_can && (!t3_valid_q || t3_move_now);
   assign t2_move_ready = t2_can && t3_move_ready;
   assign t2_move       = t2_move_now || (t2_move_ready && data_ready_i);
@@ -326,29 +326,40 @@ module slc_tagpipe
   // A new request can follow a walk step of its set, and it then reads the set before the
   // step's set write. In T3 it waits while the step is in T4 and in the cycle of the write,
   // and takes the written set into T3 in that cycle. In T2 it waits in the cycle of the write
-  // and reads its set again. Every term is a flop or a compare of flops, because the waits
-  // reach the T0 issue and the load select fans out to the 576 bits of the T3 set.
-  logic set_write_q;       // this cycle's tag access is a set write
-  logic set_write_walk_q;  // of a walk step
-  logic t3_reads;
-  logic t3_walk_write;
+  // and reads its set again. The waits of the write cycle are flops, set at the commit from
+  // the ops that will be in T2 and T3, because they reach the T0 issue and the load select
+  // fans out to the 576 bits of the T3 set.
+  logic             t3_reads;
+  logic             walk_write;      // the walk step in T4 writes its set when it commits
+  logic             t3_walk_write;
+  logic             t3_next_reads;   // the op in T3 in the next cycle reads its set
+  logic [SET_W-1:0] t3_next_set;
+  logic             t2_next_reads;   // the op in T2 in the next cycle holds a set read
+  logic [SET_W-1:0] t2_next_set;
+  logic             t3_reload_q;     // the op in T3 takes this cycle's set write
+
+  assign t3_reads      = t3_valid_q && op_reads_tags(t3_op_q.op);
+  assign walk_write    = t4_valid_q && (t4_op_q.op == OP_WALK) &&
+                         ((HAS_STAMP && (t4_lookup.restamp != '0)) || t4_err.ce || t4_err.ue);
+  assign t3_walk_write = walk_write && t3_reads && (t3_set == t4_set);
+  assign t3_stale      = t3_walk_write || t3_reload_q;
+
+  assign t3_next_reads = t2_move ? t2_needs_data : (t3_reads && !t3_move);
+  assign t3_next_set   = t2_move ? t2_set : t3_set;
+  assign t2_next_reads = t1_move ? t1_reads : (t2_valid_q && t2_needs_data && !t2_move);
+  assign t2_next_set   = t1_move ? t1_set : t2_set;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      set_write_q      <= 1'b0;
-      set_write_walk_q <= 1'b0;
+      t3_reload_q <= 1'b0;
+      t2_stale_q  <= 1'b0;
     end else begin
-      set_write_q      <= set_write;
-      set_write_walk_q <= set_write && (t4_op_q.op == OP_WALK);
+      t3_reload_q <= commit_fire && walk_write && t3_next_reads && (t3_next_set == t4_set);
+      t2_stale_q  <= commit_fire && walk_write && t2_next_reads && (t2_next_set == t4_set);
     end
   end
 
-  assign t3_reads        = t3_valid_q && op_reads_tags(t3_op_q.op);
-  assign t3_walk_write   = t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == t3_set) &&
-                           ((HAS_STAMP && (t4_lookup.restamp != '0)) || t4_err.ce || t4_err.ue);
-  assign t3_load_written = set_write_q && t3_reads && (tag_addr == t3_set);
-  assign t3_stale        = (t3_reads && t3_walk_write) || t3_load_written;
-  assign t2_written      = set_write_q && t2_valid_q && t2_needs_data && (tag_addr == t2_set);
+  assign t3_load_written = t3_reload_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -745,10 +756,12 @@ module slc_tagpipe
   `SLC_ASSERT(walk_pointer_range_a, walk_ptr_q <= (SET_W + 1)'(SETS))
   `SLC_ASSERT(same_set_behind_walk_a, t3_valid_q && t4_valid_q && (t3_set == t4_set) |->
                                       (t4_op_q.op == OP_WALK) && op_is_request(t3_op_q.op))
-  `SLC_ASSERT(written_set_after_walk_a, t3_load_written || t2_written |-> set_write_walk_q)
+  `SLC_ASSERT(walk_write_is_set_write_a, commit_fire && walk_write |-> set_write)
+  `SLC_ASSERT(reload_of_written_set_a, t3_reload_q |-> t3_reads && (tag_addr == t3_set))
+  `SLC_ASSERT(stale_of_written_set_a, t2_stale_q |-> t2_valid_q && (tag_addr == t2_set))
   `SLC_COVER(request_behind_walk_c, t3_valid_q && t4_valid_q && (t3_set == t4_set))
   `SLC_COVER(request_takes_written_set_c, t3_load_written)
-  `SLC_COVER(request_rereads_written_set_c, t2_written)
+  `SLC_COVER(request_rereads_written_set_c, t2_stale_q)
   `SLC_ASSERT(pass_start_in_t4_a,
               pass_start_o |-> t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == '0))
   `SLC_ASSERT(launch_hit_a, launch_hit_q == (t4_valid_q && (t4_op_q.op == OP_READ) &&
