@@ -452,6 +452,12 @@ at seed 35 had no dropped failed fill to cover, and ``smoke_random`` at seed
    * - ``perf_latency``
      - both
      - as ``top_hit_latency`` with 64 B reads
+   * - ``top_walk_hit_latency``
+     - both
+     - whole-line read hits to nine sets of slice 0, each timed from an idle
+       walker pass so that its line op reaches T0 0 to 8 cycles after the
+       walk step of its set is taken; every offset must be reached, and every
+       read must give its first R beat within 16 cycles of its AR handshake
    * - ``perf_mem_bw``
      - both
      - as ``top_memory_bandwidth`` with 64 B reads, memory latency 150 and

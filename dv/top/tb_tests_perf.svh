@@ -1,5 +1,5 @@
   // WRITE, WRITE-BACK, FORWARD AND FILL THROUGHPUT
-  localparam string PERF_TEST_NAMES = "write_bandwidth writeback_bandwidth forward_bandwidth fill_bandwidth";
+  localparam string PERF_TEST_NAMES = "write_bandwidth writeback_bandwidth forward_bandwidth fill_bandwidth walk_hit_latency";
 
   // A read finds the full line of a write-back entry only while the forward
   // queue of its slice holds at most two reads, so a slice with at most three
@@ -551,7 +551,273 @@
     check_counters();
   endtask
 
+  // READ HITS BEHIND A WALK STEP
+  // One line of slice 0 in each of nine sets far apart. An idle walker issues
+  // its steps at the same cycles of every pass, so a pass without traffic gives
+  // the spacing of the walk steps. Reads in the idle part of a pass, far from
+  // any walk step, give the delay from the AR handshake to T0 (their commit
+  // less four cycles, T0 to T4). In each timed pass a read's AR is then placed
+  // from the take of the walk step WALK_HIT_LEAD sets before its own, so that
+  // its line op reaches T0 a chosen 0 to 8 cycles after the walk step of its
+  // set is taken. The test needs every one of these offsets reached, and every
+  // read hit within the unloaded read-hit latency of 16 cycles.
+  localparam int WALK_HIT_SLICE = 0;
+  localparam int WALK_HIT_OFFSETS = 9;
+  localparam int WALK_HIT_LEAD = 16;
+  localparam int WALK_HIT_TARGET = 16;
+
+  // Take and commit of every walk step of one slice, keyed by pass * NSETS + set.
+  // A pass is counted from the take of its walk step of set 0. Commits are given
+  // in the cycle of the commit, one before the record shows.
+  int walk_hit_pass;
+  longint walk_hit_take[int];
+  longint walk_hit_commit[int];
+  bit walk_hit_stop;
+
+  task automatic walk_hit_log(int slice);
+    walk_hit_pass = 0;
+    walk_hit_take.delete();
+    walk_hit_commit.delete();
+    walk_hit_stop = 0;
+    fork
+      begin
+        longint last_take;
+        last_take = -1;
+        while (!walk_hit_stop) begin
+          @(posedge clk);
+          foreach (tb_walk_pkg::walk_taken[slice][i]) begin
+            tb_walk_pkg::walk_take_t step;
+            step = tb_walk_pkg::walk_taken[slice][i];
+            if (step.take <= last_take) continue;
+            last_take = step.take;
+            if (step.set == 0) walk_hit_pass++;
+            walk_hit_take[walk_hit_pass*NSETS+step.set] = step.take;
+          end
+          if (trace[slice].valid && trace[slice].op == OP_WALK)
+            walk_hit_commit[walk_hit_pass*NSETS+int'(trace[slice].set)] = cycle - 1;
+        end
+      end
+    join_none
+  endtask
+
+  task automatic walk_hit_next_pass(output int pass);
+    int now;
+    now = walk_hit_pass;
+    while (walk_hit_pass == now) @(posedge clk);
+    pass = walk_hit_pass;
+  endtask
+
+  task automatic walk_hit_wait_take(int pass, int set, output longint take);
+    while (!walk_hit_take.exists(pass * NSETS + set) && walk_hit_pass <= pass) @(posedge clk);
+    take = walk_hit_take.exists(pass * NSETS + set) ? walk_hit_take[pass*NSETS+set] : -1;
+  endtask
+
+  function automatic longint walk_hit_commit_of(int pass, int set);
+    return walk_hit_commit.exists(pass * NSETS + set) ? walk_hit_commit[pass*NSETS+set] : -1;
+  endfunction
+
+  // One read of a whole line whose AR handshake comes to_ar cycles after the
+  // clock edge of cycle decide. The burst is submitted at the falling edge
+  // before the requester's next rising edge.
+  task automatic walk_hit_read(la_t line, longint decide, output axi_txn t);
+    t = line_read(0, 1, line, 0);
+    if (cycle >= decide) begin
+      tb_error($sformatf("read of line %09h planned for cycle %0d, now %0d", line, decide, cycle));
+      decide = cycle + 1;
+    end
+    while (cycle < decide) @(posedge clk);
+    @(negedge clk);
+    submit(t);
+    wait_txn(t);
+    if (t.ops.size() != 1 || t.ops[0].outcome != OUT_RD_HIT)
+      tb_error($sformatf("read of resident line %09h did not hit", line));
+  endtask
+
+  task automatic test_walk_hit_latency();
+    la_t lines[$];
+    int sets[$];
+    longint spacing[WALK_HIT_OFFSETS];  // take of a set's walk step after that of its lead set
+    longint to_ar;  // decision edge to AR handshake
+    longint to_t0;  // AR handshake to T0
+    longint calib_worst;
+    longint worst;
+    longint calib_end;
+    int worst_offset;
+    int reached[WALK_HIT_OFFSETS];
+    int late_reads;
+    int reads;
+    int rounds;
+    int pass;
+    wait_init();
+    rounds = knob("rounds", 2);
+    set_latency(10, 10);
+    for (int i = 0; i < WALK_HIT_OFFSETS; i++) begin
+      sets.push_back(100 * (i + 1));
+      lines.push_back(make_line(WALK_HIT_SLICE, 100 * (i + 1), 'h56));
+    end
+    foreach (lines[i]) submit(line_read(0, 1, lines[i], 0));
+    wait_quiet();
+    walk_hit_log(WALK_HIT_SLICE);
+
+    // A pass of the walker alone
+    walk_hit_next_pass(pass);
+    while (walk_hit_commit_of(pass, NSETS - 1) < 0) @(posedge clk);
+    foreach (sets[i]) begin
+      longint lead;
+      longint own;
+      longint committed;
+      lead = walk_hit_take[pass*NSETS+sets[i]-WALK_HIT_LEAD];
+      own = walk_hit_take[pass*NSETS+sets[i]];
+      committed = walk_hit_commit_of(pass, sets[i]);
+      spacing[i] = own - lead;
+      tb_note($sformatf(
+              "idle pass %0d: walk step of set %0d taken %0d, committed %0d, %0d cycles after set %0d",
+              pass,
+              sets[i],
+              own,
+              committed,
+              spacing[i],
+              sets[i] - WALK_HIT_LEAD
+              ));
+    end
+
+    // Reads between the last walk step of the pass and the first of the next
+    to_ar = -1;
+    to_t0 = -1;
+    calib_worst = 0;
+    wait_cycles(50);
+    foreach (lines[i]) begin
+      axi_txn t;
+      longint decide;
+      longint arrive;
+      @(posedge clk);
+      decide = cycle + 1;
+      walk_hit_read(lines[i], decide, t);
+      arrive = t.ops[0].commit_cycle - 1 - 4 - t.t_addr;
+      if (to_ar < 0) begin
+        to_ar = t.t_addr - decide;
+        to_t0 = arrive;
+      end else if (t.t_addr - decide != to_ar || arrive != to_t0) begin
+        tb_error($sformatf(
+                 "read of set %0d far from the walker: AR %0d and T0 %0d cycles after, the first read gave %0d and %0d",
+                 sets[i],
+                 t.t_addr - decide,
+                 arrive,
+                 to_ar,
+                 to_t0
+                 ));
+      end
+      if (t.t_first - t.t_addr > calib_worst) calib_worst = t.t_first - t.t_addr;
+      calib_end = t.t_done;
+      wait_cycles(20);
+    end
+    tb_note($sformatf(
+            "reads far from the walker: AR %0d cycles after the decision edge, T0 %0d cycles after AR, latency at most %0d cycles",
+            to_ar,
+            to_t0,
+            calib_worst
+            ));
+    if (calib_worst > WALK_HIT_TARGET)
+      tb_error($sformatf("read hits far from the walker took %0d cycles", calib_worst));
+    walk_hit_next_pass(pass);
+    if (walk_hit_take[pass*NSETS] <= calib_end)
+      tb_error($sformatf(
+               "walk step of set 0 taken in cycle %0d, before the reads far from the walker ended in %0d",
+               walk_hit_take[pass*NSETS],
+               calib_end
+               ));
+
+    // Timed passes. Later rounds go again over the offsets not reached.
+    foreach (reached[k]) reached[k] = 0;
+    worst = 0;
+    worst_offset = -1;
+    late_reads = 0;
+    reads = 0;
+    for (int round = 0; round < rounds + 2; round++) begin
+      int missing[$];
+      foreach (reached[k]) if (reached[k] == 0) missing.push_back(k);
+      if (round >= rounds && missing.size() == 0) break;
+      if (round > 0) walk_hit_next_pass(pass);
+      foreach (sets[i]) begin
+        axi_txn t;
+        longint lead;
+        longint take;
+        longint decide;
+        longint arrive;
+        longint latency;
+        longint committed;
+        int aim;
+        int offset;
+        aim = (i + round) % WALK_HIT_OFFSETS;
+        if (round >= rounds && missing.size() > 0) aim = missing[i%missing.size()];
+        walk_hit_wait_take(pass, sets[i] - WALK_HIT_LEAD, lead);
+        if (lead < 0) begin
+          tb_error($sformatf("pass %0d has no walk step of set %0d", pass, sets[i] - WALK_HIT_LEAD
+                   ));
+          continue;
+        end
+        decide = lead + spacing[i] + aim - to_t0 - to_ar;
+        walk_hit_read(lines[i], decide, t);
+        walk_hit_wait_take(pass, sets[i], take);
+        arrive = t.t_addr + to_t0;
+        offset = int'(arrive - take);
+        latency = t.t_first - t.t_addr;
+        committed = walk_hit_commit_of(pass, sets[i]);
+        reads++;
+        if (take >= 0 && offset >= 0 && offset < WALK_HIT_OFFSETS) reached[offset]++;
+        if (latency > WALK_HIT_TARGET) late_reads++;
+        if (latency > worst) begin
+          worst = latency;
+          worst_offset = offset;
+        end
+        tb_note($sformatf(
+                "pass %0d set %0d: offset %0d (aimed %0d) latency %0d cycles; walk step taken %0d, committed %0d; AR %0d, T0 %0d, commit %0d, first R %0d",
+                pass,
+                sets[i],
+                offset,
+                aim,
+                latency,
+                take,
+                committed,
+                t.t_addr,
+                arrive,
+                t.ops[0].commit_cycle - 1,
+                t.t_first
+                ));
+      end
+    end
+    walk_hit_stop = 1;
+
+    foreach (reached[k]) begin
+      tb_note($sformatf("offset %0d after the walk step: %0d reads", k, reached[k]));
+      if (reached[k] == 0)
+        tb_error($sformatf("no read reached T0 %0d cycles after the walk step of its set", k));
+    end
+    tb_note($sformatf(
+            "read hits behind a walk step of their set: %0d reads, worst %0d cycles at offset %0d, %0d over %0d cycles",
+            reads,
+            worst,
+            worst_offset,
+            late_reads,
+            WALK_HIT_TARGET
+            ));
+    figure("read_hit_latency_walk_step", $sformatf("%0d", worst), "cycles", $sformatf(
+           "<= %0d", WALK_HIT_TARGET));
+    if (worst > WALK_HIT_TARGET)
+      tb_error($sformatf(
+               "%0d of %0d read hits behind a walk step of their set took over %0d cycles, worst %0d at offset %0d",
+               late_reads,
+               reads,
+               WALK_HIT_TARGET,
+               worst,
+               worst_offset
+               ));
+    set_latency(20, 40);
+    check_counters();
+  endtask
+
   `TB_TEST(write_bandwidth)
   `TB_TEST(writeback_bandwidth)
   `TB_TEST(forward_bandwidth)
   `TB_TEST(fill_bandwidth)
+  `TB_TEST(walk_hit_latency)
