@@ -23,10 +23,6 @@ Failing tests
   cycles and the latest park on a write-back entry 14 cycles after its B
   response, against more than 64 for both. slc8 reaches every case (Test
   plan, Model rules).
-- ``top_walk_hit_latency``: a read hit whose line op reaches T0 one to four
-  cycles after the walk step of its set is taken waits at T0 until that step
-  has left T4, and gets its first R beat 17 to 20 cycles after its AR
-  handshake in both variants, against the target of 16.
 
 Features not yet built
 ----------------------
