@@ -264,7 +264,10 @@ W           merged beat encoded and registered at its group
 ==========  ==========================================================================  ========  ======
 
 From the AR handshake to the first R beat, an unloaded read hit takes 16
-cycles (``make test TESTS='top_hit_latency'``) and a loaded one 18. At the
+cycles and a loaded one 18. The 16 cycles hold wherever the walker is: a
+read whose line op reaches T0 0 to 8 cycles after the walk step of its set
+takes 16 cycles too (``make test VARIANT=slc8 SEED=11
+TESTS='@(top_hit_latency|top_walk_hit_latency)'``, both variants). At the
 data unit, a kept launch reaches its port queue three cycles after its
 commit and an issued read five cycles after it.
 

@@ -48,53 +48,53 @@ Missed targets
 - Layout: ``make pnr`` lays out each variant unit by unit (Synthesis,
   Layout). Every block of both variants passes the boundary check before
   placement (``make pnr-check``), but the release is not made, because not
-  every block passes its layout. With the 200 ps flop figure, on commit
-  cf0fa1c (``make pnr VARIANT=slc2 PNR_BLOCKS=<block>``):
+  every block passes its layout. Every output has a minimum delay of -40 ps,
+  so hold is checked at the outputs, and a block whose power grid check
+  finds a supply not connected fails. With these constraints
+  (``make pnr VARIANT=<variant> PNR_BLOCKS=<block>``):
 
-  - ``xbar``, ``wb`` and ``mem`` (slc2) pass: routed, no DRC violation,
-    worst WC setup +38.2 ps, +6.7 ps and +15.2 ps, worst BC hold +21.5 ps,
-    +7.9 ps and +9.2 ps.
-  - The slice glue (slc2) misses by -7.0 ps at WC setup on its first run,
-    on ``maint_valid_o``, whose flop also feeds the offer logic inside
-    ``slc_maint``: 18,461 cells, 14 macros, routed, no DRC violation, WC
-    hold +40.0 ps, BC setup +92.0 ps and hold +2.3 ps. A kept port copy of
-    that flop would take the internal loads off the output.
-  - ``tagpipe`` (slc2) stopped in global routing with congestion
-    (``GRT-0116``, 30 overflows on M4 to M6) on its first run to the end.
-    After clock tree synthesis it missed by -379.6 ps at WC setup from
-    ``tables_i`` through the T3 victim choice. Its earlier run, on older
-    RTL, stopped after placement at -749 ps. Taking the partition tables
-    into a register at the tag pipeline would cut the path, and the commit
-    order rule of the Test plan would then have to allow the tables' view
-    one more cycle of lag. The run was before the tag pipeline was split
-    into more files, which synthesizes to a different netlist of the same
-    logic.
-  - ``data`` (slc2) was stopped after clock tree synthesis at -1,084.1 ps
-    WC setup (-1,830.1 ps after placement), from the decode stage's select
-    register through the syndrome tree and the correction to the poison
-    flags, about 2.7 ns on its 900 x 720 um die. Its two earlier runs, on
-    older RTL, stopped in placement. The decode stage needs a further split
-    between the select and the correction, with its logic near the groups,
-    which costs a cycle of read-hit latency unless the T4 launch wins it
-    back. Its power grid check still finds both supplies not connected.
+  - ``xbar``, ``wb`` and ``mem`` (slc2, commit ef6bd15) pass: routed, no DRC
+    violation, both supplies connected, worst WC setup +27.3 ps, +8.5 ps and
+    +14.9 ps, worst BC hold +17.6 ps, +7.3 ps and +8.8 ps, of which the
+    outputs' +17.6 ps, +17.9 ps and +18.8 ps. They ran with the macro grid
+    halo that the block grid no longer has.
+  - PARTGLUE
+  - ``tagpipe`` (slc2) has not been laid out since commit cf0fa1c, before
+    its split and before a new request could follow a walk step. That run
+    stopped in global routing with congestion (``GRT-0116``, 30 overflows
+    on M4 to M6), and after clock tree synthesis it missed by -379.6 ps at
+    WC setup from ``tables_i`` through the T3 victim choice. Taking the
+    partition tables into a register at the tag pipeline would cut the
+    path, and the commit order rule of the Test plan would then have to
+    allow the tables' view one more cycle of lag. Its current netlist
+    passes the boundary check with +64.9 ps (slc2) and +59.2 ps (slc8).
+  - ``data`` (slc2) has not been laid out since commit cf0fa1c, when it was
+    stopped after clock tree synthesis at -1,084.1 ps WC setup (-1,830.1 ps
+    after placement), from the decode stage's select register through the
+    syndrome tree and the correction to the poison flags, about 2.7 ns on
+    its 900 x 720 um die. The decode stage needs a further split between
+    the select and the correction, with its logic near the groups, which
+    costs a cycle of read-hit latency unless the T4 launch wins it back. Its
+    floorplan now passes the power grid check in both variants (``make pnr
+    VARIANT=slc2 PNR_BLOCKS=data PNR_STEP=floorplan``).
   - ``mshr`` (slc2) missed by -69.0 ps at WC setup on ``err_evt_o`` and by
-    -2.1 ps at BC hold into its target RAM with the 165 ps figure (commit
-    3ccd75c). Its run with the 200 ps figure had not finished when this
-    list was written.
-  - ``part`` with csr (slc8) passes: 28,858 cells, routed, no DRC
-    violation, WC setup +23.3 ps, hold +23.6 ps, BC setup +121.9 ps, hold
-    +16.9 ps (``make pnr VARIANT=slc8 PNR_BLOCKS=part``). In slc2 it passed
-    with the 165 ps figure on the RTL before the slices' copy of the active
-    table (commit a3ede7a), and ``port`` (slc2) on the port before its
-    output registers. Neither has been laid out again.
-  - Every slc8 block but ``part`` and the assembled slc2 slice have not
-    been laid out on this RTL. The slice needs the abstracts of all five slice units.
+    -2.1 ps at BC hold into its target RAM with the 165 ps flop figure and
+    the old minimum output delay (commit 3ccd75c), and has not been laid out
+    since.
+  - ``port`` (slc2) and ``part`` (slc2) passed only on older RTL and
+    constraints, and every slc8 block but ``part`` and the assembled slc2
+    slice have not been laid out on this RTL. The slice needs the abstracts
+    of all five slice units.
   - ``make gate`` runs the top-level tests on the slice netlist of
     ``make synth-slice`` only, because the layout assembles the slice from
     unit abstracts and writes no flat routed slice netlist. The check from
-    X passed on the routed slc2 crossbar (``make gate VARIANT=slc2
-    GATE_BLOCK=xbar``) and on the routed slc8 registers (``make gate
-    VARIANT=slc8 GATE_BLOCK=part``), 8 of 8 checks each.
+    X passed on the routed slc2 crossbar, write-back unit and memory port
+    of commit ef6bd15 (``make gate VARIANT=slc2 GATE_BLOCK=xbar``, and
+    ``wb`` and ``mem``), 8 of 8 checks each.
+- Memory bandwidth: under a miss stream the memory ports carry 63.4 B/cycle
+  in slc8 against one beat per cycle per port each way, 64 B/cycle, and
+  15.7 B/cycle in slc2 against 16 (``perf_mem_bw``, ``make test
+  VARIANT=slc8 SEED=11``). What loses the remaining beats was not traced.
 
 Weaknesses found
 ----------------

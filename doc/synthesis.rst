@@ -758,7 +758,8 @@ part     1           +20.6        ``psel_i`` and ``penable_i`` to ``pslverr_o`` 
 With the block boundaries registered and the 200 ps flop figure, we ran
 ``make pnr-check VARIANT=slc2`` on commit 40abe08 and ``make pnr-check
 VARIANT=slc8`` on commit cf0fa1c, and the tag pipeline of both variants again
-after it was split into more files (logic proven equivalent). Every block of
+on commit 35fab45, after a new request could follow a walk step of its set
+(``PNR_BLOCKS=tagpipe``). Every block of
 both variants passes, and no input reaches an output of its block within the
 cycle. Slack is the worst setup slack at WC against the port budgets, in ps,
 and cells are those of the block's synthesis. The same RTL with the 165 ps
@@ -771,7 +772,7 @@ Block       slc2 cells   slc2 slack   slc8 cells   slc8 slack
 data        26,094       +67.8        26,239       +67.9
 mshr        17,529       +65.4        17,223       +66.8
 wb          4,832        +74.5        4,708        +74.5
-tagpipe     29,081       +33.1        32,894       +59.2
+tagpipe     29,023       +64.9        32,794       +59.2
 glue        11,904       +61.3        14,654       +51.6
 port        29,984       +81.6        32,419       +86.2
 xbar        14,853       +78.0
@@ -781,12 +782,9 @@ mem         18,641       +82.5        36,032       +82.5
 part        13,942       +54.1        22,557       +52.6
 ==========  ===========  ===========  ===========  ===========
 
-The split tag pipeline maps to 593 more cells than before the split
-(28,488) in slc2, and its worst slack falls from +64.3 ps to +33.1 ps, on
-``tables_i`` into the T3 lookup record, although the flops and the logic
-are the same. Synthesis takes a different structure
-around the lookup, so the layout of the tag pipeline below, which ran
-before the split, is not that of this netlist.
+The layout of the tag pipeline below ran before it was split into more
+files and before the waits behind a walk step, so it is not that of this
+netlist.
 
 The slc8 crossbar is checked and laid out as its request and response
 switches, each at full width. Both are now under 40,000 cells, after the
@@ -1054,30 +1052,38 @@ has run.
 Layout results
 ~~~~~~~~~~~~~~
 
-With the 200 ps flop figure we laid out these blocks with ``make pnr``, one
-``PNR_BLOCKS`` entry at a time and two at once, on commit cf0fa1c. Cell
-counts include the macros and leave out fill and tap cells. Slack is in ps.
+With the 200 ps flop figure and the minimum output delay of -40 ps we laid
+out these blocks with ``make pnr``, one ``PNR_BLOCKS`` entry at a time and
+two at once. ``xbar``, ``wb`` and ``mem`` ran on commit ef6bd15, whose RTL
+of these blocks is the current one, and whose macro grid still had the 2 um
+halo that Configuration explains (both supplies were connected in all
+three). ``part`` and ``glue`` ran on commit 35fab45 with the current grid.
+Cell counts include the macros and leave out fill and tap cells. Slack is
+in ps, and the output hold column is the worst hold slack at an output port
+at BC (``6_output_hold.rpt``).
 
-=====  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
-Block  Variant  Cells   Macros  Area um2  WC setup  WC hold   BC setup  BC hold   DRC    Routed
-=====  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
-xbar   slc2     17,076  0       3,192     +38.2     +40.6     +123.7    +21.5     0      yes
-wb     slc2     7,939   11      2,178     +6.7      +18.3     +115.3    +7.9      0      yes
-mem    slc2     20,202  3       3,632     +15.2     +47.4     +109.4    +9.2      0      yes
-part   slc8     28,858  0       3,946     +23.3     +23.6     +121.9    +16.9     0      yes
-glue   slc2     18,461  14      4,662     -7.0      +40.0     +92.0     +2.3      0      yes
-=====  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
+=====  =======  ======  ======  ========  ========  ========  ========  ========  ==========  =====  ======
+Block  Variant  Cells   Macros  Area um2  WC setup  WC hold   BC setup  BC hold   Output      DRC    Routed
+                                                                                  hold (BC)
+=====  =======  ======  ======  ========  ========  ========  ========  ========  ==========  =====  ======
+xbar   slc2     17,462  0       3,220     +27.3     +40.6     +120.5    +17.6     +17.6       0      yes
+wb     slc2     7,914   11      2,176     +8.5      +17.9     +112.8    +7.3      +17.9       0      yes
+mem    slc2     20,224  3       3,633     +14.9     +47.9     +108.3    +8.8      +18.8       0      yes
+PARTROW
+GLUEROW
+=====  =======  ======  ======  ========  ========  ========  ========  ========  ==========  =====  ======
 
-``xbar``, ``wb`` and ``mem`` of slc2 and ``part`` with csr of slc8 pass.
-The glue misses on ``maint_valid_o``, whose flop
-also feeds the offer logic of ``slc_maint``, with 63 ps of clock skew in
-the block. A port copy of that flop, kept apart in synthesis, would take the
-internal loads off the output. The reset check from X (``make gate
-VARIANT=slc2 GATE_BLOCK=xbar``) passed on the routed crossbar, and ``make
-gate VARIANT=slc8 GATE_BLOCK=part`` on the routed slc8 registers, 8 of 8
-checks in 1,216 cycles each.
+LAYOUTTEXT
+The reset check from X passed on the routed slc2 crossbar, write-back unit
+and memory port (``make gate VARIANT=slc2 GATE_BLOCK=xbar``, and ``wb`` and
+``mem``), 8 of 8 checks in 1,216 cycles each.
 
-Two blocks did not reach the end:
+The runs below used a minimum output delay of +20 ps, which lets every
+output change up to 20 ps before the edge, so their hold figures leave the
+outputs out.
+
+On commit cf0fa1c two blocks did not reach the end, and neither has been
+laid out again:
 
 - ``tagpipe`` (slc2, before the split, 28,488 cells after synthesis,
   32,618 um2 at 36%) stopped in global routing with congestion
@@ -1090,7 +1096,10 @@ Two blocks did not reach the end:
   register at the tag pipeline would cut that path, but the view of the
   tables would then lag one more cycle, which the commit order rule of the
   Test plan (Model rules) would have to allow. More room between the macro
-  columns would remove the overflows.
+  columns would remove the overflows. The current tag pipeline, split into
+  more files and with the T2 and T3 waits behind a walk step, passes the
+  boundary check with +64.9 ps in slc2 and +59.2 ps in slc8 (``make
+  pnr-check VARIANT=slc2 PNR_BLOCKS=tagpipe``).
 - ``data`` (slc2, 26,094 cells after synthesis, 443,694 um2 at 69%) was
   stopped after clock tree synthesis, to free the machine for the smaller
   blocks. Its worst WC setup slack there was -1,084.1 ps (-1,830.1 ps after

@@ -127,10 +127,10 @@ them in `build/<variant>/figures.txt`.
 | read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 128.0 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
 | read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 127.8 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
 | read-hit bandwidth, slc2 (64 B and 32 B reads) | `read_hit_bw_64b_sweep`, `read_hit_bw_32b_sweep` | at least 29 B/cycle | 32.0 B/cycle for both | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
-| unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b` | at most 16 cycles | 16 cycles, both variants (the data array's group read and decode stages add two, the T4 launch wins one back) | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`, `top_hit_latency`) |
+| unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b`, `read_hit_latency_walk_step` | at most 16 cycles | 16 cycles, both variants, also for reads whose line op reaches T0 0 to 8 cycles after the walk step of their set (the data array's group read and decode stages add two, the T4 launch wins one back) | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`, `top_hit_latency`, `top_walk_hit_latency`) |
 | longest wait of a read into a slice under a CLEAN flush with slow B responses | `flush_walker_flushed_slice_read_wait` | none set | 203 cycles (446 before the tag pipeline's registered boundaries, 397 before any boundary registers, 4,071 before the flush waited for a kept write-back entry) | `make test VARIANT=slc8 SEED=11` (`top_flush_walker`) |
 | reset release to first PREADY and first ARREADY | `reset_release_to_pready`, `reset_release_to_arready` | none set | 6 and 1,040 rising edges, both variants | `make test VARIANT=slc8 SEED=11` (`top_reset_first_cycle`) |
-| memory bandwidth under a miss stream, slc8 | `memory_read_bw_64b` | one read beat per cycle per memory port (64 B/cycle) | 63.4 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_mem_bw`) |
+| memory bandwidth under a miss stream | `memory_read_bw_64b` | one read beat per cycle per memory port (64 B/cycle in slc8, 16 in slc2) | slc8 63.4 B/cycle, slc2 15.7, missed (Known issues) | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_mem_bw`) |
 | write-hit bandwidth, every port writing whole resident lines | `write_hit_bw_64b` | none set | slc8 115.5 B/cycle of the ports' 128 with 36.8 cycles from AW to B, which the 16 bursts of a port's write burst table allow at about 28 B/cycle per port; slc2 32.0 of 32 | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_write_bw`) |
 | write-back bandwidth, dirty victims of full-line write misses, B after 8 cycles | `writeback_bw_64b` | one write beat per cycle per memory port, less one line in the window | slc8 64.00 B/cycle of 64, slc2 16.00 of 16 | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_writeback_bw`) |
 | R bandwidth of reads forwarded from write-back entries whose B is held, at most three reads open per slice | `forward_bw_one_port`, `forward_bw_all_ports`, `forward_bw_one_slice` | none set | one port over every slice: slc8 32.0 B/cycle, slc2 16.0; every port: slc8 73.0 in all (18.2 to 18.3 per port), slc2 16.0 (10.7 and 5.3, the cap taken in port order); one port from one slice: slc8 9.1, slc2 8.0 | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_forward_bw`) |
@@ -144,7 +144,7 @@ them in `build/<variant>/figures.txt`.
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
 | gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | on commit 6c1aeb8, the registered block boundaries: the slc8 slice netlist of `make synth-slice` (99,256 cells) passed `smoke` and `random_mix` with every slice a netlist and no output different from the RTL slice, and 13 of 13 reset checks from X (the bench build took 3,327 s beside two layouts); slc2 (92,809 cells) passed the same (build 1,402 s) | `make gate VARIANT=slc8`, `make gate VARIANT=slc2` |
-| boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output, with the 200 ps flop figure; worst slack slc2 +33.1 ps (tag pipeline, after its split), slc8 +51.6 ps (glue), on commits 40abe08 (slc2) and cf0fa1c (slc8) (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
+| boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output, with the 200 ps flop figure; worst slack slc2 +54.1 ps (registers), slc8 +51.6 ps (glue), on commits 40abe08 (slc2) and cf0fa1c (slc8), and the tag pipeline on commit 35fab45 at +64.9 ps (slc2) and +59.2 ps (slc8) (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
 | unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | with the 200 ps flop figure on commit cf0fa1c: slc2 `xbar` (WC setup +38.2 ps, BC hold +21.5 ps), `wb` (+6.7 ps, +7.9 ps) and `mem` (+15.2 ps, +9.2 ps) pass, routed with 0 DRC; slc2 glue misses by -7.0 ps at WC setup (routed, 0 DRC); slc2 `tagpipe` stops in global routing with 30 overflows (-379.6 ps after clock tree synthesis); slc2 `data` stopped after clock tree synthesis at -1,084.1 ps; slc8 `part` passes (WC setup +23.3 ps, BC hold +16.9 ps, routed, 0 DRC); every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=xbar` (and `wb`, `mem`, `glue`, `tagpipe`, `data`), `make pnr VARIANT=slc8 PNR_BLOCKS=part` |
 
 The test figures come from `make test` with seed 11 on the current RTL
