@@ -607,8 +607,9 @@ utilization, and its macro placement. The shared settings are:
   ``check_power_grid`` to ``2_4_pdn_check.rpt``, with the unconnected shapes
   in ``2_4_pdn_VDD.rpt`` and ``2_4_pdn_VSS.rpt``.
 - After the final report, ``corners.tcl`` times the routed block once per
-  corner (``6_corners.rpt``) and counts the signal nets without a wire
-  (``6_routed.rpt``).
+  corner (``6_corners.rpt``), gives the worst hold slack at an output port
+  per corner (``6_output_hold.rpt``) and counts the signal nets without a
+  wire (``6_routed.rpt``).
 
 The data unit's macros are placed by ``syn/pnr/data_<variant>/macros.tcl``,
 which is the same in both variants. Each bank is one group of two rows of
@@ -833,13 +834,14 @@ The report
 columns give the output bits that an input reaches, the worst setup slack
 before placement and whether the block passes the check. The layout columns
 give the cells, macros and design area, the worst setup and hold slack at
-each corner, the number of DRC violations left by the detailed router and
-whether every net is routed. The assembled slice has no boundary check of
+each corner, the number of DRC violations left by the detailed router,
+whether every net is routed and whether both supplies are connected. The assembled slice has no boundary check of
 its own. The script fails, naming the file, on a missing report, a missing
 section or a line it cannot parse, and a block without a boundary report
 fails. With ``--check`` it also fails on a block that does not pass: a
-block passes when it passes the boundary check, every net is routed, the
-router reports no DRC violation, and setup and hold slack are not negative
+block passes when it passes the boundary check, both supplies are
+connected, every net is routed, the router reports no DRC violation, and
+setup and hold slack are not negative
 at either corner after routing with propagated clocks. ``--boundary``
 prints and judges the boundary columns only, with the failing paths.
 

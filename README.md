@@ -82,7 +82,7 @@ built or not yet passing is listed in `doc/known_issues.rst`.
 | `make mutants` | runs the drawn one-line mutants (deliberate test bugs, applied to copies, 31 rows) against their tests, then proves the survivors that the table calls equivalent with eqy, and prints the counts |
 | `make synth-slice VARIANT=slc8` | OpenROAD flow synthesis of one slice, for the area figure |
 | `make synth VARIANT=slc8` | OpenROAD flow synthesis |
-| `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks, `PNR_STEP` stops at a step), then the slc2 slice assembled from the unit abstracts; of the slc2 blocks `xbar`, `wb` and `mem` pass on this RTL (see the known issues) |
+| `make pnr VARIANT=slc2` | OpenROAD flow layout of the variant unit by unit at full size (`PNR_BLOCKS` selects blocks, `PNR_STEP` stops at a step, and `PNR_STEP=report` only times a routed block again), then the slc2 slice assembled from the unit abstracts; a block fails on an unconnected supply, an unrouted net, a DRC violation or negative slack (see the known issues for the blocks that pass) |
 | `make pnr-check VARIANT=slc2` | synthesis of every layout block of the variant, then OpenSTA on its netlist with the unit SDC at WC; a block fails when an input reaches an output within the cycle or a setup slack is negative (`PNR_BLOCKS` selects blocks) |
 | `make gate VARIANT=slc2` | the flat slice netlist of `make synth-slice` (synthesized first when missing or older than the RTL) started from X in Icarus, checked for known control outputs after reset, then in the top-level testbench beside the RTL slice for the smoke test and one random test, from random flop values; `GATE_BLOCK=port` runs only the check from X, on the routed netlist of that block |
 
