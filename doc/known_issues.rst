@@ -58,7 +58,14 @@ Missed targets
     +14.9 ps, worst BC hold +17.6 ps, +7.3 ps and +8.8 ps, of which the
     outputs' +17.6 ps, +17.9 ps and +18.8 ps. They ran with the macro grid
     halo that the block grid no longer has.
-  - PARTGLUE
+  - ``part`` (slc8) and the slice glue (slc2) were laid out again with
+    these constraints on commit 35fab45 but had not finished detailed
+    routing when this list was written. Their last results are from commit
+    cf0fa1c, with the old minimum output delay: ``part`` passed (WC setup
+    +23.3 ps, BC hold +16.9 ps), and the glue missed by -7.0 ps at WC setup
+    on ``maint_valid_o``, whose flop also feeds the offer logic inside
+    ``slc_maint`` (a kept port copy of that flop would take the internal
+    loads off the output).
   - ``tagpipe`` (slc2) has not been laid out since commit cf0fa1c, before
     its split and before a new request could follow a walk step. That run
     stopped in global routing with congestion (``GRT-0116``, 30 overflows

@@ -1056,10 +1056,9 @@ Layout results
 
 With the 200 ps flop figure and the minimum output delay of -40 ps we laid
 out these blocks with ``make pnr``, one ``PNR_BLOCKS`` entry at a time and
-two at once. ``xbar``, ``wb`` and ``mem`` ran on commit ef6bd15, whose RTL
-of these blocks is the current one, and whose macro grid still had the 2 um
-halo that Configuration explains (both supplies were connected in all
-three). ``part`` and ``glue`` ran on commit 35fab45 with the current grid.
+two at once. They ran on commit ef6bd15, whose RTL of these blocks is the
+current one, and whose macro grid still had the 2 um halo that
+Configuration explains (both supplies were connected in all three).
 Cell counts include the macros and leave out fill and tap cells. Slack is
 in ps, and the output hold column is the worst hold slack at an output port
 at BC (``6_output_hold.rpt``).
@@ -1071,11 +1070,20 @@ Block  Variant  Cells   Macros  Area um2  WC setup  WC hold   BC setup  BC hold 
 xbar   slc2     17,462  0       3,220     +27.3     +40.6     +120.5    +17.6     +17.6       0      yes
 wb     slc2     7,914   11      2,176     +8.5      +17.9     +112.8    +7.3      +17.9       0      yes
 mem    slc2     20,224  3       3,633     +14.9     +47.9     +108.3    +8.8      +18.8       0      yes
-PARTROW
-GLUEROW
 =====  =======  ======  ======  ========  ========  ========  ========  ========  ==========  =====  ======
 
-LAYOUTTEXT
+All three pass. ``part`` (slc8) and the glue (slc2) were started on commit
+35fab45 with the current grid and were still in detailed routing when
+these notes were written. Their last runs are those of commit cf0fa1c, with
+the old minimum output delay. ``part`` passed there (28,858 cells, WC setup
++23.3 ps, hold +23.6 ps, BC setup +121.9 ps, hold +16.9 ps, routed, no DRC
+violation), and ``make gate VARIANT=slc8 GATE_BLOCK=part`` passed on it.
+The glue (18,461 cells, 14 macros) missed by -7.0 ps at WC setup on
+``maint_valid_o``, whose flop also feeds the offer logic of ``slc_maint``,
+with 63 ps of clock skew in the block (WC hold +40.0 ps, BC setup +92.0 ps,
+hold +2.3 ps, routed, no DRC violation). A port copy of that flop, kept
+apart in synthesis, would take the internal loads off the output.
+
 The reset check from X passed on the routed slc2 crossbar, write-back unit
 and memory port (``make gate VARIANT=slc2 GATE_BLOCK=xbar``, and ``wb`` and
 ``mem``), 8 of 8 checks in 1,216 cycles each.
