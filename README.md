@@ -55,10 +55,12 @@ Release 1.0 is not made. Every feature of the specification is built, and no
 data corruption or hang is known, but a release also passes `make pnr`. The
 block boundaries are registered in every unit, and every layout block of
 both variants passes the boundary check before placement (`make pnr-check`).
-Of the slc2 blocks laid out so far, the crossbar, the write-back unit and
-the memory port pass, while the glue misses by 7 ps, the tag pipeline stops
-in global routing and the data unit misses by about 1.1 ns in its decode
-stage. Most slc8 blocks and the assembled slice have not been laid out
+Every output is checked for hold, and a block fails on an unconnected
+supply. Of the slc2 blocks laid out with these constraints, the crossbar,
+the write-back unit and the memory port pass. The glue missed by 7 ps on
+its last run, the tag pipeline stopped in global routing and the data unit
+missed by about 1.1 ns in its decode stage, none of them laid out on this
+RTL. Most slc8 blocks and the assembled slice have not been laid out
 (Known issues, Layout). The slice logic is also above its 60,000-cell
 budget.
 The table under Measured results gives each figure against its target, and
@@ -145,7 +147,7 @@ them in `build/<variant>/figures.txt`.
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
 | gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | on commit 6c1aeb8, the registered block boundaries: the slc8 slice netlist of `make synth-slice` (99,256 cells) passed `smoke` and `random_mix` with every slice a netlist and no output different from the RTL slice, and 13 of 13 reset checks from X (the bench build took 3,327 s beside two layouts); slc2 (92,809 cells) passed the same (build 1,402 s) | `make gate VARIANT=slc8`, `make gate VARIANT=slc2` |
 | boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output, with the 200 ps flop figure; worst slack slc2 +54.1 ps (registers), slc8 +51.6 ps (glue), on commits 40abe08 (slc2) and cf0fa1c (slc8), and the tag pipeline on commit 35fab45 at +64.9 ps (slc2) and +59.2 ps (slc8) (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
-| unit layouts at 600 MHz | | every net routed, no DRC violation, no negative setup or hold slack at WC and BC | with the 200 ps flop figure on commit cf0fa1c: slc2 `xbar` (WC setup +38.2 ps, BC hold +21.5 ps), `wb` (+6.7 ps, +7.9 ps) and `mem` (+15.2 ps, +9.2 ps) pass, routed with 0 DRC; slc2 glue misses by -7.0 ps at WC setup (routed, 0 DRC); slc2 `tagpipe` stops in global routing with 30 overflows (-379.6 ps after clock tree synthesis); slc2 `data` stopped after clock tree synthesis at -1,084.1 ps; slc8 `part` passes (WC setup +23.3 ps, BC hold +16.9 ps, routed, 0 DRC); every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=xbar` (and `wb`, `mem`, `glue`, `tagpipe`, `data`), `make pnr VARIANT=slc8 PNR_BLOCKS=part` |
+| unit layouts at 600 MHz | | every net routed, no DRC violation, both supplies connected, no negative setup or hold slack at WC and BC, with a minimum output delay of -40 ps | on commit ef6bd15: slc2 `xbar` (WC setup +27.3 ps, BC hold +17.6 ps), `wb` (+8.5 ps, +7.3 ps) and `mem` (+14.9 ps, +8.8 ps) pass, routed with 0 DRC; slc8 `part` and slc2 glue not finished on this RTL (last, with the old minimum output delay: `part` passed, the glue missed by -7.0 ps); slc2 `tagpipe` and `data` not laid out since cf0fa1c (global routing overflows, and -1,084.1 ps after clock tree synthesis); every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=xbar` (and `wb`, `mem`) |
 
 The test figures come from `make test` with seed 11 on the current RTL
 (the figures of both variants from the selected tests of the latency,
