@@ -360,7 +360,7 @@ The table below is rewritten from the mutant table after every run.
      - ``assign set_write = commit_fire && decision.set_write;``
      - ``assign set_write = commit_fire || decision.set_write;``
      - ``tagpipe_*``
-     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_ecc_multi tagpipe_ecc_shared tagpipe_bandwidth tagpipe_held_t2 tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full tagpipe_decay_victim tagpipe_decay_off tagpipe_decay_alias tagpipe_decay_stale_hit tagpipe_decay_random tagpipe_walk_scrub tagpipe_walk_priority tagpipe_walk_last tagpipe_flush_clean tagpipe_flush_inv tagpipe_flush_clean_inv tagpipe_flush_range tagpipe_flush_nowb tagpipe_rcw tagpipe_launch tagpipe_keep_flush tagpipe_keep_replay tagpipe_keep_alternate tagpipe_alloc_mshr tagpipe_alloc_wb tagpipe_release_race (back in the table: first drawn on rtl/slice/slc_tagpipe.sv:554 as if (commit_fire && decision.set_write) begin, the load enable of the set-write registers, and dropped as line gone when that condition moved into this assignment)
+     - killed by tagpipe_random_set tagpipe_random_sets tagpipe_o1 tagpipe_o2 tagpipe_o3 tagpipe_l2 tagpipe_l8 tagpipe_excl tagpipe_ecc tagpipe_ecc_multi tagpipe_ecc_shared tagpipe_bandwidth tagpipe_held_t2 tagpipe_ord_o1 tagpipe_ord_o2 tagpipe_ord_o3 tagpipe_ord_l2 tagpipe_targets_full tagpipe_decay_victim tagpipe_decay_off tagpipe_decay_alias tagpipe_decay_stale_hit tagpipe_decay_random tagpipe_walk_scrub tagpipe_walk_priority tagpipe_walk_last tagpipe_flush_clean tagpipe_flush_inv tagpipe_flush_clean_inv tagpipe_flush_range tagpipe_flush_nowb tagpipe_rcw tagpipe_launch tagpipe_keep_flush tagpipe_keep_replay tagpipe_keep_alternate tagpipe_alloc_mshr tagpipe_alloc_wb tagpipe_release_race, line moved to 595 (back in the table: first drawn on rtl/slice/slc_tagpipe.sv:554 as if (commit_fire && decision.set_write) begin, the load enable of the set-write registers, and dropped as line gone when that condition moved into this assignment)
      - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe"``
    * - m02
      - slice
@@ -430,7 +430,7 @@ The table below is rewritten from the mutant table after every run.
      - ``t3_valid_q <= 1'b0;``
      - ``t3_valid_q <= 1'b1;``
      - ``tagpipe_o1``
-     - killed by tagpipe_o1
+     - killed by tagpipe_o1, line moved to 415
      - ``make mutants VARIANT=slc8 SEED=11 UNITS="tagpipe"``
    * - m16
      - tagpipe

@@ -296,7 +296,7 @@ module slc_tagpipe
   end
 
   // SET STORE AND SET WRITE
-  logic t3_load_written;
+  logic t3_reload_q;  // the op in T3 takes this cycle's set write
 
   slc_tagpipe_store u_store (
     .clk_i        (clk_i),
@@ -312,7 +312,7 @@ module slc_tagpipe
     .plru_waddr_i (plru_waddr),
     .plru_wdata_i (plru_wdata),
     .t2_move_i    (t2_move),
-    .t3_load_written_i (t3_load_written),
+    .t3_load_written_i (t3_reload_q),
     .t3_reads_i   (t3_valid_q && op_reads_tags(t3_op_q.op)),
     .t3_fix_o     (t3_fix),
     .t3_entries_o (t3_entries),
@@ -336,7 +336,6 @@ module slc_tagpipe
   logic [SET_W-1:0] t3_next_set;
   logic             t2_next_reads;   // the op in T2 in the next cycle holds a set read
   logic [SET_W-1:0] t2_next_set;
-  logic             t3_reload_q;     // the op in T3 takes this cycle's set write
 
   assign t3_reads      = t3_valid_q && op_reads_tags(t3_op_q.op);
   assign walk_write    = t4_valid_q && (t4_op_q.op == OP_WALK) &&
@@ -358,8 +357,6 @@ module slc_tagpipe
       t2_stale_q  <= commit_fire && walk_write && t2_next_reads && (t2_next_set == t4_set);
     end
   end
-
-  assign t3_load_written = t3_reload_q;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -760,7 +757,7 @@ module slc_tagpipe
   `SLC_ASSERT(reload_of_written_set_a, t3_reload_q |-> t3_reads && (tag_addr == t3_set))
   `SLC_ASSERT(stale_of_written_set_a, t2_stale_q |-> t2_valid_q && (tag_addr == t2_set))
   `SLC_COVER(request_behind_walk_c, t3_valid_q && t4_valid_q && (t3_set == t4_set))
-  `SLC_COVER(request_takes_written_set_c, t3_load_written)
+  `SLC_COVER(request_takes_written_set_c, t3_reload_q)
   `SLC_COVER(request_rereads_written_set_c, t2_stale_q)
   `SLC_ASSERT(pass_start_in_t4_a,
               pass_start_o |-> t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == '0))

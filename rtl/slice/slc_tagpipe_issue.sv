@@ -198,7 +198,7 @@ module slc_tagpipe_issue
   // performed in the next cycle, before any younger op can read, so the T4 compare covers it.
   // A new request is not held by a walk step of its set, so that a step taken in an idle slot
   // never delays a read hit. The pipe gives such a request the epoch view of the walked set,
-  // and a request that read the set before the step wrote it takes the written set in T3.
+  // and a request that read the set before the step wrote it waits for the written set.
   logic [SET_W-1:0]     req_set;
   logic                 install_go;
   logic                 replay_go;
