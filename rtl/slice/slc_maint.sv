@@ -54,6 +54,7 @@ module slc_maint
   // cycle from the next state, so it always shows the step the state selects, and a step that
   // is not taken can still be replaced by a better one.
   logic      chan_valid_q;
+  logic      chan_port_valid_q;  // copy that drives only the port
   maint_op_t chan_q;
   logic      chan_keeper_q;
   logic      chan_valid_d;
@@ -511,17 +512,35 @@ module slc_maint
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      chan_valid_q  <= 1'b0;
       chan_q        <= '0;
       chan_keeper_q <= 1'b0;
     end else begin
-      chan_valid_q  <= chan_valid_d;
       chan_q        <= chan_d;
       chan_keeper_q <= chan_keeper_d;
     end
   end
 
-  assign maint_valid_o  = chan_valid_q;
+  // The valid bit has one flop for the loads inside this unit and a copy that drives only the
+  // port. Both are kept, or synthesis would merge the port copy back into the other.
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_valid_q <= 1'b0;
+    end else begin
+      chan_valid_q <= chan_valid_d;
+    end
+  end
+
+  (* keep *)
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      chan_port_valid_q <= 1'b0;
+    end else begin
+      chan_port_valid_q <= chan_valid_d;
+    end
+  end
+
+  assign maint_valid_o  = chan_port_valid_q;
   assign maint_o        = chan_q;
   assign maint_keeper_o = chan_keeper_q;
 
@@ -529,6 +548,7 @@ module slc_maint
   // A walk step on schedule gives way to a flush step, and a flush step to an urgent walk step.
   // The urgency is left out of a waiting flush step, because it follows the walker.
   // verilog_format: off
+  `SLC_ASSERT(port_copy_a, chan_port_valid_q == chan_valid_q)
   `SLC_ASSERT(init_stable_a, maint_valid_o && !maint_ready_i && maint_o.op == OP_INIT |=>
                              maint_valid_o && $stable(maint_o))
   `SLC_ASSERT(flush_stable_a, maint_valid_o && !maint_ready_i && maint_o.op == OP_FLUSH |=>
