@@ -154,9 +154,8 @@ says so, and the case is in the known-issues list.
        address issued at T4
      - ``perf_latency``, ``smoke_latency``, ``top_hit_latency`` (16 cycles
        since the bank groups' read and decode stages and the T4 launch); timing at 600 MHz by
-       ``make synth VARIANT=slc8`` and ``VARIANT=slc2``; the slice meets
-       1667 ps in both, and the one remaining failure, in the slc8 ports'
-       write path, is listed in the known issues (Synthesis, Results)
+       ``make synth VARIANT=slc8`` and ``VARIANT=slc2``, which meet
+       1667 ps with no failing endpoint (Synthesis, Results)
    * - R1
      - a flush reports done while a selected line's ordinary victim
        write-back (or a no-allocate write-around) is still unacknowledged,

@@ -40,7 +40,7 @@ Missed targets
   block boundaries added 8,730 cells to the slc8 slice (88,936 before
   them), most of them in the response queues' write-back landings (3,125),
   the data unit and its array (4,433, less 1,165 saved in the bank
-  groups), the tag pipeline (1,140) and the request queues (1,022). The best figure was 75,643
+  groups), the tag pipeline (1,140) and the request queues (1,022). The best figure was 75,644
   after three passes (168,006 before them), before the data array was split
   into bank groups. The per-unit table, with the groups on their own line,
   and for each unit over its budget what would remove the rest, are in the

@@ -150,81 +150,32 @@ of the summary that it cannot parse. The 200 worst endpoints and the 20 worst
 full paths are written next to the synthesis report.
 
 The constraints time every data port with a maximum delay of 30% of the
-period against the one clock, and with a minimum delay of 20 ps on inputs and
--40 ps on outputs. The reset input is
-excluded, because it is asserted asynchronously and released through the
-reset synchronizer.
+period against the one clock, and with a minimum delay of 20 ps on inputs
+and -40 ps on outputs. The reset input is excluded, because it is asserted
+asynchronously and released through the reset synchronizer.
 
 Both scripts also take a top module and a file list, so that a unit can be
-checked alone before the whole design exists.
+checked alone.
 
 Results
 -------
 
-Every figure below comes from the slow corner at 1667 ps. Cell counts
-include the macros, and slack is in ps. The "before" rows are the RTL as it
-stood with decay, walker and flush in place and before the slice was
-restructured for area and timing. The "first pass" rows follow the first
-restructuring and the "second pass" rows the second. The rows without a
-label are the RTL after the third pass (Slice area budget), and the "bank
-groups" rows the RTL with the data array in bank groups, its decode stage,
-the T4 launch, the reset tree and the flush wait. The "layout fixes" rows
-are the RTL of commit 7154df5, which adds the fill register at
-the MSHRs, the write-back unit's registered send path and forward
-generations, the data unit's merge stage and the two flush offer registers.
-The "boundaries" rows are commit 3ccd75c, with the block boundaries
-registered in every unit.
+The figures below come from the slow corner at 1667 ps, on commit 3ccd75c,
+with the block boundaries registered in every unit. Cell counts include the
+macros, and slack is in ps.
 
-=================================  ===========================================================  ==================================
-Run                                Result                                                       Make target
-=================================  ===========================================================  ==================================
-slc8, whole design, before         1,575,566 cells, worst slack -753, total negative slack      ``make synth VARIANT=slc8``
-                                   -5,089,218 over 17,452 endpoints
-slc8 slice, before                 168,197 cells (191 macros), worst slack -1,361, total        ``make synth-slice VARIANT=slc8``
-                                   negative slack -1,846,784 over 3,612 endpoints
-slc8, whole design, first pass     1,104,485 cells (1,752 macros), worst slack -43, total       ``make synth VARIANT=slc8``
-                                   negative slack -706 over 18 endpoints
-slc8 slice, first pass             107,139 cells (213 macros), worst slack -191, total          ``make synth-slice VARIANT=slc8``
-                                   negative slack -1,971 over 50 endpoints
-slc2, whole design, first pass     297,878 cells (453 macros), worst slack -43, total           ``make synth VARIANT=slc2``
-                                   negative slack -170 over 4 endpoints
-slc8, whole design, second pass    945,600 cells (1,776 macros), worst slack -29, total         ``make synth VARIANT=slc8``
-                                   negative slack -48 over 2 endpoints, slice 84,107 cells
-slc8 slice, second pass            88,581 cells (216 macros), worst slack +38, no failing       ``make synth-slice VARIANT=slc8``
-                                   endpoint
-slc2, whole design, second pass    261,029 cells (459 macros), worst slack +60, no failing      ``make synth VARIANT=slc2``
-                                   endpoint, slice 78,107 cells
-slc8, whole design                 843,087 cells (1,784 macros), worst slack -8, total          ``make synth VARIANT=slc8``
-                                   negative slack -698 over 88 endpoints
-slc8 slice                         75,861 cells (217 macros), worst slack +52, no failing       ``make synth-slice VARIANT=slc8``
-                                   endpoint
-slc2, whole design                 236,624 cells (461 macros), worst slack -9, total            ``make synth VARIANT=slc2``
-                                   negative slack -180 over 22 endpoints
-slc2 slice                         70,629 cells (217 macros), worst slack +113, no failing      ``make synth-slice VARIANT=slc2``
-                                   endpoint
-slc8, whole design, bank groups    939,836 cells (1,784 macros), worst slack +90, no failing    ``make synth VARIANT=slc8``
-                                   endpoint, slice 81,065 cells
-slc2, whole design, bank groups    261,816 cells (461 macros), worst slack +127, no failing     ``make synth VARIANT=slc2``
-                                   endpoint, slice 76,160 cells
-slc8 slice, bank groups            87,450 cells (217 macros), worst slack +8, no failing        ``make synth-slice VARIANT=slc8``
-                                   endpoint
-slc2 slice, bank groups            82,289 cells (217 macros), worst slack -26, total negative   ``make synth-slice VARIANT=slc2``
-                                   slack -48 over 3 endpoints
-slc8, whole design, layout fixes   953,428 cells (1,784 macros), worst slack +90, no failing    ``make synth VARIANT=slc8``
-                                   endpoint
-slc2, whole design, layout fixes   264,879 cells (461 macros), worst slack +111, no failing     ``make synth VARIANT=slc2``
-                                   endpoint
-slc8 slice, layout fixes           89,153 cells (217 macros), worst slack +118, no failing      ``make synth-slice VARIANT=slc8``
-                                   endpoint
-slc2 slice, layout fixes           84,122 cells (217 macros), worst slack +138, no failing      ``make synth-slice VARIANT=slc2``
-                                   endpoint
-slc8, whole design, boundaries     1,017,791 cells, worst slack +120, no failing endpoint        ``make synth VARIANT=slc8``
-slc2, whole design, boundaries     280,387 cells, worst slack +115, no failing endpoint          ``make synth VARIANT=slc2``
-slc8 slice, boundaries             97,883 cells (217 macros), worst slack +96, no failing       ``make synth-slice VARIANT=slc8``
-                                   endpoint
-slc2 slice, boundaries             92,699 cells (217 macros), worst slack +88, no failing       ``make synth-slice VARIANT=slc2``
-                                   endpoint
-=================================  ===========================================================  ==================================
+==================  =======  ============================================  ==================================
+Run                 Commit   Result                                        Make target
+==================  =======  ============================================  ==================================
+slc8, whole design  3ccd75c  1,017,791 cells, worst slack +120, no         ``make synth VARIANT=slc8``
+                             failing endpoint
+slc2, whole design  3ccd75c  280,387 cells, worst slack +115, no failing   ``make synth VARIANT=slc2``
+                             endpoint
+slc8 slice          3ccd75c  97,883 cells (217 macros), worst slack +96,   ``make synth-slice VARIANT=slc8``
+                             no failing endpoint
+slc2 slice          3ccd75c  92,699 cells (217 macros), worst slack +88,   ``make synth-slice VARIANT=slc2``
+                             no failing endpoint
+==================  =======  ============================================  ==================================
 
 The whole design synthesizes the slice once. A slc8 run takes about half an
 hour and a slc2 run about a quarter of an hour on one core, and a slice alone
@@ -233,201 +184,78 @@ its own ports, so paths that start at its inputs are pessimistic against the
 whole design, and its mapping differs from the slice inside the whole design
 by a few thousand cells.
 
-Worst paths
------------
-
-The worst path that ends in each kept module of the slc8 slice run and of
-the two whole designs follows, for the modules with less than 300 ps of
-slack. Depth is the number of cells between the launching and the capturing
-flop, port or macro pin.
-
-====================  ======  =====  ===============================================================
-Module                Slack   Depth  Worst path
-====================  ======  =====  ===============================================================
-slc_slice (slc8)      -8      3      data array write register (``u_data.u_array.write_q``) to the
-                                     bank request register (``req_q``)
-slc_slice (slc2)      -9      3      the same path
-slc_slice_req         52      34     commit record to a write queue count (slice run)
-slc_mshr_buf          86      30     MSHR merges owed to the line buffer's touched register (slice
-                                     run)
-slc_slice_rsp         87      23     fill valid to the response queue's room count (slice run)
-slc_port (slc8)       95      21     ``s_arsize_i`` to the read issue queue, an input with 30% delay
-slc_maint             99      28     commit record to the flush step weight (slice run)
-slc_port (slc2)       99      27     return buffer head register to its next head
-slc_tagpipe_store     210     27     commit record to the T3 set words (slice run)
-slc_part (slc8)       213     20     ``apb_paddr_i`` to an epoch counter
-====================  ======  =====  ===============================================================
-
-Every failing endpoint of both whole designs is a bank request register of
-the data array (88 in slc8, 22 in slc2), and the slice alone meets 1667 ps
-with +52 ps. Each failing path is three cells deep: the write register of a
-bank has only an inverted output, and the one inverter behind it drives the
-write enables of the bank's 32 macros and the request logic, 33 loads with no
-buffer before placement, for about 1,050 ps. Placement buffers such a net,
-and a separate copy of the register for the request logic would remove the
-path in the RTL. The AW register slice at the ports removed the write path
-that failed in the second pass, at one cycle from AW to the first write op.
-
-The paths that failed in the first pass are gone. The MSHR releases its
-entries from a register and the replay queue chooses its offer from
-registered state, so the commit record does not reach the issue choice. The
-PLRU array has its own read address flop and a registered write, and the T3
-lookup selects per partition before it selects per way. The response queue
-chooses its array read from registered state, so the crossbar's pops reach
-only the address step of the read.
+The flow's area-oriented mapping (``ABC_AREA = 1``) is not used. On an
+earlier RTL it mapped the slc8 slice to 95,869 cells, against 88,581 with
+the default mapping, and missed timing by 197 ps over 54 endpoints.
 
 Slice area budget
 -----------------
 
-With the block boundaries registered (commit 3ccd75c), ``make synth-slice
-VARIANT=slc8`` maps ``slc_slice`` to 97,883 cells, of which 217 are macros,
-so the slice holds 97,666 cells of logic against the requirement of under
-60,000, and the "Now" column below gives its units. Before the boundary
-registers it mapped to 89,153 cells, 88,936 of logic (the "Before" column). After the third pass, before the data array
-was split into bank groups, it held 75,644 (75,861 cells with 217 macros),
-and before that pass 88,365. With the bank groups it held 87,233, and the
-fixes for the unit layouts since then added 1,703: the MSHRs' fill register
-and fill queue head (743), the data unit's merge stage (1,215) and the two
-flush offer registers (161), against small savings elsewhere. The table gives the cells of each kept unit
-without its kept children and without macros: after the third pass, now,
-and the budget of the architecture plan, whose lines add up to 60,000 with
-no margin. Rows that name several modules add up their kept modules (the tag
-pipeline is ``slc_tagpipe`` with ``slc_tagpipe_store``,
-``slc_tagpipe_lookup``, ``slc_repl``, ``slc_tagpipe_decide``,
-``slc_tagpipe_commit``, ``slc_tagpipe_setwr`` and ``slc_tagpipe_fields``;
-``slc_mshr`` with ``slc_mshr_cam``, ``slc_mshr_state``, ``slc_mshr_serve``,
-``slc_mshr_install``, ``slc_mshr_fill_queue`` and ``slc_mshr_mark``;
-``slc_data`` with ``slc_data_seq``, ``slc_data_opq``, ``slc_data_info``,
-``slc_data_write`` and ``slc_data_err``). The bank groups
-(``slc_data_group``, four instances) have their own line, which the plan's
-budget does not cover. The slice meets 1667 ps in the same run, with a worst
-setup slack of +8 ps and no failing endpoint.
+The slc8 slice maps to 97,883 cells with 217 macros (Results), so it holds
+97,666 cells of logic against the requirement of under 60,000. The slc2
+slice holds 92,482 cells of logic among its 92,699.
 
-======================  ================  ======  ======  ======  ==========================================================
-Unit                    Third pass        Before  Now     Budget  What it must hold
-======================  ================  ======  ======  ======  ==========================================================
-tag pipeline                      21,860  22,202  23,342  17,000  three copies of the set, 16 syndromes, per-way tag, range
-                                                                  and stamp tests, stage records, field table control,
-                                                                  critical beats of the read slots
-slc_replay                         6,511   6,734   6,684   4,000  CAM on 16 line addresses, age order, wake, payload array
-slc_excl                           1,585   1,585   1,582   1,500  eight reservations, all compared at T4
-slc_mshr and parts                14,418  15,199  15,541   9,000  CAM on 24 line addresses, per-entry state, free index
-slc_mshr_buf                       3,441   3,441   3,441   3,000  merge of one beat with its strobes, one output register
-slc_wb                             4,800   4,890   4,702   4,000  16 line addresses with a CAM for forwarding, entry state,
-                                                                  the kept entry
-slc_data and parts                 5,753   7,716   9,956   6,000  op queue, strobe merge and stage registers of one beat,
-                                                                  launch, G, D and M stage records
-slc_data_array                     6,661   4,015   6,208   6,000  data decoder and encoder, 4:1 select and its register
-slc_data_group (four)                     12,696  11,531          access registers, write word, part select and read
-                                                                  register of each bank group
-slc_slice_rsp                      6,085   5,806   8,931   5,500  per-port response heads over one 1R1W array
-slc_slice_ack                        475     475     475     500  per-port ack heads, ack payload in a 1R1W array
-slc_slice_err                        853     792     793     500  error event queues
-slc_maint                          1,489   1,670   1,743   1,500  reset initialization, walker and flush engine
-slc_slice_req                      1,707   1,698   2,720   1,500  per-port read queues and write headers in 1R1W arrays
-slc_slice                              6      17      17          glue and reset leaves
-Total                             75,644  88,936  97,666  60,000
-======================  ================  ======  ======  ======  ==========================================================
+The registered block boundaries cost 8,730 cells of the slc8 slice, which
+held 88,936 cells of logic before them (89,153 with its macros, commit
+7154df5). Most of them are in the response queues' write-back landings
+(3,125), the data unit and its array (4,433, less 1,165 saved in the bank
+groups), the tag pipeline (1,140) and the request queues (1,022). The best
+figure, 75,644 cells of logic (75,861 with 217 macros), was reached after
+three passes of restructuring, from 168,197 cells with 191 macros, and
+before the data array was split into bank groups.
 
-The bank groups cost more than the plan's estimate of 1,300 to 2,200
-cells. Each group maps to 3,206 cells, of which 633 are flops (its own
-288-bit write word and 288-bit read register among them) and most of the
-rest the four-part read select and the load enables of those registers.
-The array's central part shrank by 2,587 cells with the 16-part select gone.
-The shared write-back forward counters are applied (``slc_wb`` below). The
-other cuts that cost no figure have not been applied yet.
+The table gives the cells of each kept unit of the slc8 slice without its
+kept children and without macros, and the budget of the architecture plan,
+whose lines add up to 60,000 with no margin. Rows that name several modules
+add up their kept modules. The tag pipeline is ``slc_tagpipe`` with
+``slc_tagpipe_store``, ``slc_tagpipe_lookup``, ``slc_repl``,
+``slc_tagpipe_decide``, ``slc_tagpipe_commit``, ``slc_tagpipe_setwr`` and
+``slc_tagpipe_fields``. ``slc_mshr`` is counted with ``slc_mshr_cam``,
+``slc_mshr_state``, ``slc_mshr_serve``, ``slc_mshr_install``,
+``slc_mshr_fill_queue`` and ``slc_mshr_mark``, and ``slc_data`` with
+``slc_data_seq``, ``slc_data_opq``, ``slc_data_info``, ``slc_data_write``
+and ``slc_data_err``. The bank groups (``slc_data_group``, four instances)
+have their own line, which the plan's budget does not cover.
 
-``make synth-slice VARIANT=slc2`` maps the slc2 slice to 84,122 cells with
-217 macros, so 83,905 cells of logic, with a worst setup slack of +138 ps.
-Before the two flush offer registers it missed by 26 ps over 3 endpoints,
-from the tag store's T3 set entries through the tag pipeline's maintenance
-ready to the flush engine's sweep register.
+======================  ======  ======  ==========================================================
+Unit                    Cells   Budget  What it must hold
+======================  ======  ======  ==========================================================
+tag pipeline            23,342  17,000  three copies of the set, 16 syndromes, per-way tag, range
+                                        and stamp tests, stage records, field table control,
+                                        critical beats of the read slots
+slc_replay               6,684   4,000  CAM on 16 line addresses, age order, wake, payload array
+slc_excl                 1,582   1,500  eight reservations, all compared at T4
+slc_mshr and parts      15,541   9,000  CAM on 24 line addresses, per-entry state, free index
+slc_mshr_buf             3,441   3,000  merge of one beat with its strobes, one output register
+slc_wb                   4,702   4,000  16 line addresses with a CAM for forwarding, entry state,
+                                        the kept entry
+slc_data and parts       9,956   6,000  op queue, strobe merge and stage registers of one beat,
+                                        launch, G, D and M stage records
+slc_data_array           6,208   6,000  data decoder and encoder, 4:1 select and its register
+slc_data_group (four)   11,531          access registers, write word, part select and read
+                                        register of each bank group
+slc_slice_rsp            8,931   5,500  per-port response heads over one 1R1W array
+slc_slice_ack              475     500  per-port ack heads, ack payload in a 1R1W array
+slc_slice_err              793     500  error event queues
+slc_maint                1,743   1,500  reset initialization, walker and flush engine
+slc_slice_req            2,720   1,500  per-port read queues and write headers in 1R1W arrays
+slc_slice                   17          glue and reset leaves
+Total                   97,666  60,000
+======================  ======  ======  ==========================================================
 
-The tag pipeline, ``slc_excl`` and ``slc_slice_req`` were restructured as
-described below. The other units changed in these ways:
+The plan estimated 1,300 to 2,200 cells for the bank groups. Each group
+holds its own 288-bit write word and 288-bit read register, and most of its
+other cells are the four-part read select and the load enables of those
+registers.
 
-- ``slc_replay`` compares only the line bits above the slice hash, chooses
-  its offer from registered queue state with a one-hot select of the offered
-  line (about 370 cells, against about 1,480 for an indexed read), and keeps
-  the 13-bit remainder of the request in its payload array.
-- ``slc_mshr`` is split into its fill queue, CAM, entry state, target
-  service and install parts. The CAM compares the line bits above the slice
-  hash, with the set bits compared once against the looked-up set. The line
-  buffer's two-deep response queue became one output register, and a beat
-  that meets a held output is read again (MSHRs and write-back entries).
-- The data unit's commit decode, op queue and beat sequencer moved into
-  ``slc_data_seq``, the exclusive and scrub flags into the op field array,
-  and the write stage builds its data from one-hot byte selects.
+Units over budget
+~~~~~~~~~~~~~~~~~
 
-We measured the flow's area-oriented mapping (``ABC_AREA = 1``) once, on the
-second-pass RTL: ``make synth-slice VARIANT=slc8`` gave 95,869 cells and a
-worst setup slack of -197 ps over 54 endpoints, so it is not used.
+The cell estimates below were taken from the ``synth_stat`` reports of the
+slice before the bank groups and the registered boundaries, and the table
+above gives each unit's present total.
 
-Tag pipeline, measured first
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-``slc_tagpipe`` was split into kept submodules before any cut, and the slice
-was synthesized once in that state, so that every cut below was chosen by
-measured cells. The split itself cost about 600 cells at the new boundaries
-(30,338 before, 30,932 after). Cells and flops of each kept module, with
-the largest items of its ``synth_stat`` report:
-
-======================  ======  =====  ================================================================
-Module                  Cells   Flops  Largest items
-======================  ======  =====  ================================================================
-slc_tagpipe              5,079    875  stage records of T1-T4 (99 bits each), hazard records of T2-T4,
-                                       the T4 lookup record (235 bits), issue choice and set holds
-slc_tagpipe_store       13,259  1,333  T3 and T4 copies of the set with their loads, the wrapper's 4:1
-                                       read mux over the tag rows (576 bits), 16 syndrome trees on the
-                                       RAM outputs, 16 full correctors, 1,412 buffers
-slc_tagpipe_lookup       7,876     69  seven epoch facts selected per way, 32 range compares, hit and
-                                       victim field selects, 16 tag compares
-slc_tagpipe_setwr        2,924    654  set write register and its per-bit edit multiplexer behind a way
-                                       decode
-slc_tagpipe_commit       1,020    372  commit record with load enables, trace record (200 flops)
-slc_tagpipe_decide         499      0  commit decision
-slc_repl                   275      0  victim choice
-======================  ======  =====  ================================================================
-
-Now the same modules hold 3,584 (462 flops), 8,438 (1,226), 6,043 (156),
-2,372 (664), 355 (122), 368 and 275 cells, and the new field table 137 (16
-flops and one regfile macro). The cuts, each measured in a slice run:
-
-- The commit trace and the cycle counter left the RTL; the benches bind a
-  monitor to the commit point (``dv/top/tb_commit_mon.sv``). The request
-  fields that only the commit record and the data op read (24 bits) wait in
-  a 32 x 24 field table on a regfile macro, indexed by the write data buffer
-  line or a read slot, and are read at T4 from the T4 slot register. The
-  exclusive check moved to T4, where its compares are shared with the update,
-  so ``slc_excl`` lost its T3 CAM. Together: tag pipeline 30,932 to 29,970,
-  ``slc_excl`` 2,439 to 1,584.
-- The set store takes the four tag rows into T3 through a one-hot AND-OR
-  instead of the wrapper's multiplexer, forms the syndromes from the T3
-  register, and repairs one bad way per cycle with one shared corrector:
-  ``slc_tagpipe_store`` 13,205 to 9,265.
-- The lookup copies no entry: T4 reads the hit or victim entry through its
-  focus way. Dead and restamp are one per-way test of an owner's flag and
-  epoch, the stale test of a hit moved to T4, and the range compare is the
-  package rule split at the tag: ``slc_tagpipe_lookup`` 7,969 to 5,855,
-  decision and commit record 953 to 745.
-- The pass start moved to the T3-to-T4 move of the walk step of set 0, which
-  removes the forwarding of pending epochs; an op's set is its line's set
-  field; the hazard CAMs answer for the op in T2, so T2 keeps no copy of the
-  answers: ``slc_tagpipe`` 4,476 to 3,584.
-- The set write decodes the ways of its new word before its register, and the
-  corrector writes its way by the one-hot pick: ``slc_tagpipe_setwr`` 2,922 to
-  2,372, ``slc_tagpipe_store`` 9,265 to 8,438.
-
-No cut moved a cycle count of a figure. Two cycle counts moved off the
-figures: a set with k bad tag ways spends k extra cycles in T3 instead of
-one, and an exclusive op commits no earlier than its second T4 cycle. The
-``slc8`` figures are unchanged: read-hit latency 15 cycles, read-hit
-bandwidth 128 and 127.1 B/cycle, isolation exact.
-
-What the pass cannot remove
-~~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Tag pipeline, 21,572 against 17,000:
+Tag pipeline (budget 17,000):
 
 - The three copies of the set (T3, T4 and the set write register, 1,728
   flops) with their loads (row choice, correction and hold at T3, hold at T4,
@@ -438,90 +266,77 @@ Tag pipeline, 21,572 against 17,000:
   walker deadline (design review A1). Looking up from the RAM outputs
   instead of a T3 copy would save about 2,000 cells and put SECDED, compare
   and victim choice behind the macro's 218 ps output in one cycle, which
-  misses 1667 ps, or costs a stage and a cycle of read-hit latency (15 to 16,
-  no margin left).
+  misses 1667 ps, or costs a stage and a cycle of read-hit latency, which
+  is already at its 16-cycle limit.
 - The 16 syndromes, about 1,600 cells. Forming them for eight ways per cycle
-  would halve them and add a T3 cycle to every op: read-hit latency 15 to 16
-  and half the tag rate.
+  would halve them and add a T3 cycle to every op, a cycle of read-hit
+  latency and half the tag rate.
 - The per-way range compares, about 1,500 cells. One comparator shared by
   the two bounds over two T3 cycles would save about 750 and double the T3
   time of every range flush step (design review A3).
 - The per-way stamp test with the epoch view, about 1,800 cells. It is what
-  the dead-first victim order and the walker's restamp need; three mappings
+  the dead-first victim order and the walker's restamp need. Three mappings
   of the per-way select were measured (one-hot AND-OR, index mux, decoded
-  stamp) and the one-hot AND-OR kept.
+  stamp), and the one-hot AND-OR was kept.
 - Release tracking of the hazard records (about 320 cells), the set holds
   of T0 (about 340), the T4 focus read (about 430) and the stage records.
-- The flow's speed-oriented mapping: buffers are about 11% of the tag
+- The flow's speed-oriented mapping. Buffers are about 11% of the tag
   pipeline's cells, and most 2:1 multiplexers map to two cells. The
-  area-oriented mapping gives more cells and fails timing (above).
+  area-oriented mapping gives more cells and misses timing (Results).
 
-``slc_excl``, 1,585 against 1,500: eight reservations of 39 bits, all
+``slc_excl`` (budget 1,500) holds eight reservations of 39 bits, all
 compared in every cycle, because the check of an exclusive write, the entry
 an exclusive read replaces and the entries a write clears read them at T4.
-Fewer entries would break the eight reservations of the specification, and an owner
-map on a macro would cost more silicon than the flops (design review A6).
+Fewer entries would break the eight reservations of the specification, and
+an owner map on a macro would cost more silicon than the flops (design
+review A6).
 
-``slc_slice_req``, 1,711 against 1,500: the held request register (71 bits)
+In ``slc_slice_req`` (budget 1,500) the held request register (71 bits)
 serves the read bypass and the stall copy of the RAM word. Dropping the
-bypass would add a cycle to read-hit latency (15 to 16).
+bypass would add a cycle to read-hit latency.
 
-``slc_replay``, 6,511 against 4,000: the line CAM (16 x 31 bits, about
-980 cells), the wake-up selects by which each entry picks one of 24 MSHR and
-16 write-back release bits (about 1,100), 867 flops with about 800
-write-enable multiplexers for the line, wait and age bits, and the offered
-line select (about 370). The low slice bits of each line (about 128 cells)
-could move to the payload array only if T1 took them from the payload, a
-pipeline change that was not made. The rest would need fewer entries, and
-the plan asks for at least 16 so that hits keep flowing past parked ops.
+``slc_replay`` (budget 4,000) holds the line CAM (16 x 31 bits, about 980
+cells), the wake-up selects by which each entry picks one of 24 MSHR and 16
+write-back release bits (about 1,100), 867 flops with about 800 write-enable
+multiplexers for the line, wait and age bits, and the offered line select
+(about 370). The low slice bits of each line (about 128 cells) could move to
+the payload array only if T1 took them from the payload. The rest would need
+fewer entries, and the plan asks for at least 16 so that hits keep flowing
+past parked ops.
 
-``slc_mshr`` and its parts, 14,418 against 9,000: with this mapping each
-stored bit costs about three cells. The CAM's 840 stored bits (a 31-bit key
-and the way for 24 entries) cost about 2,500 cells and its compares 744, and
-the entry state holds 636 reset flops. The rest needs a change of structure:
-a CAM on a partial key, confirmed from an array one cycle later, would hold
-a miss that matches a partial key for that cycle at T2, or fewer entries
+In ``slc_mshr`` and its parts (budget 9,000) each stored bit costs about
+three cells with this mapping. The CAM's 840 stored bits (a 31-bit key and
+the way for 24 entries) cost about 2,500 cells and its compares 744, and the
+entry state holds 636 reset flops. The rest needs a change of structure. A
+CAM on a partial key, confirmed from an array one cycle later, would hold a
+miss that matches a partial key for that cycle at T2, and fewer entries
 would cut the lines in flight below the 24 MSHRs per slice of the
 requirements.
 
-``slc_mshr_buf``, 3,441 against 3,000: the merge of one beat with its
-strobes and poison and the output register.
+``slc_mshr_buf`` (budget 3,000) holds the merge of one beat with its strobes
+and poison and the output register.
 
-``slc_wb``, 4,878 against 4,000: the 16 line addresses in flops for the
-forwarding CAM and the entry state. The row comes from a ``make synth-slice
-VARIANT=slc8`` run on the RTL with the two changes below, where the same run
-on the RTL before them gave 4,940. The other units of the two runs, with
-unchanged RTL, differ by up to 125 cells from mapping alone, so only this
-row was updated.
+``slc_wb`` (budget 4,000) holds the 16 line addresses in flops for the
+forwarding CAM and the entry state.
 
-- The 16 four-bit forward counters gave way to two generation flags per
-  entry and one shared count (MSHRs and write-back entries, Forward
-  generations). It costs no figure. An entry that took a forward can free
-  a little later, waiting for forwards of other entries.
-- The memory beat register now also holds the line of its beat (34 flops),
-  so that ``wb_ready_i`` only loads registers and no longer reaches the line
-  buffer address (MSHRs and write-back entries, Read port).
+``slc_data_array`` (budget 6,000) holds four SECDED decoders and their
+encoders (about 1,800 cells), the 4:1 select and the 368 flops of the
+centre. The four decoders follow from the 32 B per cycle of the slice.
 
-``slc_data_array``, 6,661 against 6,000: the read AND-OR over 16 macro parts
-of 288 bits (about 2,900 cells), four SECDED decoders and their encoders
-(about 1,800), 368 flops and about 600 buffers. The parts follow from the
-2048-row macros, and the four decoders from the 32 B per cycle of the slice.
-
-``slc_slice_rsp``, 6,085 against 5,500: the four response heads of 270 bits,
+``slc_slice_rsp`` (budget 5,500) holds the four response heads of 270 bits,
 which the latency and bandwidth figures need (design review A2).
 
-``slc_slice_err``, 853 against 500: the error event queues, unchanged in
-this pass.
+``slc_slice_err`` (budget 500) holds the error event queues.
 
 Layout
 ------
 
-The slice (about 75,000 cells of logic) and the top level without slices
-are too large to lay out whole on a 24 GB machine, so ``make pnr`` lays out
-each variant unit by unit, every unit at its full size and with the
-parameters that ``slc_top`` gives it in that variant. The runs use the
-OpenROAD flow scripts on ASAP7 at 600 MHz (1667 ps), with the slow (``WC``)
-and fast (``BC``) corners timed together.
+The slice and the top level without slices are too large to lay out whole
+on a 24 GB machine, so ``make pnr`` lays out each variant unit by unit,
+every unit at its full size and with the parameters that ``slc_top`` gives
+it in that variant. The runs use the OpenROAD flow scripts on ASAP7 at
+600 MHz (1667 ps), with the slow (``WC``) and fast (``BC``) corners timed
+together.
 
 ==========  ======================  ========================================  ====================  ====================
 Block       Top module              Contents                                  Parameters (slc2)     Parameters (slc8)
@@ -549,19 +364,21 @@ slice       ``slc_slice``           the slice assembled from the abstracts    as
                                     of data, mshr, wb, tagpipe and glue
 ==========  ======================  ========================================  ====================  ====================
 
-The slc8 crossbar maps to about 80,000 cells, twice what one run of the
-flow takes on this machine, so it is checked and laid out in two parts along
-its independent channels, each at full width: the request switch and the
+One run of the flow takes about 40,000 cells on this machine, and the slc8
+crossbar is larger, so it is checked and laid out in two parts along its
+independent channels, each at full width: the request switch and the
 response switch. ``slc_xbar`` is a thin wrapper around the two, and no
-signal passes between them. With the landing registers of the split, the
-request switch maps to 47,675 cells with 5,018 pins and the response switch
-to 45,165 cells with 10,254 pins (``make pnr-check VARIANT=slc8
-PNR_BLOCKS="xbar_req xbar_rsp"``). Each is still above 40,000 cells. The
-pins set their dies, at 8 pins per um of edge against the 9 that the slc2
-crossbar placed: 160 x 160 um for the request switch and 320 x 320 um for
-the response switch. Neither has been placed yet. The slc2 crossbar
-(18,217 cells with the landings) stays one block. Every block takes a different parameter set in slc8, so no block is
-shared between the variants. ``syn/slice_params.mk`` holds the values of both
+signal passes between them. Each part is under 40,000 cells (Boundary
+check), because the arbiters take their winner's payload with an and-or
+over the one-hot grant instead of a select by the grant index. The pins set
+the dies of the two parts, at 8 pins per um of edge against the 9 that the
+slc2 crossbar placed: 160 x 160 um for the request switch with its 5,018
+pins and 320 x 320 um for the response switch with its 10,254. The slc2
+crossbar stays one block, sized at 30% utilization so that its 3,372 pins
+fit around the die.
+
+Every block takes a different parameter set in slc8, so no block is shared
+between the variants. ``syn/slice_params.mk`` holds the values of both
 variants for the layout and for ``make synth-slice``. The request ports of a
 variant differ only in ``PORT_INDEX``, so port 0 stands for all of them.
 
@@ -600,10 +417,10 @@ utilization, and its macro placement. The shared settings are:
 - A block power grid (``pdn_block.tcl``) with M1 and M2 rails, M5 stripes at
   2.976 um, an M4 and M5 ring and the M5 shapes as pins, and a macro grid
   that straps the macros' M4 rails to M5. The macro grid has no halo,
-  because its earlier 2 um halo cleared the M4 ring beside every macro
-  placed 1 um inside the core edge. The rows keep 3 um from the macros
-  anyway. ``pdn_check.tcl`` stops the floorplan when a macro is unplaced or
-  a supply is not connected everywhere, and writes the result of
+  because a halo clears the M4 ring beside every macro placed within about
+  1 um of the core edge. The rows keep 3 um from the macros anyway.
+  ``pdn_check.tcl`` stops the floorplan when a macro is unplaced or a supply
+  is not connected everywhere, and writes the result of
   ``check_power_grid`` to ``2_4_pdn_check.rpt``, with the unconnected shapes
   in ``2_4_pdn_VDD.rpt`` and ``2_4_pdn_VSS.rpt``.
 - After the final report, ``corners.tcl`` times the routed block once per
@@ -618,13 +435,11 @@ four groups fill the corners of a 900 x 720 um die. The unit's logic, its
 access and read registers and the write data buffer macros share the 50 um
 cross between the groups and the rows of the channels inside the groups.
 The write data buffer macros stand back to back with the two left groups,
-half of them below the cross and half above it. As one column across the
-cross they closed the line of macros along the edge of the left groups from
-the bottom of the die to the top. No rail crossed that line, no stripe
-lands on both sides of it and the macro halos had cut the ring at the
-corners, so the grid of each supply fell into two halves and the check
-reported every shape right of x = 424.6 um, the M1 rails first. The rows of
-the cross now join the halves, and the ring joins them as well.
+half of them below the cross and half above it, so that the rows of the
+cross join the two halves of each supply's grid. As one column across the
+cross they would close the line of macros along the edge of the left groups
+from the bottom of the die to the top. No rail crosses that line and no
+stripe lands on both sides of it, so each grid would fall into two halves.
 
 Port budgets
 ~~~~~~~~~~~~
@@ -636,8 +451,8 @@ group or a group names no port, so a port added to a unit cannot go untimed.
 The delays count from the clock's arrival at one flop of the unit, because
 the flops on the far side of a port hang on a clock tree of the same depth.
 The arrival follows the tree at each corner. A virtual clock with a fixed
-latency did not, and with the slow corner's latency on it every flop output
-failed hold at the fast corner. A block with no flop of its own keeps a
+latency would not, and with the slow corner's latency on it every flop
+output fails hold at the fast corner. A block with no flop of its own keeps a
 virtual clock with a 250 ps latency.
 
 The maximum delays come from the slc2 slice floorplan. The data unit lies
@@ -676,13 +491,9 @@ The two outputs that are read straight from a RAM macro have the macro's
 time. The slc8 units come out within 10 um of their slc2 size, so the same
 SDC serves both variants.
 
-The flop figure was 165 ps until the routed wb, mem, xbar and MSHR blocks
-of slc2 missed on their outputs by 0.5 to 69 ps. ASAP7 has its
-asynchronous-reset flop only with an inverted output and one drive
-strength, so that flop, its inverter and the output buffer alone take about
-167 ps, and the clock trees of the routed blocks showed 26 to 84 ps of
-skew. The larger figure moves 35 ps from every receiving input to its
-sender and leaves each assembled path as it was.
+The flop output budget is large because ASAP7 has its asynchronous-reset
+flop only with an inverted output and one drive strength. The clock trees
+of the routed slc2 blocks show 26 to 84 ps of skew.
 
 The minimum input delay (15 ps) stands for a flop at the fast corner with no
 wire. An output may feed a flop right at the receiving pin, so it must stay
@@ -723,74 +534,33 @@ block. The check step goes on to the next block after a failure and ends
 with the table of ``syn/pnr_report.py --boundary`` for every block it ran,
 followed by the failing paths.
 
-We ran ``make pnr-check VARIANT=slc2`` on the RTL of commit c55c06e, before
-the block boundary changes. Only the memory port passes. Slack is in ps.
+Every block of both variants passes, and no input reaches an output of its
+block within the cycle. Slack is the worst setup slack at WC against the
+port budgets, in ps, and cells are those of the block's synthesis.
 
-=======  ==========  ===========  ==============================================================
-Block    In-out      Worst setup  Failing paths
-         bits
-=======  ==========  ===========  ==============================================================
-data     10          -730.4       ``rsp_room_i``, ``rsp_hold_i``, ``commit_i``, ``wr_ready_i``
-                                  and ``merge_ready_i`` to ``rsp_reserve_o``, ``inst_rd_valid_o``,
-                                  ``inst_rd_mshr_o`` and ``idle_o``, the select register through
-                                  the decode to ``rsp_o`` and ``wr_o`` (-417.0)
-mshr     33          -396.2       mark RAM to ``mshr_marked_o``, ``commit_i`` to
-                                  ``install_o``, ``free_valid_o`` and ``free_index_o`` (-271.8),
-                                  the CAM lookups to ``cam_o`` and ``merge_valid_i`` to
-                                  ``inst_rd_ready_o`` (met, but input to output)
-wb       43          -369.7       ``commit_i`` to the free index, ``freed_o`` and ``spare_o``,
-                                  the keep inputs to ``spare_o``, ``rsp_ready_i`` to the line
-                                  buffer read address (-118.7), the CAM lookup to ``cam_o`` (met)
-tagpipe  4           -691.5       every input of the T0 arbitration to ``req_ready_o``,
-                                  ``maint_ready_o``, ``install_ready_o`` and ``rcw_ready_o``,
-                                  ``keep_replay_valid_o`` (-303.3), ``launch_o`` (-136.2),
-                                  ``commit_o`` from the field table (-77.6)
-glue     317         -934.1       the three response valids and payloads to ``wb_rsp_ready_o``
-                                  and ``mshr_rsp_ready_o``, ``commit_i`` to ``maint_o``
-                                  (-204.4), the write beats to ``wdb_o`` and the releases to
-                                  ``wr_credit_o`` (met)
-port     0           -138.8       ``rd_rsp_i`` into the read return buffer's head registers
-xbar     10          -944.5       ``slice_rsp_valid_i`` and ``slice_ack_valid_i`` to their
-                                  readies, ``port_wr_valid_i`` to ``port_wr_ready_o`` (-541.6)
-mem      0           +41.0        none
-part     1           +20.6        ``psel_i`` and ``penable_i`` to ``pslverr_o`` (met)
-=======  ==========  ===========  ==============================================================
-
-With the block boundaries registered and the 200 ps flop figure, we ran
-``make pnr-check VARIANT=slc2`` on commit 40abe08 and ``make pnr-check
-VARIANT=slc8`` on commit cf0fa1c, and the tag pipeline of both variants again
-on commit 35fab45, after a new request could follow a walk step of its set
-(``PNR_BLOCKS=tagpipe``). Every block of
-both variants passes, and no input reaches an output of its block within the
-cycle. Slack is the worst setup slack at WC against the port budgets, in ps,
-and cells are those of the block's synthesis. The same RTL with the 165 ps
-figure (commit 3ccd75c) had its worst slack on flop outputs, 14.8 ps to
-57.2 ps.
-
-==========  ===========  ===========  ===========  ===========
-Block       slc2 cells   slc2 slack   slc8 cells   slc8 slack
-==========  ===========  ===========  ===========  ===========
-data        26,094       +67.8        26,239       +67.9
-mshr        17,529       +65.4        17,223       +66.8
-wb          4,832        +74.5        4,708        +74.5
-tagpipe     29,023       +64.9        32,794       +59.2
-glue        11,904       +61.3        14,654       +51.6
-port        29,984       +81.6        32,419       +86.2
-xbar        14,853       +78.0
-xbar_req                              33,914       +78.0
-xbar_rsp                              32,729       +78.0
-mem         18,641       +82.5        36,032       +82.5
-part        13,942       +54.1        22,557       +52.6
-==========  ===========  ===========  ===========  ===========
-
-The layout of the tag pipeline below ran before it was split into more
-files and before the waits behind a walk step, so it is not that of this
-netlist.
-
-The slc8 crossbar is checked and laid out as its request and response
-switches, each at full width. Both are now under 40,000 cells, after the
-arbiters took their winner's payload with an and-or over the one-hot grant
-instead of a select by the grant index.
+========  =======  =======  ======  ======  ==============================================
+Block     Variant  Commit   Cells   Slack   Make target
+========  =======  =======  ======  ======  ==============================================
+data      slc2     40abe08  26,094  +67.8   ``make pnr-check VARIANT=slc2``
+data      slc8     cf0fa1c  26,239  +67.9   ``make pnr-check VARIANT=slc8``
+mshr      slc2     40abe08  17,529  +65.4   ``make pnr-check VARIANT=slc2``
+mshr      slc8     cf0fa1c  17,223  +66.8   ``make pnr-check VARIANT=slc8``
+wb        slc2     40abe08  4,832   +74.5   ``make pnr-check VARIANT=slc2``
+wb        slc8     cf0fa1c  4,708   +74.5   ``make pnr-check VARIANT=slc8``
+tagpipe   slc2     35fab45  29,023  +64.9   ``make pnr-check VARIANT=slc2 PNR_BLOCKS=tagpipe``
+tagpipe   slc8     35fab45  32,794  +59.2   ``make pnr-check VARIANT=slc8 PNR_BLOCKS=tagpipe``
+glue      slc2     3a7032d  12,710  +60.1   ``make pnr VARIANT=slc2 PNR_BLOCKS=glue``
+glue      slc8     3a7032d  14,732  +56.4   ``make pnr-check VARIANT=slc8 PNR_BLOCKS=glue``
+port      slc2     40abe08  29,984  +81.6   ``make pnr-check VARIANT=slc2``
+port      slc8     cf0fa1c  32,419  +86.2   ``make pnr-check VARIANT=slc8``
+xbar      slc2     40abe08  14,853  +78.0   ``make pnr-check VARIANT=slc2``
+xbar_req  slc8     cf0fa1c  33,914  +78.0   ``make pnr-check VARIANT=slc8``
+xbar_rsp  slc8     cf0fa1c  32,729  +78.0   ``make pnr-check VARIANT=slc8``
+mem       slc2     40abe08  18,641  +82.5   ``make pnr-check VARIANT=slc2``
+mem       slc8     cf0fa1c  36,032  +82.5   ``make pnr-check VARIANT=slc8``
+part      slc2     40abe08  13,942  +54.1   ``make pnr-check VARIANT=slc2``
+part      slc8     cf0fa1c  22,557  +52.6   ``make pnr-check VARIANT=slc8``
+========  =======  =======  ======  ======  ==============================================
 
 Flow
 ~~~~
@@ -817,6 +587,7 @@ Target                                               What it does
 ``make pnr VARIANT=slc2 PNR_BLOCKS="data mshr"``     the blocks named
 ``make pnr VARIANT=slc2 PNR_STEP=place``             stops after a step (``synth``, ``floorplan``,
                                                      ``place``, ``cts``, ``grt``, ``route`` or ``finish``)
+``make pnr VARIANT=slc2 PNR_STEP=report``            times the routed blocks again and judges them
 ``make pnr-check VARIANT=slc2``                      synthesis and boundary check of every block of the
                                                      variant, without the slice
 ``make pnr-check VARIANT=slc8 PNR_BLOCKS=xbar_req``  the blocks named
@@ -829,21 +600,21 @@ Target                                               What it does
 The report
 ~~~~~~~~~~
 
-``syn/pnr_report.py`` reads the reports of every block under
-``build/pnr/`` (or of the blocks named) and prints one table. The boundary
-columns give the output bits that an input reaches, the worst setup slack
-before placement and whether the block passes the check. The layout columns
-give the cells, macros and design area, the worst setup and hold slack at
-each corner, the number of DRC violations left by the detailed router,
-whether every net is routed and whether both supplies are connected. The assembled slice has no boundary check of
-its own. The script fails, naming the file, on a missing report, a missing
-section or a line it cannot parse, and a block without a boundary report
-fails. With ``--check`` it also fails on a block that does not pass: a
-block passes when it passes the boundary check, both supplies are
-connected, every net is routed, the router reports no DRC violation, and
-setup and hold slack are not negative
-at either corner after routing with propagated clocks. ``--boundary``
-prints and judges the boundary columns only, with the failing paths.
+``syn/pnr_report.py`` reads the reports of every block under ``build/pnr/``
+(or of the blocks named) and prints one table. The boundary columns give the
+output bits that an input reaches, the worst setup slack before placement
+and whether the block passes the check. The layout columns give the cells,
+macros and design area, the worst setup and hold slack at each corner, the
+number of DRC violations left by the detailed router, whether every net is
+routed and whether both supplies are connected. The assembled slice has no
+boundary check of its own. The script fails, naming the file, on a missing
+report, a missing section or a line it cannot parse, and a block without a
+boundary report fails. With ``--check`` it also fails on a block that does
+not pass: a block passes when it passes the boundary check, both supplies
+are connected, every net is routed, the router reports no DRC violation, and
+setup and hold slack are not negative at either corner after routing with
+propagated clocks. ``--boundary`` prints and judges the boundary columns
+only, with the failing paths.
 
 Gate-level run
 ~~~~~~~~~~~~~~
@@ -1000,56 +771,39 @@ and ``wr_valid_o`` were X in every cycle and the run failed.
 Results
 ^^^^^^^
 
-The runs below are on the RTL of commit b9e104e with seed 11 and
-``TEST_JOBS=2``. The slice netlists are those of ``make synth-slice`` (slc2
-82,217 cells and slc8 87,419, each with its 217 macros), run with
-``make gate VARIANT=slc2`` and ``VARIANT=slc8`` in two parts
-(``GATE_TESTS=reset_x`` and ``GATE_TESTS="smoke random_mix"``). The MD5 sum
-is that of the flattened file.
+The slice runs used the slice netlists of ``make synth-slice``, with every
+slice of the top-level testbench a netlist.
 
-========  ===========================  ==============  ==========================================
-Variant   Netlist                      Test            Result
-========  ===========================  ==============  ==========================================
-slc2      ``slc_slice.v``              ``reset_x``     passed, 13 of 13 checks in 5,233 cycles,
-          (``d5d63224010f``)                           ``init_done_o`` at cycle 1,033, 180 s
-\                                      ``smoke``       passed, 1,619 cycles, 3,166 trace
-                                                       records, 1 s
-\                                      ``random_mix``  passed, 7,097 cycles, 8,451 trace
-                                                       records, 2 s
-slc8      ``slc_slice.v``              ``reset_x``     passed, 13 of 13 checks in 5,233 cycles,
-          (``a0d31c361940``)                           ``init_done_o`` at cycle 1,033, two
-                                                       ``pass_start_o`` pulses, 150 s
-\                                      ``smoke``       not run
-\                                      ``random_mix``  not run
-========  ===========================  ==============  ==========================================
+=======  =======  ============  ====================================================  ==========================
+Variant  Commit   Netlist       Result                                                Make target
+=======  =======  ============  ====================================================  ==========================
+slc8     6c1aeb8  99,256 cells  13 of 13 reset checks from X, ``smoke`` and           ``make gate VARIANT=slc8``
+                                ``random_mix`` passed with no output different from
+                                the RTL slice
+slc2     6c1aeb8  92,809 cells  13 of 13 reset checks from X, ``smoke`` and           ``make gate VARIANT=slc2``
+                                ``random_mix`` passed with no output different from
+                                the RTL slice
+=======  =======  ============  ====================================================  ==========================
 
-In slc2 the netlists of both slices matched the RTL slice in every compare,
-27,226 and 27,236 in ``smoke`` and 122,764 and 123,157 in ``random_mix``. The
-Verilator bench took 2,177 s to build on a loaded machine. The slc8 build
-had not finished, so ``smoke`` and ``random_mix`` have not run on the slc8
-netlist.
+The Verilator bench took 3,327 s to build for slc8, beside two layouts, and
+1,402 s for slc2.
 
-The unit check ran on the slc2 port (``make gate VARIANT=slc2
-GATE_BLOCK=port``), whose RTL is that of b9e104e. Besides the synthesis
-netlist of its layout run, two netlists were written from copies of its
-layout databases with ``dv/gate/write_netlist.tcl``: after the repair that
-follows placement (``3_4_place_resized.odb``) and after clock tree synthesis
-(``4_cts.odb``). Each of them ran from ``GATE_NETLIST``. In every run the
-seven control outputs of the port were known in every cycle and its four
-valids stayed low, while its payload outputs had an unknown bit in every
-cycle.
+The unit check ran with ``make gate VARIANT=<variant> GATE_BLOCK=<block>``.
+The port ran from ``GATE_NETLIST`` on its synthesis netlist and on two
+netlists that ``dv/gate/write_netlist.tcl`` wrote from copies of its layout
+databases, after the repair that follows placement and after clock tree
+synthesis.
 
-==================================  ================  =====================================
-Netlist                             MD5               Result
-==================================  ================  =====================================
-``1_2_yosys.v``                     ``a7affe489e11``  passed, 8 of 8 checks in 1,216 cycles
-written from ``3_4_place_resized``  ``316261e872b6``  passed, 8 of 8 checks in 1,216 cycles
-written from ``4_cts``              ``09481555334b``  passed, 8 of 8 checks in 1,216 cycles
-==================================  ================  =====================================
-
-The routed port netlist (``6_final.v``) had not been written, so the
-default run of ``GATE_BLOCK=port`` has not been made, and no other block
-has run.
+=====  =======  =======  ==============================================  =======================================
+Block  Variant  Commit   Netlist                                         Result
+=====  =======  =======  ==============================================  =======================================
+xbar   slc2     ef6bd15  routed (``6_final.v``)                          passed, 8 of 8 checks in 1,216 cycles
+wb     slc2     ef6bd15  routed (``6_final.v``)                          passed, 8 of 8 checks in 1,216 cycles
+mem    slc2     ef6bd15  routed (``6_final.v``)                          passed, 8 of 8 checks in 1,216 cycles
+part   slc8     cf0fa1c  routed (``6_final.v``)                          passed
+port   slc2     b9e104e  ``1_2_yosys.v``, and written from               passed, 8 of 8 checks in 1,216 cycles
+                         ``3_4_place_resized.odb`` and ``4_cts.odb``     on each
+=====  =======  =======  ==============================================  =======================================
 
 Layout results
 ~~~~~~~~~~~~~~
@@ -1072,134 +826,80 @@ wb     slc2     7,914   11      2,176     +8.5      +17.9     +112.8    +7.3    
 mem    slc2     20,224  3       3,633     +14.9     +47.9     +108.3    +8.8      +18.8       0      yes
 =====  =======  ======  ======  ========  ========  ========  ========  ========  ==========  =====  ======
 
-All three pass. ``part`` (slc8) and the glue (slc2) were started on commit
-35fab45 with the current grid and were still in detailed routing when
-these notes were written. Their last runs are those of commit cf0fa1c, with
-the old minimum output delay. ``part`` passed there (28,858 cells, WC setup
-+23.3 ps, hold +23.6 ps, BC setup +121.9 ps, hold +16.9 ps, routed, no DRC
-violation), and ``make gate VARIANT=slc8 GATE_BLOCK=part`` passed on it.
-The glue (18,461 cells, 14 macros) missed by -7.0 ps at WC setup on
-``maint_valid_o``, whose flop also feeds the offer logic of ``slc_maint``,
-with 63 ps of clock skew in the block (WC hold +40.0 ps, BC setup +92.0 ps,
-hold +2.3 ps, routed, no DRC violation). A port copy of that flop, kept
-apart in synthesis, would take the internal loads off the output.
+All three pass.
 
-The reset check from X passed on the routed slc2 crossbar, write-back unit
-and memory port (``make gate VARIANT=slc2 GATE_BLOCK=xbar``, and ``wb`` and
-``mem``), 8 of 8 checks in 1,216 cycles each.
+.. PART AND GLUE RESULTS
 
-The runs below used a minimum output delay of +20 ps, which lets every
-output change up to 20 ps before the edge, so their hold figures leave the
-outputs out.
+The blocks below were last laid out on older RTL or with older constraints
+(``make pnr VARIANT=<variant> PNR_BLOCKS=<block>``). The runs of commits
+cf0fa1c, 3ccd75c and a3ede7a had the old minimum output delay, which left
+the outputs out of the hold check, and those of 3ccd75c and a3ede7a also the
+old flop output figure of 165 ps. Cell counts include the macros and leave
+out fill and tap cells.
 
-On commit cf0fa1c two blocks did not reach the end, and neither has been
-laid out again:
+=====  =======  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
+Block  Variant  Commit   Cells   Macros  Area um2  WC setup  WC hold   BC setup  BC hold   DRC    Routed
+=====  =======  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
+part   slc8     cf0fa1c  28,858                    +23.3     +23.6     +121.9    +16.9     0      yes
+glue   slc2     cf0fa1c  18,461  14                -7.0      +40.0     +92.0     +2.3      0      yes
+mshr   slc2     3ccd75c  21,984  10      5,327     -69.0     +18.4     +35.8     -2.1      0      yes
+part   slc2     a3ede7a  17,378  0       2,388     +5.6      +26.0     +90.7     +17.2     0      yes
+=====  =======  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
 
-- ``tagpipe`` (slc2, before the split, 28,488 cells after synthesis,
+- ``part`` passed in both variants, in slc2 on the RTL before the slices'
+  copy of the active table.
+- The glue missed on ``maint_valid_o``, whose flop also fed the offer logic
+  of ``slc_maint``, with 63 ps of clock skew in the block. Since commit
+  3a7032d that output leaves a port copy of the flop, kept apart in
+  synthesis, which takes the internal loads off it.
+- ``mshr`` misses on ``err_evt_o``, whose flop hangs on a clock leaf about
+  70 ps later than the port reference, and at BC hold by 2.1 ps into its
+  target RAM.
+- ``tagpipe`` (slc2, commit cf0fa1c, 28,488 cells after synthesis,
   32,618 um2 at 36%) stopped in global routing with congestion
-  (``GRT-0116``) after 67 minutes, with 30 overflows left on M4 to M6.
-  After clock tree synthesis its worst WC setup slack was -379.6 ps, from
-  ``tables_i`` through the T3 victim choice into the lookup record, and
-  -55.2 ps from the T4 op register into the replay queue. The table input
-  carries 800 ps of budget (the flop and the top-level wire) and about
-  840 ps of logic before placement. Taking the partition tables into a
-  register at the tag pipeline would cut that path, but the view of the
-  tables would then lag one more cycle, which the commit order rule of the
-  Test plan (Model rules) would have to allow. More room between the macro
-  columns would remove the overflows. The current tag pipeline, split into
-  more files and with the T2 and T3 waits behind a walk step, passes the
-  boundary check with +64.9 ps in slc2 and +59.2 ps in slc8 (``make
-  pnr-check VARIANT=slc2 PNR_BLOCKS=tagpipe``).
-- ``data`` (slc2, 26,094 cells after synthesis, 443,694 um2 at 69%) was
-  stopped after clock tree synthesis, to free the machine for the smaller
-  blocks. Its worst WC setup slack there was -1,084.1 ps (-1,830.1 ps after
-  placement), from the decode stage's select register through the syndrome
-  tree, the correction and the poison flags to ``poison_o`` in the array,
-  about 2.7 ns of logic and wire on its 900 x 720 um die. The power grid
-  check found both supplies not connected, which the split write data buffer
-  column has since repaired (Configuration). The decode stage has to be
-  split once more, between the select and the correction, with the logic
-  kept near the groups, which costs a cycle of read-hit latency unless the
-  T4 launch wins it back.
+  (``GRT-0116``) and 30 overflows left on M4 to M6. After clock tree
+  synthesis its worst WC setup slack was -379.6 ps, from ``tables_i``
+  through the T3 victim choice into the lookup record, and -55.2 ps from
+  the T4 op register into the replay queue. The table input carries 800 ps
+  of budget (the flop and the top-level wire) and about 840 ps of logic
+  before placement. Taking the partition tables into a register at the tag
+  pipeline would cut that path, but the view of the tables would then lag
+  one more cycle, which the commit order rule of the Test plan (Model
+  rules) would have to allow. More room between the macro columns would
+  remove the overflows. The tag pipeline has since been split into more
+  files, a new request can follow a walk step of its set, and its netlist
+  passes the boundary check.
+- ``data`` (slc2, commit cf0fa1c, 26,094 cells after synthesis,
+  443,694 um2 at 69%) was not run past clock tree synthesis. Its worst WC
+  setup slack there was -1,084.1 ps (-1,830.1 ps after placement), from the
+  decode stage's select register through the syndrome tree, the correction
+  and the poison flags to ``poison_o`` in the array, about 2.7 ns of logic
+  and wire on its 900 x 720 um die. The decode stage has to be split once
+  more, between the select and the correction, with the logic kept near
+  the groups, which costs a cycle of read-hit latency unless the T4 launch
+  wins it back. The power grid check of that run found both supplies not
+  connected, which the split write data buffer column has repaired
+  (Configuration).
+- ``port`` (slc2) last passed on the RTL of commit 587c25a, before its
+  outputs left registers, with the 160 ps flop figure and the old minimum
+  output delay (32,480 cells, 12 macros, 6,542 um2, WC setup +23.3 ps, BC
+  hold +0.6 ps, routed, no DRC violation).
 
-The wb block of slc2 also ran on commit 6c1aeb8 with the 165 ps figure. It
-missed by -22.0 ps at WC setup on ``cam_o``, a flop output, and passed
-every other check (8,040 cells, 2,188 um2, WC hold +20.9 ps, BC setup
-+80.2 ps, hold +12.4 ps, routed, no DRC violation). The runs below, with the
-165 ps figure, are older.
-
-On the registered block boundaries we laid out these blocks with ``make pnr``
-(one ``PNR_BLOCKS`` entry at a time) and the unit SDC with the 165 ps flop
-figure. ``part`` slc8 ran on commit 01cfdff (the registers' table copy held
-inverted), ``mem`` slc2 on commit cb2ed23 (both flops of each port copy
-kept), ``xbar`` and ``mshr`` slc2 on commit 3ccd75c, and ``part`` slc2 on commit a3ede7a,
-before the table copy. Cell counts include the macros and leave out fill and
-tap cells. Slack is in ps.
-
-=====  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
-Block  Variant  Cells   Macros  Area um2  WC setup  WC hold   BC setup  BC hold   DRC    Routed
-=====  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
-part   slc8     29,152  0       3,965     +3.9      +28.5     +93.5     +19.5     0      yes
-part   slc2     17,378  0       2,388     +5.6      +26.0     +90.7     +17.2     0      yes
-mem    slc2     20,259  3       3,635     -0.5      +30.1     +81.6     +14.0     0      yes
-xbar   slc2     16,577  0       3,152     -0.9      +33.1     +88.7     +17.1     0      yes
-mshr   slc2     21,984  10      5,327     -69.0     +18.4     +35.8     -2.1      0      yes
-=====  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
-
-The memory port's miss is on ``fill_o``, whose flops also feed logic inside
-the block, and the crossbar's on the port copy of an ack ready, where the
-flop and its output buffer took 0.9 ps over the 165 ps figure. Its run
-before the kept copies (commit a3ede7a) missed by -4.3 ps on the same
-output. ``mshr`` slc2 (commit 3ccd75c) misses on ``err_evt_o``, whose
-flop hangs on a clock leaf about 70 ps later than the port reference, and
-at BC hold by 2.1 ps into its target RAM.
-
-The runs below are older.
-
-The figures below were measured with ``make pnr VARIANT=slc2`` (one
-``PNR_BLOCKS`` entry at a time) on the RTL of commit 7953d3b, which still
-has the old data array with its central access flops. The data unit ran
-with the SDC of commit 326be20 and the other blocks with that of 7a6a925,
-which adds only the group of the assembled slice. Cell counts leave out fill and tap cells and include the
-macros.
-
-=====  =======  =====  ======  ========  ========  ========  ========  ========  =====  ======
-Block  Variant  Cells  Macros  Area um2  WC setup  WC hold   BC setup  BC hold   DRC    Routed
-=====  =======  =====  ======  ========  ========  ========  ========  ========  =====  ======
-wb     slc2     7,241  11      2,123     -219.2    20.1      31.4      -18.3     0      yes
-=====  =======  =====  ======  ========  ========  ========  ========  ========  =====  ======
-
-The write-back unit routed with no DRC violation in about 25 minutes on a
-die sized for 35% utilization. It does not pass. Its worst setup path starts
-at ``wb_ready_i``, which the memory port drives through logic, so its input
-delay is 500 ps of source time and 600 ps of top-level wire. The wire leaves
-too little for the read address of the write-back line buffer behind it. The
-BC hold violations (worst -18.3 ps, total -3,605 ps) were not traced. Note
-that the 200 ps source latency of ``clk_io`` is the slow corner's insertion
-delay, so at the fast corner the minimum delays are off by the difference
-between the two trees, which a per-corner latency would remove.
-
-The send path has since been changed so that ``wb_ready_i`` only loads
-registers (MSHRs and write-back entries, Read port). The wb block was not
-laid out again.
+The slc8 blocks other than ``part`` have not been laid out past the
+floorplan, and the assembled slc2 slice has not been run, because it needs
+the abstracts of all five slice units.
 
 Data unit
 ^^^^^^^^^
 
-The slc2 data unit (11,740 cells and 136 macros after synthesis, 443,215
-um2 at 69% of its 900 x 720 um die) passed global and detailed placement
-with its bank groups placed as described under Configuration. No repeater
-was left off the rows (``DPL-0036`` did not occur). After detailed placement
-the worst setup slack was -3,382 ps at the slow corner, and the run was
-still in clock tree synthesis when these notes were written. Its power grid
-check reported both supplies as not connected, for the reason given under
-Configuration. Both are connected now.
-
-The wire delays were read from the placed block (``3_place.odb``) with
-``syn/pnr/data_wires.tcl`` in the flow's timing shell
-(``make ... open_3_place.odb GUI_TIMING=1``), at the slow corner. For each
-bank group the macro farthest from the die centre (about 710 um away along
-the axes) was taken.
+The data array registers its accesses in four bank groups next to their
+macros and decodes its reads in a stage of its own (Data array and slice
+assembly, Bank groups). The wire delays below are the reason. They were
+read at the slow corner from the slc2 data unit placed on commit 7953d3b
+(``3_place.odb``), whose array still had its access flops at the centre,
+with ``syn/pnr/data_wires.tcl`` in the flow's timing shell (``make ...
+open_3_place.odb GUI_TIMING=1``). For each bank group the macro farthest
+from the die centre (about 710 um away along the axes) was taken.
 
 =====  ===================  ===================  ==================  ===================
 Group  Macro output to      Macro output to      Clock to the write  Access flop to the
@@ -1218,54 +918,34 @@ syndrome tree that follows took a further 528 ps, and the correction, flag
 and write merge logic behind it brought the path to 4,712 ps at the
 ``u_write`` register in the resized placement (``3_4_place_resized.odb``).
 
-These figures settle the data array's new design:
+- The access registers sit at the groups, because wire alone from central
+  access flops to the farthest macro takes 1,273 to 1,689 ps, which with
+  the flop and the macro's 50 ps setup is a cycle or more.
+- The decode has its own stage, because the wire from the groups to the
+  centre is 400 to 700 ps of repeaters and the select levels after it take
+  another 500 to 800 ps, so select and decode cannot share one cycle after
+  the wire. The group read stage and the decode stage add two cycles of
+  read-hit latency, and the T4 launch wins one back.
 
-- The access registers must move to the groups. Wire alone from the central
-  access flops to the farthest macro takes 1,273 to 1,689 ps, which with the
-  flop and the macro's 50 ps setup is a cycle or more.
-- The decode needs its own stage. With the group read registers at the
-  groups, the central cycle starts at a group register, crosses the wire
-  from the group to the centre and passes the 4:1 select, the syndrome tree
-  (528 ps on its own) and the correction. In the placed block the wire from
-  the groups to the centre is 400 to 700 ps of repeaters and the select
-  levels after it take another 500 to 800 ps, so select and decode cannot
-  share one cycle after the wire. The read-hit latency then becomes 16
-  cycles, as the plan provides.
-
-We then placed the data unit with the bank groups and the T4 launch, before
-the decode stage was added (``make pnr VARIANT=slc2 PNR_BLOCKS=data
-PNR_STEP=place`` on commit d6aa5cb, same die and group placement), and read
-its worst paths at the slow corner from ``3_place.odb`` with the flow's
-``run`` target. Placement passed in 34 minutes.
-
-- From a group read register the 4:1 select is done after about 650 ps,
-  with the wire to the centre. The decode stage therefore ends there, in the
-  select register, with more than half the cycle to spare.
-- Behind the select, the syndrome tree, the correction, the poison flags and
-  the byte merge take about 3,000 ps to the write stage register
-  (``u_write``, slack -2,068 ps for group 0 to -1,978 ps for group 2) and
-  to the response output (slack -2,378 to -2,442 ps). The decode stage takes
-  the select out of that cycle, but S1 still holds about 1.4 ns too much in
-  this floorplan.
-- Into the groups the access registers miss by 2,029 to 2,162 ps. The worst
-  path starts at ``rsp_hold_i`` and runs through the S0 issue decision and
-  the hold select to the part row registers of every group, so the S0
-  decision itself, not only its wire, crosses the die in that cycle.
-
-So the bank groups and the decode stage are needed but do not close the
-data unit. The S0 decision would have to be registered centrally before its
-flight to the groups, and S1 split between the decode and the merge, each at
-the cost of a cycle of read-hit latency unless a launch wins it back.
+With the bank groups in place, before the decode stage was added (commit
+d6aa5cb, ``make pnr VARIANT=slc2 PNR_BLOCKS=data PNR_STEP=place``), the
+wire and the 4:1 select from a group read register were done after about
+650 ps, so the decode stage ends in the select register with more than half
+the cycle to spare.
 
 slc8 floorplans
 ^^^^^^^^^^^^^^^
 
-Every slc8 block but the slice was run to the floorplan with ``make pnr
-VARIANT=slc8 PNR_BLOCKS=<block> PNR_STEP=floorplan`` on the RTL of commit
-b9e104e, and each macro placement was checked with
-``syn/pnr/macro_channels.tcl`` on ``2_3_floorplan_tapcell.odb``. Cells are
-counted after synthesis and include the macros. Utilization is the flow's
-figure after the floorplan, macros included.
+The slc8 blocks were run to the floorplan on commit b9e104e, before the
+registered block boundaries and before the crossbar was split into its two
+parts (``make pnr VARIANT=slc8 PNR_BLOCKS=<block> PNR_STEP=floorplan``), and
+each macro placement was checked with ``syn/pnr/macro_channels.tcl`` on
+``2_3_floorplan_tapcell.odb``. Cells are counted after synthesis and
+include the macros. Utilization is the flow's figure after the floorplan,
+macros included. The data, wb and glue floorplans were run again with the
+current grid on commit 7ebccb8 and have both supplies connected, and the
+supplies column of the other blocks is the check of the grid with the macro
+halo.
 
 =======  ======  ======  =============  ===========  ================  ======================
 Block    Cells   Macros  Die um         Utilization  Rowless channels  Supplies connected
@@ -1276,7 +956,6 @@ wb       4,986   11      77.7 x 77.7    36%          0                 both
 tagpipe  29,733  46      305.4 x 305.4  35%          0                 both
 glue     10,295  14      102.3 x 102.3  41%          0                 both
 port     31,292  12      131.4 x 131.4  41%          0                 both
-xbar     80,162  0       162.1 x 162.1  40%                            both
 mem      33,443  0       111.8 x 111.8  40%                            both
 part     22,787  0       96.4 x 96.4    42%                            both
 =======  ======  ======  =============  ===========  ================  ======================
@@ -1287,80 +966,3 @@ because they hold the same macros and about the same logic as in slc2
 other blocks are sized by utilization, as in slc2, and the wb, tagpipe and
 glue dies come out within 7 um of their slc2 size (78.2, 304.0 and
 95.6 um).
-
-The channel check first found gaps without rows in three slc2 placements: a
-5.35 um gap between the left bank groups of the data unit and the write
-data buffer column, and 2.3 um notches behind a narrow macro in a wider
-column in the tag pipeline and the glue. With the buffer column moved back
-to back with the groups and narrow macros kept to the back of their
-column, the slc2 data, mshr, tagpipe and glue floorplans were run again
-and have none.
-
-The power grid check first found the data unit's supplies and the slc8
-glue's VSS not connected, and the table gives the result with the repaired
-grid. In the glue the column pair between x = 23.5 and 40.2 um reached from
-the bottom of the core to 1.8 um below its top, so no rail crossed it and
-only the ring joined its two sides. The 2 um macro halos cut both rings
-along the bottom, and at the top they cut the inner ring, which is VSS,
-while the outer VDD ring passed above them. Without the halo the ring is
-whole. We confirmed this on the floorplan of commit 4f74642 (102.3 um die).
-On the current RTL the glue die is 111.2 um and its columns end more than
-20 um below the top, so it is connected with either grid.
-
-Second round of unit runs
-^^^^^^^^^^^^^^^^^^^^^^^^^
-
-The runs below are ``make pnr VARIANT=slc2 PNR_BLOCKS=<block>``, one block
-at a time, on the RTL before the fill register, the write-back send path,
-the merge stage and the two flush offer registers (commits b9e104e for the
-port, 95bb29f for the crossbar, e61561b for the memory port and the tag
-pipeline). Slack is at WC, in ps, from ``report_checks`` on the saved
-database with placement or global routing parasitics.
-
-=======  ================  ======  ============================================
-Block    Last step done    Setup   Worst path
-=======  ================  ======  ============================================
-port     global route      -378    ``arsize_i`` through the burst split into
-                                   the read issue queue
-xbar     global route      -846    ``slice_rsp_valid_i`` through the response
-                                   arbiter to ``slice_rsp_ready_o``
-mem      global route      -107    ``fill_o`` and ``wb_ack_o``, flop outputs
-tagpipe  placement         -749    T0 arbitration to ``req_ready_o`` and the
-                                   other T0 readies
-=======  ================  ======  ============================================
-
-- The port and crossbar runs reached detailed routing and were stopped by
-  the machine running out of memory, at 9.5 GB and 7.8 GB, while testbench
-  builds ran beside them. The memory port and the tag pipeline were stopped
-  before detailed routing for the same reason.
-- The port ran with the far side of its AXI inputs given two thirds of the
-  period, against the third that the SDC's comment states and that
-  ``make synth`` uses (30%). The SDC now gives a third. The path is about
-  1,000 ps of logic after the input, which a third leaves room for.
-- The crossbar's first run stopped at pin placement, because its 3,372 pins
-  did not fit around a die at 40% utilization. Its die is now sized at 30%.
-  Hold was met (+4 ps) after repair. A ready decided from a valid of the
-  same cycle cannot meet any budget once units are apart, so the response
-  and ack readies need to come from flops. The request side has the same
-  pattern from ``port_wr_valid_i`` to ``port_wr_ready_o``.
-- The memory port's internal paths have +179 ps and its hold +18 ps. Its
-  fill outputs left their flops at 407 ps (246 ps of clock tree, 120 ps
-  clock to Q and a 40 ps output buffer) against the 300 ps that a 200 ps
-  clock estimate and a 100 ps flop source time allowed. The SDC now uses
-  250 ps and 160 ps, which leave 410 ps.
-- The tag pipeline at placement also misses by 345 ps into the replay
-  queue's offer register, by 310 ps into the T3 set words, and by 230 ps on
-  the wide ``commit_o`` flop outputs. After clock tree synthesis its readies
-  were at -1,082 ps.
-- The MSHR unit's earlier runs, before the fill register: on a 110 x 110 um
-  die it stopped in global routing with congestion (``GRT-0116``), and on
-  140 x 140 um it reached -644 ps after global routing and ran out of
-  memory (9.6 GB) in detailed routing.
-- ``part`` with csr and the slice glue have not been run. No slc8 block
-  was run past the floorplan, and the assembled slice was not run.
-
-The chain from the memory port's fill valid through the MSHR ready to the
-data sequencer is now cut by the fill register at the MSHRs, and the SDC
-budgets the MSHR readies from it (``merge_ready_o`` leaves a flop, and
-``inst_rd_ready_o`` passes the data unit's merge valid on). The MSHR,
-write-back and data units have not been laid out on their changed RTL.

@@ -101,10 +101,10 @@ files of each bench. `TESTS='top_*'` selects tests by name. Logs go to
 configuration and one SDC under `syn/pnr/`: the tag pipeline with its macros,
 the MSHRs, the data unit with its four bank groups, the write-back unit, the
 slice glue, the ports, the crossbar, the memory ports and the registers. The
-slice holds about 75,000 cells of logic and the slc2 top level about 105,000
+slice holds about 98,000 cells of logic and the slc2 top level about 105,000
 without its slices, both past the 40,000 cells that one run of the stock
 flow takes, and a whole-slice run stopped in detailed placement between the
-bank macros. The slc8 crossbar (about 64,000 cells) is checked and laid out
+bank macros. The slc8 crossbar (about 67,000 cells) is checked and laid out
 in two parts along its independent channels, the request switch and the
 response switch, each at full width. Every port of a unit has a minimum and
 maximum delay budgeted from the floorplan, and the slc2 slice is then
@@ -130,7 +130,7 @@ them in `build/<variant>/figures.txt`.
 | read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 127.8 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
 | read-hit bandwidth, slc2 (64 B and 32 B reads) | `read_hit_bw_64b_sweep`, `read_hit_bw_32b_sweep` | at least 29 B/cycle | 32.0 B/cycle for both | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
 | unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b`, `read_hit_latency_walk_step` | at most 16 cycles | 16 cycles, both variants, also for reads whose line op reaches T0 0 to 8 cycles after the walk step of their set (the data array's group read and decode stages add two, the T4 launch wins one back) | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`, `top_hit_latency`, `top_walk_hit_latency`) |
-| longest wait of a read into a slice under a CLEAN flush with slow B responses | `flush_walker_flushed_slice_read_wait` | none set | 203 cycles (446 before the tag pipeline's registered boundaries, 397 before any boundary registers, 4,071 before the flush waited for a kept write-back entry) | `make test VARIANT=slc8 SEED=11` (`top_flush_walker`) |
+| longest wait of a read into a slice under a CLEAN flush with slow B responses | `flush_walker_flushed_slice_read_wait` | none set | 203 cycles | `make test VARIANT=slc8 SEED=11` (`top_flush_walker`) |
 | reset release to first PREADY and first ARREADY | `reset_release_to_pready`, `reset_release_to_arready` | none set | 6 and 1,040 rising edges, both variants | `make test VARIANT=slc8 SEED=11` (`top_reset_first_cycle`) |
 | memory bandwidth under a miss stream | `memory_read_bw_64b` | one read beat per cycle per memory port (64 B/cycle in slc8, 16 in slc2) | slc8 63.4 B/cycle, slc2 15.7, missed (Known issues) | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_mem_bw`) |
 | write-hit bandwidth, every port writing whole resident lines | `write_hit_bw_64b` | none set | slc8 115.5 B/cycle of the ports' 128 with 36.8 cycles from AW to B, which the 16 bursts of a port's write burst table allow at about 28 B/cycle per port; slc2 32.0 of 32 | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_write_bw`) |
@@ -151,8 +151,8 @@ them in `build/<variant>/figures.txt`.
 
 The test figures come from `make test` with seed 11 on the current RTL
 (the figures of both variants from the selected tests of the latency,
-bandwidth, isolation, flush and reset runs). The timing figures before placement come from `make synth` on the current
-RTL. The slice area comes from `make synth-slice` on the current RTL. The layout
+bandwidth, isolation, flush and reset runs). The timing figures before placement come from `make synth` on commit
+3ccd75c. The slice area comes from `make synth-slice` on the current RTL. The layout
 figures name the RTL they were run on in the Synthesis notes.
 
 `.ci/run` takes the phases side by side, compiles Verilator's files one by
