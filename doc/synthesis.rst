@@ -761,7 +761,9 @@ of the slice run.
   ``tables_o``, ``flush_o`` and ``walk_cfg_o`` of the part block, are
   control outputs. None may be X or Z at a falling edge from the first one
   after the release to 1,216 cycles later, and no valid or interrupt output
-  may be high. The other outputs are payload. The bench counts the cycles
+  may be high. The glue's ``maint_valid_o`` is the one exception, because
+  the initialization and the walker offer their steps from reset without a
+  request. The other outputs are payload. The bench counts the cycles
   in which one of them has an unknown bit but does not fail on them.
 
 With ``rst_ni`` held high from the start, in a copy of the bench run once on

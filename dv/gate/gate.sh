@@ -95,6 +95,8 @@ if [ -n "$block" ]; then
   # rise after the release of reset, as the top's initialization does.
   # Valid, ready, credit, interrupt, busy and done outputs and the part's
   # commands are the control outputs, and no valid or interrupt may rise.
+  # The glue's maintenance valid is left out of that rule, because its
+  # initialization and walker start from reset and offer steps unasked.
   perl -ne '
     BEGIN { $top = shift @ARGV }
     $inside = 1 if /^\s*module\s+\Q$top\E\s*\(/;
@@ -117,7 +119,7 @@ if [ -n "$block" ]; then
       if ($name =~ /(valid|ready|credit|irq|busy|done)\w*_o$/ || $name =~ /^(tables|flush|walk_cfg)_o$/) {
         push @controls, "    if (^$name === 1\x27bx) list = {list, \$sformatf(\" $name=%b\", $name)};\n";
         push @busy, "    if ($name !== \x270) list = {list, \$sformatf(\" $name=%b\", $name)};\n"
-          if $name =~ /(valid\w*|irq)_o$/;
+          if $name =~ /(valid\w*|irq)_o$/ && $name ne "maint_valid_o";
       } else {
         push @data, "    if (^$name === 1\x27bx) list = {list, \" $name\"};\n";
       }
