@@ -800,9 +800,10 @@ synthesis.
 Block  Variant  Commit   Netlist                                         Result
 =====  =======  =======  ==============================================  =======================================
 xbar   slc2     ef6bd15  routed (``6_final.v``)                          passed, 8 of 8 checks in 1,216 cycles
-wb     slc2     ef6bd15  routed (``6_final.v``)                          passed, 8 of 8 checks in 1,216 cycles
-mem    slc2     ef6bd15  routed (``6_final.v``)                          passed, 8 of 8 checks in 1,216 cycles
-part   slc8     cf0fa1c  routed (``6_final.v``)                          passed
+wb     slc2     3a7032d  routed (``6_final.v``)                          passed, 8 of 8 checks in 1,216 cycles
+mem    slc2     3a7032d  routed (``6_final.v``)                          passed, 8 of 8 checks in 1,216 cycles
+glue   slc2     3a7032d  routed (``6_final.v``)                          passed, 8 of 8 checks in 1,216 cycles
+part   slc8     4ae8ddc  routed (``6_final.v``)                          passed, 8 of 8 checks in 1,216 cycles
 port   slc2     b9e104e  ``1_2_yosys.v``, and written from               passed, 8 of 8 checks in 1,216 cycles
                          ``3_4_place_resized.odb`` and ``4_cts.odb``     on each
 =====  =======  =======  ==============================================  =======================================
@@ -811,26 +812,31 @@ Layout results
 ~~~~~~~~~~~~~~
 
 With the 200 ps flop figure and the minimum output delay of -40 ps we laid
-out these blocks with ``make pnr``, one ``PNR_BLOCKS`` entry at a time and
-two at once. They ran on commit ef6bd15, whose RTL of these blocks is the
-current one, and whose macro grid still had the 2 um halo that
-Configuration explains (both supplies were connected in all three).
-Cell counts include the macros and leave out fill and tap cells. Slack is
-in ps, and the output hold column is the worst hold slack at an output port
-at BC (``6_output_hold.rpt``).
+out these blocks with ``make pnr VARIANT=<variant> PNR_BLOCKS=<block>``, two
+at once. ``part`` ran on commit 4ae8ddc, the crossbar on ef6bd15 and the
+others on 3a7032d, whose RTL of these blocks is the current one. The
+crossbar's run still had the 2 um halo on the macro grid, which makes no
+difference to a block without macros. Cell counts
+include the macros and leave out fill and tap cells. Slack is in ps, and
+the output hold column is the worst hold slack at an output port at BC
+(``6_output_hold.rpt``). Every block listed is routed with no DRC violation
+and has both supplies connected.
 
-=====  =======  ======  ======  ========  ========  ========  ========  ========  ==========  =====  ======
-Block  Variant  Cells   Macros  Area um2  WC setup  WC hold   BC setup  BC hold   Output      DRC    Routed
+=====  =======  ======  ======  ========  ========  ========  ========  ========  ==========
+Block  Variant  Cells   Macros  Area um2  WC setup  WC hold   BC setup  BC hold   Output
                                                                                   hold (BC)
-=====  =======  ======  ======  ========  ========  ========  ========  ========  ==========  =====  ======
-xbar   slc2     17,462  0       3,220     +27.3     +40.6     +120.5    +17.6     +17.6       0      yes
-wb     slc2     7,914   11      2,176     +8.5      +17.9     +112.8    +7.3      +17.9       0      yes
-mem    slc2     20,224  3       3,633     +14.9     +47.9     +108.3    +8.8      +18.8       0      yes
-=====  =======  ======  ======  ========  ========  ========  ========  ========  ==========  =====  ======
+=====  =======  ======  ======  ========  ========  ========  ========  ========  ==========
+part   slc8     29,243  0       3,974     +10.4     +22.6     +115.2    +16.1     +19.5
+glue   slc2     18,543  14      4,649     +7.3      +37.7     +109.3    +3.2      +17.9
+wb     slc2     7,972   11      2,180     +6.4      +17.6     +112.8    +7.6      +17.4
+mem    slc2     20,223  3       3,633     +14.3     +49.4     +107.8    +9.3      +18.7
+xbar   slc2     17,462  0       3,220     +27.3     +40.6     +120.5    +17.6     +17.6
+.. MSHR AND PORT ROWS
+=====  =======  ======  ======  ========  ========  ========  ========  ========  ==========
 
-All three pass.
-
-.. PART AND GLUE RESULTS
+These blocks pass. The glue's ``maint_valid_o`` leaves a port copy of its
+flop, kept apart in synthesis, so that the offer logic of ``slc_maint`` does
+not load the output.
 
 The blocks below were last laid out on older RTL or with older constraints
 (``make pnr VARIANT=<variant> PNR_BLOCKS=<block>``). The runs of commits
@@ -842,18 +848,12 @@ out fill and tap cells.
 =====  =======  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
 Block  Variant  Commit   Cells   Macros  Area um2  WC setup  WC hold   BC setup  BC hold   DRC    Routed
 =====  =======  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
-part   slc8     cf0fa1c  28,858                    +23.3     +23.6     +121.9    +16.9     0      yes
-glue   slc2     cf0fa1c  18,461  14                -7.0      +40.0     +92.0     +2.3      0      yes
 mshr   slc2     3ccd75c  21,984  10      5,327     -69.0     +18.4     +35.8     -2.1      0      yes
 part   slc2     a3ede7a  17,378  0       2,388     +5.6      +26.0     +90.7     +17.2     0      yes
 =====  =======  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
 
-- ``part`` passed in both variants, in slc2 on the RTL before the slices'
-  copy of the active table.
-- The glue missed on ``maint_valid_o``, whose flop also fed the offer logic
-  of ``slc_maint``, with 63 ps of clock skew in the block. Since commit
-  3a7032d that output leaves a port copy of the flop, kept apart in
-  synthesis, which takes the internal loads off it.
+- ``part`` (slc2) passed on the RTL before the slices' copy of the active
+  table.
 - ``mshr`` misses on ``err_evt_o``, whose flop hangs on a clock leaf about
   70 ps later than the port reference, and at BC hold by 2.1 ps into its
   target RAM.
