@@ -53,19 +53,22 @@ Missed targets
   finds a supply not connected fails. With these constraints
   (``make pnr VARIANT=<variant> PNR_BLOCKS=<block>``):
 
-  - ``xbar``, ``wb`` and ``mem`` (slc2, commit ef6bd15) pass: routed, no DRC
-    violation, both supplies connected, worst WC setup +27.3 ps, +8.5 ps and
-    +14.9 ps, worst BC hold +17.6 ps, +7.3 ps and +8.8 ps, of which the
-    outputs' +17.6 ps, +17.9 ps and +18.8 ps. They ran with the macro grid
-    halo that the block grid no longer has.
-  - ``part`` (slc8) and the slice glue (slc2) were laid out again with
-    these constraints on commit 35fab45 but had not finished detailed
-    routing when this list was written. Their last results are from commit
-    cf0fa1c, with the old minimum output delay: ``part`` passed (WC setup
-    +23.3 ps, BC hold +16.9 ps), and the glue missed by -7.0 ps at WC setup
-    on ``maint_valid_o``, whose flop also feeds the offer logic inside
-    ``slc_maint`` (a kept port copy of that flop would take the internal
-    loads off the output).
+  - ``part`` (slc8, commit 4ae8ddc), the slice glue, ``wb`` and ``mem``
+    (slc2, commit 3a7032d) and ``xbar`` (slc2, commit ef6bd15) pass:
+    routed, no DRC violation, both supplies connected, worst WC setup
+    +10.4 ps, +7.3 ps, +6.4 ps, +14.3 ps and +27.3 ps, worst BC hold
+    +16.1 ps, +3.2 ps, +7.6 ps, +9.3 ps and +17.6 ps, of which the outputs'
+    +19.5 ps, +17.9 ps, +17.4 ps, +18.7 ps and +17.6 ps.
+  - ``mshr`` and ``port`` (slc2, commit 3a7032d) were stopped in detailed
+    routing. After global routing ``mshr`` missed by -29.8 ps at WC setup on
+    ``err_evt_o``, whose valid flop synthesis shares with the two kind bits
+    that always equal it, so one flop drives three output pins (driving the
+    kind bits as constants would fix it). Its previous run, on commit
+    3ccd75c with the 165 ps flop figure and the old minimum output delay,
+    missed by -69.0 ps on the same output and by -2.1 ps at BC hold into
+    the target RAM. ``port`` missed by -1.7 ps inside the
+    block, in the read reorder buffer. It last passed on commit 587c25a,
+    before its outputs left registers.
   - ``tagpipe`` (slc2) has not been laid out since commit cf0fa1c, before
     its split and before a new request could follow a walk step. That run
     stopped in global routing with congestion (``GRT-0116``, 30 overflows
@@ -82,22 +85,17 @@ Missed targets
     its 900 x 720 um die. The decode stage needs a further split between
     the select and the correction, with its logic near the groups, which
     costs a cycle of read-hit latency unless the T4 launch wins it back. Its
-    floorplan now passes the power grid check in both variants (``make pnr
+    floorplan passes the power grid check in both variants (``make pnr
     VARIANT=slc2 PNR_BLOCKS=data PNR_STEP=floorplan``).
-  - ``mshr`` (slc2) missed by -69.0 ps at WC setup on ``err_evt_o`` and by
-    -2.1 ps at BC hold into its target RAM with the 165 ps flop figure and
-    the old minimum output delay (commit 3ccd75c), and has not been laid out
-    since.
-  - ``port`` (slc2) and ``part`` (slc2) passed only on older RTL and
-    constraints, and every slc8 block but ``part`` and the assembled slc2
-    slice have not been laid out on this RTL. The slice needs the abstracts
-    of all five slice units.
+  - ``part`` (slc2) passed only on older RTL and constraints, and every
+    slc8 block but ``part`` and the assembled slc2 slice have not been laid
+    out on this RTL. The slice needs the abstracts of all five slice units.
   - ``make gate`` runs the top-level tests on the slice netlist of
     ``make synth-slice`` only, because the layout assembles the slice from
     unit abstracts and writes no flat routed slice netlist. The check from
-    X passed on the routed slc2 crossbar, write-back unit and memory port
-    of commit ef6bd15 (``make gate VARIANT=slc2 GATE_BLOCK=xbar``, and
-    ``wb`` and ``mem``), 8 of 8 checks each.
+    X passed on the routed netlists of the five blocks that pass (``make
+    gate VARIANT=slc2 GATE_BLOCK=glue``, and ``wb``, ``mem``, ``xbar`` and
+    ``VARIANT=slc8 GATE_BLOCK=part``), 8 of 8 checks each.
 - Memory bandwidth: under a miss stream the memory ports carry 63.4 B/cycle
   in slc8 against one beat per cycle per port each way, 64 B/cycle, and
   15.7 B/cycle in slc2 against 16 (``perf_mem_bw``, ``make test

@@ -543,23 +543,23 @@ Block     Variant  Commit   Cells   Slack   Make target
 ========  =======  =======  ======  ======  ==============================================
 data      slc2     40abe08  26,094  +67.8   ``make pnr-check VARIANT=slc2``
 data      slc8     cf0fa1c  26,239  +67.9   ``make pnr-check VARIANT=slc8``
-mshr      slc2     40abe08  17,529  +65.4   ``make pnr-check VARIANT=slc2``
+mshr      slc2     3a7032d  17,453  +64.0   ``make pnr VARIANT=slc2 PNR_BLOCKS=mshr``
 mshr      slc8     cf0fa1c  17,223  +66.8   ``make pnr-check VARIANT=slc8``
-wb        slc2     40abe08  4,832   +74.5   ``make pnr-check VARIANT=slc2``
+wb        slc2     3a7032d  4,832   +74.5   ``make pnr VARIANT=slc2 PNR_BLOCKS=wb``
 wb        slc8     cf0fa1c  4,708   +74.5   ``make pnr-check VARIANT=slc8``
 tagpipe   slc2     35fab45  29,023  +64.9   ``make pnr-check VARIANT=slc2 PNR_BLOCKS=tagpipe``
 tagpipe   slc8     35fab45  32,794  +59.2   ``make pnr-check VARIANT=slc8 PNR_BLOCKS=tagpipe``
 glue      slc2     3a7032d  12,710  +60.1   ``make pnr VARIANT=slc2 PNR_BLOCKS=glue``
 glue      slc8     3a7032d  14,732  +56.4   ``make pnr-check VARIANT=slc8 PNR_BLOCKS=glue``
-port      slc2     40abe08  29,984  +81.6   ``make pnr-check VARIANT=slc2``
+port      slc2     3a7032d  29,984  +81.6   ``make pnr VARIANT=slc2 PNR_BLOCKS=port``
 port      slc8     cf0fa1c  32,419  +86.2   ``make pnr-check VARIANT=slc8``
 xbar      slc2     40abe08  14,853  +78.0   ``make pnr-check VARIANT=slc2``
 xbar_req  slc8     cf0fa1c  33,914  +78.0   ``make pnr-check VARIANT=slc8``
 xbar_rsp  slc8     cf0fa1c  32,729  +78.0   ``make pnr-check VARIANT=slc8``
-mem       slc2     40abe08  18,641  +82.5   ``make pnr-check VARIANT=slc2``
+mem       slc2     3a7032d  18,641  +82.5   ``make pnr VARIANT=slc2 PNR_BLOCKS=mem``
 mem       slc8     cf0fa1c  36,032  +82.5   ``make pnr-check VARIANT=slc8``
 part      slc2     40abe08  13,942  +54.1   ``make pnr-check VARIANT=slc2``
-part      slc8     cf0fa1c  22,557  +52.6   ``make pnr-check VARIANT=slc8``
+part      slc8     4ae8ddc  22,557  +52.6   ``make pnr VARIANT=slc8 PNR_BLOCKS=part``
 ========  =======  =======  ======  ======  ==============================================
 
 Flow
@@ -831,12 +831,26 @@ glue   slc2     18,543  14      4,649     +7.3      +37.7     +109.3    +3.2    
 wb     slc2     7,972   11      2,180     +6.4      +17.6     +112.8    +7.6      +17.4
 mem    slc2     20,223  3       3,633     +14.3     +49.4     +107.8    +9.3      +18.7
 xbar   slc2     17,462  0       3,220     +27.3     +40.6     +120.5    +17.6     +17.6
-.. MSHR AND PORT ROWS
 =====  =======  ======  ======  ========  ========  ========  ========  ========  ==========
 
 These blocks pass. The glue's ``maint_valid_o`` leaves a port copy of its
 flop, kept apart in synthesis, so that the offer logic of ``slc_maint`` does
 not load the output.
+
+Two more slc2 blocks ran on commit 3a7032d with the same constraints and
+were stopped in detailed routing, to free the machine for the test runs.
+Their figures are the flow's worst WC setup slack after global routing.
+
+- ``mshr`` was at -29.8 ps (total -114.3 ps), on ``err_evt_o``. Synthesis
+  merges the event's valid flop with the two kind bits, which equal the
+  valid because the MSHRs raise only fill errors, so one flop drives three
+  output pins through a placement buffer and an inverter. Driving the kind
+  bits as constants would leave the flop one pin. Its run on commit 3ccd75c
+  missed by -69.0 ps on the same output and by -2.1 ps at BC hold into its
+  target RAM.
+- ``port`` was at -1.7 ps (total -2.3 ps), inside the block, from the read
+  reorder buffer's current valid to its next word register
+  (``u_rd.u_rob``).
 
 The blocks below were last laid out on older RTL or with older constraints
 (``make pnr VARIANT=<variant> PNR_BLOCKS=<block>``). The runs of commits
@@ -848,15 +862,11 @@ out fill and tap cells.
 =====  =======  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
 Block  Variant  Commit   Cells   Macros  Area um2  WC setup  WC hold   BC setup  BC hold   DRC    Routed
 =====  =======  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
-mshr   slc2     3ccd75c  21,984  10      5,327     -69.0     +18.4     +35.8     -2.1      0      yes
 part   slc2     a3ede7a  17,378  0       2,388     +5.6      +26.0     +90.7     +17.2     0      yes
 =====  =======  =======  ======  ======  ========  ========  ========  ========  ========  =====  ======
 
 - ``part`` (slc2) passed on the RTL before the slices' copy of the active
   table.
-- ``mshr`` misses on ``err_evt_o``, whose flop hangs on a clock leaf about
-  70 ps later than the port reference, and at BC hold by 2.1 ps into its
-  target RAM.
 - ``tagpipe`` (slc2, commit cf0fa1c, 28,488 cells after synthesis,
   32,618 um2 at 36%) stopped in global routing with congestion
   (``GRT-0116``) and 30 overflows left on M4 to M6. After clock tree

@@ -56,13 +56,14 @@ data corruption or hang is known, but a release also passes `make pnr`. The
 block boundaries are registered in every unit, and every layout block of
 both variants passes the boundary check before placement (`make pnr-check`).
 Every output is checked for hold, and a block fails on an unconnected
-supply. Of the slc2 blocks laid out with these constraints, the crossbar,
-the write-back unit and the memory port pass. The glue missed by 7 ps on
-its last run, the tag pipeline stopped in global routing and the data unit
-missed by about 1.1 ns in its decode stage, none of them laid out on this
-RTL. Most slc8 blocks and the assembled slice have not been laid out
-(Known issues, Layout). The slice logic is also above its 60,000-cell
-budget.
+supply. With these constraints the slc8 registers and the slc2 glue,
+write-back unit, memory port and crossbar pass. The slc2 MSHRs missed by
+30 ps on an error output and the slc2 port by 2 ps after global routing, and
+both were stopped in detailed routing. The tag pipeline stopped in global
+routing and the data unit missed by about 1.1 ns in its decode stage, and
+neither has been laid out on this RTL. Most slc8 blocks and the assembled
+slice have not been laid out (Known issues, Layout). The slice logic is also
+above its 60,000-cell budget.
 The table under Measured results gives each figure against its target, and
 `doc/known_issues.rst` lists every miss with its best figure.
 
@@ -146,8 +147,8 @@ them in `build/<variant>/figures.txt`.
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
 | gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | on commit 6c1aeb8, the registered block boundaries: the slc8 slice netlist of `make synth-slice` (99,256 cells) passed `smoke` and `random_mix` with every slice a netlist and no output different from the RTL slice, and 13 of 13 reset checks from X (the bench build took 3,327 s beside two layouts); slc2 (92,809 cells) passed the same (build 1,402 s) | `make gate VARIANT=slc8`, `make gate VARIANT=slc2` |
-| boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output, with the 200 ps flop figure; worst slack slc2 +54.1 ps (registers), slc8 +51.6 ps (glue), on commits 40abe08 (slc2) and cf0fa1c (slc8), and the tag pipeline on commit 35fab45 at +64.9 ps (slc2) and +59.2 ps (slc8) (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
-| unit layouts at 600 MHz | | every net routed, no DRC violation, both supplies connected, no negative setup or hold slack at WC and BC, with a minimum output delay of -40 ps | on commit ef6bd15: slc2 `xbar` (WC setup +27.3 ps, BC hold +17.6 ps), `wb` (+8.5 ps, +7.3 ps) and `mem` (+14.9 ps, +8.8 ps) pass, routed with 0 DRC; slc8 `part` and slc2 glue not finished on this RTL (last, with the old minimum output delay: `part` passed, the glue missed by -7.0 ps); slc2 `tagpipe` and `data` not laid out since cf0fa1c (global routing overflows, and -1,084.1 ps after clock tree synthesis); every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=xbar` (and `wb`, `mem`) |
+| boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output, with the 200 ps flop figure; worst slack slc2 +54.1 ps (registers, commit 40abe08), slc8 +52.6 ps (registers, commit 4ae8ddc), and the tag pipeline on commit 35fab45 at +64.9 ps (slc2) and +59.2 ps (slc8) (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
+| unit layouts at 600 MHz | | every net routed, no DRC violation, both supplies connected, no negative setup or hold slack at WC and BC, with a minimum output delay of -40 ps | pass: slc8 `part` (WC setup +10.4 ps, BC hold +16.1 ps, commit 4ae8ddc), slc2 glue (+7.3 ps, +3.2 ps), `wb` (+6.4 ps, +7.6 ps) and `mem` (+14.3 ps, +9.3 ps) on commit 3a7032d, slc2 `xbar` (+27.3 ps, +17.6 ps, commit ef6bd15), each routed with 0 DRC and both supplies connected; slc2 `mshr` -29.8 ps and `port` -1.7 ps at WC after global routing (commit 3a7032d, stopped in detailed routing); slc2 `tagpipe` and `data` not laid out since cf0fa1c (global routing overflows, and -1,084.1 ps after clock tree synthesis); every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=glue` (and `wb`, `mem`, `xbar`, `mshr`, `port`), `make pnr VARIANT=slc8 PNR_BLOCKS=part` |
 
 The test figures come from `make test` with seed 11 on the current RTL
 (the figures of both variants from the selected tests of the latency,
