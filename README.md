@@ -158,14 +158,13 @@ figures name the RTL they were run on in the Synthesis notes.
 
 `.ci/run` takes the phases side by side, compiles Verilator's files one by
 one instead of in a few large groups, and starts each mutant copy from the
-objects of its unchanged bench. On a clean clone of commit 4f9b338 with 8
-cores and an empty build folder, beside two unit layouts, it took 1,759 s
-of wall time, against the half-hour aim: lint 339 s, elab 358 s, proofs
-114 s (4 of 4), slc8 tests 1,069 s (176 passed, 0 failed, with
-`top_epoch_hold` listed), slc2 tests 1,546 s (154 passed, 0 failed, with
-`top_stress_long_waits` listed) and mutants 1,759 s (31 rows run: 26
-killed, 5 proved equivalent, none waived). Without a layout beside it, the
-run of commit 481c300 took 968 s. The phases
+objects of its unchanged bench. On a clean clone of commit c7de96d with 8
+cores and an empty build folder, with no layout beside it, it took 1,642 s
+of wall time, against the half-hour aim: lint 116 s, elab 147 s, proofs
+70 s (4 of 4), slc8 tests 1,057 s (177 passed, 0 failed, with
+`top_epoch_hold` listed), slc2 tests 1,360 s (155 passed, 0 failed, with
+`top_stress_long_waits` listed) and mutants 1,642 s (31 rows run: 26
+killed, 5 proved equivalent, none waived). The phases
 overlap, so their times add up to more than the wall time. Five mutants
 survive their tests, and the mutant run proves each of them equivalent with
 eqy (Mutation testing).
