@@ -35,6 +35,7 @@ module mask_harness
   input  logic [PARTS-1:0][EPOCH_W-1:0]   e_prev_i,
   input  logic [SET_W:0]                  walk_ptr_i,
   input  logic                            walked_i,
+  input  logic [WAYS-1:0]                 restamped_i,
   input  logic                            move_i,
 
   // T4
@@ -80,6 +81,7 @@ module mask_harness
     .e_prev_i       (e_prev_i),
     .walk_ptr_i     (walk_ptr_i),
     .walked_i       (walked_i),
+    .restamped_i    (restamped_i),
     .move_i         (move_i),
     .t4_o           (t4_lookup)
   );

@@ -96,6 +96,7 @@ module slc_tagpipe
   tag_word_set_t   t4_words;
   lookup_t         t4_lookup;     // lookup record of the op in T4, held by the lookup unit
   tag_err_t        t4_err;
+  tag_err_t        t4_err_new;    // errors not already logged by a walk step of the set
   logic            t4_first_q;    // first cycle of the op in T4
   logic            t4_crit_beat_q;
   logic            t3_crit_beat;
@@ -132,13 +133,17 @@ module slc_tagpipe
   logic t4_stall;
   decision_t decision;
   logic excl_wait;               // exclusive op in its first T4 cycle, its fields not yet read
-  logic t3_stale;                // the op in T3 read a set that is written before it may move
   logic t2_stale_q;              // the op in T2 read its set before this cycle's set write
   logic excl_live;
+  logic walk_write;              // the walk step in T4 writes its set when it commits
+  logic walk_yield_arm;          // it would let a waiting new request read first
+  logic req_waiting;             // a new request could take T1
+  logic commit_go;               // data unit ready and no walk step yielding
 
   // Every move is split into the part known from the stage flops and the part that waits
-  // for data_ready_i, so the late ready passes one AND-OR before the T3 and T4 set loads.
-  logic t4_commit_ok;    // T4 commits if the data unit is ready
+  // for commit_go, so the late ready and request valid pass one AND-OR before the T3 and T4
+  // set loads.
+  logic t4_commit_ok;    // T4 commits with commit_go
   logic t3_can;
   logic t3_move_now;
   logic t3_move_ready;   // moves if T4 commits
@@ -146,26 +151,36 @@ module slc_tagpipe
   logic t2_move_now;
   logic t2_move_ready;
 
+  assign commit_go    = data_ready_i && !(walk_yield_arm && req_waiting);
   assign t4_commit_ok = t4_valid_q && !t4_stall;
-  assign commit_fire  = t4_commit_ok && data_ready_i;
+  assign commit_fire  = t4_commit_ok && commit_go;
   assign t4_free      = !t4_valid_q || commit_fire;
 
-  assign t3_can        = t3_valid_q && !t3_fix && !t3_stale;
+  assign t3_can        = t3_valid_q && !t3_fix;
   assign t3_move_now   = t3_can && !t4_valid_q;
   assign t3_move_ready = t3_can && t4_commit_ok;
-  assign t3_move       = t3_move_now || (t3_move_ready && data_ready_i);
+  assign t3_move       = t3_move_now || (t3_move_ready && commit_go);
   assign t3_free       = !t3_valid_q || t3_move;
 
   assign t2_needs_data = op_reads_tags(t2_op_q.op);
-  assign t2_can        = t2_valid_q && (!t2_needs_data || t2_word_q) && !t2_stale_q;
+  assign t2_can        = t2_valid_q && (!t2_needs_data || t2_word_q);
   assign t2_move_now   = t2_can && (!t3_valid_q || t3_move_now);
   assign t2_move_ready = t2_can && t3_move_ready;
-  assign t2_move       = t2_move_now || (t2_move_ready && data_ready_i);
+  assign t2_move       = t2_move_now || (t2_move_ready && commit_go);
   assign t2_free       = !t2_valid_q || t2_move;
 
   assign t1_reads = op_reads_tags(t1_op_q.op);
   assign t1_move  = t1_valid_q && t2_free && (!t1_reads || tag_read_q);
   assign t1_free  = !t1_valid_q || t1_move;
+
+  // WALK STEP YIELD
+  // A walk step that writes its set commits a cycle late when a new request waits at T0 and
+  // T1 can take it with T3 and T4 held, so that the request's T1 read comes before the set
+  // write. The step yields in its first T4 cycle only, because the request may be held.
+  logic t1_free_alone;
+
+  assign t1_free_alone  = !t1_valid_q || ((!t1_reads || tag_read_q) && !t2_valid_q);
+  assign walk_yield_arm = walk_write && t4_first_q && t1_free_alone;
 
   // LANDINGS AND T0 ISSUE
   logic                replay_valid;
@@ -207,6 +222,7 @@ module slc_tagpipe
     .stage_set_i     ({t4_set, t3_set, t2_set, t1_set}),
     .stage_op_i      ({t4_op_q.op, t3_op_q.op, t2_op_q.op, t1_op_q.op}),
     .stage_replay_i  ({t4_op_q.replay, t3_op_q.replay, t2_op_q.replay, t1_op_q.replay}),
+    .t4_writes_i     (walk_write || (t4_valid_q && (t4_op_q.op != OP_WALK))),
     .replay_valid_i  (replay_valid),
     .replay_entry_i  (replay_entry),
     .replay_line_i   (replay_line),
@@ -216,6 +232,7 @@ module slc_tagpipe
     .merge_i         (commit_fire && (decision.outcome == OUT_WR_MERGE)),
     .merge_mshr_i    (decision.mshr),
     .free_i          (t1_free),
+    .req_waiting_o   (req_waiting),
     .issue_valid_o   (issue_valid),
     .issue_op_o      (issue_op),
     .issue_replay_o  (issue_replay),
@@ -296,8 +313,6 @@ module slc_tagpipe
   end
 
   // SET STORE AND SET WRITE
-  logic t3_reload_q;  // the op in T3 takes this cycle's set write
-
   slc_tagpipe_store u_store (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
@@ -312,7 +327,6 @@ module slc_tagpipe
     .plru_waddr_i (plru_waddr),
     .plru_wdata_i (plru_wdata),
     .t2_move_i    (t2_move),
-    .t3_load_written_i (t3_reload_q),
     .t3_reads_i   (t3_valid_q && op_reads_tags(t3_op_q.op)),
     .t3_fix_o     (t3_fix),
     .t3_entries_o (t3_entries),
@@ -323,38 +337,61 @@ module slc_tagpipe
   );
 
   // SET WRITTEN BEHIND A REQUEST
-  // A new request can follow a walk step of its set, and it then reads the set before the
-  // step's set write. In T3 it waits while the step is in T4 and in the cycle of the write,
-  // and takes the written set into T3 in that cycle. In T2 it waits in the cycle of the write
-  // and reads its set again. The waits of the write cycle are flops, set at the commit from
-  // the ops that will be in T2 and T3, because they reach the T0 issue and the load select
-  // fans out to the 576 bits of the T3 set.
+  // A new request can follow a walk step of its set and read the set before the step's set
+  // write. It keeps the words it read and takes the step's restamp mask along: the lookup
+  // tests the restamped ways as dead under the walked view, a hit on one of them refreshes
+  // its stamp, and a set write of the request restamps them too. Its tag errors are the ones
+  // the step rewrote and logged, so they are dropped at T4. The mask comes from the step in
+  // T4 while the request is in T3, from the commit when the request moves out of T2 in that
+  // cycle, and from the set write when it moves in the cycle of the write. An op that stays
+  // in T2 over the write reads its set again.
   logic             t3_reads;
-  logic             walk_write;      // the walk step in T4 writes its set when it commits
+  logic             walk_commit;     // the walk step in T4 commits with a set write
+  logic [WAYS-1:0]  walk_restamp;    // ways it restamps
   logic             t3_walk_write;
-  logic             t3_next_reads;   // the op in T3 in the next cycle reads its set
-  logic [SET_W-1:0] t3_next_set;
+  logic             t2_walk_write;   // the op moving out of T2 read the set the step writes
+  logic [WAYS-1:0]  write_restamp;   // ways restamped by this cycle's set write
+  logic [WAYS-1:0]  t3_restamp;
+  logic [WAYS-1:0]  t3_restamp_q;    // ways of the T3 words restamped after their read
+  logic             t3_old_q;        // the T3 words predate a walk step's set write
+  logic [WAYS-1:0]  t4_restamp_q;
+  logic             t4_old_q;
   logic             t2_next_reads;   // the op in T2 in the next cycle holds a set read
   logic [SET_W-1:0] t2_next_set;
 
   assign t3_reads      = t3_valid_q && op_reads_tags(t3_op_q.op);
   assign walk_write    = t4_valid_q && (t4_op_q.op == OP_WALK) &&
                          ((HAS_STAMP && (t4_lookup.restamp != '0)) || t4_err.ce || t4_err.ue);
+  assign walk_commit   = commit_fire && walk_write;
+  assign walk_restamp  = HAS_STAMP ? t4_lookup.restamp : '0;
   assign t3_walk_write = walk_write && t3_reads && (t3_set == t4_set);
-  assign t3_stale      = t3_walk_write || t3_reload_q;
+  assign t2_walk_write = walk_commit && t2_needs_data && (t2_set == t4_set);
+  assign t3_restamp    = t3_restamp_q | (t3_walk_write ? walk_restamp : '0);
+  assign t4_err_new    = t4_old_q ? '0 : t4_err;
 
-  assign t3_next_reads = t2_move ? t2_needs_data : (t3_reads && !t3_move);
-  assign t3_next_set   = t2_move ? t2_set : t3_set;
   assign t2_next_reads = t1_move ? t1_reads : (t2_valid_q && t2_needs_data && !t2_move);
   assign t2_next_set   = t1_move ? t1_set : t2_set;
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      t3_reload_q <= 1'b0;
-      t2_stale_q  <= 1'b0;
+      t2_stale_q   <= 1'b0;
+      t3_restamp_q <= '0;
+      t3_old_q     <= 1'b0;
+      t4_restamp_q <= '0;
+      t4_old_q     <= 1'b0;
     end else begin
-      t3_reload_q <= commit_fire && walk_write && t3_next_reads && (t3_next_set == t4_set);
-      t2_stale_q  <= commit_fire && walk_write && t2_next_reads && (t2_next_set == t4_set);
+      t2_stale_q <= walk_commit && t2_next_reads && (t2_next_set == t4_set);
+      if (t2_move) begin
+        t3_restamp_q <= (t2_stale_q ? write_restamp : '0) | (t2_walk_write ? walk_restamp : '0);
+        t3_old_q     <= t2_stale_q || t2_walk_write;
+      end else if (commit_fire && t3_walk_write && !t3_move) begin
+        t3_restamp_q <= t3_restamp;
+        t3_old_q     <= 1'b1;
+      end
+      if (t3_move) begin
+        t4_restamp_q <= t3_restamp;
+        t4_old_q     <= t3_old_q || t3_walk_write;
+      end
     end
   end
 
@@ -440,6 +477,7 @@ module slc_tagpipe
     .e_prev_i         (e_prev_q),
     .walk_ptr_i       (walk_ptr_q),
     .walked_i         (HAS_STAMP && t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == t3_set)),
+    .restamped_i      (t3_restamp),
     .move_i           (t3_move),
     .t4_o             (t4_lookup),
     .hit_o            (t3_hit)
@@ -525,14 +563,15 @@ module slc_tagpipe
   // The epoch view of the op's set is the one the lookup saw: between T3 and T4 it changes
   // only for the set of a walk step, and the lookup of an op behind that step already takes
   // the walked view. A pass start moves every other set from E_cur to E_prev, which then
-  // holds the same epochs.
+  // holds the same epochs. A hit way that a walk step restamped after the read holds the
+  // walked view in its old stamp, and is stale all the same.
   logic [EPOCH_W-1:0] hit_view;
   logic               hit_stale;
 
   assign hit_view  = ({1'b0, t4_set} < walk_ptr_q) ? e_cur_q[focus_entry.part] :
                                                           e_prev_q[focus_entry.part];
   assign hit_stale = t4_lookup.decay[focus_entry.part] &&
-                     (focus_entry.key[STAMP_W-1:0] != hit_view);
+                     ((focus_entry.key[STAMP_W-1:0] != hit_view) || t4_restamp_q[focus_way]);
 
   slc_tagpipe_decide #(
     .SLICE_BITS (SLICE_BITS),
@@ -541,7 +580,7 @@ module slc_tagpipe
     .op_i                (t4_op_q),
     .hazard_i            (t4_hazard),
     .lookup_i            (t4_lookup),
-    .tag_err_i           (t4_err),
+    .tag_err_i           (t4_err_new),
     .focus_way_i         (focus_way),
     .focus_entry_i       (focus_entry),
     .hit_stale_i         (hit_stale),
@@ -597,7 +636,7 @@ module slc_tagpipe
     .plru_write_i  (commit_fire && decision.plru_write),
     .set_i         (t4_set),
     .words_i       (t4_words),
-    .restamp_i     (decision.restamp ? t4_lookup.restamp : '0),
+    .restamp_i     ((decision.restamp ? t4_lookup.restamp : '0) | t4_restamp_q),
     .clear_i       (decision.clear_set),
     .entry_write_i (decision.entry_write),
     .way_i         (decision.way),
@@ -605,6 +644,7 @@ module slc_tagpipe
     .plru_touch_i  (decision.plru_touch),
     .plru_i        (t4_lookup.plru),
     .tag_wdata_o   (tag_wdata),
+    .restamp_o     (write_restamp),
     .plru_we_o     (plru_we),
     .plru_waddr_o  (plru_waddr),
     .plru_wdata_o  (plru_wdata)
@@ -702,7 +742,7 @@ module slc_tagpipe
     .fire_i        (commit_fire),
     .op_i          (t4_op_q),
     .decision_i    (decision),
-    .tag_err_i     (t4_err),
+    .tag_err_i     (t4_err_new),
     .focus_entry_i (focus_entry),
     .fields_i      (t4_fields),
     .commit_o      (commit_o),
@@ -754,11 +794,16 @@ module slc_tagpipe
   `SLC_ASSERT(same_set_behind_walk_a, t3_valid_q && t4_valid_q && (t3_set == t4_set) |->
                                       (t4_op_q.op == OP_WALK) && op_is_request(t3_op_q.op))
   `SLC_ASSERT(walk_write_is_set_write_a, commit_fire && walk_write |-> set_write)
-  `SLC_ASSERT(reload_of_written_set_a, t3_reload_q |-> t3_reads && (tag_addr == t3_set))
   `SLC_ASSERT(stale_of_written_set_a, t2_stale_q |-> t2_valid_q && (tag_addr == t2_set))
+  `SLC_ASSERT(old_words_of_request_a, t3_valid_q && t3_old_q |-> op_is_request(t3_op_q.op))
+  `SLC_ASSERT(walk_yields_once_a, walk_yield_arm |-> t4_first_q)
   `SLC_COVER(request_behind_walk_c, t3_valid_q && t4_valid_q && (t3_set == t4_set))
-  `SLC_COVER(request_takes_written_set_c, t3_reload_q)
-  `SLC_COVER(request_rereads_written_set_c, t2_stale_q)
+  `SLC_COVER(request_restamp_in_t3_c, t3_move && t3_walk_write && (walk_restamp != '0))
+  `SLC_COVER(request_restamp_at_commit_c, t2_move && t2_walk_write && (walk_restamp != '0))
+  `SLC_COVER(request_restamp_at_write_c, t2_move && t2_stale_q && (write_restamp != '0))
+  `SLC_COVER(request_rereads_written_set_c, t2_stale_q && !t2_move)
+  `SLC_COVER(request_drops_walk_error_c, commit_fire && t4_old_q && (t4_err.ce || t4_err.ue))
+  `SLC_COVER(walk_yields_c, t4_commit_ok && data_ready_i && !commit_go)
   `SLC_ASSERT(pass_start_in_t4_a,
               pass_start_o |-> t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == '0))
   `SLC_ASSERT(launch_hit_a, launch_hit_q == (t4_valid_q && (t4_op_q.op == OP_READ) &&

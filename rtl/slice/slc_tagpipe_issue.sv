@@ -32,6 +32,7 @@ module slc_tagpipe_issue
   input  logic [STAGES-1:0][SET_W-1:0]  stage_set_i,
   input  op_e  [STAGES-1:0]             stage_op_i,
   input  logic [STAGES-1:0]             stage_replay_i,
+  input  logic                          t4_writes_i,     // T4 may write its set at commit
 
   // Replay queue head and fill
   input  logic                          replay_valid_i,
@@ -49,6 +50,7 @@ module slc_tagpipe_issue
 
   // Issue into T1
   input  logic                          free_i,          // T1 is free
+  output logic                          req_waiting_o,   // a new request could take T1
   output logic                          issue_valid_o,
   output pipe_op_t                      issue_op_o,
   output logic                          issue_replay_o,  // the replay queue head issues
@@ -197,14 +199,15 @@ module slc_tagpipe_issue
   // An op is held while any op of its set is in T1-T4. A set write scheduled at T4 is
   // performed in the next cycle, before any younger op can read, so the T4 compare covers it.
   // A new request is not held by a walk step of its set, so that a step taken in an idle slot
-  // never delays a read hit. The pipe gives such a request the epoch view of the walked set,
-  // and a request that read the set before the step wrote it waits for the written set.
+  // never delays a read hit. The pipe gives such a request the epoch view of the walked set
+  // and the step's restamps.
   logic [SET_W-1:0]     req_set;
   logic                 install_go;
   logic                 replay_go;
   logic                 rcw_go;
   logic                 maint_go;
   logic                 maint_first;  // ahead of new requests
+  logic                 walk_room;    // a walk step on schedule can't delay a later request
   logic                 new_go;
   logic                 credit_ok;
   logic [InflightW-1:0] new_inflight;
@@ -248,7 +251,12 @@ module slc_tagpipe_issue
   assign maint_go   = maint_valid && !held(maint_land.step.set);
   assign new_go     = req_valid && init_done_i && credit_ok && !held_request(req_set);
 
-  // A walk step on schedule takes only a slot that no new request can use.
+  // A walk step on schedule takes only a slot that no new request can use, and only while
+  // T1 and T2 are empty and T4 will not write. Its own T1 read then never meets a set write,
+  // and a request that arrives behind it finds T1 free in the next cycle. The steps are
+  // thus at least three cycles apart, which keeps a pass of 1,024 steps well inside its
+  // schedule.
+  assign walk_room   = !stage_valid_i[0] && !stage_valid_i[1] && !t4_writes_i;
   assign maint_first = maint_go && ((maint_land.step.op != OP_WALK) || maint_urgent);
 
   assign install_take = free_i && install_go;
@@ -256,7 +264,7 @@ module slc_tagpipe_issue
   assign rcw_take     = free_i && !install_go && !replay_go && rcw_go;
   assign req_take     = free_i && !install_go && !replay_go && !rcw_go && !maint_first && new_go;
   assign maint_take   = free_i && !install_go && !replay_go && !rcw_go && maint_go &&
-                        (maint_first || !new_go);
+                        (maint_first || (!new_go && walk_room));
   assign issue_valid  = install_take || issue_replay || rcw_take || maint_take || req_take;
 
   always_comb begin
@@ -291,6 +299,9 @@ module slc_tagpipe_issue
     end
   end
 
+  // The set hold is left out, so that the pipe can use this early. A walk step that waits a
+  // cycle for a held request costs that cycle only.
+  assign req_waiting_o  = req_valid && init_done_i && credit_ok;
   assign issue_valid_o  = issue_valid;
   assign issue_op_o     = issue_op;
   assign issue_replay_o = issue_replay;
@@ -306,11 +317,16 @@ module slc_tagpipe_issue
   `SLC_ASSERT(no_request_before_init_a, !init_done_i |-> !req_take)
   `SLC_ASSERT(walk_on_schedule_idle_a,
               maint_take && (maint_land.step.op == OP_WALK) && !maint_urgent |-> !new_go)
+  `SLC_ASSERT(walk_on_schedule_room_a,
+              maint_take && (maint_land.step.op == OP_WALK) && !maint_urgent |->
+              !stage_valid_i[0] && !stage_valid_i[1] && !t4_writes_i)
   `SLC_COVER(req_landed_issue_c, req_landed && req_take)
   `SLC_COVER(install_landed_issue_c, install_landed && install_take)
   `SLC_COVER(rcw_landed_issue_c, rcw_landed && rcw_take)
   `SLC_COVER(maint_landed_issue_c, maint_landed && maint_take)
   `SLC_COVER(walk_landed_urgent_c, maint_landed && maint_take && maint_urgent_q)
+  `SLC_COVER(walk_waits_for_room_c, maint_go && (maint_land.step.op == OP_WALK) && !maint_urgent &&
+                                    !new_go && free_i && !walk_room)
   `SLC_COVER(walk_landed_urgent_alone_c, maint_landed && !maint_valid_i && maint_i.urgent &&
                                          (maint_land.step.op == OP_WALK) && !maint_urgent)
   // verilog_format: on

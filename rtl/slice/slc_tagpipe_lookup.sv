@@ -29,6 +29,7 @@ module slc_tagpipe_lookup
   input  logic [PARTS-1:0][EPOCH_W-1:0]   e_prev_i,
   input  logic [SET_W:0]                  walk_ptr_i,
   input  logic                            walked_i,        // the walk step in T4 is of this set
+  input  logic [WAYS-1:0]                 restamped_i,     // ways restamped after they were read
 
   // The op moves from T3 to T4, and the record of its lookup is held until the next move.
   // The tables are thus read once per op, at T3, and its commit uses what was read then.
@@ -97,7 +98,10 @@ module slc_tagpipe_lookup
   // STAMP TESTS PER WAY
   // A line is dead when its owner has decay on and armed and its stamp is one step past the
   // owner's view, (view - stamp) mod 4 = 3. A walk step restamps a line when its owner's
-  // epoch moved in this pass and the stamp is one step past the previous epoch. Both tests
+  // epoch moved in this pass and the stamp is one step past the previous epoch. A request that
+  // read its set before a walk step of the set restamped it sees those ways with the old stamp
+  // under the walked view, where the restamped line is dead exactly when its owner has decay on
+  // and armed, so restamped_i needs only the owner's flag. Both tests
   // select the owner's flag and epoch with a one-hot AND-OR. They are kept apart, although
   // only one is needed per op, so that the set-0 epoch compare of a walk step does not sit in
   // front of the victim select, where timing cannot tell that no op uses it. Stale hits are
@@ -134,7 +138,8 @@ module slc_tagpipe_lookup
         owner_prev |= walk_prev[part] & {EPOCH_W{owner[part]}};
       end
       stamp           = entries_i[way].key[STAMP_W-1:0];
-      dead_test[way]  = HAS_STAMP && owner_dead && (STAMP_W'(stamp - 1'b1) == owner_view);
+      dead_test[way]  = HAS_STAMP && owner_dead &&
+                        ((STAMP_W'(stamp - 1'b1) == owner_view) || restamped_i[way]);
       stamp_test[way] = HAS_STAMP && owner_moved && (STAMP_W'(stamp - 1'b1) == owner_prev);
     end
   end

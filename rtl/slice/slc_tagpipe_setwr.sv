@@ -20,6 +20,7 @@ module slc_tagpipe_setwr
 
   // Writes of the next cycle. The set write enable is registered in the set store.
   output tag_word_set_t      tag_wdata_o,
+  output logic [WAYS-1:0]    restamp_o,      // ways this cycle's set write restamps
   output logic               plru_we_o,
   output logic [SET_W-1:0]   plru_waddr_o,
   output logic [PLRU_W-1:0]  plru_wdata_o
@@ -53,6 +54,7 @@ module slc_tagpipe_setwr
   );
 
   assign sw_new_word = sw_clear_q ? '0 : sw_way_word;
+  assign restamp_o   = sw_restamp_q & ~sw_new_q;
 
   always_comb begin
     for (int unsigned way = 0; way < WAYS; way++) begin

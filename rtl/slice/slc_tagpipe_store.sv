@@ -22,7 +22,6 @@ module slc_tagpipe_store
 
   // T2 to T3
   input  logic               t2_move_i,
-  input  logic               t3_load_written_i,  // T3 takes this cycle's set write data
   // T3
   input  logic               t3_reads_i,     // T3 holds an op that read its set
   output logic               t3_fix_o,       // the set spends this cycle on a correction
@@ -169,10 +168,7 @@ module slc_tagpipe_store
   // The error report names the lowest uncorrectable way, else the lowest corrected way.
   // Ways are repaired from the lowest up, so the first of each kind is the one reported.
   always_ff @(posedge clk_i) begin
-    if (t3_load_written_i) begin
-      t3_words_q <= tag_wdata_i;
-      t3_err_q   <= '0;
-    end else if (t2_move_i) begin
+    if (t2_move_i) begin
       t3_words_q <= t2_words;
       t3_plru_q  <= plru_rdata;
       t3_err_q   <= '0;
@@ -217,7 +213,6 @@ module slc_tagpipe_store
   `SLC_ASSERT(no_move_while_fixing_a, t3_fix_o |-> !t3_move_i)
   `SLC_ASSERT(one_row_read_a, $onehot0(row_read_q))
   `SLC_ASSERT(no_fix_on_move_a, t3_fix_o |-> !t2_move_i)
-  `SLC_ASSERT(written_set_loaded_a, t3_load_written_i |-> tag_we_q && !t2_move_i)
   // verilog_format: on
 
 endmodule
