@@ -203,6 +203,7 @@ module tb_tagpipe;
   int          pass_starts;
   int          rereads;       // tag reads repeated for an op held in T2
   int          walk_zero_commits;
+  int          walk_restamps;  // stamps raised by walk steps
 
   // Maintenance steps: queued by the tests, issued in order, committed in order
   maint_op_t   maint_queue [$];
@@ -281,6 +282,8 @@ module tb_tagpipe;
   } err_expect_t;
   err_expect_t expect_errs [$];   // when not empty, the events expected in order
   int          err_seen;
+  int          err_pulses;     // events in any cycle, with or without a commit
+  op_e         err_op;         // op of the commit that carried the last event
 
   // T4 launch: the launch seen in the cycle before, the launches of earlier cycles that
   // committed nothing, and the launch the model wants for the commit being checked
@@ -1081,6 +1084,7 @@ module tb_tagpipe;
     trace_cycles++;
     if (err_evt.valid) begin
       err_seen++;
+      err_op = commit.op;
       $display("%0d: tag error %s set %0d way %0d syndrome %h", cycle_count, err_evt.kind.name(),
                err_evt.set, err_evt.way, err_evt.syndrome);
       if (!injected_ue && err_evt.kind != ERR_TAG_CE) fail("unexpected tag error event");
@@ -1179,6 +1183,7 @@ module tb_tagpipe;
         if (model_tags[set][way].valid && view_cur[owner] != view_prev[owner] &&
             2'(view_prev[owner] - model_tags[set][way].stamp) == 2'd3) begin
           model_tags[set][way].stamp++;
+          walk_restamps++;
         end
       end
     end
@@ -1666,6 +1671,7 @@ module tb_tagpipe;
       wb_cam = wb_cam_next;
       lookup_cams();
       if (rst_n) check_commit();
+      if (rst_n && err_evt.valid) err_pulses++;
       launch_last = launch;
       launch_gate_last = data_op_of(commit);
       if (pass_start) pass_starts++;

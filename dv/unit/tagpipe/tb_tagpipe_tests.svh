@@ -933,6 +933,326 @@ task automatic test_walk_last();
   wait_maint();
 endtask
 
+// WALK STEPS AHEAD OF REQUESTS
+// Each trial walks one set and sends one request of that set 1 to 8 cycles behind the step.
+// The request must commit as if it had read the set after the step's write.
+typedef enum int {
+  BEHIND_READ_OLD,
+  BEHIND_READ_DYING,
+  BEHIND_READ_LIVE,
+  BEHIND_READ_MISS,
+  BEHIND_WRITE_OLD,
+  BEHIND_WRITE_LIVE,
+  BEHIND_WRITE_MISS
+} behind_e;
+
+int touch_epoch[SETS][WAYS];  // epoch of the last touch of each way under test
+
+// A random way of the set whose last touch fell in one of the epochs flagged
+function automatic int pick_way(int set, bit [3:0] epochs);
+  int ways[$];
+  for (int way = 0; way < WAYS; way++) if (epochs[touch_epoch[set][way]]) ways.push_back(way);
+  if (ways.size() == 0) return -1;
+  return ways[$urandom%ways.size()];
+endfunction
+
+// Point the PLRU word of a set at one way, in the array and in the model
+function automatic void aim_plru(int set, int way);
+  bit [14:0] bits;
+  int low, high, node, middle;
+  bits = '0;
+  low = 0;
+  high = 16;
+  node = 0;
+  while (high - low > 1) begin
+    middle = (low + high) / 2;
+    bits[node] = way >= middle;
+    if (way >= middle) begin
+      low  = middle;
+      node = 2 * node + 2;
+    end else begin
+      high = middle;
+      node = 2 * node + 1;
+    end
+  end
+  model_plru[set] = bits;
+  dut.u_store.u_plru_ram.memory_q[set] = bits;
+  if (model_plru_victim(16'hFFFF, bits) != way) fail($sformatf("PLRU not aimed at way %0d", way));
+endfunction
+
+// Issue a walk step of the set alone, then the request the given number of cycles later.
+task automatic walk_then_request(int set, int delay, line_addr_t line, bit write, bit full,
+                                 int part);
+  push_walk(set);
+  while (maint_queue.size() != 0) step();
+  repeat (delay - 1) step();
+  push(line, write, full, HINT_NORMAL, part);
+  wait_idle();
+  wait_maint();
+  drain_resources();
+  run_cycles(4);
+endtask
+
+function automatic outcome_e behind_outcome(behind_e kind);
+  case (kind)
+    BEHIND_READ_MISS:  return OUT_RD_MISS;
+    BEHIND_WRITE_OLD, BEHIND_WRITE_LIVE: return OUT_WR_HIT;
+    BEHIND_WRITE_MISS: return OUT_WR_MISS_FULL;
+    default:           return OUT_RD_HIT;
+  endcase
+endfunction
+
+// Every set under test is full of partition 1 lines whose last touch fell in epoch 0, 1, 2 or
+// 3. In the pass of epoch 0 the step restamps the epoch 0 lines to 1, which stay dead, and
+// moves the view so that the epoch 1 lines turn dead as well. Misses at odd delays find only
+// restamped dead ways, the others also dying ones. PLRU is aimed at a live way before a miss.
+task automatic test_walk_restamp_behind();
+  int sets[$];
+  bit dying[$];
+  int next_walk;
+  int old_victims;
+  int dying_victims;
+  stall_percent = 0;
+  gap_percent = 0;
+  error_percent = 0;
+  set_decay(1, 1, 1);
+  for (int trial = 0; trial < 56; trial++) begin
+    behind_e kind;
+    kind = behind_e'(trial % 7);
+    sets.push_back(8 + 17 * trial);
+    dying.push_back(!(kind inside {BEHIND_READ_MISS, BEHIND_WRITE_MISS} && (trial / 7) % 2 == 0));
+  end
+
+  // Fill in epoch 0
+  foreach (sets[index]) begin
+    for (int tag = 1; tag <= WAYS; tag++) begin
+      push(make_line(sets[index], tag), $urandom % 2, 1, HINT_NORMAL, 1);
+    end
+    wait_idle_some(16);
+  end
+  wait_idle();
+  drain_resources();
+
+  // Touch epochs
+  foreach (sets[index]) begin
+    int epochs[$];
+    int other;
+    int swap;
+    if (dying[index]) epochs = '{0, 0, 1, 1, 2, 2, 3, 3};
+    else epochs = '{0, 0, 2, 2, 3, 3};
+    while (epochs.size() < WAYS) begin
+      if (dying[index]) epochs.push_back(int'($urandom % 4));
+      else epochs.push_back(int'($urandom % 3) == 0 ? 0 : int'($urandom % 2) + 2);
+    end
+    for (int way = WAYS - 1; way > 0; way--) begin
+      other = int'($urandom % (way + 1));
+      swap = epochs[way];
+      epochs[way] = epochs[other];
+      epochs[other] = swap;
+    end
+    for (int way = 0; way < WAYS; way++) touch_epoch[sets[index]][way] = epochs[way];
+  end
+  for (int epoch = 1; epoch < 4; epoch++) begin
+    epoch_and_pass(1);
+    foreach (sets[index]) begin
+      for (int way = 0; way < WAYS; way++) begin
+        if (touch_epoch[sets[index]][way] == epoch)
+          push(model_tags[sets[index]][way].line, 0, 0, HINT_NORMAL, 1);
+      end
+    end
+    wait_idle();
+  end
+  drain_resources();
+  foreach (sets[index]) begin
+    for (int way = 0; way < WAYS; way++) begin
+      if (model_tags[sets[index]][way].stamp != touch_epoch[sets[index]][way])
+        fail($sformatf(
+             "set %0d way %0d: stamp %0d before the restamping pass",
+             sets[index],
+             way,
+             model_tags[sets[index]][way].stamp
+             ));
+    end
+  end
+
+  // Restamping pass, one trial per set
+  step_epoch(1);
+  next_walk = 0;
+  old_victims = 0;
+  dying_victims = 0;
+  foreach (sets[trial]) begin
+    behind_e    kind;
+    int         set;
+    int         delay;
+    int         target;
+    int         restamped;
+    int         restamps_before;
+    int         outcomes_before;
+    int         way;
+    line_addr_t line;
+    bit         write;
+    outcome_e   outcome;
+    kind  = behind_e'(trial % 7);
+    delay = 1 + trial / 7;
+    set   = sets[trial];
+    for (; next_walk < set; next_walk++) push_walk(next_walk);
+    next_walk = set + 1;
+    wait_maint();
+    run_cycles(4);
+
+    // Request and its expected way
+    write = kind inside {BEHIND_WRITE_OLD, BEHIND_WRITE_LIVE, BEHIND_WRITE_MISS};
+    case (kind)
+      BEHIND_READ_OLD, BEHIND_WRITE_OLD: target = pick_way(set, 4'b0001);
+      BEHIND_READ_DYING: target = pick_way(set, 4'b0010);
+      BEHIND_READ_LIVE, BEHIND_WRITE_LIVE: target = pick_way(set, 4'b1100);
+      default: begin
+        target = -1;
+        for (int index = WAYS - 1; index >= 0; index--) begin
+          if (touch_epoch[set][index] < 2) target = index;
+        end
+        aim_plru(set, pick_way(set, 4'b1100));
+      end
+    endcase
+    line = (kind inside {BEHIND_READ_MISS, BEHIND_WRITE_MISS}) ? make_line(set, 100) :
+      model_tags[set][target].line;
+    restamped = 0;
+    for (int index = 0; index < WAYS; index++) if (touch_epoch[set][index] == 0) restamped++;
+
+    restamps_before = walk_restamps;
+    outcome = behind_outcome(kind);
+    outcomes_before = outcome_count[outcome];
+    walk_then_request(set, delay, line, write, kind == BEHIND_WRITE_MISS, 1);
+
+    // Outcome, way and stamps
+    if (walk_restamps - restamps_before != restamped) begin
+      fail($sformatf(
+           "set %0d: walk step restamped %0d lines, expected %0d",
+           set,
+           walk_restamps - restamps_before,
+           restamped
+           ));
+    end
+    if (outcome_count[outcome] - outcomes_before != 1)
+      fail($sformatf("set %0d %s: no %s committed", set, kind.name(), outcome.name()));
+    way = hit_way(line);
+    if (way != target)
+      fail($sformatf("set %0d %s: way %0d, expected %0d", set, kind.name(), way, target));
+    if (kind inside {BEHIND_READ_MISS, BEHIND_WRITE_MISS}) begin
+      if (touch_epoch[set][target] == 0) old_victims++;
+      else dying_victims++;
+    end
+    for (int index = 0; index < WAYS; index++) begin
+      int want;
+      int stamp;
+      want = (index == way) ? 0 : (touch_epoch[set][index] == 0) ? 1 : touch_epoch[set][index];
+      stamp = ram_stamp(set, index);
+      if (stamp != want)
+        fail($sformatf(
+             "set %0d %s delay %0d: way %0d stamp %0d, expected %0d",
+             set,
+             kind.name(),
+             delay,
+             index,
+             stamp,
+             want
+             ));
+    end
+    check_tag_array();
+  end
+  for (; next_walk < SETS; next_walk++) push_walk(next_walk);
+  wait_maint();
+  $display("restamp trials %0d, walk restamps %0d, miss victims %0d restamped and %0d dying",
+           sets.size(), walk_restamps, old_victims, dying_victims);
+  if (old_victims == 0 || dying_victims == 0) fail("no miss chose a restamped or a dying way");
+endtask
+
+// A correctable error planted in one way, then a walk step of the set and one request of it.
+// Misses at even delays find the PLRU victim in the bad way. The step rewrites and reports the
+// error, so the request must report nothing.
+task automatic test_walk_error_behind();
+  int sets[$];
+  stall_percent = 0;
+  gap_percent = 0;
+  error_percent = 0;
+  for (int trial = 0; trial < 48; trial++) sets.push_back(5 + 19 * trial);
+  foreach (sets[index]) begin
+    for (int tag = 1; tag <= WAYS; tag++) begin
+      push(make_line(sets[index], tag), $urandom % 2, 1, HINT_NORMAL, 0);
+    end
+    wait_idle_some(16);
+  end
+  wait_idle();
+  drain_resources();
+  run_cycles(4);
+
+  foreach (sets[trial]) begin
+    int         kind;
+    int         set;
+    int         delay;
+    int         bad;
+    int         other;
+    int         flipped;
+    int         pulses_before;
+    int         seen_before;
+    int         outcomes_before;
+    outcome_e   outcome;
+    line_addr_t line;
+    bit         write;
+    kind  = trial % 6;
+    delay = 1 + trial / 6;
+    set   = sets[trial];
+    bad   = int'($urandom % WAYS);
+    if (kind >= 4 && delay % 2 == 0) bad = model_plru_victim(16'hFFFF, model_plru[set]);
+    other = (bad + 1 + int'($urandom % (WAYS - 1))) % WAYS;
+    write = kind % 2 == 1;
+    case (kind)
+      0, 1: begin
+        line = model_tags[set][bad].line;
+        outcome = write ? OUT_WR_HIT : OUT_RD_HIT;
+      end
+      2, 3: begin
+        line = model_tags[set][other].line;
+        outcome = write ? OUT_WR_HIT : OUT_RD_HIT;
+      end
+      default: begin
+        line = make_line(set, 100);
+        outcome = write ? OUT_WR_MISS_FULL : OUT_RD_MISS;
+      end
+    endcase
+    flipped = int'($urandom % TAG_ENTRY_W);
+    flip_tag_bit(set, bad, flipped);
+    expect_err_set  = set;
+    expect_err_way  = bad;
+    expect_err_kind = ERR_TAG_CE;
+    injected_ue     = 1'b0;
+
+    pulses_before   = err_pulses;
+    seen_before     = err_seen;
+    outcomes_before = outcome_count[outcome];
+    walk_then_request(set, delay, line, write, kind >= 4, 0);
+
+    if (err_pulses - pulses_before != 1 || err_seen - seen_before != 1) begin
+      fail($sformatf(
+           "set %0d way %0d bit %0d, request %s delay %0d: %0d tag error events",
+           set,
+           bad,
+           flipped,
+           outcome.name(),
+           delay,
+           err_pulses - pulses_before
+           ));
+    end else if (err_op != OP_WALK) begin
+      fail($sformatf("set %0d: tag error reported by %s", set, err_op.name()));
+    end
+    if (outcome_count[outcome] - outcomes_before != 1)
+      fail($sformatf("set %0d: no %s committed", set, outcome.name()));
+    if (hit_way(line) < 0) fail($sformatf("set %0d: line %h not resident", set, line));
+    check_tag_array();
+  end
+  $display("error trials %0d, tag error events %0d", sets.size(), err_pulses);
+endtask
+
 // FLUSH TESTS
 // Four sets of mixed lines: partitions 0-3, dirty and clean.
 task automatic fill_flush_sets(int sets[$]);
@@ -1437,6 +1757,8 @@ task automatic run_test();
     "walk_scrub":   test_walk_scrub();
     "walk_priority": test_walk_priority();
     "walk_last":    test_walk_last();
+    "walk_restamp_behind": test_walk_restamp_behind();
+    "walk_error_behind": test_walk_error_behind();
     "init":         test_init();
     "flush_clean":  test_flush_clean();
     "flush_inv":    test_flush_inv();
