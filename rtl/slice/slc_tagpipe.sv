@@ -96,7 +96,7 @@ module slc_tagpipe
   tag_word_set_t   t4_words;
   lookup_t         t4_lookup;     // lookup record of the op in T4, held by the lookup unit
   tag_err_t        t4_err;
-  tag_err_t        t4_err_new;    // errors not already logged by a walk step of the set
+  logic [WAYS-1:0] t4_bad;        // ways the op in T4 corrected
   logic            t4_first_q;    // first cycle of the op in T4
   logic            t4_crit_beat_q;
   logic            t3_crit_beat;
@@ -175,11 +175,13 @@ module slc_tagpipe
 
   // WALK STEP YIELD
   // A walk step that writes its set commits a cycle late when a new request waits at T0 and
-  // T1 can take it with T3 and T4 held, so that the request's T1 read comes before the set
-  // write. The step yields in its first T4 cycle only, because the request may be held.
+  // T1 can take it with T3 and T4 held, and no op stays in T2 to read its set again, so that
+  // the request's T1 read comes before the set write. The step yields in its first T4 cycle
+  // only, because the request may be held.
   logic t1_free_alone;
 
-  assign t1_free_alone  = !t1_valid_q || ((!t1_reads || tag_read_q) && !t2_valid_q);
+  assign t1_free_alone  = t1_valid_q ? ((!t1_reads || tag_read_q) && !t2_valid_q) :
+                                       (!t2_valid_q || !t3_valid_q);
   assign walk_yield_arm = walk_write && t4_first_q && t1_free_alone;
 
   // LANDINGS AND T0 ISSUE
@@ -222,7 +224,7 @@ module slc_tagpipe
     .stage_set_i     ({t4_set, t3_set, t2_set, t1_set}),
     .stage_op_i      ({t4_op_q.op, t3_op_q.op, t2_op_q.op, t1_op_q.op}),
     .stage_replay_i  ({t4_op_q.replay, t3_op_q.replay, t2_op_q.replay, t1_op_q.replay}),
-    .t4_writes_i     (walk_write || (t4_valid_q && (t4_op_q.op != OP_WALK))),
+    .walk_write_i    (walk_write),
     .replay_valid_i  (replay_valid),
     .replay_entry_i  (replay_entry),
     .replay_line_i   (replay_line),
@@ -313,6 +315,8 @@ module slc_tagpipe
   end
 
   // SET STORE AND SET WRITE
+  logic [WAYS-1:0] t3_known;  // bad ways of the T3 words that a walk step already logged
+
   slc_tagpipe_store u_store (
     .clk_i        (clk_i),
     .rst_ni       (rst_n),
@@ -328,34 +332,37 @@ module slc_tagpipe
     .plru_wdata_i (plru_wdata),
     .t2_move_i    (t2_move),
     .t3_reads_i   (t3_valid_q && op_reads_tags(t3_op_q.op)),
+    .t3_known_i   (t3_known),
     .t3_fix_o     (t3_fix),
     .t3_entries_o (t3_entries),
     .t3_plru_o    (t3_plru),
     .t3_move_i    (t3_move),
     .t4_words_o   (t4_words),
-    .t4_err_o     (t4_err)
+    .t4_err_o     (t4_err),
+    .t4_bad_o     (t4_bad)
   );
 
   // SET WRITTEN BEHIND A REQUEST
   // A new request can follow a walk step of its set and read the set before the step's set
-  // write. It keeps the words it read and takes the step's restamp mask along: the lookup
-  // tests the restamped ways as dead under the walked view, a hit on one of them refreshes
-  // its stamp, and a set write of the request restamps them too. Its tag errors are the ones
-  // the step rewrote and logged, so they are dropped at T4. The mask comes from the step in
-  // T4 while the request is in T3, from the commit when the request moves out of T2 in that
-  // cycle, and from the set write when it moves in the cycle of the write. An op that stays
-  // in T2 over the write reads its set again.
+  // write. It keeps the words it read and takes the step's restamp mask and corrected ways
+  // along, held with it until it commits: the lookup tests the restamped ways as dead under
+  // the walked view, a hit on one of them refreshes its stamp, and a set write of the request
+  // restamps them too. It corrects the bad ways again in T3 but reports only those the step
+  // did not correct. The step's record comes from T4 while the request is in T3, from the
+  // commit when the request moves out of T2 in that cycle, and from the set write when it
+  // moves in the cycle of the write. An op that stays in T2 over the write reads its set
+  // again and takes nothing.
   logic             t3_reads;
   logic             walk_commit;     // the walk step in T4 commits with a set write
   logic [WAYS-1:0]  walk_restamp;    // ways it restamps
   logic             t3_walk_write;
   logic             t2_walk_write;   // the op moving out of T2 read the set the step writes
   logic [WAYS-1:0]  write_restamp;   // ways restamped by this cycle's set write
+  logic [WAYS-1:0]  write_bad_q;     // ways corrected by the step of this cycle's set write
   logic [WAYS-1:0]  t3_restamp;
   logic [WAYS-1:0]  t3_restamp_q;    // ways of the T3 words restamped after their read
-  logic             t3_old_q;        // the T3 words predate a walk step's set write
+  logic [WAYS-1:0]  t3_known_q;
   logic [WAYS-1:0]  t4_restamp_q;
-  logic             t4_old_q;
   logic             t2_next_reads;   // the op in T2 in the next cycle holds a set read
   logic [SET_W-1:0] t2_next_set;
 
@@ -367,7 +374,7 @@ module slc_tagpipe
   assign t3_walk_write = walk_write && t3_reads && (t3_set == t4_set);
   assign t2_walk_write = walk_commit && t2_needs_data && (t2_set == t4_set);
   assign t3_restamp    = t3_restamp_q | (t3_walk_write ? walk_restamp : '0);
-  assign t4_err_new    = t4_old_q ? '0 : t4_err;
+  assign t3_known      = t3_known_q | (t3_walk_write ? t4_bad : '0);
 
   assign t2_next_reads = t1_move ? t1_reads : (t2_valid_q && t2_needs_data && !t2_move);
   assign t2_next_set   = t1_move ? t1_set : t2_set;
@@ -375,23 +382,21 @@ module slc_tagpipe
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
       t2_stale_q   <= 1'b0;
+      write_bad_q  <= '0;
       t3_restamp_q <= '0;
-      t3_old_q     <= 1'b0;
+      t3_known_q   <= '0;
       t4_restamp_q <= '0;
-      t4_old_q     <= 1'b0;
     end else begin
-      t2_stale_q <= walk_commit && t2_next_reads && (t2_next_set == t4_set);
+      t2_stale_q  <= walk_commit && t2_next_reads && (t2_next_set == t4_set);
+      write_bad_q <= t4_bad;
       if (t2_move) begin
         t3_restamp_q <= (t2_stale_q ? write_restamp : '0) | (t2_walk_write ? walk_restamp : '0);
-        t3_old_q     <= t2_stale_q || t2_walk_write;
+        t3_known_q   <= (t2_stale_q ? write_bad_q : '0) | (t2_walk_write ? t4_bad : '0);
       end else if (commit_fire && t3_walk_write && !t3_move) begin
         t3_restamp_q <= t3_restamp;
-        t3_old_q     <= 1'b1;
+        t3_known_q   <= t3_known;
       end
-      if (t3_move) begin
-        t4_restamp_q <= t3_restamp;
-        t4_old_q     <= t3_old_q || t3_walk_write;
-      end
+      if (t3_move) t4_restamp_q <= t3_restamp;
     end
   end
 
@@ -580,7 +585,7 @@ module slc_tagpipe
     .op_i                (t4_op_q),
     .hazard_i            (t4_hazard),
     .lookup_i            (t4_lookup),
-    .tag_err_i           (t4_err_new),
+    .tag_err_i           (t4_err),
     .focus_way_i         (focus_way),
     .focus_entry_i       (focus_entry),
     .hit_stale_i         (hit_stale),
@@ -742,7 +747,7 @@ module slc_tagpipe
     .fire_i        (commit_fire),
     .op_i          (t4_op_q),
     .decision_i    (decision),
-    .tag_err_i     (t4_err_new),
+    .tag_err_i     (t4_err),
     .focus_entry_i (focus_entry),
     .fields_i      (t4_fields),
     .commit_o      (commit_o),
@@ -795,14 +800,15 @@ module slc_tagpipe
                                       (t4_op_q.op == OP_WALK) && op_is_request(t3_op_q.op))
   `SLC_ASSERT(walk_write_is_set_write_a, commit_fire && walk_write |-> set_write)
   `SLC_ASSERT(stale_of_written_set_a, t2_stale_q |-> t2_valid_q && (tag_addr == t2_set))
-  `SLC_ASSERT(old_words_of_request_a, t3_valid_q && t3_old_q |-> op_is_request(t3_op_q.op))
+  `SLC_ASSERT(walk_record_on_request_a, t3_valid_q && ((t3_restamp_q | t3_known_q) != '0) |->
+                                        op_is_request(t3_op_q.op))
   `SLC_ASSERT(walk_yields_once_a, walk_yield_arm |-> t4_first_q)
   `SLC_COVER(request_behind_walk_c, t3_valid_q && t4_valid_q && (t3_set == t4_set))
   `SLC_COVER(request_restamp_in_t3_c, t3_move && t3_walk_write && (walk_restamp != '0))
   `SLC_COVER(request_restamp_at_commit_c, t2_move && t2_walk_write && (walk_restamp != '0))
   `SLC_COVER(request_restamp_at_write_c, t2_move && t2_stale_q && (write_restamp != '0))
   `SLC_COVER(request_rereads_written_set_c, t2_stale_q && !t2_move)
-  `SLC_COVER(request_drops_walk_error_c, commit_fire && t4_old_q && (t4_err.ce || t4_err.ue))
+  `SLC_COVER(request_knows_walk_error_c, t3_move && (t3_known != '0))
   `SLC_COVER(walk_yields_c, t4_commit_ok && data_ready_i && !commit_go)
   `SLC_ASSERT(pass_start_in_t4_a,
               pass_start_o |-> t4_valid_q && (t4_op_q.op == OP_WALK) && (t4_set == '0))

@@ -32,7 +32,7 @@ module slc_tagpipe_issue
   input  logic [STAGES-1:0][SET_W-1:0]  stage_set_i,
   input  op_e  [STAGES-1:0]             stage_op_i,
   input  logic [STAGES-1:0]             stage_replay_i,
-  input  logic                          t4_writes_i,     // T4 may write its set at commit
+  input  logic                          walk_write_i,    // the walk step in T4 writes its set
 
   // Replay queue head and fill
   input  logic                          replay_valid_i,
@@ -252,11 +252,12 @@ module slc_tagpipe_issue
   assign new_go     = req_valid && init_done_i && credit_ok && !held_request(req_set);
 
   // A walk step on schedule takes only a slot that no new request can use, and only while
-  // T1 and T2 are empty and T4 will not write. Its own T1 read then never meets a set write,
-  // and a request that arrives behind it finds T1 free in the next cycle. The steps are
-  // thus at least three cycles apart, which keeps a pass of 1,024 steps well inside its
-  // schedule.
-  assign walk_room   = !stage_valid_i[0] && !stage_valid_i[1] && !t4_writes_i;
+  // no other walk step is in T1 or T2 and the one in T4 does not write. Its T1 read then
+  // never meets a walk step's set write, and a request that arrives behind it finds T1 free
+  // in the next cycle. Steps on schedule are thus at least three cycles apart, which keeps
+  // a pass of 1,024 steps inside its schedule.
+  assign walk_room = !(stage_valid_i[0] && (stage_op_i[0] == OP_WALK)) &&
+                     !(stage_valid_i[1] && (stage_op_i[1] == OP_WALK)) && !walk_write_i;
   assign maint_first = maint_go && ((maint_land.step.op != OP_WALK) || maint_urgent);
 
   assign install_take = free_i && install_go;
@@ -318,8 +319,7 @@ module slc_tagpipe_issue
   `SLC_ASSERT(walk_on_schedule_idle_a,
               maint_take && (maint_land.step.op == OP_WALK) && !maint_urgent |-> !new_go)
   `SLC_ASSERT(walk_on_schedule_room_a,
-              maint_take && (maint_land.step.op == OP_WALK) && !maint_urgent |->
-              !stage_valid_i[0] && !stage_valid_i[1] && !t4_writes_i)
+              maint_take && (maint_land.step.op == OP_WALK) && !maint_urgent |-> walk_room)
   `SLC_COVER(req_landed_issue_c, req_landed && req_take)
   `SLC_COVER(install_landed_issue_c, install_landed && install_take)
   `SLC_COVER(rcw_landed_issue_c, rcw_landed && rcw_take)

@@ -270,8 +270,11 @@ module slc_tagpipe_lookup
   assign hit_o = lookup.hit;
 
   // ASSERTIONS
+  // A set still under correction can show a corrupted tag equal to another way's, so a line
+  // is checked for one way only when its op leaves T3.
   // verilog_format: off
-  `SLC_ASSERT(one_way_per_line_a, valid_i && op_reads_tags(op_i.op) |-> $onehot0(hit_ways))
+  `SLC_ASSERT(one_way_per_line_a,
+              valid_i && move_i && op_reads_tags(op_i.op) |-> $onehot0(hit_ways))
   `SLC_ASSERT(one_victim_a, valid_i |-> $onehot(victim_select))
   `SLC_ASSERT(flush_bounds_current_a, valid_i && (op_i.op == OP_FLUSH) |->
               (base_q == flush_sel_i.base) &&

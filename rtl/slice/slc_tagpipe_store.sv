@@ -24,13 +24,15 @@ module slc_tagpipe_store
   input  logic               t2_move_i,
   // T3
   input  logic               t3_reads_i,     // T3 holds an op that read its set
+  input  logic [WAYS-1:0]    t3_known_i,     // bad ways a walk step of the set already logged
   output logic               t3_fix_o,       // the set spends this cycle on a correction
   output tag_set_t           t3_entries_o,
   output logic [PLRU_W-1:0]  t3_plru_o,
   // T3 to T4
   input  logic               t3_move_i,
   output tag_word_set_t      t4_words_o,
-  output tag_err_t           t4_err_o
+  output tag_err_t           t4_err_o,
+  output logic [WAYS-1:0]    t4_bad_o        // ways the op in T4 corrected
 );
 
   `include "slc_assert.svh"
@@ -167,20 +169,31 @@ module slc_tagpipe_store
 
   // The error report names the lowest uncorrectable way, else the lowest corrected way.
   // Ways are repaired from the lowest up, so the first of each kind is the one reported.
+  // A way that a walk step of the set corrected and logged after this op read it is
+  // repaired again here but not reported.
+  logic [WAYS-1:0] t3_bad_q;   // ways corrected in T3
+  logic            fix_logs;
+
+  assign fix_logs = (fix_select & t3_known_i) == '0;
+
   always_ff @(posedge clk_i) begin
     if (t2_move_i) begin
       t3_words_q <= t2_words;
       t3_plru_q  <= plru_rdata;
       t3_err_q   <= '0;
+      t3_bad_q   <= '0;
     end else if (t3_fix_o) begin
       for (int unsigned way = 0; way < WAYS; way++) begin
         if (fix_select[way]) t3_words_q[way] <= fixed_word;
       end
-      if (fix_ue) t3_err_q.ue <= 1'b1;
-      else t3_err_q.ce <= 1'b1;
-      if ((fix_ue && !t3_err_q.ue) || (!t3_err_q.ue && !t3_err_q.ce)) begin
-        t3_err_q.way      <= fix_way;
-        t3_err_q.syndrome <= fix_syndrome;
+      t3_bad_q <= t3_bad_q | fix_select;
+      if (fix_logs) begin
+        if (fix_ue) t3_err_q.ue <= 1'b1;
+        else t3_err_q.ce <= 1'b1;
+        if ((fix_ue && !t3_err_q.ue) || (!t3_err_q.ue && !t3_err_q.ce)) begin
+          t3_err_q.way      <= fix_way;
+          t3_err_q.syndrome <= fix_syndrome;
+        end
       end
     end
   end
@@ -192,18 +205,21 @@ module slc_tagpipe_store
   end
 
   // T4
-  tag_word_set_t t4_words_q;
-  tag_err_t      t4_err_q;
+  tag_word_set_t   t4_words_q;
+  tag_err_t        t4_err_q;
+  logic [WAYS-1:0] t4_bad_q;
 
   always_ff @(posedge clk_i) begin
     if (t3_move_i) begin
       t4_words_q <= t3_words_q;
       t4_err_q   <= t3_err_q;
+      t4_bad_q   <= t3_bad_q;
     end
   end
 
   assign t4_words_o = t4_words_q;
   assign t4_err_o   = t4_err_q;
+  assign t4_bad_o   = t4_bad_q;
 
   // ASSERTIONS
   // verilog_format: off
@@ -213,6 +229,7 @@ module slc_tagpipe_store
   `SLC_ASSERT(no_move_while_fixing_a, t3_fix_o |-> !t3_move_i)
   `SLC_ASSERT(one_row_read_a, $onehot0(row_read_q))
   `SLC_ASSERT(no_fix_on_move_a, t3_fix_o |-> !t2_move_i)
+  `SLC_COVER(known_error_not_logged_c, t3_fix_o && !fix_logs)
   // verilog_format: on
 
 endmodule
