@@ -1,5 +1,5 @@
   // WRITE, WRITE-BACK, FORWARD AND FILL THROUGHPUT
-  localparam string PERF_TEST_NAMES = "write_bandwidth writeback_bandwidth forward_bandwidth fill_bandwidth walk_hit_latency";
+  localparam string PERF_TEST_NAMES = "write_bandwidth writeback_bandwidth forward_bandwidth fill_bandwidth walk_hit_latency walk_write_hit_latency";
 
   // A read finds the full line of a write-back entry only while the forward
   // queue of its slice holds at most two reads, so a slice with at most three
@@ -633,31 +633,47 @@
       tb_error($sformatf("read of resident line %09h did not hit", line));
   endtask
 
-  task automatic test_walk_hit_latency();
-    la_t lines[$];
-    int sets[$];
-    longint spacing[WALK_HIT_OFFSETS];  // take of a set's walk step after that of its lead set
-    longint to_ar;  // decision edge to AR handshake
-    longint to_t0;  // AR handshake to T0
-    longint calib_worst;
-    longint worst;
-    longint calib_end;
-    int worst_offset;
-    int reached[WALK_HIT_OFFSETS];
-    int late_reads;
+  // Reads of one phase against the 16-cycle target
+  typedef struct {
     int reads;
-    int rounds;
-    int pass;
-    wait_init();
-    rounds = knob("rounds", 2);
-    set_latency(10, 10);
-    for (int i = 0; i < WALK_HIT_OFFSETS; i++) begin
-      sets.push_back(100 * (i + 1));
-      lines.push_back(make_line(WALK_HIT_SLICE, 100 * (i + 1), 'h56));
+    int late;
+    int ahead;  // reads that found a planted tag error before the walk step
+    longint worst;
+    int worst_set;
+    int worst_offset;
+  } walk_hit_stats_t;
+
+  // Counts one read, with an error for each of the first error_limit late ones
+  function automatic void walk_hit_tally(ref walk_hit_stats_t stats, input string label, int pass,
+                                         int set, int offset, longint latency, int error_limit);
+    stats.reads++;
+    if (latency > stats.worst) begin
+      stats.worst = latency;
+      stats.worst_set = set;
+      stats.worst_offset = offset;
     end
-    foreach (lines[i]) submit(line_read(0, 1, lines[i], 0));
-    wait_quiet();
-    walk_hit_log(WALK_HIT_SLICE);
+    if (latency <= WALK_HIT_TARGET) return;
+    stats.late++;
+    if (stats.late <= error_limit)
+      tb_error($sformatf(
+               "%s: pass %0d, read of set %0d at offset %0d took %0d cycles, over %0d",
+               label,
+               pass,
+               set,
+               offset,
+               latency,
+               WALK_HIT_TARGET
+               ));
+  endfunction
+
+  // Spacing of the walk steps in a pass without traffic, then the delays from
+  // the decision edge to AR and from AR to T0 of reads between two passes.
+  // Returns early in the pass after those reads.
+  task automatic walk_hit_calibrate(la_t lines[$], int sets[$],
+                                    output longint spacing[WALK_HIT_OFFSETS], output longint to_ar,
+                                    output longint to_t0, output int pass);
+    longint calib_worst;
+    longint calib_end;
 
     // A pass of the walker alone
     walk_hit_next_pass(pass);
@@ -685,6 +701,7 @@
     to_ar = -1;
     to_t0 = -1;
     calib_worst = 0;
+    calib_end = 0;
     wait_cycles(50);
     foreach (lines[i]) begin
       axi_txn t;
@@ -726,18 +743,29 @@
                walk_hit_take[pass*NSETS],
                calib_end
                ));
+  endtask
 
-    // Timed passes. Later rounds go again over the offsets not reached.
+  // Timed passes, the first of them the current pass. Later rounds go again
+  // over the offsets not reached. With plant_ways given, a correctable tag
+  // error is planted in that way of every set at the start of each pass, so
+  // that the walk step of the set rewrites it.
+  task automatic walk_hit_timed(string label, la_t lines[$], int sets[$], int plant_ways[$],
+                                longint spacing[WALK_HIT_OFFSETS], longint to_ar, longint to_t0,
+                                int rounds, int error_limit, inout int pass,
+                                output walk_hit_stats_t stats, output int planted);
+    int reached[WALK_HIT_OFFSETS];
     foreach (reached[k]) reached[k] = 0;
-    worst = 0;
-    worst_offset = -1;
-    late_reads = 0;
-    reads = 0;
+    stats = '{worst_offset: -1, worst_set: -1, default: 0};
+    planted = 0;
     for (int round = 0; round < rounds + 2; round++) begin
       int missing[$];
       foreach (reached[k]) if (reached[k] == 0) missing.push_back(k);
       if (round >= rounds && missing.size() == 0) break;
       if (round > 0) walk_hit_next_pass(pass);
+      foreach (plant_ways[i]) begin
+        plant_tag_error(WALK_HIT_SLICE, sets[i], plant_ways[i], 1);
+        planted++;
+      end
       foreach (sets[i]) begin
         axi_txn t;
         longint lead;
@@ -763,15 +791,27 @@
         offset = int'(arrive - take);
         latency = t.t_first - t.t_addr;
         committed = walk_hit_commit_of(pass, sets[i]);
-        reads++;
         if (take >= 0 && offset >= 0 && offset < WALK_HIT_OFFSETS) reached[offset]++;
-        if (latency > WALK_HIT_TARGET) late_reads++;
-        if (latency > worst) begin
-          worst = latency;
-          worst_offset = offset;
+
+        // A read that commits ahead of the walk step corrects the planted
+        // error itself, which costs it one cycle in T3, so it is allowed 17.
+        if (plant_ways.size() > 0 && committed > t.ops[0].commit_cycle - 1) begin
+          stats.ahead++;
+          if (latency > WALK_HIT_TARGET + 1)
+            tb_error($sformatf(
+                     "%s: pass %0d, read of set %0d ahead of the walk step took %0d cycles, over %0d",
+                     label,
+                     pass,
+                     sets[i],
+                     latency,
+                     WALK_HIT_TARGET + 1
+                     ));
+        end else begin
+          walk_hit_tally(stats, label, pass, sets[i], offset, latency, error_limit);
         end
         tb_note($sformatf(
-                "pass %0d set %0d: offset %0d (aimed %0d) latency %0d cycles; walk step taken %0d, committed %0d; AR %0d, T0 %0d, commit %0d, first R %0d",
+                "%spass %0d set %0d: offset %0d (aimed %0d) latency %0d cycles; walk step taken %0d, committed %0d; AR %0d, T0 %0d, commit %0d, first R %0d",
+                (label == "") ? "" : {label, ", "},
                 pass,
                 sets[i],
                 offset,
@@ -786,32 +826,360 @@
                 ));
       end
     end
-    walk_hit_stop = 1;
 
     foreach (reached[k]) begin
       tb_note($sformatf("offset %0d after the walk step: %0d reads", k, reached[k]));
       if (reached[k] == 0)
         tb_error($sformatf("no read reached T0 %0d cycles after the walk step of its set", k));
     end
+  endtask
+
+  task automatic test_walk_hit_latency();
+    la_t lines[$];
+    int sets[$];
+    int no_plants[$];
+    longint spacing[WALK_HIT_OFFSETS];
+    longint to_ar;
+    longint to_t0;
+    walk_hit_stats_t stats;
+    int rounds;
+    int pass;
+    int planted;
+    wait_init();
+    rounds = knob("rounds", 2);
+    set_latency(10, 10);
+    for (int i = 0; i < WALK_HIT_OFFSETS; i++) begin
+      sets.push_back(100 * (i + 1));
+      lines.push_back(make_line(WALK_HIT_SLICE, 100 * (i + 1), 'h56));
+    end
+    foreach (lines[i]) submit(line_read(0, 1, lines[i], 0));
+    wait_quiet();
+    walk_hit_log(WALK_HIT_SLICE);
+
+    walk_hit_calibrate(lines, sets, spacing, to_ar, to_t0, pass);
+    walk_hit_timed("", lines, sets, no_plants, spacing, to_ar, to_t0, rounds, 0, pass, stats,
+                   planted);
+    walk_hit_stop = 1;
+
     tb_note($sformatf(
             "read hits behind a walk step of their set: %0d reads, worst %0d cycles at offset %0d, %0d over %0d cycles",
-            reads,
-            worst,
-            worst_offset,
-            late_reads,
+            stats.reads,
+            stats.worst,
+            stats.worst_offset,
+            stats.late,
             WALK_HIT_TARGET
             ));
-    figure("read_hit_latency_walk_step", $sformatf("%0d", worst), "cycles", $sformatf(
+    figure("read_hit_latency_walk_step", $sformatf("%0d", stats.worst), "cycles", $sformatf(
            "<= %0d", WALK_HIT_TARGET));
-    if (worst > WALK_HIT_TARGET)
+    if (stats.worst > WALK_HIT_TARGET)
       tb_error($sformatf(
                "%0d of %0d read hits behind a walk step of their set took over %0d cycles, worst %0d at offset %0d",
-               late_reads,
-               reads,
+               stats.late,
+               stats.reads,
                WALK_HIT_TARGET,
-               worst,
-               worst_offset
+               stats.worst,
+               stats.worst_offset
                ));
+    set_latency(20, 40);
+    check_counters();
+  endtask
+
+  // READ HITS WHILE WALK STEPS WRITE THEIR SETS
+  // Idle lines make the walk steps of their sets write in every pass. In slc8
+  // they belong to partition 1 with DECAY 1 and EPOCH_LOG2 12, and once dead
+  // they are restamped in every pass. slc2 has no stamps, so there the walk
+  // steps rewrite correctable tag errors planted before the pass. Partition 0
+  // reads a line of each of nine such sets, timed as in top_walk_hit_latency
+  // (own set). It then reads lines of far sets one at a time while the walker
+  // restamps a run of consecutive sets in slc8 (restamp run), and while it
+  // rewrites errors planted in every set of that run (rewrite run). Every read
+  // must give its first R beat within 16 cycles.
+  localparam int WALK_WRITE_OWN_FIRST = 384;  // own sets, 64 apart
+  localparam int WALK_WRITE_RUN_MAX = WALK_WRITE_OWN_FIRST - 2 * WALK_HIT_LEAD;
+  localparam int WALK_WRITE_FAR_FIRST = 1000;
+  localparam int WALK_WRITE_FAR_LINES = 16;
+  localparam int WALK_WRITE_ERRORS = 4;  // late reads reported one by one, per phase
+  localparam longint WALK_WRITE_IDLE_TAG = 'hD00;
+
+  task automatic walk_write_load(la_t lines[$], int part);
+    foreach (lines[i]) begin
+      int port;
+      port = i % NPORTS;
+      while (ar_queue[port].size() >= 8) @(posedge clk);
+      submit(line_read(port, 2, lines[i], part));
+    end
+  endtask
+
+  // Read hits of the far lines, one at a time with varied gaps, from the take
+  // of the walk step of set first until the walk step of set last commits.
+  // The offset of a read is its AR less that take. Walk commits of the run
+  // between a read's AR and its first R are counted in met.
+  task automatic walk_write_run(string label, la_t lines[$], int first, int last, int pass,
+                                int start, ref walk_hit_stats_t stats, ref int met);
+    longint take;
+    longint decide;
+    int n;
+    walk_hit_wait_take(pass, first, take);
+    if (take < 0) begin
+      tb_error($sformatf("%s: pass %0d has no walk step of set %0d", label, pass, first));
+      return;
+    end
+    decide = cycle + 1 + start;
+    n = 0;
+    forever begin
+      axi_txn t;
+      la_t line;
+      longint latency;
+      int read_set;
+      int walked;
+      int writes;
+      if (walk_hit_pass != pass || walk_hit_commit_of(pass, last) >= 0) break;
+      line = lines[n%lines.size()];
+      read_set = set_of_line(line);
+      walk_hit_read(line, decide, t);
+      latency = t.t_first - t.t_addr;
+      walked = -1;
+      writes = 0;
+      for (int set = first; set <= last; set++) begin
+        longint committed;
+        if (walk_hit_take.exists(pass * NSETS + set) && walk_hit_take[pass*NSETS+set] <= t.t_addr)
+          walked = set;
+        committed = walk_hit_commit_of(pass, set);
+        if (committed >= t.t_addr && committed <= t.t_first) writes++;
+      end
+      met += writes;
+      walk_hit_tally(stats, label, pass, read_set, int'(t.t_addr - take), latency,
+                     WALK_WRITE_ERRORS);
+      tb_note($sformatf(
+              "%s, pass %0d set %0d: offset %0d latency %0d cycles; AR %0d, first R %0d; last walk step taken before AR set %0d, %0d walk commits of the run in between",
+              label,
+              pass,
+              read_set,
+              t.t_addr - take,
+              latency,
+              t.t_addr,
+              t.t_first,
+              walked,
+              writes
+              ));
+      n++;
+      decide = cycle + 1 + (n * 7) % 13;
+    end
+  endtask
+
+  function automatic void walk_write_report(string label, walk_hit_stats_t stats);
+    tb_note($sformatf(
+            "%s: %0d reads, worst %0d cycles (set %0d, offset %0d), %0d over %0d cycles, %0d more ahead of their walk step",
+            label,
+            stats.reads,
+            stats.worst,
+            stats.worst_set,
+            stats.worst_offset,
+            stats.late,
+            WALK_HIT_TARGET,
+            stats.ahead
+            ));
+    if (stats.late > 0)
+      tb_error($sformatf(
+               "%s: %0d of %0d read hits took over %0d cycles, worst %0d in set %0d at offset %0d",
+               label,
+               stats.late,
+               stats.reads,
+               WALK_HIT_TARGET,
+               stats.worst,
+               stats.worst_set,
+               stats.worst_offset
+               ));
+  endfunction
+
+  task automatic test_walk_write_hit_latency();
+    la_t own_lines[$];
+    la_t idle_lines[$];
+    la_t run_lines[$];
+    la_t far_lines[$];
+    int own_sets[$];
+    int plant_ways[$];
+    longint spacing[WALK_HIT_OFFSETS];
+    longint to_ar;
+    longint to_t0;
+    longint base_count[6];
+    longint count;
+    longint worst;
+    walk_hit_stats_t own;
+    walk_hit_stats_t restamp_run;
+    walk_hit_stats_t rewrite_run;
+    err_log_t log;
+    logic [31:0] irq_status;
+    int restamp_met;
+    int rewrite_met;
+    int restamped;
+    int planted;
+    int own_planted;
+    int first_set;
+    int first_way;
+    int run_sets;
+    int rounds;
+    int run_passes;
+    int error_passes;
+    int idle_part;
+    int pass;
+    wait_init();
+    rounds = knob("rounds", 2);
+    run_sets = knob("run_sets", 256);
+    run_passes = knob("run_passes", 4);
+    error_passes = knob("error_passes", 3);
+    if (run_sets > WALK_WRITE_RUN_MAX) run_sets = WALK_WRITE_RUN_MAX;
+    set_latency(10, 10);
+    idle_part = HAS_DECAY ? 1 : 0;
+    if (HAS_DECAY) begin
+      slc_part_cfg(1, 16'h00FF, 12, 1);
+      slc_commit();
+    end
+
+    // Resident lines
+    for (int i = 0; i < WALK_HIT_OFFSETS; i++) begin
+      own_sets.push_back(WALK_WRITE_OWN_FIRST + 64 * i);
+      own_lines.push_back(make_line(WALK_HIT_SLICE, own_sets[i], 'h56));
+      idle_lines.push_back(make_line(WALK_HIT_SLICE, own_sets[i], WALK_WRITE_IDLE_TAG));
+    end
+    for (int set = 0; set < run_sets; set++)
+      run_lines.push_back(make_line(WALK_HIT_SLICE, set, WALK_WRITE_IDLE_TAG));
+    for (int i = 0; i < WALK_WRITE_FAR_LINES; i++)
+      far_lines.push_back(make_line(WALK_HIT_SLICE, WALK_WRITE_FAR_FIRST + i, 'h56));
+    walk_write_load(idle_lines, idle_part);
+    walk_write_load(run_lines, idle_part);
+    walk_write_load(own_lines, 0);
+    walk_write_load(far_lines, 0);
+    wait_quiet();
+    foreach (idle_lines[i]) plant_ways.push_back(model_way(idle_lines[i]));
+    for (int kind = 0; kind < 6; kind++) slc_err_count(kind, base_count[kind]);
+    slc_err_clear();
+    walk_hit_log(WALK_HIT_SLICE);
+
+    // Idle lines dead
+    if (HAS_DECAY) begin
+      int dead;
+      int passes_waited;
+      passes_waited = 0;
+      do begin
+        walk_hit_next_pass(pass);
+        passes_waited++;
+        dead = 0;
+        foreach (idle_lines[i]) if (model_line_dead(idle_lines[i])) dead++;
+        foreach (run_lines[i]) if (model_line_dead(run_lines[i])) dead++;
+      end while (passes_waited < 10 &&
+                 (passes_waited < 6 || dead < idle_lines.size() + run_lines.size()));
+      tb_note($sformatf(
+              "%0d of %0d idle lines of partition 1 dead after %0d walker passes",
+              dead,
+              idle_lines.size() + run_lines.size(),
+              passes_waited
+              ));
+      if (dead != idle_lines.size() + run_lines.size())
+        tb_error("idle lines of partition 1 still live after ten walker passes");
+      last_progress = cycle;
+    end
+
+    // Own set
+    walk_hit_calibrate(own_lines, own_sets, spacing, to_ar, to_t0, pass);
+    if (HAS_DECAY) plant_ways.delete();
+    else begin
+      first_set = own_sets[0];
+      first_way = plant_ways[0];
+    end
+    walk_hit_timed("own set", own_lines, own_sets, plant_ways, spacing, to_ar, to_t0, rounds,
+                   WALK_WRITE_ERRORS, pass, own, own_planted);
+    planted = own_planted;
+
+    // Restamp run
+    restamp_run = '{worst_offset: -1, worst_set: -1, default: 0};
+    restamp_met = 0;
+    restamped = 0;
+    if (HAS_DECAY) begin
+      for (int round = 0; round < run_passes; round++) begin
+        longint restamps_before;
+        walk_hit_next_pass(pass);
+        restamps_before = restamps;
+        walk_write_run("restamp run", far_lines, 0, run_sets - 1, pass, (round * 5) % 17,
+                       restamp_run, restamp_met);
+        wait_cycles(2);
+        restamped += int'(restamps - restamps_before);
+        if (restamps - restamps_before != run_sets)
+          tb_error($sformatf(
+                   "pass %0d restamped %0d lines in sets 0 to %0d, expected one in every set",
+                   pass,
+                   restamps - restamps_before,
+                   run_sets - 1
+                   ));
+      end
+    end
+
+    // Rewrite run. Errors are planted once the walker has passed the run.
+    rewrite_run = '{worst_offset: -1, worst_set: -1, default: 0};
+    rewrite_met = 0;
+    for (int round = 0; round < error_passes; round++) begin
+      while (walk_hit_commit_of(walk_hit_pass, run_sets - 1) < 0) @(posedge clk);
+      foreach (run_lines[i]) begin
+        if (planted == 0) begin
+          first_set = i;
+          first_way = model_way(run_lines[i]);
+        end
+        plant_tag_error(WALK_HIT_SLICE, i, model_way(run_lines[i]), 1);
+        planted++;
+      end
+      walk_hit_next_pass(pass);
+      walk_write_run("rewrite run", far_lines, 0, run_sets - 1, pass, (round * 5 + 3) % 17,
+                     rewrite_run, rewrite_met);
+    end
+    walk_hit_stop = 1;
+    wait_cycles(10);
+
+    // Results
+    walk_write_report("own set", own);
+    if (HAS_DECAY) walk_write_report("restamp run", restamp_run);
+    walk_write_report("rewrite run", rewrite_run);
+    tb_note($sformatf(
+            "walk steps that wrote their sets: %0d restamps in the restamp run, %0d commits of the run during its reads; %0d tag errors planted, %0d in the own sets, %0d commits of the rewrite run during its reads",
+            restamped,
+            restamp_met,
+            planted,
+            own_planted,
+            rewrite_met
+            ));
+    worst = own.worst;
+    if (restamp_run.worst > worst) worst = restamp_run.worst;
+    if (rewrite_run.worst > worst) worst = rewrite_run.worst;
+    figure("read_hit_latency_walk_write", $sformatf("%0d", worst), "cycles", $sformatf(
+           "<= %0d", WALK_HIT_TARGET));
+    if (HAS_DECAY && restamp_met == 0) tb_error("no walk step restamped a set during a read");
+    if (rewrite_met == 0) tb_error("no walk step rewrote a set during a read");
+
+    // Every planted error found once, by its walk step
+    for (int kind = 0; kind < 6; kind++) begin
+      longint expected;
+      slc_err_count(kind, count);
+      expected = (kind == COUNT_TAG_CE) ? longint'(planted) : 0;
+      if (count - base_count[kind] != expected)
+        tb_error($sformatf(
+                 "ERR_COUNT%0d moved by %0d, expected %0d", kind, count - base_count[kind], expected
+                 ));
+    end
+    slc_err_log(log);
+    if (planted > 0) begin
+      expect_log(log, 1, WALK_HIT_SLICE, first_set, first_way, '0, 0, "first planted tag error");
+      if (log.lost != longint'(planted - 1) || log.overflow != (planted > 1))
+        tb_error($sformatf(
+                 "log overflow %0d lost %0d, expected %0d and %0d",
+                 log.overflow,
+                 log.lost,
+                 planted > 1,
+                 planted - 1
+                 ));
+      slc_irq_status(irq_status);
+      if (!irq_status[IRQ_TAG_CE]) tb_error("IRQ_STATUS.TAG_CE clear after planted tag errors");
+    end
+    slc_irq_clear(32'h1 << IRQ_TAG_CE);
+    slc_err_clear();
     set_latency(20, 40);
     check_counters();
   endtask
@@ -821,3 +1189,4 @@
   `TB_TEST(forward_bandwidth)
   `TB_TEST(fill_bandwidth)
   `TB_TEST(walk_hit_latency)
+  `TB_TEST(walk_write_hit_latency)
