@@ -33,9 +33,7 @@ field records are declared in ``slc_data_pkg``.
 ``slc_slice`` assembles the slice around it: the read request queues, the
 write ingress and write data buffer, the request arbiter, the tag pipeline,
 ``slc_maint``, ``slc_mshr``, ``slc_wb``, the per-port response and write ack
-queues, and the merge of error events. It holds back a walk step that is not
-urgent while a new request waits, because the tag pipeline issues every
-maintenance step ahead of new requests.
+queues, and the merge of error events.
 
 Array organization
 ------------------
@@ -264,11 +262,14 @@ W           merged beat encoded and registered at its group
 ==========  ==========================================================================  ========  ======
 
 From the AR handshake to the first R beat, an unloaded read hit takes 16
-cycles and a loaded one 18. The 16 cycles hold wherever the walker is: a
-read whose line op reaches T0 0 to 8 cycles after the walk step of its set
-takes 16 cycles too (``make test VARIANT=slc8 SEED=11
-TESTS='@(top_hit_latency|top_walk_hit_latency)'``, both variants). At the
-data unit, a kept launch reaches its port queue three cycles after its
+cycles and a loaded one 18. The 16 cycles hold wherever the walker is,
+with walk steps that write nothing and with walk steps that restamp their
+sets: a read whose line op reaches T0 0 to 8 cycles after the walk step of
+its set takes 16 cycles, and so does a read of another set while the walker
+restamps a run of sets (``make test VARIANT=slc8 SEED=11
+TESTS='@(top_hit_latency|top_walk_hit_latency|top_walk_write_hit_latency)'``,
+the first two in both variants). Walk steps that rewrite tag errors still
+cost a read behind them up to 3 cycles (Known issues). At the data unit, a kept launch reaches its port queue three cycles after its
 commit and an issued read five cycles after it.
 
 The response code of a hit beat (``SLVERR`` for a poisoned word, otherwise

@@ -24,6 +24,15 @@ Failing tests
   response, against more than 64 for both. slc8 reaches every case (Test
   plan, Model rules).
 
+- ``top_walk_rewrite_hit_latency``: while walk steps rewrite correctable
+  tag errors planted before each pass, read hits of their own sets take up
+  to 19 cycles and read hits of other sets up to 18, in both variants (seed
+  11). The set write costs no cycle, but a walk step spends a cycle in T3
+  per bad way, the op behind it, held in T2, reads its set again, and a read
+  of the same set also corrects the error itself (Weaknesses found).
+  Restamping walk steps cost no cycle (``top_walk_write_hit_latency``, 16
+  cycles).
+
 Features not yet built
 ----------------------
 
@@ -104,6 +113,15 @@ Missed targets
 Weaknesses found
 ----------------
 
+- A walk step whose set has a tag error delays the ops behind it: it spends
+  one cycle in T3 per bad way, and an op held in T2 meanwhile reads its set
+  again, so an unloaded read hit right behind it takes 2 to 4 more cycles.
+  A walk step with a data scrub due takes the T4 launch of a read hit that
+  commits right behind it, which then takes the loaded path. The read-hit
+  latency of 16 cycles is measured with no tag error and SCRUB_EN clear
+  (Tag pipeline, Hazards and holds). The first case fails
+  ``top_walk_rewrite_hit_latency`` (Failing tests). The second was found by
+  working cycles through the rules, and no test measures it.
 - The walker pass spacing test reaches its case (a walk step of set 0 that
   commits more than 64 cycles after its offer, a figure kept only as its
   reach threshold) in slc8 at seeds 1 to 8 and

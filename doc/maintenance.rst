@@ -104,9 +104,11 @@ hit latency.
 
 A walk step that is not urgent must only take a tag slot that no new request
 wants. The tag pipeline issues it only in cycles in which no new request can
-issue, whether the step arrives straight or waits in the landing, and a new
-request of the same set that arrives while the step is in T1 to T4 is not
-held behind it (tag pipeline notes, Hazards and holds).
+issue, whether the step arrives straight or waits in the landing, and only
+while no other walk step is in T1 or T2 and the one in T4 does not write, so
+steps on schedule are at least three cycles apart. A new request that arrives while the step is in T1
+to T4 is not held behind it, and a step that writes its set lets such a
+request read first (tag pipeline notes, Hazards and holds).
 
 The pass number ``n`` counts passes from 0 after reset and wraps at 2^14. With
 ``k`` = SCRUB_SHIFT (values above 10 act as 10), walk step ``s`` of pass ``n``

@@ -547,8 +547,8 @@ mshr      slc2     3a7032d  17,453  +64.0   ``make pnr VARIANT=slc2 PNR_BLOCKS=m
 mshr      slc8     cf0fa1c  17,223  +66.8   ``make pnr-check VARIANT=slc8``
 wb        slc2     3a7032d  4,832   +74.5   ``make pnr VARIANT=slc2 PNR_BLOCKS=wb``
 wb        slc8     cf0fa1c  4,708   +74.5   ``make pnr-check VARIANT=slc8``
-tagpipe   slc2     35fab45  29,023  +64.9   ``make pnr-check VARIANT=slc2 PNR_BLOCKS=tagpipe``
-tagpipe   slc8     35fab45  32,794  +59.2   ``make pnr-check VARIANT=slc8 PNR_BLOCKS=tagpipe``
+tagpipe   slc2     05abeac  29,313  +59.2   ``make pnr VARIANT=slc2 PNR_BLOCKS=tagpipe``
+tagpipe   slc8     05abeac  33,119  +56.4   ``make pnr-check VARIANT=slc8 PNR_BLOCKS=tagpipe``
 glue      slc2     3a7032d  12,710  +60.1   ``make pnr VARIANT=slc2 PNR_BLOCKS=glue``
 glue      slc8     3a7032d  14,732  +56.4   ``make pnr-check VARIANT=slc8 PNR_BLOCKS=glue``
 port      slc2     3a7032d  29,984  +81.6   ``make pnr VARIANT=slc2 PNR_BLOCKS=port``

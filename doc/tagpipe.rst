@@ -149,7 +149,9 @@ lookup saw at T3: between T3 and T4 it changes only for the set of a walk
 step, and the lookup of a request behind that step already takes the walked
 view (a pass start moves every other set from E_cur to E_prev, which then
 holds the same epochs). The decay
-enables come from the tables read at T3, kept in the lookup record.
+enables come from the tables read at T3, kept in the lookup record. A
+request that carries a walk step's restamp mask (Hazards and holds) also
+counts a hit on a masked way as stale.
 
 The lookup holds its record for the op in T4, loaded when the op moves from
 T3 to T4. The partition tables are therefore read once per op, at T3, and
@@ -219,14 +221,57 @@ pointer move and its set write can concern the request:
   the walked view, because that op can move to T4 only with the step's
   commit.
 - A walk step writes its set only for a restamp or a tag error, both known
-  from its T4 registers. An op of that set in T3 then waits while the step
-  is in T4 and in the cycle of the write, and in that cycle it takes the
-  written set into its T3 register and drops the errors it found. An op that
-  moves from T2 in the cycle of the write takes the written set on its way,
-  and one that stays in T2 reads the set again afterwards.
+  from its T4 registers. A request of that set that read the set before the
+  write keeps the words it read and takes two masks from the step, the ways
+  it restamps and the ways it corrected. The request takes them from the
+  step's T4 registers while it is in T3, from the commit if it leaves T2 in
+  that cycle, and from the registers of the set write if it leaves T2 in the
+  cycle of the write. It keeps them in its T3 record until it moves to T4,
+  and the restamp mask in its T4 record until it commits. A request that
+  stays in T2 over the write reads the set again and takes nothing.
+- The lookup counts a restamped way as dead when its owner has decay on and
+  armed, which is what the new stamp gives under the walked view. At T4 a
+  hit on a restamped way is stale when its owner has decay on, and a set
+  write of the request restamps every masked way that it does not replace.
+- The request corrects its bad ways in T3 like any op, but reports only the
+  ways that the step did not correct. A way that went bad between the two
+  reads is therefore reported once, by the request, and a tag error that the
+  step found is logged once, by the step.
 
-The request thus loses two cycles in T3 when the step writes its set and
-none otherwise, and a tag error in the set is logged once, by the walk step.
+A request thus loses no cycle behind a walk step of its set, except for its
+own correction cycles when the set has a tag error.
+
+Walk steps also use the one tag port, for their T1 read and their set write.
+Two rules keep the steps taken in idle slots out of the way of a request that
+arrives after them:
+
+- A walk step that is not urgent issues only while no other walk step is in
+  T1 or T2 and the walk step in T4, if any, does not write its set. Its T1
+  read then never meets a walk step's set write, so it leaves T1 in the next
+  cycle, and a request that arrives behind it finds T1 free. Walk steps on
+  schedule are therefore at least three cycles apart, and a pass of them
+  alone takes at least 3,072 cycles, inside the schedule's 3,840. Other ops
+  in the pipe do not stop a step, so that moderate traffic does not push the
+  walker onto its urgency schedule.
+- A walk step that writes its set commits one cycle late, in its first T4
+  cycle only, when a new request waits at T0, T1 can take it while T3 and T4
+  hold, and no op stays in T2 to read its set again. The request's T1 read
+  then comes before the set write. The test reads the request's landing,
+  initialization and park credit but not its set hold, so that the commit
+  does not wait for the set compares. A step that waits for a request that
+  is then held loses that one cycle only.
+
+Two cases still cost an unloaded read hit cycles behind a walk step. A walk
+step whose set has k bad tag ways spends k cycles in T3, and the ops behind
+it wait, an op held in T2 also for its read again. A walk step with a data
+scrub due commits a data op, and the launch of a read hit right behind it
+is refused (Read hit launch, below). The 16 cycles of the read-hit latency are measured
+with no tag error and SCRUB_EN clear. Read hits 0 to 8 cycles behind a walk
+step of their set, and reads of other sets while the walker restamps a run
+of sets, take 16 cycles (``make test VARIANT=slc8 SEED=11
+TESTS='@(top_walk_hit_latency|top_walk_write_hit_latency)'``). With tag
+errors planted in the walked sets they take up to 19 cycles
+(``top_walk_rewrite_hit_latency``, both variants).
 
 The MSHR and write-back units compare the line of the op in T1
 (``lookup_*_o``) and register the answer, which arrives in the op's first T2
@@ -274,9 +319,10 @@ Installs come first, then the oldest woken replay, then correctable-data
 rewrites, then maintenance steps, then new requests. A walk step with
 ``urgent`` clear is the exception: it is issued only in a cycle in which no
 new request can issue (none valid, held by its set, no park credit, or
-initialization not done). Initialization and flush steps, and urgent walk
-steps, go ahead of new requests. New requests are
-accepted only after ``init_done_i`` and only while the park credit allows:
+initialization not done), and only while no other walk step is in T1 or
+T2 and the one in T4 does not write (Hazards and holds). Initialization
+and flush steps, and urgent walk steps, go ahead of new requests. New
+requests are accepted only after ``init_done_i`` and only while the park credit allows:
 the allocated replay entries plus the new requests in T1-T4 must be fewer
 than 16. A full replay queue therefore stops only new requests, while
 installs, replays and maintenance continue. If the oldest woken replay is
@@ -807,62 +853,69 @@ clean codeword, with check bits from the package encoder function
 read, the testbench overwrites that RAM's output with random data (for the
 tag array, every wrapper but the one read).
 
-==================  ============================================================
-Test                Covers
-==================  ============================================================
-random_set          one set, 24 lines, disjoint masks and an empty mask, 4 MSHRs
-random_sets         four sets, table changes, 20% data stalls, every landing used
-o1                  read of a dirty victim right behind its eviction
-o2                  write stream on a line across its fetch-and-merge install
-o3                  partial write parked on full MSHRs, full-line write behind it
-l2                  replay queue filled with new requests still arriving
-l8                  partition masks changing every cycle during a miss stream
-excl                exclusive pairs against plain writes, table replacement
-ecc                 injected correctable and uncorrectable tag entries
-ecc_multi           two corrected ways in one set, then a corrected way with an uncorrectable one
-ecc_shared          two, then three bad ways of one set (an uncorrectable one between two
-                    correctable ones), with a read of another set right behind it that is
-                    clean or has a correctable way of its own; each op reports its own error
-bandwidth           read hits over 64 sets, rate must reach 0.25 per cycle
-held_t2             hits and misses over 72 sets with half of the commits refused, ops held in T2
-ord_o1              ORD-O1 stimulus: read behind a no-allocate write of its line
-ord_o2              ORD-O2 stimulus: partial write swept over 32 cycles around an install
-ord_o3              ORD-O3 stimulus: read issued behind a write parked on a no-allocate MSHR
-ord_l2              ORD-L2 stimulus: fifteen parked ops, then two reads in consecutive cycles
-targets_full        read behind a full target list parks once until its MSHR frees
-decay_victim        invalid way before the lowest dead way, PLRU when no dead way is a candidate
-decay_off           decay off or not armed: no dead line, then armed: lowest stale way
-decay_alias         untouched line stays dead over eight steps, touched lines stay live
-decay_stale_hit     read and write hits rewrite a stale stamp, not for a decay-off owner
-decay_random        random traffic over three sets while epochs step and passes run
-walk_scrub          scrub queued only for valid ways that are not fill-pending
-walk_priority       walk steps on schedule wait for idle slots, urgent ones go first
-walk_last           a walk step on schedule lands under a request stream with no step behind
-                    it and goes first once ``maint_i.urgent`` is high with no step on offer
-flush_clean         CLEAN by partition, range and way over four mixed sets
-flush_inv           INV by partition, range and way over four mixed sets
-flush_clean_inv     CLEAN_INV by partition, range and way over four mixed sets
-flush_range         range edges, size 0 and a range past the top of the address space
-flush_nowb          no free write-back entry: steps skip with ``again`` until one frees
-launch              read hits, misses, writes, exclusive reads and walk steps under 30% data
-                    stalls; at least 500 launched hits, both beats, launches in stalled
-                    T4 cycles and launched reads that did not hit
-keep_flush          a flush step that found no write-back entry gets the next release,
-                    stash writes with dirty victims already in T1-T3 park, and the marked
-                    step takes the entry
-keep_replay         the next release is kept for a read miss parked on a dirty victim,
-                    stash writes with dirty victims pass it and park, and it takes the
-                    entry on replay
-keep_alternate      with the flush step and the parked miss both waiting, the first
-                    release goes to the flush and the next to the miss
-alloc_mshr          one MSHR: read misses reach T4 in consecutive cycles, the second parks,
-                    and an MSHR is taken in the cycle after its release
-alloc_wb            one write-back entry: write-arounds reach T4 in consecutive cycles, the
-                    second parks, and a kept release is taken by its parked owner
-release_race        releases sent with a read merge into a no-allocate MSHR or a forward
-                    from a write-back entry on ``commit_o`` (half of them forced), which
-                    keep the entry busy until its next release
-==================  ============================================================
+====================  ============================================================
+Test                  Covers
+====================  ============================================================
+random_set            one set, 24 lines, disjoint masks and an empty mask, 4 MSHRs
+random_sets           four sets, table changes, 20% data stalls, every landing used
+o1                    read of a dirty victim right behind its eviction
+o2                    write stream on a line across its fetch-and-merge install
+o3                    partial write parked on full MSHRs, full-line write behind it
+l2                    replay queue filled with new requests still arriving
+l8                    partition masks changing every cycle during a miss stream
+excl                  exclusive pairs against plain writes, table replacement
+ecc                   injected correctable and uncorrectable tag entries
+ecc_multi             two corrected ways in one set, then a corrected way with an uncorrectable one
+ecc_shared            two, then three bad ways of one set (an uncorrectable one between two
+                      correctable ones), with a read of another set right behind it that is
+                      clean or has a correctable way of its own; each op reports its own error
+bandwidth             read hits over 64 sets, rate must reach 0.25 per cycle
+held_t2               hits and misses over 72 sets with half of the commits refused, ops held in T2
+ord_o1                ORD-O1 stimulus: read behind a no-allocate write of its line
+ord_o2                ORD-O2 stimulus: partial write swept over 32 cycles around an install
+ord_o3                ORD-O3 stimulus: read issued behind a write parked on a no-allocate MSHR
+ord_l2                ORD-L2 stimulus: fifteen parked ops, then two reads in consecutive cycles
+targets_full          read behind a full target list parks once until its MSHR frees
+decay_victim          invalid way before the lowest dead way, PLRU when no dead way is a candidate
+decay_off             decay off or not armed: no dead line, then armed: lowest stale way
+decay_alias           untouched line stays dead over eight steps, touched lines stay live
+decay_stale_hit       read and write hits rewrite a stale stamp, not for a decay-off owner
+decay_random          random traffic over three sets while epochs step and passes run
+walk_scrub            scrub queued only for valid ways that are not fill-pending
+walk_priority         walk steps on schedule wait for idle slots, urgent ones go first
+walk_last             a walk step on schedule lands under a request stream with no step behind
+                      it and goes first once ``maint_i.urgent`` is high with no step on offer
+walk_restamp_behind   slc8: a request of each of seven kinds (hits on restamped, dying and live
+                      lines, allocating read miss, write hits, full-line write miss) accepted
+                      1 to 8 cycles after a restamping walk step of its set, victims steered
+                      to dead ways; the restamps, the request's stamp and the victim are checked
+walk_error_behind     a correctable tag error planted in a full set, then its walk step and a
+                      request of the set 1 to 8 cycles later; exactly one error event, carried
+                      by the walk step, and the corrected set in the array
+flush_clean           CLEAN by partition, range and way over four mixed sets
+flush_inv             INV by partition, range and way over four mixed sets
+flush_clean_inv       CLEAN_INV by partition, range and way over four mixed sets
+flush_range           range edges, size 0 and a range past the top of the address space
+flush_nowb            no free write-back entry: steps skip with ``again`` until one frees
+launch                read hits, misses, writes, exclusive reads and walk steps under 30% data
+                      stalls; at least 500 launched hits, both beats, launches in stalled
+                      T4 cycles and launched reads that did not hit
+keep_flush            a flush step that found no write-back entry gets the next release,
+                      stash writes with dirty victims already in T1-T3 park, and the marked
+                      step takes the entry
+keep_replay           the next release is kept for a read miss parked on a dirty victim,
+                      stash writes with dirty victims pass it and park, and it takes the
+                      entry on replay
+keep_alternate        with the flush step and the parked miss both waiting, the first
+                      release goes to the flush and the next to the miss
+alloc_mshr            one MSHR: read misses reach T4 in consecutive cycles, the second parks,
+                      and an MSHR is taken in the cycle after its release
+alloc_wb              one write-back entry: write-arounds reach T4 in consecutive cycles, the
+                      second parks, and a kept release is taken by its parked owner
+release_race          releases sent with a read merge into a no-allocate MSHR or a forward
+                      from a write-back entry on ``commit_o`` (half of them forced), which
+                      keep the entry busy until its next release
+====================  ============================================================
 
 The ``ord_*`` tests replay, at the unit level, the counterexamples of the
 Murphi models given in the Slice ordering, merging and replay notes. The

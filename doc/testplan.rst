@@ -458,6 +458,20 @@ at seed 35 had no dropped failed fill to cover, and ``smoke_random`` at seed
        walker pass so that its line op reaches T0 0 to 8 cycles after the
        walk step of its set is taken; every offset must be reached, and every
        read must give its first R beat within 16 cycles of its AR handshake
+   * - ``top_walk_write_hit_latency``
+     - slc8
+     - idle partition 1 lines (DECAY 1, EPOCH_LOG2 12) in nine sets and in
+       sets 0 to 255 of slice 0, dead after six passes, so that their walk
+       steps restamp in every pass; read hits of the nine sets timed 0 to 8
+       cycles after the walk step of their set, then one read at a time to
+       sets 1000 to 1015 over four passes while the walker restamps sets 0
+       to 255 (exactly 256 restamps a pass); every read within 16 cycles
+   * - ``top_walk_rewrite_hit_latency``
+     - both
+     - the same run with a correctable tag error planted in every idle line
+       before each pass, so that the walk steps rewrite their sets (in slc2
+       the only way they write); the tag CE count must rise by the errors
+       planted, the first of them logged and the rest counted lost
    * - ``perf_mem_bw``
      - both
      - as ``top_memory_bandwidth`` with 64 B reads, memory latency 150 and

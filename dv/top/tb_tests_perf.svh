@@ -887,12 +887,12 @@
   // READ HITS WHILE WALK STEPS WRITE THEIR SETS
   // Idle lines make the walk steps of their sets write in every pass. In slc8
   // they belong to partition 1 with DECAY 1 and EPOCH_LOG2 12, and once dead
-  // they are restamped in every pass. slc2 has no stamps, so there the walk
-  // steps rewrite correctable tag errors planted before the pass. Partition 0
-  // reads a line of each of nine such sets, timed as in top_walk_hit_latency
-  // (own set). It then reads lines of far sets one at a time while the walker
-  // restamps a run of consecutive sets in slc8 (restamp run), and while it
-  // rewrites errors planted in every set of that run (rewrite run). Every read
+  // they are restamped in every pass. Partition 0 reads a line of each of nine
+  // such sets, timed as in top_walk_hit_latency (own set). It then reads lines
+  // of far sets one at a time while the walker restamps a run of consecutive
+  // sets (restamp run). With +rewrite=1 the walk steps rewrite correctable tag
+  // errors planted before the pass instead, in the own sets and in every set of
+  // the run (rewrite run), which is the only way they write in slc2. Every read
   // must give its first R beat within 16 cycles.
   localparam int WALK_WRITE_OWN_FIRST = 384;  // own sets, 64 apart
   localparam int WALK_WRITE_RUN_MAX = WALK_WRITE_OWN_FIRST - 2 * WALK_HIT_LEAD;
@@ -1023,7 +1023,13 @@
     int error_passes;
     int idle_part;
     int pass;
+    bit rewrite;
     wait_init();
+    rewrite = knob("rewrite", 0) != 0;
+    if (!HAS_DECAY && !rewrite) begin
+      tb_error("walk steps restamp only where lines have stamps, run with +rewrite=1");
+      return;
+    end
     rounds = knob("rounds", 2);
     run_sets = knob("run_sets", 256);
     run_passes = knob("run_passes", 4);
@@ -1082,7 +1088,7 @@
 
     // Own set
     walk_hit_calibrate(own_lines, own_sets, spacing, to_ar, to_t0, pass);
-    if (HAS_DECAY) plant_ways.delete();
+    if (!rewrite) plant_ways.delete();
     else begin
       first_set = own_sets[0];
       first_way = plant_ways[0];
@@ -1095,7 +1101,7 @@
     restamp_run = '{worst_offset: -1, worst_set: -1, default: 0};
     restamp_met = 0;
     restamped = 0;
-    if (HAS_DECAY) begin
+    if (!rewrite) begin
       for (int round = 0; round < run_passes; round++) begin
         longint restamps_before;
         walk_hit_next_pass(pass);
@@ -1117,7 +1123,7 @@
     // Rewrite run. Errors are planted once the walker has passed the run.
     rewrite_run = '{worst_offset: -1, worst_set: -1, default: 0};
     rewrite_met = 0;
-    for (int round = 0; round < error_passes; round++) begin
+    for (int round = 0; round < (rewrite ? error_passes : 0); round++) begin
       while (walk_hit_commit_of(walk_hit_pass, run_sets - 1) < 0) @(posedge clk);
       foreach (run_lines[i]) begin
         if (planted == 0) begin
@@ -1136,8 +1142,8 @@
 
     // Results
     walk_write_report("own set", own);
-    if (HAS_DECAY) walk_write_report("restamp run", restamp_run);
-    walk_write_report("rewrite run", rewrite_run);
+    if (rewrite) walk_write_report("rewrite run", rewrite_run);
+    else walk_write_report("restamp run", restamp_run);
     tb_note($sformatf(
             "walk steps that wrote their sets: %0d restamps in the restamp run, %0d commits of the run during its reads; %0d tag errors planted, %0d in the own sets, %0d commits of the rewrite run during its reads",
             restamped,
@@ -1149,10 +1155,10 @@
     worst = own.worst;
     if (restamp_run.worst > worst) worst = restamp_run.worst;
     if (rewrite_run.worst > worst) worst = rewrite_run.worst;
-    figure("read_hit_latency_walk_write", $sformatf("%0d", worst), "cycles", $sformatf(
-           "<= %0d", WALK_HIT_TARGET));
-    if (HAS_DECAY && restamp_met == 0) tb_error("no walk step restamped a set during a read");
-    if (rewrite_met == 0) tb_error("no walk step rewrote a set during a read");
+    figure(rewrite ? "read_hit_latency_walk_rewrite" : "read_hit_latency_walk_write", $sformatf(
+           "%0d", worst), "cycles", $sformatf("<= %0d", WALK_HIT_TARGET));
+    if (!rewrite && restamp_met == 0) tb_error("no walk step restamped a set during a read");
+    if (rewrite && rewrite_met == 0) tb_error("no walk step rewrote a set during a read");
 
     // Every planted error found once, by its walk step
     for (int kind = 0; kind < 6; kind++) begin
