@@ -7,8 +7,12 @@ the faults they could show. A second review of the plan later added two cases
 (R1 and R2), a review of the slice area redesign six more (A1 to A6), and a review of
 the physical closure changes (the data array in bank groups, the T4 launch,
 the reset tree, the flush wait and the unit layout) five more (C1 to C5), and
-a review of the registered block boundaries five more (D1 to D5). Every fix
-below is in the design except D4, whose fix is listed in the known issues. The last column names the test
+a review of the registered block boundaries five more (D1 to D5), and a
+review of the rules that keep walk steps out of a new request's way six
+more (E1 to E6). The E cases were worked on the documents, with a cycle
+model of T0 to T4 outside the project for the loaded figures. Every fix
+below is in the design except D4, whose fix is listed in the known issues,
+and E1 and E2, which have none. The last column names the test
 or run that covers the case. Where that test does not exist yet, the column
 says so, and the case is in the known-issues list.
 
@@ -332,3 +336,54 @@ says so, and the case is in the known-issues list.
        second command is refused on the same state
      - ``csr_flush`` (a done left from an earlier command never ends a new
        one); ``top_flush_idle_window`` in both variants
+   * - E1
+     - a walk step whose set has a correctable tag way spends a cycle in T3,
+       and a read issued one or two cycles after it waits in T2 and reads
+       its set again; a read of the same set also corrects the way itself
+     - requirement missed (16 cycles)
+     - none: every op that finds a tag error costs its correction cycles;
+       listed in the known issues
+     - ``top_walk_rewrite_hit_latency`` in both variants (18 and 19 cycles,
+       listed as failing)
+   * - E2
+     - a walk step with a data scrub due commits a data op, and the launch
+       of a read hit right behind it is refused, so the read takes the
+       loaded path
+     - requirement at risk (16 cycles)
+     - none: the latency is measured with SCRUB_EN clear, its reset value;
+       listed in the known issues
+     - no test measures it
+   * - E3
+     - walk steps on schedule that wait for T1 and T2 to be empty of any op
+       never issue under reads every three cycles, so most steps of a pass
+       turn urgent and go ahead of requests
+     - requirement at risk (pass deadline)
+     - a walk step on schedule waits only for other walk steps in T1 and T2
+       and for a writing walk step in T4
+     - ``top_walker_starved``, ``top_walker_slots``,
+       ``top_walker_pass_spacing``, ``tagpipe_walk_priority``
+   * - E4
+     - a writing walk step yields while an op waits in T2 behind a held T3,
+       and that op's read again takes the port ahead of the request's read
+     - cosmetic (loaded throughput)
+     - the step yields only when no op stays in T2
+     - no test; the cover point ``walk_yields_c`` counts the yields
+   * - E5
+     - a request that corrects a tag way in T3 while the walk step of its
+       set commits loses the step's restamp mask if the mask is read from
+       the step only, and its set write undoes the restamp
+     - requirement at risk (stamp aliasing)
+     - the request keeps the step's masks in its T3 record and the restamp
+       mask in its T4 record until it commits
+     - ``tagpipe_walk_restamp_behind`` takes the mask at every position
+       without a tag error; no test combines a restamp with a tag error in
+       one set
+   * - E6
+     - a tag way goes bad between the walk step's read and the request's
+       read, and the request drops it with the step's errors, so the error
+       is never logged and an uncorrectable way leaves its line without an
+       occupancy event
+     - requirement at risk
+     - the request takes the ways the step corrected and reports only the
+       others
+     - no test plants an error between the two reads

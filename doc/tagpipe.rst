@@ -265,8 +265,8 @@ Two cases still cost an unloaded read hit cycles behind a walk step. A walk
 step whose set has k bad tag ways spends k cycles in T3, and the ops behind
 it wait, an op held in T2 also for its read again. A walk step with a data
 scrub due commits a data op, and the launch of a read hit right behind it
-is refused (Read hit launch, below). The 16 cycles of the read-hit latency are measured
-with no tag error and SCRUB_EN clear. Read hits 0 to 8 cycles behind a walk
+is refused (Read hit launch, below). The 16 cycles of the read-hit latency
+are measured with no tag error and SCRUB_EN clear. Read hits 0 to 8 cycles behind a walk
 step of their set, and reads of other sets while the walker restamps a run
 of sets, take 16 cycles (``make test VARIANT=slc8 SEED=11
 TESTS='@(top_walk_hit_latency|top_walk_write_hit_latency)'``). With tag
