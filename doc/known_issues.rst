@@ -105,9 +105,9 @@ Missed targets
     X passed on the routed netlists of the five blocks that pass (``make
     gate VARIANT=slc2 GATE_BLOCK=glue``, and ``wb``, ``mem``, ``xbar`` and
     ``VARIANT=slc8 GATE_BLOCK=part``), 8 of 8 checks each.
-- Memory bandwidth: under a miss stream the memory ports carry 63.4 B/cycle
+- Memory bandwidth: under a miss stream the memory ports carry 63.0 B/cycle
   in slc8 against one beat per cycle per port each way, 64 B/cycle, and
-  15.7 B/cycle in slc2 against 16 (``perf_mem_bw``, ``make test
+  15.9 B/cycle in slc2 against 16 (``perf_mem_bw``, ``make test
   VARIANT=slc8 SEED=11``). What loses the remaining beats was not traced.
 
 Weaknesses found
@@ -139,7 +139,7 @@ Weaknesses found
   write-back beats, so MSHR and forwarded beats from one slice to one port
   cannot go back to back. A port whose reads spread over the slices still
   reaches its full rate, 32.0 B/cycle in slc8 and 16.0 in slc2 for
-  forwards (``perf_forward_bw``), and 32.0 and 15.7 for fills
+  forwards (``perf_forward_bw``), and 32.0 and 15.8 for fills
   (``perf_fill_bw``, where the one slc2 memory port carries the same 16 B
   per cycle as a request port). The rate from one slice to one port is not
   measured. A read parks when its slice has more than two forwards queued,

@@ -127,20 +127,20 @@ them in `build/<variant>/figures.txt`.
 | item | figure | target | measured | make target |
 |---|---|---|---|---|
 | read-hit bandwidth, 64 B reads, slc8 | `read_hit_bw_64b_sweep` | at least 115 B/cycle | 127.4 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw`) |
-| read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 128.0 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
+| read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 127.9 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
 | read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 127.8 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
 | read-hit bandwidth, slc2 (64 B and 32 B reads) | `read_hit_bw_64b_sweep`, `read_hit_bw_32b_sweep` | at least 29 B/cycle | 32.0 B/cycle for both | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
 | unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b`, `read_hit_latency_walk_step`, `read_hit_latency_walk_write`, `read_hit_latency_walk_rewrite` | at most 16 cycles | 16 cycles, both variants, also for reads whose line op reaches T0 0 to 8 cycles after the walk step of their set, and in slc8 with walk steps that restamp that set or a run of other sets (the data array's group read and decode stages add two, the T4 launch wins one back); with walk steps that rewrite tag errors, up to 19 cycles in their own sets and 18 in others, missed (Known issues) | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`, `top_hit_latency`, `top_walk_hit_latency`, `top_walk_write_hit_latency`, `top_walk_rewrite_hit_latency`) |
-| longest wait of a read into a slice under a CLEAN flush with slow B responses | `flush_walker_flushed_slice_read_wait` | none set | 203 cycles | `make test VARIANT=slc8 SEED=11` (`top_flush_walker`) |
+| longest wait of a read into a slice under a CLEAN flush with slow B responses | `flush_walker_flushed_slice_read_wait` | none set | 108 cycles | `make test VARIANT=slc8 SEED=11` (`top_flush_walker`) |
 | reset release to first PREADY and first ARREADY | `reset_release_to_pready`, `reset_release_to_arready` | none set | 6 and 1,040 rising edges, both variants | `make test VARIANT=slc8 SEED=11` (`top_reset_first_cycle`) |
-| memory bandwidth under a miss stream | `memory_read_bw_64b` | one read beat per cycle per memory port (64 B/cycle in slc8, 16 in slc2) | slc8 63.4 B/cycle, slc2 15.7, missed (Known issues) | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_mem_bw`) |
+| memory bandwidth under a miss stream | `memory_read_bw_64b` | one read beat per cycle per memory port (64 B/cycle in slc8, 16 in slc2) | slc8 63.0 B/cycle, slc2 15.9, missed (Known issues) | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_mem_bw`) |
 | write-hit bandwidth, every port writing whole resident lines | `write_hit_bw_64b` | none set | slc8 115.5 B/cycle of the ports' 128 with 36.8 cycles from AW to B, which the 16 bursts of a port's write burst table allow at about 28 B/cycle per port; slc2 32.0 of 32 | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_write_bw`) |
 | write-back bandwidth, dirty victims of full-line write misses, B after 8 cycles | `writeback_bw_64b` | one write beat per cycle per memory port, less one line in the window | slc8 64.00 B/cycle of 64, slc2 16.00 of 16 | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_writeback_bw`) |
-| R bandwidth of reads forwarded from write-back entries whose B is held, at most three reads open per slice | `forward_bw_one_port`, `forward_bw_all_ports`, `forward_bw_one_slice` | none set | one port over every slice: slc8 32.0 B/cycle, slc2 16.0; every port: slc8 73.0 in all (18.2 to 18.3 per port), slc2 16.0 (10.7 and 5.3, the cap taken in port order); one port from one slice: slc8 9.1, slc2 8.0 | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_forward_bw`) |
-| R bandwidth of read misses served from the MSHRs, memory latency 10 | `fill_bw_one_port`, `fill_bw_all_ports` | none set | one port: slc8 32.0 B/cycle, slc2 15.7; every port: slc8 63.6 in all with the memory ports at 64.0, slc2 16.0 with the memory port at 16.0 | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_fill_bw`) |
+| R bandwidth of reads forwarded from write-back entries whose B is held, at most three reads open per slice | `forward_bw_one_port`, `forward_bw_all_ports`, `forward_bw_one_slice` | none set | one port over every slice: slc8 32.0 B/cycle, slc2 16.0; every port: slc8 73.1 in all (18.3 per port), slc2 16.0 (10.7 and 5.3, the cap taken in port order); one port from one slice: slc8 9.1, slc2 8.0 | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_forward_bw`) |
+| R bandwidth of read misses served from the MSHRs, memory latency 10 | `fill_bw_one_port`, `fill_bw_all_ports` | none set | one port: slc8 32.0 B/cycle, slc2 15.8; every port: slc8 63.7 in all with the memory ports at 64.0, slc2 15.9 with the memory port at 16.0 | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_fill_bw`) |
 | read-hit bandwidth of the other ports while one port's RREADY is held low, then slow | `rready_stall_others_read_hit_bw_alone`, `_held`, `_slow` | none set | slc8 95.8, 96.0 and 96.0 B/cycle over three ports; slc2 16.0 B/cycle for the one other port in all three phases; no beat of the held port lost | `make test VARIANT=slc8 SEED=11` (`top_rready_stall`) |
 | isolation, exclusive mask with aggressors | `isolation_hit_change`, `isolation_evictions` | identical hits, no evictions | 0 hits apart, 0 evictions | `make test VARIANT=slc8 SEED=11` (`perf_isolation`) |
-| read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.6 B/cycle, no late pass (longest pass 3,848 cycles) | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
+| read-hit bandwidth into one slice while its walker steals slots | `walker_starved_read_hit_bw` | none set | 23.1 B/cycle, no late pass (longest pass 3,848 cycles) | `make test VARIANT=slc8 SEED=11` (`top_walker_starved`) |
 | slice area without macros | | under 60,000 cells | slc8 97,666 cells of logic (97,883 with 217 macros), slc2 92,482 (92,699), missed; best figure 75,644 before the bank groups and the registered boundaries | `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
 | timing at 600 MHz, slow corner, before placement | | no negative slack | slc8 +120 ps (1,017,791 cells) and slc2 +115 ps (280,387 cells), no failing endpoint, on commit 3ccd75c; slice alone slc8 +96 ps, slc2 +88 ps | `make synth VARIANT=slc8`, `make synth VARIANT=slc2`, `make synth-slice VARIANT=slc8`, `make synth-slice VARIANT=slc2` |
 | RTL line and branch coverage | | 90% of lines and of branches | 98.7% of lines (3,703 of 3,753) and 99.6% of branches (1,161 of 1,166), all 54 cover points hit, over every test of both variants at seed 11 on commit 6c1aeb8, the registered block boundaries; every line and branch not hit is an exclusion with its reason in the test plan | `make coverage` |
