@@ -78,15 +78,17 @@ Missed targets
     the target RAM. ``port`` missed by -1.7 ps inside the
     block, in the read reorder buffer. It last passed on commit 587c25a,
     before its outputs left registers.
-  - ``tagpipe`` (slc2) has not been laid out since commit cf0fa1c, before
-    its split and before a new request could follow a walk step. That run
-    stopped in global routing with congestion (``GRT-0116``, 30 overflows
-    on M4 to M6), and after clock tree synthesis it missed by -379.6 ps at
-    WC setup from ``tables_i`` through the T3 victim choice. Taking the
-    partition tables into a register at the tag pipeline would cut the
-    path, and the commit order rule of the Test plan would then have to
-    allow the tables' view one more cycle of lag. Its current netlist
-    passes the boundary check with +64.9 ps (slc2) and +59.2 ps (slc8).
+  - ``tagpipe`` (slc2, commit 05abeac) stopped in global routing with
+    congestion after 70 minutes (``GRT-0116``, 93 overflows, 17 on M4 and
+    76 on M6). After clock tree synthesis it missed by -324.9 ps at WC
+    setup (TNS -2,132.7 ps) from ``tables_i`` through the T3 lookup into
+    the lookup record. Its run on commit cf0fa1c stopped the same way (30
+    overflows, -379.6 ps). Taking the partition tables into a register at
+    the tag pipeline would cut the path, and the commit order rule of the
+    Test plan would then have to allow the tables' view one more cycle of
+    lag. More room between the macro columns would remove the overflows.
+    Its netlist passes the boundary check with +59.2 ps (slc2) and +56.4
+    ps (slc8).
   - ``data`` (slc2) has not been laid out since commit cf0fa1c, when it was
     stopped after clock tree synthesis at -1,084.1 ps WC setup (-1,830.1 ps
     after placement), from the decode stage's select register through the

@@ -852,6 +852,23 @@ Their figures are the flow's worst WC setup slack after global routing.
   reorder buffer's current valid to its next word register
   (``u_rd.u_rob``).
 
+The slc2 tag pipeline ran on commit 05abeac, whose RTL is the current one,
+with the same constraints, and missed:
+
+- ``tagpipe`` (slc2, commit 05abeac, 29,313 cells after synthesis,
+  32,700 um2 at 36%) stopped in global routing with congestion
+  (``GRT-0116``) after 70 minutes, with 93 overflows left, 17 on M4 and 76
+  on M6. After clock tree synthesis its worst WC setup slack was -324.9 ps
+  (TNS -2,132.7 ps), from ``tables_i`` through the T3 lookup into the
+  lookup record. The run of commit cf0fa1c stopped the same way, with 30
+  overflows and -379.6 ps on the same path. The table input carries 800 ps
+  of budget (the flop and the top-level wire) and about 840 ps of logic
+  before placement. Taking the partition tables into a register at the tag
+  pipeline would cut that path, but the view of the tables would then lag
+  one more cycle, which the commit order rule of the Test plan (Model
+  rules) would have to allow. More room between the macro columns would
+  remove the overflows.
+
 The blocks below were last laid out on older RTL or with older constraints
 (``make pnr VARIANT=<variant> PNR_BLOCKS=<block>``). The runs of commits
 cf0fa1c, 3ccd75c and a3ede7a had the old minimum output delay, which left
@@ -867,20 +884,6 @@ part   slc2     a3ede7a  17,378  0       2,388     +5.6      +26.0     +90.7    
 
 - ``part`` (slc2) passed on the RTL before the slices' copy of the active
   table.
-- ``tagpipe`` (slc2, commit cf0fa1c, 28,488 cells after synthesis,
-  32,618 um2 at 36%) stopped in global routing with congestion
-  (``GRT-0116``) and 30 overflows left on M4 to M6. After clock tree
-  synthesis its worst WC setup slack was -379.6 ps, from ``tables_i``
-  through the T3 victim choice into the lookup record, and -55.2 ps from
-  the T4 op register into the replay queue. The table input carries 800 ps
-  of budget (the flop and the top-level wire) and about 840 ps of logic
-  before placement. Taking the partition tables into a register at the tag
-  pipeline would cut that path, but the view of the tables would then lag
-  one more cycle, which the commit order rule of the Test plan (Model
-  rules) would have to allow. More room between the macro columns would
-  remove the overflows. The tag pipeline has since been split into more
-  files, a new request can follow a walk step of its set, and its netlist
-  passes the boundary check.
 - ``data`` (slc2, commit cf0fa1c, 26,094 cells after synthesis,
   443,694 um2 at 69%) was not run past clock tree synthesis. Its worst WC
   setup slack there was -1,084.1 ps (-1,830.1 ps after placement), from the

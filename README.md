@@ -59,9 +59,10 @@ Every output is checked for hold, and a block fails on an unconnected
 supply. With these constraints the slc8 registers and the slc2 glue,
 write-back unit, memory port and crossbar pass. The slc2 MSHRs missed by
 30 ps on an error output and the slc2 port by 2 ps after global routing, and
-both were stopped in detailed routing. The tag pipeline stopped in global
-routing and the data unit missed by about 1.1 ns in its decode stage, and
-neither has been laid out on this RTL. Most slc8 blocks and the assembled
+both were stopped in detailed routing. The slc2 tag pipeline stopped in
+global routing with congestion, at -325 ps after clock tree synthesis on
+its partition table input. The data unit missed by about 1.1 ns in its
+decode stage and has not been laid out on this RTL. Most slc8 blocks and the assembled
 slice have not been laid out (Known issues, Layout). The slice logic is also
 above its 60,000-cell budget.
 The table under Measured results gives each figure against its target, and
@@ -148,7 +149,7 @@ them in `build/<variant>/figures.txt`.
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
 | gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | on commit 6c1aeb8, the registered block boundaries: the slc8 slice netlist of `make synth-slice` (99,256 cells) passed `smoke` and `random_mix` with every slice a netlist and no output different from the RTL slice, and 13 of 13 reset checks from X (the bench build took 3,327 s beside two layouts); slc2 (92,809 cells) passed the same (build 1,402 s) | `make gate VARIANT=slc8`, `make gate VARIANT=slc2` |
 | boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output, with the 200 ps flop figure; worst slack slc2 +54.1 ps (registers, commit 40abe08), slc8 +52.6 ps (registers, commit 4ae8ddc), and the tag pipeline on commit 05abeac at +59.2 ps (slc2) and +56.4 ps (slc8) (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
-| unit layouts at 600 MHz | | every net routed, no DRC violation, both supplies connected, no negative setup or hold slack at WC and BC, with a minimum output delay of -40 ps | pass: slc8 `part` (WC setup +10.4 ps, BC hold +16.1 ps, commit 4ae8ddc), slc2 glue (+7.3 ps, +3.2 ps), `wb` (+6.4 ps, +7.6 ps) and `mem` (+14.3 ps, +9.3 ps) on commit 3a7032d, slc2 `xbar` (+27.3 ps, +17.6 ps, commit ef6bd15), each routed with 0 DRC and both supplies connected; slc2 `mshr` -29.8 ps and `port` -1.7 ps at WC after global routing (commit 3a7032d, stopped in detailed routing); slc2 `tagpipe` and `data` not laid out since cf0fa1c (global routing overflows, and -1,084.1 ps after clock tree synthesis); every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=glue` (and `wb`, `mem`, `xbar`, `mshr`, `port`), `make pnr VARIANT=slc8 PNR_BLOCKS=part` |
+| unit layouts at 600 MHz | | every net routed, no DRC violation, both supplies connected, no negative setup or hold slack at WC and BC, with a minimum output delay of -40 ps | pass: slc8 `part` (WC setup +10.4 ps, BC hold +16.1 ps, commit 4ae8ddc), slc2 glue (+7.3 ps, +3.2 ps), `wb` (+6.4 ps, +7.6 ps) and `mem` (+14.3 ps, +9.3 ps) on commit 3a7032d, slc2 `xbar` (+27.3 ps, +17.6 ps, commit ef6bd15), each routed with 0 DRC and both supplies connected; slc2 `mshr` -29.8 ps and `port` -1.7 ps at WC after global routing (commit 3a7032d, stopped in detailed routing); slc2 `tagpipe` -324.9 ps at WC after clock tree synthesis and 93 overflows in global routing, where it stopped (commit 05abeac); slc2 `data` not laid out since cf0fa1c (-1,084.1 ps after clock tree synthesis); every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=glue` (and `wb`, `mem`, `xbar`, `mshr`, `port`, `tagpipe`), `make pnr VARIANT=slc8 PNR_BLOCKS=part` |
 
 The test figures come from `make test` with seed 11 on the current RTL
 (the figures of both variants from the selected tests of the latency,
