@@ -100,6 +100,7 @@ module slc_slice
   logic               flush_wait;
   logic               grant_flush;
   data_launch_t       launch;
+  logic               read_ahead;
 
   assign init_done_o  = init_done;
   assign pass_start_o = pass_start;
@@ -147,7 +148,8 @@ module slc_slice
     .err_evt_o         (err_evt[0]),
     .data_ready_i      (data_ready),
     .init_done_i       (init_done),
-    .launch_o          (launch)
+    .launch_o          (launch),
+    .read_ahead_o      (read_ahead)
   );
   // verilator lint_on PINCONNECTEMPTY
 
@@ -258,6 +260,7 @@ module slc_slice
     .rst_ni               (rst_ni),
     .commit_i             (commit),
     .launch_i             (launch),
+    .read_ahead_i         (read_ahead),
     .data_ready_o         (data_ready),
     .wdb_we_i             (wdb_we),
     .wdb_slot_i           (wdb_slot),

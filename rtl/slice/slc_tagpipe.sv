@@ -60,7 +60,8 @@ module slc_tagpipe
   input  logic                init_done_i,
 
   // First beat of a read hit, to the data unit's bank groups
-  output data_launch_t        launch_o
+  output data_launch_t        launch_o,
+  output logic                read_ahead_o    // a read was at T0, T1 or T2 in the last cycle
 );
 
   `include "slc_assert.svh"
@@ -707,11 +708,13 @@ module slc_tagpipe
   // Every term is a flop, because the launch reaches the bank group registers of the data
   // unit in this cycle. It is offered in every T4 cycle of a non-exclusive read that hit at
   // T3, also one that will merge, forward or park, except in the cycle after a commit that
-  // gave the data unit an op. The data unit keeps the beat only when the commit record of
-  // the next cycle is that read hit. The read hit flag has its own flop, loaded with T4, so
-  // that the valid is one gate behind two flops.
+  // gave the data unit an op other than a rewrite or a scrub. The data unit keeps the beat
+  // only when the commit record of the next cycle is that read hit, and lets it pass a
+  // rewrite or scrub that has not started. The read hit flag has its own flop, loaded with
+  // T4, so that the valid is one gate behind two flops.
   logic launch_hit_q;  // T4 holds a non-exclusive read that hit at T3
-  logic data_op_q;     // the last cycle committed a data op
+  logic data_op_q;     // the last cycle committed a data op that a launch may not pass
+  logic read_ahead_q;  // a non-exclusive read was at T0, T1 or T2 in the last cycle
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
@@ -723,9 +726,13 @@ module slc_tagpipe
 
   always_ff @(posedge clk_i or negedge rst_n) begin
     if (!rst_n) begin
-      data_op_q <= 1'b0;
+      data_op_q    <= 1'b0;
+      read_ahead_q <= 1'b0;
     end else begin
-      data_op_q <= commit_fire && sends_data_op(decision);
+      data_op_q    <= commit_fire && sends_data_op(decision) && !rewrites_data(decision);
+      read_ahead_q <= (req_valid_i && !req_i.write && !req_i.excl) ||
+                      (t1_valid_q && (t1_op_q.op == OP_READ) && !t1_op_q.req.excl) ||
+                      (t2_valid_q && (t2_op_q.op == OP_READ) && !t2_op_q.req.excl);
     end
   end
 
@@ -735,6 +742,9 @@ module slc_tagpipe
       way: t4_lookup.hit_way,
       beat: t4_crit_beat_q
     };
+
+  // The data unit holds the start of a rewrite or scrub for a read that may launch soon.
+  assign read_ahead_o = read_ahead_q;
 
   // COMMIT OUTPUTS
   slc_tagpipe_commit #(

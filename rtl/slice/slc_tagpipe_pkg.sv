@@ -148,6 +148,15 @@ package slc_tagpipe_pkg;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // A data op that only reads a line and writes back its own corrected words: a rewrite or
+  // a walk step's scrub. A launched read hit may pass it.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic rewrites_data(decision_t decision);
+    return !decision.victim && ((decision.outcome == OUT_RCW) ||
+                                (decision.scrub && (decision.outcome == OUT_WALK)));
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // The line is left out, it stays in the replay queue's flops.
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic replay_payload_t payload_of(req_t req);
