@@ -261,16 +261,15 @@ arrives after them:
   does not wait for the set compares. A step that waits for a request that
   is then held loses that one cycle only.
 
-Two cases still cost an unloaded read hit cycles behind a walk step. A walk
+One case still costs an unloaded read hit cycles behind a walk step. A walk
 step whose set has k bad tag ways spends k cycles in T3, and the ops behind
-it wait, an op held in T2 also for its read again. A walk step with a data
-scrub due commits a data op, and the launch of a read hit right behind it
-is refused (Read hit launch, below). The 16 cycles of the read-hit latency
-are measured with no tag error and SCRUB_EN clear. Read hits 0 to 8 cycles behind a walk
-step of their set, and reads of other sets while the walker restamps a run
-of sets, take 16 cycles (``make test VARIANT=slc8 SEED=11
-TESTS='@(top_walk_hit_latency|top_walk_write_hit_latency)'``). With tag
-errors planted in the walked sets they take up to 19 cycles
+it wait, an op held in T2 also for its read again. The 16 cycles of the
+read-hit latency are measured with no tag error. Read hits 0 to 8 cycles
+behind a walk step of their set, reads of other sets while the walker
+restamps a run of sets, and both kinds of read while the walker scrubs take
+16 cycles (``make test VARIANT=slc8 SEED=11
+TESTS='@(top_walk_hit_latency|top_walk_write_hit_latency|top_walk_scrub_hit_latency)'``).
+With tag errors planted in the walked sets they take up to 19 cycles
 (``top_walk_rewrite_hit_latency``, both variants).
 
 The MSHR and write-back units compare the line of the op in T1
@@ -676,7 +675,7 @@ Field      Value
 =========  ================================================================
 ``valid``  an op is in T4, it is a read (not a replayed write, a maintenance step
            or an install), it is not exclusive, its T3 lookup hit a valid way, and
-           T4 committed no data op in the cycle before
+           T4 committed no data op in the cycle before, a rewrite or a scrub aside
 ``set``    set of that op
 ``way``    hit way of its lookup record
 ``beat``   its critical beat
@@ -690,6 +689,14 @@ of the data unit in the same cycle. A data op is a commit that the data unit
 queues: a dirty victim, ``OUT_RD_HIT``, ``OUT_WR_HIT``, ``OUT_WR_MISS_FULL``,
 ``OUT_WR_MISS_PARTIAL``, ``OUT_WR_MERGE``, ``OUT_WR_AROUND``,
 ``OUT_EXCL_FAIL``, ``OUT_INSTALL``, ``OUT_RCW`` and a walk step with a scrub.
+The last two only read a line and write back its corrected words, and a
+launched read may pass them in the data unit (Data array notes, T4 launch),
+so they leave ``valid`` as it is.
+
+``read_ahead_o`` is a flop that is set for one cycle after a cycle in which a
+non-exclusive read request was at T0 (on ``req_i``), in T1 or in T2. The data
+unit registers it again and holds back the start of a rewrite or scrub while
+it is set, so that the bank slot before the read's launch stays free.
 
 ``valid`` is high in every cycle that such an op stays in T4, including the
 cycles in which it does not commit. It is also high for a read whose tag hit

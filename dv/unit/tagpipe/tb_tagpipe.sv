@@ -68,6 +68,7 @@ module tb_tagpipe;
   flush_cmd_t         flush_sel;
   logic               pass_start;
   data_launch_t       launch;
+  logic               read_ahead;
   logic               maint_keeper;
   logic               flush_wait;
   logic               grant_flush;
@@ -113,7 +114,8 @@ module tb_tagpipe;
     .err_evt_o         (err_evt),
     .data_ready_i      (data_ready),
     .init_done_i       (init_done),
-    .launch_o          (launch)
+    .launch_o          (launch),
+    .read_ahead_o      (read_ahead)
   );
 
   assign trace = dut.u_commit_mon.record;
@@ -294,6 +296,9 @@ module tb_tagpipe;
   int          launch_commits;    // commits of ops launched in some T4 cycle
   int          launch_hits;       // of them, read hits
   int          launch_stalled;    // launches in T4 cycles that did not commit
+  int          ahead_cycles;      // cycles with the read-ahead flag high
+  int          ahead_launches;    // launches with the flag high in one of the three cycles before
+  bit [2:0]    ahead_last;
   int          launch_beats [BEATS];
 
   // KEPT WRITE-BACK ENTRY
@@ -1010,13 +1015,13 @@ module tb_tagpipe;
   // T4 LAUNCH CHECK
   // Every T4 cycle of an op belongs to the op that commits next, so the launch of the commit
   // cycle must be exactly the model's, and every launch of an earlier cycle must match it.
-  // No launch follows a commit that gave the data unit an op, as the data unit decodes it.
+  // No launch follows a commit that gave the data unit an op, as the data unit decodes it,
+  // unless that op is only a rewrite or a scrub, which a launched read may pass.
   function automatic bit data_op_of(commit_t record);
-    return record.valid && (record.victim || (record.scrub && record.outcome == OUT_WALK) ||
+    return record.valid && (record.victim ||
                             (record.outcome inside {OUT_RD_HIT, OUT_WR_HIT, OUT_WR_MISS_FULL,
                                                     OUT_WR_MISS_PARTIAL, OUT_WR_MERGE,
-                                                    OUT_WR_AROUND, OUT_EXCL_FAIL, OUT_INSTALL,
-                                                    OUT_RCW}));
+                                                    OUT_WR_AROUND, OUT_EXCL_FAIL, OUT_INSTALL}));
   endfunction
 
   function automatic bit same_launch(data_launch_t seen, data_launch_t want);
@@ -1674,6 +1679,9 @@ module tb_tagpipe;
       if (rst_n && err_evt.valid) err_pulses++;
       launch_last = launch;
       launch_gate_last = data_op_of(commit);
+      if (rst_n && read_ahead) ahead_cycles++;
+      if (rst_n && launch.valid && (ahead_last != '0)) ahead_launches++;
+      ahead_last = {ahead_last[1:0], read_ahead};
       if (pass_start) pass_starts++;
       if (dut.tag_reread_q) rereads++;
       if (init_done_at != 0 && cycle_count >= init_done_at) init_done = 1'b1;
@@ -1894,10 +1902,13 @@ module tb_tagpipe;
            "%0d pass start pulses for %0d walk steps of set 0", pass_starts, walk_zero_commits));
     end
     if (launch_held.size() != 0) fail($sformatf("%0d launches with no commit", launch_held.size()));
+    if (launch_hits != 0 && ahead_launches == 0) fail("no launch came after the read-ahead flag");
     foreach (outcome_count[outcome])
       $display("  %-22s %0d", outcome.name(), outcome_count[outcome]);
     $display("launches %0d at commit (%0d read hits), %0d in stalled T4 cycles", launch_commits,
              launch_hits, launch_stalled);
+    $display("read-ahead flag high in %0d cycles, before %0d launch cycles", ahead_cycles,
+             ahead_launches);
     $display("commits %0d, parks %0d, cycles %0d, dead victims %0d", commits, parks, cycle_count,
              dead_victims);
     $display("entries taken right after release: %0d MSHRs, %0d write-back entries", mshr_reuses,
