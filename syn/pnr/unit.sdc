@@ -94,8 +94,9 @@ input_budget rst_ni $flop $local
 
 switch -glob $::env(DESIGN_NAME) {
   slc_data {
-    # commit record and read hit launch from the tag pipeline's T4 flops
-    input_budget {commit_i launch_i} $flop $near
+    # commit record, read hit launch and read-ahead flag from the tag
+    # pipeline's flops
+    input_budget {commit_i launch_i read_ahead_i} $flop $near
     # write beats and response credits from the glue, across the tag
     # pipeline
     input_budget {wdb_we_i wdb_slot_i wdb_beat_i wdb_i} $flop $far
@@ -149,8 +150,8 @@ switch -glob $::env(DESIGN_NAME) {
     input_budget {rcw_valid_i rcw_i data_ready_i} $flop $near
     # partition tables are a registered broadcast
     input_budget tables_i $flop $top
-    output_budget {lookup_line_o lookup_set_o lookup_valid_o commit_o launch_o req_ready_o
-      install_ready_o rcw_ready_o maint_ready_o ack_valid_o ack_o err_evt_o pass_start_o occ_evt_o
+    output_budget {lookup_line_o lookup_set_o lookup_valid_o commit_o launch_o read_ahead_o
+      req_ready_o install_ready_o rcw_ready_o maint_ready_o ack_valid_o ack_o err_evt_o pass_start_o occ_evt_o
       grant_flush_o} $flop
   }
   slc_slice_glue {
