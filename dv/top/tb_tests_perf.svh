@@ -1,5 +1,5 @@
   // WRITE, WRITE-BACK, FORWARD AND FILL THROUGHPUT
-  localparam string PERF_TEST_NAMES = "write_bandwidth writeback_bandwidth forward_bandwidth fill_bandwidth walk_hit_latency walk_write_hit_latency";
+  localparam string PERF_TEST_NAMES = "write_bandwidth writeback_bandwidth forward_bandwidth fill_bandwidth walk_hit_latency walk_write_hit_latency walk_scrub_hit_latency";
 
   // A read finds the full line of a write-back entry only while the forward
   // queue of its slice holds at most two reads, so a slice with at most three
@@ -1190,9 +1190,451 @@
     check_counters();
   endtask
 
+  // READ HITS WHILE WALK STEPS SCRUB
+  // With WALK_CFG.SCRUB_EN set, walk step s of pass n scrubs way (n >> k) mod 16
+  // of set s when s mod 2^k = n mod 2^k (k = SCRUB_SHIFT), if that way holds a
+  // line. Every way of sets 0 to 319 and 1000 to 1014 of slice 0 is filled, so
+  // that every due scrub is queued. Each phase sets a SCRUB_SHIFT and reads
+  // lines of nine scrubbed sets, timed as in top_walk_hit_latency, half of them
+  // in the way that the walk step scrubs (own set). It then reads lines of sets
+  // 1000 to 1014 and one line of slice 1, one at a time, each placed 0 to 8
+  // cycles behind a scrubbing walk step of sets 16 to 255 (scrub run). Every
+  // read must give its first R beat within 16 cycles.
+  localparam int WALK_SCRUB_SETS = 320;  // filled sets from 0, timed sets up to 303
+  localparam int WALK_SCRUB_SET_STEP = 32;
+  localparam int WALK_SCRUB_RUN_LAST = 255;
+  localparam int WALK_SCRUB_RUN_STEP = 24;
+  localparam int WALK_SCRUB_FAR_FIRST = 1000;
+  localparam int WALK_SCRUB_FAR_SETS = 15;
+  localparam int WALK_SCRUB_ERRORS = 2;  // late reads reported one by one, per part
+  localparam longint WALK_SCRUB_TAG = 'h100;
+
+  longint walk_scrub_base;  // pass number after reset less walk_hit_pass
+  int walk_scrub_at[longint];  // scrub commits of the logged slice, set * NWAYS + way
+
+  // Scrubs are keyed by their commit cycle, as walk_hit_commit gives it
+  task automatic walk_scrub_log(int slice);
+    walk_scrub_at.delete();
+    fork
+      while (!walk_hit_stop) begin
+        @(posedge clk);
+        if (trace[slice].valid && trace[slice].op == OP_WALK && trace[slice].scrub)
+          walk_scrub_at[cycle-1] = int'(trace[slice].set) * NWAYS + int'(trace[slice].way);
+      end
+    join_none
+  endtask
+
+  // Scrubbed way of the walk step of set that committed in cycle committed, -1 if none
+  function automatic int walk_scrub_way(longint committed, int set);
+    if (committed < 0 || !walk_scrub_at.exists(committed)) return -1;
+    if (walk_scrub_at[committed] / NWAYS != set) return -1;
+    return walk_scrub_at[committed] % NWAYS;
+  endfunction
+
+  function automatic int walk_scrubs_between(longint first, longint last);
+    int count;
+    count = 0;
+    for (longint c = first; c <= last; c++) if (walk_scrub_at.exists(c)) count++;
+    return count;
+  endfunction
+
+  function automatic bit walk_scrub_due(longint n, int set, int shift);
+    return (longint'(set) % (longint'(1) << shift)) == (n % (longint'(1) << shift));
+  endfunction
+
+  function automatic int walk_scrub_set(longint n, int i);
+    return WALK_SCRUB_SET_STEP * (i + 1) + int'(n % 16);
+  endfunction
+
+  function automatic la_t walk_scrub_line(int set, int way);
+    set_state s;
+    s = get_set(WALK_HIT_SLICE, set);
+    if (!s.valid[way]) tb_error($sformatf("way %0d of set %0d holds no line", way, set));
+    return s.line[way];
+  endfunction
+
+  task automatic walk_scrub_commit(int pass, int set, output longint committed);
+    while (walk_hit_commit_of(pass, set) < 0 && walk_hit_pass == pass) @(posedge clk);
+    committed = walk_hit_commit_of(pass, set);
+  endtask
+
+  // Timed passes over the scrubbed sets of each pass. A read is counted as
+  // reached in the scrubbed way or in another way when its T0 comes 0 to 8
+  // cycles after the walk step of its set is taken and that step scrubbed.
+  task automatic walk_scrub_timed(string label, int shift, longint spacing[WALK_HIT_OFFSETS],
+                                  longint to_ar, longint to_t0, int rounds, inout int pass,
+                                  output walk_hit_stats_t stats);
+    int reached[2][WALK_HIT_OFFSETS];
+    foreach (reached[kind, k]) reached[kind][k] = 0;
+    stats = '{worst_offset: -1, worst_set: -1, default: 0};
+    for (int round = 0; round < rounds + 4; round++) begin
+      int missing[$];
+      longint n;
+      int scrub_way;
+      foreach (reached[kind, k])
+      if (reached[kind][k] == 0) missing.push_back(kind * WALK_HIT_OFFSETS + k);
+      if (round >= rounds && missing.size() == 0) break;
+      if (round > 0) walk_hit_next_pass(pass);
+      n = walk_scrub_base + pass;
+      scrub_way = int'((n >> shift) % NWAYS);
+      for (int i = 0; i < WALK_HIT_OFFSETS; i++) begin
+        axi_txn t;
+        la_t line;
+        longint lead;
+        longint take;
+        longint decide;
+        longint latency;
+        longint committed;
+        int set;
+        int way;
+        int choice;
+        int aim;
+        int offset;
+        int scrubbed;
+        choice = (i + round * WALK_HIT_OFFSETS) % (2 * WALK_HIT_OFFSETS);
+        if (round >= rounds) choice = missing[i%missing.size()];
+        aim = choice % WALK_HIT_OFFSETS;
+        set = walk_scrub_set(n, i);
+        way = (choice < WALK_HIT_OFFSETS) ? scrub_way : (scrub_way + 1 + i) % NWAYS;
+        line = walk_scrub_line(set, way);
+        walk_hit_wait_take(pass, set - WALK_HIT_LEAD, lead);
+        if (lead < 0) begin
+          tb_error($sformatf("pass %0d has no walk step of set %0d", n, set - WALK_HIT_LEAD));
+          continue;
+        end
+        decide = lead + spacing[i] + aim - to_t0 - to_ar;
+        walk_hit_read(line, decide, t);
+        walk_hit_wait_take(pass, set, take);
+        walk_scrub_commit(pass, set, committed);
+        scrubbed = walk_scrub_way(committed, set);
+        offset = int'(t.t_addr + to_t0 - take);
+        latency = t.t_first - t.t_addr;
+        if (take >= 0 && scrubbed >= 0 && offset >= 0 && offset < WALK_HIT_OFFSETS)
+          reached[scrubbed!=way][offset]++;
+        walk_hit_tally(stats, label, int'(n), set, offset, latency, WALK_SCRUB_ERRORS);
+        tb_note($sformatf(
+                "%s, pass %0d set %0d way %0d: offset %0d (aimed %0d) latency %0d cycles; walk step taken %0d, committed %0d, scrubbed way %0d; AR %0d, commit %0d, first R %0d",
+                label,
+                n,
+                set,
+                way,
+                offset,
+                aim,
+                latency,
+                take,
+                committed,
+                scrubbed,
+                t.t_addr,
+                t.ops[0].commit_cycle - 1,
+                t.t_first
+                ));
+      end
+    end
+
+    foreach (reached[kind, k]) begin
+      string where;
+      where = (kind == 0) ? "the scrubbed way" : "another way";
+      tb_note($sformatf(
+              "%s: offset %0d after a scrubbing walk step, %s: %0d reads",
+              label,
+              k,
+              where,
+              reached[kind][k]
+              ));
+      if (reached[kind][k] == 0)
+        tb_error($sformatf(
+                 "%s: no read of %s reached T0 %0d cycles after the scrubbing walk step of its set",
+                 label,
+                 where,
+                 k
+                 ));
+    end
+  endtask
+
+  // Reads one at a time, each placed from the take of the walk step
+  // WALK_HIT_LEAD sets before a scrubbing one of the run, until the walker
+  // leaves the run. Scrub commits between a read's AR and its first R are
+  // counted in met.
+  task automatic walk_scrub_run(
+    string label, la_t lines[$], int shift, int pass, longint spacing, longint to_ar, longint to_t0,
+    inout int count, ref walk_hit_stats_t stats, ref int reached[WALK_HIT_OFFSETS], ref int met);
+    longint n;
+    int target;
+    n = walk_scrub_base + pass;
+    target = WALK_HIT_LEAD;
+    forever begin
+      axi_txn t;
+      la_t line;
+      longint lead;
+      longint take;
+      longint decide;
+      longint latency;
+      longint committed;
+      int aim;
+      int offset;
+      int scrubbed;
+      int scrubs;
+      int read_slice;
+      int read_set;
+      while (target <= WALK_SCRUB_RUN_LAST && !walk_scrub_due(n, target, shift)) target++;
+      if (target > WALK_SCRUB_RUN_LAST) break;
+      walk_hit_wait_take(pass, target - WALK_HIT_LEAD, lead);
+      if (lead < 0) begin
+        tb_error($sformatf("pass %0d has no walk step of set %0d", n, target - WALK_HIT_LEAD));
+        break;
+      end
+      aim = count % WALK_HIT_OFFSETS;
+      decide = lead + spacing + aim - to_t0 - to_ar;
+      if (decide <= cycle) begin
+        target++;
+        continue;
+      end
+      line = lines[count%lines.size()];
+      read_slice = slice_of(line);
+      read_set = set_of_line(line);
+      walk_hit_read(line, decide, t);
+      walk_hit_wait_take(pass, target, take);
+      walk_scrub_commit(pass, target, committed);
+      scrubbed = walk_scrub_way(committed, target);
+      offset = int'(t.t_addr + to_t0 - take);
+      latency = t.t_first - t.t_addr;
+      scrubs = walk_scrubs_between(t.t_addr, t.t_first);
+      met += scrubs;
+      if (read_slice == WALK_HIT_SLICE && take >= 0 && scrubbed >= 0 && offset >= 0 &&
+          offset < WALK_HIT_OFFSETS)
+        reached[offset]++;
+      walk_hit_tally(stats, label, int'(n), read_set, offset, latency, WALK_SCRUB_ERRORS);
+      tb_note($sformatf(
+              "%s, pass %0d: slice %0d set %0d, offset %0d (aimed %0d) after the walk step of set %0d (scrubbed way %0d), latency %0d cycles; AR %0d, first R %0d, %0d scrub commits in between",
+              label,
+              n,
+              read_slice,
+              read_set,
+              offset,
+              aim,
+              target,
+              scrubbed,
+              latency,
+              t.t_addr,
+              t.t_first,
+              scrubs
+              ));
+      count++;
+      target += WALK_SCRUB_RUN_STEP;
+    end
+  endtask
+
+  // Summary of one phase, worst read of both parts
+  function automatic void walk_scrub_report(string label, walk_hit_stats_t own,
+                                            walk_hit_stats_t run);
+    walk_hit_stats_t worst;
+    worst = (run.worst > own.worst) ? run : own;
+    tb_note($sformatf(
+            "%s, own set: %0d reads, worst %0d cycles (set %0d, offset %0d), %0d over %0d cycles",
+            label,
+            own.reads,
+            own.worst,
+            own.worst_set,
+            own.worst_offset,
+            own.late,
+            WALK_HIT_TARGET
+            ));
+    tb_note($sformatf(
+            "%s, scrub run: %0d reads, worst %0d cycles (set %0d, offset %0d), %0d over %0d cycles",
+            label,
+            run.reads,
+            run.worst,
+            run.worst_set,
+            run.worst_offset,
+            run.late,
+            WALK_HIT_TARGET
+            ));
+    tb_note($sformatf(
+            "%s: worst %0d cycles at offset %0d, %0d of %0d reads over %0d cycles",
+            label,
+            worst.worst,
+            worst.worst_offset,
+            own.late + run.late,
+            own.reads + run.reads,
+            WALK_HIT_TARGET
+            ));
+  endfunction
+
+  // Reads of both parts under one SCRUB_SHIFT
+  task automatic walk_scrub_phase(int shift, la_t far_lines[$], int rounds, int run_passes,
+                                  output walk_hit_stats_t own, output walk_hit_stats_t run);
+    la_t lines[$];
+    int sets[$];
+    longint spacing[WALK_HIT_OFFSETS];
+    longint to_ar;
+    longint to_t0;
+    longint n;
+    longint scrubs_before;
+    int run_reached[WALK_HIT_OFFSETS];
+    string label;
+    int pass;
+    int calibrated;
+    int count;
+    int met;
+
+    // WALK_CFG between two passes
+    while (walk_hit_commit_of(walk_hit_pass, NSETS - 1) < 0) @(posedge clk);
+    slc_walk_cfg(1, shift);
+    scrubs_before = scrubs_queued[WALK_HIT_SLICE];
+
+    // Own set
+    label = $sformatf("SCRUB_SHIFT %0d, own set", shift);
+    pass = walk_hit_pass + 2;
+    n = walk_scrub_base + pass;
+    for (int i = 0; i < WALK_HIT_OFFSETS; i++) begin
+      sets.push_back(walk_scrub_set(n, i));
+      lines.push_back(walk_scrub_line(sets[i], int'((n >> shift) % NWAYS)));
+    end
+    walk_hit_calibrate(lines, sets, spacing, to_ar, to_t0, calibrated);
+    if (calibrated != pass)
+      tb_error($sformatf(
+               "timed reads start in pass %0d, expected %0d", walk_scrub_base + calibrated, n));
+    walk_scrub_timed(label, shift, spacing, to_ar, to_t0, rounds, calibrated, own);
+
+    // Scrub run
+    label = $sformatf("SCRUB_SHIFT %0d, scrub run", shift);
+    run = '{worst_offset: -1, worst_set: -1, default: 0};
+    foreach (run_reached[k]) run_reached[k] = 0;
+    count = 0;
+    met = 0;
+    for (int round = 0; round < run_passes + 2; round++) begin
+      int missing;
+      missing = 0;
+      foreach (run_reached[k]) if (run_reached[k] == 0) missing++;
+      if (round >= run_passes && missing == 0) break;
+      walk_hit_next_pass(pass);
+      walk_scrub_run(label, far_lines, shift, pass, spacing[0], to_ar, to_t0, count, run,
+                     run_reached, met);
+    end
+    foreach (run_reached[k]) begin
+      tb_note($sformatf(
+              "%s: offset %0d after a scrubbing walk step: %0d reads of slice %0d",
+              label,
+              k,
+              run_reached[k],
+              WALK_HIT_SLICE
+              ));
+      if (run_reached[k] == 0)
+        tb_error($sformatf("%s: no read reached T0 %0d cycles after a scrubbing walk step", label, k
+                 ));
+    end
+
+    // Results
+    tb_note($sformatf(
+            "SCRUB_SHIFT %0d: %0d scrubs queued in slice %0d, %0d scrub commits between the AR and first R of the run's reads",
+            shift,
+            scrubs_queued[WALK_HIT_SLICE] - scrubs_before,
+            WALK_HIT_SLICE,
+            met
+            ));
+    if (scrubs_queued[WALK_HIT_SLICE] == scrubs_before)
+      tb_error($sformatf(
+               "SCRUB_SHIFT %0d: no walk step of slice %0d scrubbed", shift, WALK_HIT_SLICE));
+    if (met == 0)
+      tb_error($sformatf("SCRUB_SHIFT %0d: no scrub committed during a read of the run", shift));
+    walk_scrub_report($sformatf("SCRUB_SHIFT %0d", shift), own, run);
+    if (own.late + run.late > 0)
+      tb_error($sformatf(
+               "SCRUB_SHIFT %0d: %0d of %0d read hits took over %0d cycles, worst %0d",
+               shift,
+               own.late + run.late,
+               own.reads + run.reads,
+               WALK_HIT_TARGET,
+               (run.worst > own.worst) ? run.worst : own.worst
+               ));
+  endtask
+
+  task automatic test_walk_scrub_hit_latency();
+    la_t fill_lines[$];
+    la_t far_lines[$];
+    la_t control[$];
+    walk_hit_stats_t own[2];
+    walk_hit_stats_t run[2];
+    longint base_count[2];
+    longint count;
+    longint worst;
+    int shifts[2];
+    int rounds;
+    int run_passes;
+    int pass;
+    wait_init();
+    rounds = knob("rounds", 2);
+    run_passes = knob("run_passes", 4);
+    shifts = '{0, 4};
+    set_latency(10, 10);
+
+    // Resident lines, sets taken in turn
+    for (int way = 0; way < NWAYS; way++) begin
+      for (int set = 0; set < WALK_SCRUB_SETS; set++)
+      fill_lines.push_back(make_line(WALK_HIT_SLICE, set, WALK_SCRUB_TAG + way));
+      for (int i = 0; i < WALK_SCRUB_FAR_SETS; i++)
+      fill_lines.push_back(make_line(WALK_HIT_SLICE, WALK_SCRUB_FAR_FIRST + i, WALK_SCRUB_TAG + way
+                           ));
+    end
+    for (int i = 0; i < WALK_SCRUB_FAR_SETS; i++)
+      far_lines.push_back(
+        make_line(WALK_HIT_SLICE, WALK_SCRUB_FAR_FIRST + i, WALK_SCRUB_TAG + (7 * i) % NWAYS));
+    control.push_back(make_line(1, WALK_SCRUB_FAR_FIRST, WALK_SCRUB_TAG));
+    far_lines.push_back(control[0]);
+    walk_write_load(fill_lines, 0);
+    walk_write_load(control, 0);
+    wait_quiet();
+    for (int set = 0; set < WALK_SCRUB_SETS; set++) begin
+      set_state s;
+      int ways;
+      s = get_set(WALK_HIT_SLICE, set);
+      ways = 0;
+      foreach (s.valid[way]) ways += s.valid[way];
+      if (ways != NWAYS)
+        tb_error($sformatf(
+                 "set %0d of slice %0d holds %0d lines after the fill", set, WALK_HIT_SLICE, ways));
+    end
+    slc_err_count(COUNT_DATA_CE, base_count[0]);
+    slc_err_count(COUNT_DATA_UE, base_count[1]);
+
+    // Pass numbers as the walker counts them
+    walk_hit_log(WALK_HIT_SLICE);
+    walk_scrub_log(WALK_HIT_SLICE);
+    walk_hit_next_pass(pass);
+    while (walk_hit_commit_of(pass, 0) < 0) @(posedge clk);
+    @(posedge clk);
+    walk_scrub_base = passes[WALK_HIT_SLICE] - 1 - pass;
+
+    foreach (shifts[i]) walk_scrub_phase(shifts[i], far_lines, rounds, run_passes, own[i], run[i]);
+    walk_hit_stop = 1;
+    wait_cycles(10);
+    slc_walk_cfg(0, 0);
+
+    // Results
+    worst = 0;
+    foreach (shifts[i]) begin
+      walk_scrub_report($sformatf("SCRUB_SHIFT %0d", shifts[i]), own[i], run[i]);
+      if (own[i].worst > worst) worst = own[i].worst;
+      if (run[i].worst > worst) worst = run[i].worst;
+    end
+    figure("read_hit_latency_walk_scrub", $sformatf("%0d", worst), "cycles", $sformatf(
+           "<= %0d", WALK_HIT_TARGET));
+
+    // Scrubs of clean lines find nothing
+    slc_err_count(COUNT_DATA_CE, count);
+    if (count != base_count[0])
+      tb_error($sformatf("ERR_COUNT%0d moved by %0d", COUNT_DATA_CE, count - base_count[0]));
+    slc_err_count(COUNT_DATA_UE, count);
+    if (count != base_count[1])
+      tb_error($sformatf("ERR_COUNT%0d moved by %0d", COUNT_DATA_UE, count - base_count[1]));
+    set_latency(20, 40);
+    check_counters();
+  endtask
+
   `TB_TEST(write_bandwidth)
   `TB_TEST(writeback_bandwidth)
   `TB_TEST(forward_bandwidth)
   `TB_TEST(fill_bandwidth)
   `TB_TEST(walk_hit_latency)
   `TB_TEST(walk_write_hit_latency)
+  `TB_TEST(walk_scrub_hit_latency)
