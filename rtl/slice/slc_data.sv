@@ -15,6 +15,7 @@ module slc_data
   // COMMITS
   input  commit_t                commit_i,
   input  data_launch_t           launch_i,
+  input  logic                   read_ahead_i,    // a read was in T0 to T2 in the last cycle
   output logic                   data_ready_o,
 
   // WRITE DATA BUFFER
@@ -107,6 +108,7 @@ module slc_data
 
   logic                      m_valid;
   logic [DATA_BANK_W-1:0]    m_bank;
+  logic [DATA_ROW_W-1:0]     m_row;
   logic                      write_valid;
   logic [DATA_BANK_W-1:0]    write_bank;
   logic [DATA_ROW_W-1:0]     write_row;
@@ -126,6 +128,7 @@ module slc_data
     .rst_ni               (rst_n),
     .commit_i             (commit_i),
     .launch_i             (launch_i),
+    .read_ahead_i         (read_ahead_i),
     .launch_enable_o      (launch_enable),
     .data_ready_o         (data_ready_o),
     .alloc_o              (alloc),
@@ -153,6 +156,10 @@ module slc_data
     .read_row_o           (read_row),
     .m_valid_i            (m_valid),
     .m_bank_i             (m_bank),
+    .m_row_i              (m_row),
+    .w_valid_i            (write_valid),
+    .w_bank_i             (write_bank),
+    .w_row_i              (write_row),
     .wdb_re_o             (wdb_re),
     .wdb_rslot_o          (wdb_rslot),
     .wdb_rbeat_o          (wdb_rbeat),
@@ -196,7 +203,6 @@ module slc_data
   // verilator lint_on UNUSEDSIGNAL
 
   assign incoming_info.excl    = commit_i.excl;
-  assign incoming_info.scrub   = commit_i.scrub && (commit_i.outcome == OUT_WALK);
   assign incoming_info.rb_slot = commit_i.rb_slot;
   assign incoming_info.wb      = commit_i.wb;
   assign incoming_info.line    = alloc_victim ? commit_i.victim_line : commit_i.line;
@@ -324,7 +330,7 @@ module slc_data
     .full_write_i   (s1_stage.uop == UOP_WRITE),
     .rmw_i          (s1_stage.uop == UOP_RMW),
     .rewrite_i      (s1_stage.uop == UOP_RCW),
-    .scrub_i        (s1_info.scrub),
+    .scrub_i        (s1_stage.scrub),
     .bank_i         (s1_stage.set[DATA_BANK_W-1:0]),
     .row_i          ({s1_stage.set[SET_W-1:DATA_BANK_W], s1_stage.way, s1_stage.beat}),
     .wdb_i          (wdb_rdata),
@@ -338,6 +344,7 @@ module slc_data
     .inst_data_i    (inst_rd_data_i),
     .merge_valid_o  (m_valid),
     .merge_bank_o   (m_bank),
+    .merge_row_o    (m_row),
     .write_valid_o  (write_valid),
     .write_bank_o   (write_bank),
     .write_row_o    (write_row),
@@ -377,7 +384,9 @@ module slc_data
     .reads_bank_i (s1_reads_bank),
     .hit_read_i   (s1_read),
     .rewrite_i    (s1_stage.uop == UOP_RCW),
-    .scrub_i      (s1_info.scrub),
+    .scrub_i      (s1_stage.scrub),
+    .quiet_i      (s1_stage.quiet),
+    .quiet_ue_i   (s1_stage.quiet_ue),
     .set_i        (s1_stage.set),
     .way_i        (s1_stage.way),
     .line_i       (s1_info.line),

@@ -12,6 +12,8 @@ module slc_data_err
   input  logic                                        hit_read_i,
   input  logic                                        rewrite_i,
   input  logic                                        scrub_i,
+  input  logic                                        quiet_i,     // passed a rewrite of its row
+  input  logic                                        quiet_ue_i,  // which leaves no bad word
   input  logic [SET_W-1:0]                            set_i,
   input  logic [WAY_W-1:0]                            way_i,
   input  line_addr_t                                  line_i,
@@ -30,6 +32,7 @@ module slc_data_err
 
   logic                    any_ce;
   logic                    any_ue;
+  logic                    report;
   logic [DATA_CHECK_W-1:0] first_ue_syndrome;
   logic [DATA_CHECK_W-1:0] first_ce_syndrome;
 
@@ -49,11 +52,22 @@ module slc_data_err
   // EVENTS
   // Events are taken in the first S1 cycle, while the bank word is good. A rewrite does
   // not log again the error that requested it, but a scrub logs what it finds.
+  // A quiet read went ahead of an older rewrite or scrub of its row and logs only what
+  // would still be there after that op: an uncorrectable word in a beat that a rewrite
+  // leaves alone because it has no correctable word.
+  always_comb begin
+    if (quiet_i) begin
+      report = any_ue && !any_ce && !quiet_ue_i;
+    end else begin
+      report = any_ue || (any_ce && (!rewrite_i || scrub_i));
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       err_evt_o <= '0;
     end else begin
-      err_evt_o.valid    <= fresh_i && (any_ue || (any_ce && (!rewrite_i || scrub_i)));
+      err_evt_o.valid    <= fresh_i && report;
       err_evt_o.kind     <= any_ue ? ERR_DATA_UE : ERR_DATA_CE;
       err_evt_o.set      <= set_i;
       err_evt_o.way      <= way_i;
@@ -69,7 +83,7 @@ module slc_data_err
   logic     push;
   logic     push_ready;
 
-  assign push           = fire_i && hit_read_i && any_ce;
+  assign push           = fire_i && hit_read_i && any_ce && !quiet_i;
   assign push_data.set  = set_i;
   assign push_data.way  = way_i;
   assign push_data.line = line_i;
@@ -95,6 +109,7 @@ module slc_data_err
   // ASSERTIONS
   // verilog_format: off
   `SLC_ASSERT(fresh_before_fire_a, fire_i && !fresh_i |-> !hit_read_i)
+  `SLC_ASSERT(quiet_read_only_a, fresh_i && quiet_i |-> hit_read_i && !rewrite_i)
   // verilog_format: on
 
 endmodule

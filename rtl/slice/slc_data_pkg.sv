@@ -25,6 +25,7 @@ package slc_data_pkg;
     dop_e                  kind;
     logic                  victim;
     logic                  frees_wdb;
+    logic                  scrub;      // walker scrub, a rewrite that also repairs and logs
     logic [SET_W-1:0]      set;
     logic [WAY_W-1:0]      way;
     logic [BEATS-1:0]      beat_mask;
@@ -38,7 +39,6 @@ package slc_data_pkg;
   // Fields used only in S1 wait in a small RAM instead of the queue and stage flops.
   typedef struct packed {
     logic                  excl;
-    logic                  scrub;      // walker scrub, a rewrite that also repairs and logs
     logic [RB_SLOT_W-1:0]  rb_slot;
     logic [WB_W-1:0]       wb;
     line_addr_t            line;       // line held in the array: the victim's when there is one
@@ -64,6 +64,9 @@ package slc_data_pkg;
     logic                  wdb_read;
     logic                  frees_line; // last access of an op that frees its buffer line
     logic                  op_last;    // last access of its op
+    logic                  scrub;
+    logic                  quiet;      // read ahead of an older rewrite or scrub of its row
+    logic                  quiet_ue;   // that op leaves no uncorrectable word in the row
     logic [PORT_W-1:0]     port;
     logic [WDB_W-1:0]      wdb_slot;
     logic [MSHR_W-1:0]     mshr;
@@ -117,13 +120,19 @@ package slc_data_pkg;
       OUT_RD_MISS, OUT_FLUSH_CLEAN, OUT_FLUSH_INV: op.victim = record.victim;
       OUT_INSTALL: op.kind = DOP_INSTALL;
       OUT_RCW: op.kind = DOP_RCW;
-      OUT_WALK: if (record.scrub) op.kind = DOP_RCW;
+      OUT_WALK: begin
+        if (record.scrub) begin
+          op.kind  = DOP_RCW;
+          op.scrub = 1'b1;
+        end
+      end
       default: ;
     endcase
     if (!record.valid) begin
       op.kind      = DOP_NONE;
       op.victim    = 1'b0;
       op.frees_wdb = 1'b0;
+      op.scrub     = 1'b0;
     end
     return op;
   endfunction

@@ -15,6 +15,7 @@ module slc_data_seq
   // COMMITS
   input  commit_t                commit_i,
   input  data_launch_t           launch_i,        // read hit in T4, for the cycle before its commit
+  input  logic                   read_ahead_i,    // a read was in T0 to T2 in the last cycle
   output logic                   launch_enable_o, // next value of the launch flag
   output logic                   data_ready_o,
   output logic                   alloc_o,         // the commit takes an op field entry
@@ -53,6 +54,10 @@ module slc_data_seq
   output logic [DATA_ROW_W-1:0]  read_row_o,
   input  logic                   m_valid_i,       // beat in the merge stage
   input  logic [DATA_BANK_W-1:0] m_bank_i,
+  input  logic [DATA_ROW_W-1:0]  m_row_i,
+  input  logic                   w_valid_i,       // beat in the write stage
+  input  logic [DATA_BANK_W-1:0] w_bank_i,
+  input  logic [DATA_ROW_W-1:0]  w_row_i,
 
   // STAGES
   output logic                   wdb_re_o,
@@ -75,6 +80,8 @@ module slc_data_seq
   localparam int unsigned OpqCountW = $clog2(OPQ_DEPTH + 1);
   localparam int unsigned CreditW = $clog2(RSP_DEPTH + 1);
   localparam int unsigned MergeCountW = $clog2(MERGE_SLOTS + 1);
+  localparam int unsigned RcwHoldMax = 7;  // cycles a rewrite waits at most for reads to launch
+  localparam int unsigned RcwHoldW = $clog2(RcwHoldMax + 1);
 
   // SEQUENCER STATE
   logic       victim_done_q;  // victim beats of the head op have issued
@@ -98,6 +105,7 @@ module slc_data_seq
   logic                 skip_now;
   logic                 use_second;
   logic                 alt_q;       // the second op is being worked on ahead of the first
+  logic                 pass;        // a launched read goes ahead of the rewrite queued alone
   data_op_t             head;
   logic                 head_valid;
   logic                 op_done;
@@ -163,11 +171,17 @@ module slc_data_seq
   assign skip_now   = !alt_q && (opq_count >= OpqCountW'(2)) && !step_q && !hold_q &&
                       (front.kind == DOP_READ) && !front.victim && !front_room &&
                       (second.kind == DOP_READ) && !second.victim && second_room;
+  // A launched read may pass a rewrite or scrub that waits alone in the queue, unstarted.
+  // The read's commit is then the head, so that it takes the fields, entry and credit of
+  // the launched beat, and is queued behind the rewrite if a second beat remains.
+  assign pass = a_launch_q && (opq_count == OpqCountW'(1)) && (queued.kind == DOP_RCW) &&
+                !step_q && !alt_q;
+
   assign use_second = alt_q || skip_now;
-  assign head       = use_second ? second : front;
+  assign head       = use_second ? second : (pass ? incoming : front);
   assign head_valid = use_second || front_valid;
-  assign opq_push   = incoming_valid && !((opq_count == '0) && op_done);
-  assign opq_pop    = (opq_count != '0) && op_done;
+  assign opq_push   = incoming_valid && !(((opq_count == '0) || pass) && op_done);
+  assign opq_pop    = (opq_count != '0) && op_done && !pass;
 
   assign opq_count_next = opq_count + OpqCountW'(opq_push) - OpqCountW'(opq_pop);
 
@@ -180,7 +194,7 @@ module slc_data_seq
       data_ready_q <= (opq_count_next < OpqCountW'(OPQ_DEPTH - 1));
       if (op_done) begin
         alt_q <= 1'b0;
-      end else if (use_second && uop_go) begin
+      end else if ((use_second && uop_go) || (pass && launch_keep)) begin
         alt_q <= 1'b1;
       end
     end
@@ -202,6 +216,36 @@ module slc_data_seq
     .first_o      (queued),
     .second_o     (second)
   );
+
+  // REWRITE HOLD
+  // A rewrite or scrub that waits alone does not start while a read may launch in the next
+  // cycles, so that the read can pass it. read_ahead_i is registered once more, so that it
+  // is high from two cycles before such a read is in T4 until that cycle. A count of the
+  // cycles the rewrite has waited unstarted ends the hold, so reads never starve it.
+  logic                ahead_q;
+  logic [RcwHoldW-1:0] rcw_wait_q;
+  logic                rcw_front;    // the oldest op is a rewrite that has not started
+  logic                rcw_hold;
+  logic                rcw_hold_long;  // the hold also covers the next cycle
+
+  assign rcw_front     = front_valid && (front.kind == DOP_RCW) && (!step_q || alt_q);
+  assign rcw_hold      = ahead_q && (rcw_wait_q != RcwHoldW'(RcwHoldMax)) &&
+                         (opq_count <= OpqCountW'(1));
+  assign rcw_hold_long = ahead_q && (rcw_wait_q < RcwHoldW'(RcwHoldMax - 1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ahead_q    <= 1'b0;
+      rcw_wait_q <= '0;
+    end else begin
+      ahead_q <= read_ahead_i;
+      if (!rcw_front) begin
+        rcw_wait_q <= '0;
+      end else if (rcw_wait_q != RcwHoldW'(RcwHoldMax)) begin
+        rcw_wait_q <= rcw_wait_q + 1'b1;
+      end
+    end
+  end
 
   // MERGE LANDING ROOM
   logic [MergeCountW-1:0] merge_room_count_q;
@@ -252,12 +296,21 @@ module slc_data_seq
   logic   g_writes;
   logic   d_writes;
   logic   s1_writes;
+  logic   f_stores;      // read-modify-write or full write in the stage
+  logic   a_stores;
+  logic   g_stores;
+  logic   d_stores;
+  logic   s1_stores;
   logic   beat_go;       // S0 issues a beat
   logic   launch_keep;
   logic   launch_take;
   logic   launch_enable_d;
   logic   launch_enable_q;
-  logic   data_op_q;     // the commit of the last cycle had data work
+  logic   data_op_q;     // the commit of the last cycle had data work other than a rewrite
+  logic   launch_rcw;    // the only data work is a rewrite that waits for a launch
+  logic   launch_quiet;
+  logic   launch_quiet_ue;
+  stage_t launch_kept;
 
   // UOP SELECTION
   logic                   in_victim;
@@ -384,6 +437,12 @@ module slc_data_seq
   assign d_writes  = d_valid_q && (d_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
   assign s1_writes = s1_valid_q && (s1_q.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
 
+  assign f_stores  = f_valid_q && (f_q.uop inside {UOP_RMW, UOP_WRITE});
+  assign a_stores  = a_valid_q && (a_q.uop inside {UOP_RMW, UOP_WRITE});
+  assign g_stores  = g_valid_q && (g_q.uop inside {UOP_RMW, UOP_WRITE});
+  assign d_stores  = d_valid_q && (d_q.uop inside {UOP_RMW, UOP_WRITE});
+  assign s1_stores = s1_valid_q && (s1_q.uop inside {UOP_RMW, UOP_WRITE});
+
   assign head_target = {head.set, head.way, uop_beat};
   assign f_target    = {f_q.set, f_q.way, f_q.beat};
   assign a_target    = {a_q.set, a_q.way, a_q.beat};
@@ -401,14 +460,21 @@ module slc_data_seq
   assign port_room = use_second ? second_room : front_room;
 
   // T4 LAUNCH
-  // The flag for the next cycle needs the queue empty with no commit arriving, so that F is
-  // empty, no write anywhere between F and M and no install beat, so that no older write
-  // meets the launched read, a credit in every port queue and no request for a free slot.
-  // The beat is kept if the commit of the next cycle is that read hit with that beat first.
-  // A commit with data work in the launch cycle itself drops it, because that op is older.
-  assign launch_enable_d = (opq_count == '0) && !incoming_valid && !f_writes && !a_writes &&
-                           !g_writes && !d_writes && !s1_writes && !m_valid_i &&
-                           !inst_rd_data_valid_i && (&room_d) && !hold_q;
+  // The flag for the next cycle needs S0 to issue nothing now, so that F is empty, with the
+  // queue empty and no commit arriving, or with only a rewrite that the hold keeps back now
+  // and in the launch cycle. It also needs no buffer write between F and S1 and nothing in
+  // M and no install beat, so that no older write meets the launched read at the group
+  // registers or reaches its row after it, a credit in every port queue and no request for
+  // a free slot. The write of a rewrite beat reaches the group registers a cycle after the
+  // launch at the earliest, and the launched read only loses the error report of its row.
+  assign launch_rcw = rcw_hold_long &&
+                      (((opq_count == OpqCountW'(1)) && !incoming_valid &&
+                        (queued.kind == DOP_RCW) && !step_q && !alt_q) ||
+                       ((opq_count == '0) && (incoming.kind == DOP_RCW)));
+
+  assign launch_enable_d = (((opq_count == '0) && !incoming_valid) || launch_rcw) &&
+                           !f_stores && !a_stores && !g_stores && !d_stores && !s1_stores &&
+                           !m_valid_i && !inst_rd_data_valid_i && (&room_d) && !hold_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -416,26 +482,31 @@ module slc_data_seq
       data_op_q       <= 1'b0;
     end else begin
       launch_enable_q <= launch_enable_d;
-      data_op_q       <= incoming_valid;
+      data_op_q       <= incoming_valid && (incoming.kind != DOP_RCW);
     end
   end
 
   assign launch_enable_o = launch_enable_d;
   assign launch_take     = launch_enable_q && launch_i.valid;
 
+  // The beat is kept if the commit of the next cycle is that read hit with that beat first,
+  // and nothing but a rewrite that it passes is queued. A commit with data work in the
+  // launch cycle itself drops it, because that op is older.
   always_comb begin
-    launch_keep = a_launch_q && !data_op_q && (incoming.kind == DOP_READ) &&
-                  (incoming.set == a_q.set) && (incoming.way == a_q.way) &&
-                  (incoming.crit_beat == a_q.beat) && incoming.beat_mask[a_q.beat];
+    launch_keep = a_launch_q && !data_op_q && ((opq_count == '0) || pass) &&
+                  (incoming.kind == DOP_READ) && (incoming.set == a_q.set) &&
+                  (incoming.way == a_q.way) && (incoming.crit_beat == a_q.beat) &&
+                  incoming.beat_mask[a_q.beat];
     for (int unsigned port = 0; port < NUM_PORTS; port++) begin
       if (incoming.port == PORT_W'(port) && !room_q[port]) launch_keep = 1'b0;
     end
   end
 
   always_comb begin
-    uop_go = head_valid && (head.kind != DOP_INSTALL || in_victim) && !launch_keep;
+    uop_go = head_valid && (head.kind != DOP_INSTALL || in_victim) && !launch_keep && !pass;
     if (uop_valid) begin
       if (uop_bank_read && !bank_free) uop_go = 1'b0;
+      if (uop == UOP_RCW && !step_q && rcw_hold) uop_go = 1'b0;
       if (uop == UOP_READ && (!port_room || hold_q)) uop_go = 1'b0;
       if (uop == UOP_MERGE && !merge_room_q) uop_go = 1'b0;
     end
@@ -534,6 +605,10 @@ module slc_data_seq
     s0_stage.set        = head.set;
     s0_stage.way        = head.way;
     s0_stage.tag        = head.tag;
+    s0_stage.scrub      = head.scrub;
+    s0_stage.quiet      = use_second && (front.kind == DOP_RCW) && (front.set == head.set) &&
+                          (front.way == head.way);
+    s0_stage.quiet_ue   = s0_stage.quiet && front.scrub;
   end
 
   always_comb begin
@@ -544,11 +619,47 @@ module slc_data_seq
     launch_stage.way  = launch_i.way;
   end
 
+  // QUIET LAUNCHED READ
+  // A launched read has read its row ahead of an older rewrite or scrub of it that is
+  // queued, in G, D or S1, or already writing from M or W. The data and response code are
+  // the same either way, so only its reports are left out in S1. A write from M or W, and
+  // a scrub, leave every word of the row correct or poisoned.
+  logic [TargetW-1:0]    launch_target;
+  logic [DATA_ROW_W-1:0] launch_row;
+  logic                  queued_match;
+  logic                  g_match;
+  logic                  d_match;
+  logic                  s1_match;
+  logic                  m_match;
+  logic                  w_match;
+
+  assign launch_target = {a_q.set, a_q.way, a_q.beat};
+  assign launch_row    = {a_q.set[SET_W-1:DATA_BANK_W], a_q.way, a_q.beat};
+  assign queued_match  = pass && (queued.set == a_q.set) && (queued.way == a_q.way);
+  assign g_match       = g_valid_q && (g_q.uop == UOP_RCW) && (g_target == launch_target);
+  assign d_match       = d_valid_q && (d_q.uop == UOP_RCW) && (d_target == launch_target);
+  assign s1_match      = s1_valid_q && (s1_q.uop == UOP_RCW) && (s1_target == launch_target);
+  assign m_match       = m_valid_i && (m_bank_i == a_q.set[DATA_BANK_W-1:0]) &&
+                         (m_row_i == launch_row);
+  assign w_match       = w_valid_i && (w_bank_i == a_q.set[DATA_BANK_W-1:0]) &&
+                         (w_row_i == launch_row);
+
+  assign launch_quiet    = queued_match || g_match || d_match || s1_match || m_match || w_match;
+  assign launch_quiet_ue = (queued_match && queued.scrub) || (g_match && g_q.scrub) ||
+                           (d_match && d_q.scrub) || (s1_match && s1_q.scrub) || m_match ||
+                           w_match;
+
+  always_comb begin
+    launch_kept          = s0_stage;
+    launch_kept.quiet    = launch_quiet;
+    launch_kept.quiet_ue = launch_quiet_ue;
+  end
+
   // STAGES F, A, G, D AND S1
   // A launched beat enters A straight from T4 and gets the fields of its op from S0 in the
   // cycle its commit arrives. A launch finds F empty.
   assign a_beat_valid = a_launch_q ? launch_keep : a_valid_q;
-  assign a_beat       = a_launch_q ? s0_stage : a_q;
+  assign a_beat       = a_launch_q ? launch_kept : a_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -626,14 +737,25 @@ module slc_data_seq
                          !(d_writes && (d_target == read_target)) &&
                          !(s1_writes && (s1_target == read_target)))
   `SLC_ASSERT(read_bank_free_a, read_o |-> !(m_valid_i && (m_bank_i == read_bank_o)))
-  `SLC_ASSERT(launch_alone_a, launch_take |-> !f_valid_q && (opq_count == '0))
-  `SLC_ASSERT(launch_no_write_a, launch_take |-> !a_writes && !g_writes && !d_writes &&
-                                                 !s1_writes && !m_valid_i)
-  `SLC_ASSERT(launch_queue_empty_a, launch_keep |-> (opq_count == '0))
+  `SLC_ASSERT(launch_alone_a,
+              launch_take |-> !f_valid_q &&
+                              ((opq_count == '0) ||
+                               ((opq_count == OpqCountW'(1)) && (queued.kind == DOP_RCW) &&
+                                !step_q && !alt_q)))
+  `SLC_ASSERT(launch_no_write_a, launch_take |-> !a_stores && !g_stores && !d_stores &&
+                                                 !s1_stores && !w_valid_i)
+  `SLC_ASSERT(launch_queue_empty_a, launch_keep |-> (opq_count == '0) || pass)
   `SLC_ASSERT(launch_first_beat_a,
               launch_keep |-> (uop == UOP_READ) && (uop_beat == a_q.beat) && !step_q && !use_second)
   `SLC_ASSERT(one_reservation_a, launch_keep |-> !beat_go)
-  `SLC_ASSERT(pass_reads_only_a, use_second |-> (front.kind == DOP_READ) && (second.kind == DOP_READ))
+  `SLC_ASSERT(pass_keeps_rcw_a, pass |-> !beat_go && !opq_pop)
+  `SLC_ASSERT(pass_second_beat_a, pass && launch_keep && !op_done |=> alt_q && (queued.kind == DOP_RCW))
+  `SLC_ASSERT(rcw_held_a, rcw_hold && (uop == UOP_RCW) && !step_q |-> !beat_go)
+  `SLC_ASSERT(rcw_hold_bound_a, rcw_wait_q == RcwHoldW'(RcwHoldMax) |-> !rcw_hold)
+  `SLC_ASSERT(pass_reads_only_a,
+              use_second |-> (front.kind inside {DOP_READ, DOP_RCW}) && (second.kind == DOP_READ))
+  `SLC_COVER(pass_two_beats_c, pass && launch_keep && !op_done)
+  `SLC_COVER(rcw_hold_ended_c, ahead_q && rcw_front && (rcw_wait_q == RcwHoldW'(RcwHoldMax)))
   `SLC_ASSERT(read_mask_set_a, head_valid && (head.kind == DOP_READ) |-> head.beat_mask != '0)
   `SLC_ASSERT(inst_not_beside_merge_a, inst_rd_valid_q |-> merge_idle_i)
   // verilog_format: on

@@ -34,6 +34,7 @@ module slc_data_write
   // MERGE STAGE
   output logic                      merge_valid_o,
   output logic [BankW-1:0]          merge_bank_o,
+  output logic [RowW-1:0]           merge_row_o,
 
   // WRITE STAGE
   output logic                      write_valid_o,
@@ -134,6 +135,7 @@ module slc_data_write
 
   assign merge_valid_o  = m_valid_q;
   assign merge_bank_o   = m_bank_q;
+  assign merge_row_o    = m_row_q;
   assign write_valid_o  = w_valid_q;
   assign write_bank_o   = w_bank_q;
   assign write_row_o    = w_row_q;

@@ -18,6 +18,7 @@ module tb_data;
   localparam int unsigned LaunchedDelay = 3;
   localparam int unsigned RspCredits = 7;  // response queue entries per port for hit beats
   localparam int unsigned MergeSlots = 2;
+  localparam int unsigned RcwHoldMax = 7;  // cycles a rewrite may be held for reads to launch
   // Hit reads for different ports may pass each other, so events are matched in a small window.
   localparam int unsigned Window = 4;
 
@@ -71,6 +72,7 @@ module tb_data;
   logic                  rst_n;
   commit_t               commit;
   data_launch_t          launch;
+  logic                  read_ahead;
   logic                  data_ready;
   logic                  wdb_we;
   logic [WDB_W-1:0]      wdb_slot;
@@ -113,6 +115,7 @@ module tb_data;
     .rst_ni               (rst_n),
     .commit_i             (commit),
     .launch_i             (launch),
+    .read_ahead_i         (read_ahead),
     .data_ready_o         (data_ready),
     .wdb_we_i             (wdb_we),
     .wdb_slot_i           (wdb_slot),
@@ -183,6 +186,10 @@ module tb_data;
   int unsigned install_count;
   int unsigned busy_percent;
   int unsigned launch_percent;
+  int unsigned ahead_percent;      // cycles with read_ahead high at random
+  int unsigned drive_count;        // driver cycles, for the read_ahead windows
+  int unsigned ahead_from [$];     // read_ahead high in driver cycles from..to
+  int unsigned ahead_to [$];
   int unsigned stall_percent;      // merges not taken by the MSHRs
   int          relaunch;           // launch again while T4 holds: -1 random
   bit          force_partial;      // write hits as read-modify-writes
@@ -397,6 +404,15 @@ module tb_data;
 
   task automatic wait_cycle();
     @(negedge clk);
+    drive_count++;
+    read_ahead = ($urandom_range(0, 99) < ahead_percent);
+    foreach (ahead_from[index]) begin
+      if (drive_count >= ahead_from[index] && drive_count <= ahead_to[index]) read_ahead = 1'b1;
+    end
+    while (ahead_to.size() != 0 && ahead_to[0] < drive_count) begin
+      void'(ahead_from.pop_front());
+      void'(ahead_to.pop_front());
+    end
     commit           = pending_valid ? pending_commit : '0;
     launch           = '0;
     presented_timing = pending_valid ? pending_timing : null;
@@ -444,6 +460,13 @@ module tb_data;
   task automatic idle_cycles(int count);
     repeat (count) wait_cycle();
   endtask
+
+  // A read whose T4 is the given number of driver cycles ahead, as the tag pipeline shows
+  // it: read_ahead is high in the three cycles before that T4.
+  function automatic void read_coming(int unsigned t4_in);
+    ahead_from.push_back(drive_count + t4_in - 3);
+    ahead_to.push_back(drive_count + t4_in - 1);
+  endfunction
 
   task automatic take_slot(output logic [WDB_W-1:0] slot);
     while (free_slots.size() == 0) begin
@@ -773,6 +796,8 @@ module tb_data;
       flag_prev         = FLAG_RESET;
       commit_work_prev  = 1'b0;
       hold_prev         = 1'b0;
+      ahead_prev        = read_ahead;
+      rcw_wait          = 0;
       for (int port = 0; port < NumPorts; port++) credits_prev[port] = credits[port];
     end
   end
@@ -797,10 +822,19 @@ module tb_data;
   launch_verdict_e flag_prev;         // flag registered in the last cycle
   bit              flag_merge_only;   // the flag was refused for a write in M alone
   bit              commit_work_prev;  // the commit of the last cycle had data work
+  bit              rewrite_commit_prev;  // that work was a rewrite or scrub
   bit              hold_prev;
   int unsigned     credits_prev [NumPorts];
   int unsigned     refused_merge;     // launches refused on a write in M alone
   int unsigned     held_merge_row;    // S0 reads held on the row of the write in M
+  bit              ahead_prev;        // read_ahead of the last cycle, as the data unit holds it
+  int unsigned     rcw_wait;          // cycles the oldest op, an unstarted rewrite, has waited
+  int unsigned     taken_rcw_queued;  // launches taken with a rewrite held back for them
+  int unsigned     taken_rcw_flight;  // launches taken with rewrite beats between F and S1
+  int unsigned     kept_past_rcw;     // launches kept ahead of a queued rewrite
+  int unsigned     kept_past_rcw_two; // the same, with a second beat to issue
+  int unsigned     rcw_starts;
+  int unsigned     last_rcw_start;    // cycle of the last first beat of a rewrite at S0
 
   function automatic bit data_work(commit_t value);
     if (!value.valid) return 0;
@@ -814,20 +848,55 @@ module tb_data;
     endcase
   endfunction
 
-  function automatic bit writes(logic valid, stage_t stage);
-    return valid && (stage.uop inside {UOP_RMW, UOP_WRITE, UOP_RCW});
+  function automatic bit rewrite_commit(commit_t value);
+    return value.valid && ((value.outcome == OUT_RCW) || (value.outcome == OUT_WALK && value.scrub));
+  endfunction
+
+  // Beats that write buffer data. Rewrite beats are left out: their writes reach the banks
+  // after a launch and change no data a read returns.
+  function automatic bit stores(logic valid, stage_t stage);
+    return valid && (stage.uop inside {UOP_RMW, UOP_WRITE});
+  endfunction
+
+  function automatic bit rewrite_beat(logic valid, stage_t stage);
+    return valid && (stage.uop == UOP_RCW);
+  endfunction
+
+  // The only queued op is a rewrite that has not issued a beat.
+  function automatic bit rewrite_alone();
+    return dut.u_seq.opq_count == 1 && dut.u_seq.queued.kind == DOP_RCW && !dut.u_seq.step_q &&
+           !dut.u_seq.alt_q;
+  endfunction
+
+  // The oldest op is a rewrite that has not issued a beat (a read may be working ahead of it).
+  function automatic bit rewrite_waits();
+    if (dut.u_seq.opq_count == 0) return rewrite_commit(commit);
+    return dut.u_seq.queued.kind == DOP_RCW && (!dut.u_seq.step_q || dut.u_seq.alt_q);
+  endfunction
+
+  // A waiting rewrite is held while a read is in T2 to T4, for at most RcwHoldMax cycles,
+  // and only while at most one op is queued.
+  function automatic bit rewrite_held();
+    return ahead_prev && rcw_wait < RcwHoldMax && dut.u_seq.opq_count <= 1;
   endfunction
 
   function automatic launch_verdict_e flag_rule();
     bit staged_write;
-    staged_write    = writes(dut.u_seq.f_valid_q, dut.u_seq.f_q) ||
-                      writes(dut.u_seq.a_valid_q, dut.u_seq.a_q) ||
-                      writes(dut.u_seq.g_valid_q, dut.u_seq.g_q) ||
-                      writes(dut.u_seq.d_valid_q, dut.u_seq.d_q) ||
-                      writes(dut.u_seq.s1_valid_q, dut.u_seq.s1_q);
+    bit hold_both;
+    staged_write    = stores(dut.u_seq.f_valid_q, dut.u_seq.f_q) ||
+                      stores(dut.u_seq.a_valid_q, dut.u_seq.a_q) ||
+                      stores(dut.u_seq.g_valid_q, dut.u_seq.g_q) ||
+                      stores(dut.u_seq.d_valid_q, dut.u_seq.d_q) ||
+                      stores(dut.u_seq.s1_valid_q, dut.u_seq.s1_q);
     flag_merge_only = !staged_write && dut.m_valid && !inst_data_valid;
-    if (dut.u_seq.opq_count != 0) return REFUSE_QUEUE;
-    if (data_work(commit)) return REFUSE_WORK;
+    // the hold keeps the rewrite back now and in the launch cycle
+    hold_both = ahead_prev && rcw_wait + 1 < RcwHoldMax;
+    if (dut.u_seq.opq_count > 1) return REFUSE_QUEUE;
+    if (dut.u_seq.opq_count == 1 && !(rewrite_alone() && hold_both)) return REFUSE_QUEUE;
+    if (data_work(commit) &&
+        !(dut.u_seq.opq_count == 0 && rewrite_commit(commit) && hold_both)) begin
+      return REFUSE_WORK;
+    end
     if (staged_write || dut.m_valid || inst_data_valid) return REFUSE_WRITE;
     for (int port = 0; port < NumPorts; port++) begin
       if (credits[port] == 0) return REFUSE_CREDIT;
@@ -846,7 +915,8 @@ module tb_data;
       matched = commit.valid && commit.outcome == OUT_RD_HIT && commit.set == launch_prev.set &&
                 commit.way == launch_prev.way && commit.crit_beat == launch_prev.beat &&
                 commit.beat_mask[launch_prev.beat];
-      keep = matched && !commit_work_prev && credits_prev[commit.port] != 0;
+      keep = matched && !(commit_work_prev && !rewrite_commit_prev) &&
+             credits_prev[commit.port] != 0 && (dut.u_seq.opq_count == 0 || rewrite_alone());
       if (keep != dut.u_seq.launch_keep) begin
         fail($sformatf(
              "launch of set %0d way %0d beat %0d: rule says %s, the data unit %s",
@@ -859,6 +929,10 @@ module tb_data;
       end
       if (keep) begin
         launches_kept++;
+        if (dut.u_seq.opq_count != 0) begin
+          kept_past_rcw++;
+          if (commit.beat_mask == 2'b11) kept_past_rcw_two++;
+        end
         if (presented_timing == null)
           fail("launch kept by a commit that is no read of the testbench");
         else presented_timing.kept = 1;
@@ -886,7 +960,16 @@ module tb_data;
            dut.u_seq.launch_take ? "took it" : "did not take it"
            ));
     end
-    if (taken) launches_taken++;
+    if (taken) begin
+      launches_taken++;
+      if (dut.u_seq.opq_count != 0) taken_rcw_queued++;
+      if (rewrite_beat(dut.u_seq.a_valid_q, dut.u_seq.a_q) ||
+          rewrite_beat(dut.u_seq.g_valid_q, dut.u_seq.g_q) ||
+          rewrite_beat(dut.u_seq.d_valid_q, dut.u_seq.d_q) ||
+          rewrite_beat(dut.u_seq.s1_valid_q, dut.u_seq.s1_q)) begin
+        taken_rcw_flight++;
+      end
+    end
     if ($test$plusargs("trace") && (launch.valid || launch_taken_prev)) begin
       $display("%0d launch set %0d way %0d beat %0d %s, last launch %s", cycles, launch.set,
                launch.way, launch.beat, verdict.name(),
@@ -897,7 +980,14 @@ module tb_data;
   endtask
 
   task automatic check_outputs();
+    bit rewrite_start;
     check_launch();
+    rewrite_start = dut.u_seq.beat_go && dut.u_seq.uop == UOP_RCW && !dut.u_seq.step_q;
+    if (rewrite_start) begin
+      rcw_starts++;
+      last_rcw_start = cycles;
+      if (rewrite_held()) fail("rewrite started while a read may launch");
+    end
     if (dut.bank_read) bank_reads++;
     if (dut.u_seq.launch_take) bank_reads++;
     if (dut.u_seq.head_valid && dut.u_seq.uop_valid && dut.u_seq.uop_bank_read &&
@@ -1069,7 +1159,10 @@ module tb_data;
 
     flag_prev        = flag_rule();
     commit_work_prev = data_work(commit);
+    rewrite_commit_prev = rewrite_commit(commit);
     hold_prev        = rsp_hold;
+    rcw_wait         = !rewrite_waits() ? 0 : (rcw_wait < RcwHoldMax) ? rcw_wait + 1 : rcw_wait;
+    ahead_prev       = read_ahead;
     for (int port = 0; port < NumPorts; port++) credits_prev[port] = credits[port];
   endtask
 
@@ -1436,7 +1529,17 @@ module tb_data;
     flag_prev      = FLAG_RESET;
     flag_merge_only = 1'b0;
     commit_work_prev = 1'b0;
+    rewrite_commit_prev = 1'b0;
     hold_prev      = 1'b0;
+    ahead_prev     = 1'b0;
+    rcw_wait       = 0;
+    taken_rcw_queued = 0;
+    taken_rcw_flight = 0;
+    kept_past_rcw  = 0;
+    kept_past_rcw_two = 0;
+    rcw_starts     = 0;
+    last_rcw_start = 0;
+    drive_count    = 0;
     refused_merge  = 0;
     held_merge_row = 0;
     relaunch       = -1;
@@ -1455,6 +1558,7 @@ module tb_data;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("ops=%d", ops)) ops = (test_name == "") ? 6000 : 0;
     if (!$value$plusargs("launch=%d", launch_percent)) launch_percent = 0;
+    if (!$value$plusargs("ahead=%d", ahead_percent)) ahead_percent = 30;
     if (!$value$plusargs("inject=%d", injections)) injections = 0;
     if (!$value$plusargs("inst_latency=%d", inst_latency)) inst_latency = 1;
     tag_bit = $test$plusargs("tag_bit");
@@ -1466,6 +1570,7 @@ module tb_data;
     stall_percent = 0;
     commit       = '0;
     launch       = '0;
+    read_ahead   = 1'b0;
     wdb_we       = 1'b0;
     wdb_slot     = '0;
     wdb_beat     = 1'b0;
@@ -1607,6 +1712,9 @@ module tb_data;
       op_count, inject_count, scrub_count, bank_reads, passes, cycles, errors);
     $display("launches: %0d taken, %0d kept, %0d dropped", launches_taken, launches_kept,
              launches_dropped);
+    $display(
+      "rewrites: %0d started; launches taken with one queued %0d, with its beats in flight %0d; kept ahead of one %0d, %0d of them with two beats",
+      rcw_starts, taken_rcw_queued, taken_rcw_flight, kept_past_rcw, kept_past_rcw_two);
     $display(
       "refused: %0d queue, %0d commit, %0d write, %0d credit, %0d hold; %0d dropped behind a commit with data work",
       verdicts[REFUSE_QUEUE], verdicts[REFUSE_WORK], verdicts[REFUSE_WRITE],
