@@ -835,6 +835,8 @@ module tb_data;
   int unsigned     kept_past_rcw_two; // the same, with a second beat to issue
   int unsigned     rcw_starts;
   int unsigned     last_rcw_start;    // cycle of the last first beat of a rewrite at S0
+  int unsigned     last_rcw_commit;   // cycle of the last rewrite or scrub commit
+  int unsigned     err_events;
 
   function automatic bit data_work(commit_t value);
     if (!value.valid) return 0;
@@ -983,6 +985,8 @@ module tb_data;
     bit rewrite_start;
     check_launch();
     rewrite_start = dut.u_seq.beat_go && dut.u_seq.uop == UOP_RCW && !dut.u_seq.step_q;
+    if (rewrite_commit(commit)) last_rcw_commit = cycles;
+    if (err_evt.valid) err_events++;
     if (rewrite_start) begin
       rcw_starts++;
       last_rcw_start = cycles;
@@ -1498,6 +1502,139 @@ module tb_data;
     expect_seen("launched reads of an uncorrectable word", poisoned);
   endtask
 
+  // Launched reads one to seven commits behind a scrub or rewrite, with read_ahead as the
+  // tag pipeline drives it. Up to three commits behind, the scrub is held and the read
+  // passes it. Further behind, the read meets the scrub beats between F and W. The read is
+  // kept in every case, and reports a planted error only as it would after the scrub. A
+  // read of another set, of the planted beat, of both beats with the error in the second
+  // one, and of a rewrite's line with an uncorrectable or a correctable word are taken in
+  // turn. A rewrite leaves an uncorrectable word in a beat without a correctable one, so
+  // that both the rewrite and the read report it.
+  task automatic test_scrub_pass();
+    int unsigned same_line_quiet;
+    busy_percent    = 0;
+    stall_percent   = 0;
+    ahead_percent   = 0;
+    same_line_quiet = 0;
+    for (int index = 0; index < 420; index++) begin
+      int unsigned kept;
+      int unsigned passed;
+      int unsigned events;
+      int distance;
+      int kind;
+      int set;
+      int way;
+      int beat;
+      int word;
+      int flips;
+      int read_set;
+      int read_way;
+      int beats;
+      int crit;
+      bit planted;
+      distance = 1 + index % 7;
+      kind     = (index / 7) % 6;
+      set      = $urandom_range(1, UsedSets - 1);
+      way      = $urandom_range(0, UsedWays - 1);
+      beat     = $urandom_range(0, 1);
+      word     = $urandom_range(0, 3);
+      flips    = (kind inside {1, 5}) ? 1 : (kind inside {2, 4}) ? 2 : $urandom_range(1, 2);
+      read_set = set;
+      read_way = way;
+      beats    = $urandom_range(1, 2);
+      crit     = beat;
+      case (kind)
+        0: begin
+          read_set = 1 + (set + $urandom_range(0, UsedSets - 3)) % (UsedSets - 1);
+          read_way = $urandom_range(0, UsedWays - 1);
+          crit     = $urandom_range(0, 1);
+        end
+        3: begin
+          beats = 2;
+          crit  = !beat;
+        end
+        default: ;
+      endcase
+      drain();
+      planted = (model_state[set][way][beat][word] == W_CLEAN);
+      if (planted) begin
+        inject(set, way, beat, word, flips);
+        inject_count++;
+      end
+      kept   = launches_kept;
+      passed = kept_past_rcw;
+      events = err_events;
+      read_coming(3 + distance);
+      idle_cycles(2);
+      if (kind >= 4) do_rcw(set, way, line_of_op(set));
+      else do_scrub(set, way);
+      idle_cycles(distance - 1);
+      do_read(read_set, read_way, LAUNCH_MATCH, beats, crit);
+      drain();
+      expect_count("launches kept behind a scrub", launches_kept - kept, 1);
+      expect_count("reads passing a held scrub", kept_past_rcw - passed, (distance <= 3) ? 1 : 0);
+      expect_count("error events of a scrub and a read", err_events - events,
+                   !planted ? 0 : (kind == 4) ? 2 : (kind == 5) ? 0 : 1);
+      if (planted && kind != 0) same_line_quiet++;
+
+      // the scrub has repaired or poisoned the row
+      events = err_events;
+      do_read(set, way, LAUNCH_NONE, 2);
+      drain();
+      expect_count("error events after a scrub", err_events - events, (planted && kind == 4) ? 1 : 0);
+
+      // a rewrite leaves the uncorrectable word for the next scrub
+      if (kind == 4) begin
+        do_scrub(set, way);
+        drain();
+      end
+    end
+    ahead_percent = 30;
+    expect_seen("reads of a planted error passing or meeting its scrub", same_line_quiet);
+    expect_seen("launches kept ahead of a scrub with a second beat", kept_past_rcw_two);
+  endtask
+
+  // With read_ahead held high, a scrub or rewrite alone starts exactly RcwHoldMax cycles
+  // after its commit, and no more than two cycles later with launched reads passing it. A
+  // read that does not pass ends the hold early, because it queues behind the rewrite.
+  task automatic test_scrub_hold();
+    busy_percent  = 0;
+    stall_percent = 0;
+    ahead_percent = 100;
+    for (int index = 0; index < 80; index++) begin
+      int unsigned starts;
+      int unsigned delay;
+      int set;
+      int way;
+      bit reads;
+      set   = $urandom_range(1, UsedSets - 1);
+      way   = $urandom_range(0, UsedWays - 1);
+      reads = (index % 2 == 1);
+      drain();
+      starts = rcw_starts;
+      if (index % 4 < 2) do_scrub(set, way);
+      else do_rcw(set, way, line_of_op(set));
+      if (reads) begin
+        for (int read = 0; read < 6; read++) begin
+          do_read($urandom_range(0, UsedSets - 1), $urandom_range(0, UsedWays - 1), LAUNCH_MATCH,
+                  $urandom_range(1, 2));
+          idle_cycles($urandom_range(0, 2));
+        end
+      end
+      drain();
+      expect_count("rewrites started", rcw_starts - starts, 1);
+      delay = last_rcw_start - last_rcw_commit;
+      if (reads) begin
+        if (delay > RcwHoldMax + 2)
+          fail($sformatf("rewrite started %0d cycles after its commit among reads", delay));
+      end else begin
+        expect_count("cycles from a rewrite commit to its start", delay, RcwHoldMax);
+      end
+    end
+    ahead_percent = 30;
+    expect_seen("launches kept ahead of a held rewrite", kept_past_rcw);
+  endtask
+
   // STIMULUS
   initial begin
     int unsigned seed;
@@ -1539,6 +1676,8 @@ module tb_data;
     kept_past_rcw_two = 0;
     rcw_starts     = 0;
     last_rcw_start = 0;
+    last_rcw_commit = 0;
+    err_events     = 0;
     drive_count    = 0;
     refused_merge  = 0;
     held_merge_row = 0;
@@ -1627,6 +1766,8 @@ module tb_data;
       "launch_behind": test_launch_behind();
       "rmw_behind": test_rmw_behind();
       "launch_errors": test_launch_errors();
+      "scrub_pass": test_scrub_pass();
+      "scrub_hold": test_scrub_hold();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
