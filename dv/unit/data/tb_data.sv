@@ -885,6 +885,7 @@ module tb_data;
   function automatic launch_verdict_e flag_rule();
     bit staged_write;
     bit hold_both;
+    bit rewrite_only;
     staged_write    = stores(dut.u_seq.f_valid_q, dut.u_seq.f_q) ||
                       stores(dut.u_seq.a_valid_q, dut.u_seq.a_q) ||
                       stores(dut.u_seq.g_valid_q, dut.u_seq.g_q) ||
@@ -895,10 +896,8 @@ module tb_data;
     hold_both = ahead_prev && rcw_wait + 1 < RcwHoldMax;
     if (dut.u_seq.opq_count > 1) return REFUSE_QUEUE;
     if (dut.u_seq.opq_count == 1 && !(rewrite_alone() && hold_both)) return REFUSE_QUEUE;
-    if (data_work(commit) &&
-        !(dut.u_seq.opq_count == 0 && rewrite_commit(commit) && hold_both)) begin
-      return REFUSE_WORK;
-    end
+    rewrite_only = (dut.u_seq.opq_count == 0) && rewrite_commit(commit) && hold_both;
+    if (data_work(commit) && !rewrite_only) return REFUSE_WORK;
     if (staged_write || dut.m_valid || inst_data_valid) return REFUSE_WRITE;
     for (int port = 0; port < NumPorts; port++) begin
       if (credits[port] == 0) return REFUSE_CREDIT;
@@ -965,12 +964,10 @@ module tb_data;
     if (taken) begin
       launches_taken++;
       if (dut.u_seq.opq_count != 0) taken_rcw_queued++;
-      if (rewrite_beat(dut.u_seq.a_valid_q, dut.u_seq.a_q) ||
-          rewrite_beat(dut.u_seq.g_valid_q, dut.u_seq.g_q) ||
-          rewrite_beat(dut.u_seq.d_valid_q, dut.u_seq.d_q) ||
-          rewrite_beat(dut.u_seq.s1_valid_q, dut.u_seq.s1_q)) begin
-        taken_rcw_flight++;
-      end
+      if (rewrite_beat(dut.u_seq.a_valid_q, dut.u_seq.a_q)) taken_rcw_flight++;
+      else if (rewrite_beat(dut.u_seq.g_valid_q, dut.u_seq.g_q)) taken_rcw_flight++;
+      else if (rewrite_beat(dut.u_seq.d_valid_q, dut.u_seq.d_q)) taken_rcw_flight++;
+      else if (rewrite_beat(dut.u_seq.s1_valid_q, dut.u_seq.s1_q)) taken_rcw_flight++;
     end
     if ($test$plusargs("trace") && (launch.valid || launch_taken_prev)) begin
       $display("%0d launch set %0d way %0d beat %0d %s, last launch %s", cycles, launch.set,
@@ -1581,7 +1578,8 @@ module tb_data;
       events = err_events;
       do_read(set, way, LAUNCH_NONE, 2);
       drain();
-      expect_count("error events after a scrub", err_events - events, (planted && kind == 4) ? 1 : 0);
+      expect_count("error events after a scrub", err_events - events,
+                   (planted && kind == 4) ? 1 : 0);
 
       // a rewrite leaves the uncorrectable word for the next scrub
       if (kind == 4) begin
