@@ -106,6 +106,8 @@ module slc_data_seq
   logic                 use_second;
   logic                 alt_q;       // the second op is being worked on ahead of the first
   logic                 pass;        // a launched read goes ahead of the rewrite queued alone
+  logic                 a_launch_q;  // the beat in A was launched and meets its commit now
+  logic                 launch_keep;
   data_op_t             head;
   logic                 head_valid;
   logic                 op_done;
@@ -275,7 +277,6 @@ module slc_data_seq
   logic   f_valid_q;
   stage_t f_q;
   logic   a_valid_q;
-  logic   a_launch_q;    // the beat in A was launched and meets its commit now
   stage_t a_q;
   logic   g_valid_q;
   stage_t g_q;
@@ -302,7 +303,6 @@ module slc_data_seq
   logic   d_stores;
   logic   s1_stores;
   logic   beat_go;       // S0 issues a beat
-  logic   launch_keep;
   logic   launch_take;
   logic   launch_enable_d;
   logic   launch_enable_q;
