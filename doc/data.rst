@@ -89,8 +89,9 @@ group read register to the response code register in 931 ps (slc2) and 957
 ps (slc8) at the slow corner, with the select done at 176 ps. The wire of the
 placed unit adds about 470 ps to this, so D takes about 1.43 ns, against a
 period of 1,667 ps. This must be confirmed by the next layout of the unit.
-The slowest path of the unit in that netlist is the S0 decision, from the op
-queue count to the op queue entries, at 1,078 ps (slc2) and 1,122 ps (slc8).
+The slowest internal path of the unit is the S0 decision, from the op queue
+count to the op queue entries, at 1,120 ps (slc2) and 1,077 ps (slc8) in the
+netlist of commit 5605e59, read in OpenSTA.
 
 Every part has its own control registers, so that no access flop drives more
 than the eight macros of one part. The flops of one group are:
@@ -208,14 +209,22 @@ A victim read covers both beats of the victim way, which is ``commit.way``,
 and always comes before any write of the same commit to that way. Victim
 beats carry full strobes and one poison bit per word to ``slc_wb``.
 
-One exception to commit order is allowed. When the oldest op is a hit read
-that has not started and its port queue is full, the next op may go ahead of
-it if it is also a hit read and its own port has room. Two reads can trade
-places without changing what either returns, and they go to different ports,
-so every port still sees its responses in commit order.
+Two exceptions to commit order are allowed, and both let a hit read go
+ahead:
 
-Fields that only S1 uses (``excl``, the scrub flag, ``rb_slot``, ``wb`` and
-the line, 46 bits) are not kept in the queue and stage flops. At the commit
+- When the oldest op is a hit read that has not started and its port queue
+  is full, the next op may go ahead of it if it is also a hit read and its
+  own port has room. Two reads can trade places without changing what either
+  returns, and they go to different ports, so every port still sees its
+  responses in commit order.
+- A hit read whose first beat was launched may pass a rewrite or scrub
+  (``DOP_RCW``) that waits alone in the queue and has not started (T4
+  launch, below). The rewrite only corrects words in place, so the read
+  returns the same data and response code either way. Only the error
+  reports could differ, and the read leaves them to the rewrite.
+
+Fields that only S1 uses (``excl``, ``rb_slot``, ``wb`` and the line, 45
+bits) are not kept in the queue and stage flops. At the commit
 they are written into a 16-entry ``slc_ram_1r1w`` on a register file macro
 (``slc_data_info``), and the op record carries the 4-bit entry number
 instead. The entry is read in G and registered for S1, so that the response
@@ -227,7 +236,7 @@ for a read in the cycle of the write, so a read in A would miss it.
 - An op gives its entry back when its last beat leaves S1, or when it
   completes without a beat (an install).
 - Entries are not freed in commit order, because hit reads can pass a
-  waiting hit read for as long as its port stays full.
+  waiting hit read or a rewrite.
 - A commit arrives with at most three ops queued, and at most one op each is
   in F, A, G, D and S1, so at most eight entries are held when it takes one.
 
@@ -268,7 +277,10 @@ sets: a read whose line op reaches T0 0 to 8 cycles after the walk step of
 its set takes 16 cycles, and so does a read of another set while the walker
 restamps a run of sets (``make test VARIANT=slc8 SEED=11
 TESTS='@(top_hit_latency|top_walk_hit_latency|top_walk_write_hit_latency)'``,
-the first two in both variants). Walk steps that rewrite tag errors still
+the first two in both variants). The same holds with SCRUB_EN set at
+SCRUB_SHIFT 0 and 4, for reads of a scrubbed set, its scrubbed way included,
+and of other sets while the walker scrubs (``top_walk_scrub_hit_latency``,
+both variants). Walk steps that rewrite tag errors still
 cost a read behind them up to 3 cycles (Known issues). At the data unit, a kept launch reaches its port queue three cycles after its
 commit and an issued read five cycles after it.
 
@@ -345,31 +357,78 @@ over F into its access registers when the launch is valid and the data
 unit's launch flag is set. The flag is a flop, set for the next cycle when
 all of these hold in this cycle:
 
-- the op queue is empty and the commit of this cycle has no data work, so
-  S0 issues nothing and F is empty in the launch cycle;
-- no write beat is in F, A, G, D, S1 or M and no install beat arrives, so no
-  older write reaches the macros after the launched read or meets it at the
-  group registers;
+- S0 issues nothing, so F is empty in the launch cycle. Either the op queue
+  is empty and the commit of this cycle has no data work, or the only data
+  work is one rewrite that has not started, queued or arriving, and the
+  rewrite hold (below) keeps it back in this cycle and the next;
+- no full or partial write beat is in F, A, G, D or S1, nothing is in M and
+  no install beat arrives, so no older write reaches the macros after the
+  launched read or meets it at the group registers;
 - every port has a response credit after this cycle's reservations;
 - the response side asked for no free cycle in the cycle before.
+
+A rewrite beat between F and S1 leaves the flag alone. If it writes, its
+beat is in M in the launch cycle at the earliest and loads the group
+registers a cycle after the launched read, and if the read meets its row
+the read only has to leave the error report to the rewrite.
 
 The flag and ``launch_i.valid`` are ANDed only at the 2:1 select in front of
 the group access registers. In the next cycle the beat is in A and its
 commit arrives. The beat is kept as the op's first beat when the commit is
 valid with ``OUT_RD_HIT``, the same set and way, ``crit_beat`` equal to the
-launched beat and that beat in ``beat_mask``, when its port has a credit, and
-when the commit of the launch cycle had no data work. A kept beat takes the
-op's fields, entry and credit in that cycle and is not issued again, and a
-second beat follows from S0 in the next cycle. Any other launch is dropped:
+launched beat and that beat in ``beat_mask``, when its port has a credit,
+when the commit of the launch cycle had no data work other than a rewrite,
+and when the queue is empty or holds only a rewrite that has not started. A
+kept beat takes the op's fields, entry and credit in that cycle and is not
+issued again, and a second beat follows from S0 in the next cycle. Any other launch is dropped:
 its read completes in the macros, but no stage carries it, so it never
 reaches a response queue, the error log or a rewrite request.
 
-The last rule keeps a launch from passing an older op that commits in the
-launch cycle itself, such as the install of the line or a write hit to the
-beat. The tag pipeline will also leave ``launch_i.valid`` low in the cycle
-after T4 sent a commit with data work (a registered bit of its own). The
-data unit does not rely on it, and with it such a launch is never taken
-instead of taken and dropped. Both forms are tested.
+The rule on the launch cycle's commit keeps a launch from passing an older
+op that commits in that cycle, such as the install of the line or a write
+hit to the beat. The tag pipeline will also leave ``launch_i.valid`` low in
+the cycle after T4 sent a commit with data work other than a rewrite or
+scrub (a registered bit of its own). The data unit does not rely on it, and
+with it such a launch is never taken instead of taken and dropped. Both
+forms are tested.
+
+When the kept read finds a rewrite queued, the read's commit is the head
+for that cycle and S0 issues nothing else. A read of one beat is then done,
+and a read of two beats is queued behind the rewrite and worked on ahead of
+it, as a read that passes a full port queue is, so its second beat follows
+in the next cycle. The rewrite starts after it.
+
+Rewrite hold
+~~~~~~~~~~~~
+
+A rewrite or scrub that waits alone in the queue does not start while the
+read-ahead flag is set. The tag pipeline sets ``read_ahead_i`` for one cycle
+after a non-exclusive read request was at T0, T1 or T2, and the sequencer
+registers it once more, so that its copy is set from two cycles before such
+a read is in T4 until that cycle. A rewrite that started two cycles before
+the launch would still issue its second beat in the cycle before it, so the
+hold starts one cycle earlier than the launch flag needs. After seven cycles
+of waiting unstarted the rewrite is no longer held, so a stream of reads
+never starves the walker's scrubs, and the hold is off while a second op is
+queued.
+
+Quiet reads
+~~~~~~~~~~~
+
+A launched read that meets the row of an older rewrite can read it before
+the rewrite corrects it, and a read that passes a queued rewrite reads both
+beats first. Such a beat is marked quiet in its stage record. A quiet beat
+returns the corrected data and the usual response code, since SECDED
+corrects the word and an uncorrectable word answers ``SLVERR`` as a poisoned
+one does, but it logs no event and requests no rewrite. The rewrite reads
+the row after it and reports what it finds, so the error log is the one that
+commit order gives. The one exception is an uncorrectable word in a beat
+that has no correctable word, which a rewrite that is not a scrub leaves as
+it is. A quiet read still reports that word, as a read after the rewrite
+would. A launched beat is quiet when the queued rewrite it passes has its
+set and way, when a rewrite beat of its row is in G, D or S1, or when the
+write in M or W has its row. A second beat issued ahead of a queued rewrite
+is quiet when the rewrite has its set and way.
 
 Because a launch finds F empty and no write due, at most one access reaches
 a group per cycle and a launch never meets an S0 read beat at the central
@@ -387,6 +446,7 @@ The ports of ``slc_data`` and ``slc_slice_rsp`` that carry flow control are:
 Port                        Direction  Type                             Use
 ==========================  =========  ===============================  =========================================================
 ``launch_i``                input      ``data_launch_t``                read hit in T4, taken at the group access registers
+``read_ahead_i``            input      ``logic``                        a read request was at T0, T1 or T2, registered for the rewrite hold
 ``data_ready_o``            output     ``logic``                        a flop, low with three or more ops queued
 ``rsp_credit_i``            input      ``[NUM_PORTS-1:0]``              one response queue entry back per pulse
 ``rsp_hold_i``              input      ``logic``                        request for a cycle without a hit beat, registered at S0
@@ -584,6 +644,8 @@ Test                        What it checks
 ``data_launch_r2_tag``      the same with the tag pipeline's bit: none taken
 ``slice_rsp_random``        ``slc_slice_rsp`` alone: 60 phases of random hit beats sent on credits five cycles after the credit is taken, random MSHR and write-back beats held until taken and random pops per port, every beat checked in order per source and port, all credits back at the end, which must land an MSHR beat, hold beats in both inputs' landings together, fill both write-back entries, take a write-back beat while another leaves, leave a landing, empty the spare entry of a port, leave out a hit beat on a free cycle request and run the hit beats out of credits
 ``data_launch_errors``      120 launched reads of a beat with one or two flips planted in one word, each kept, corrected and logged with a rewrite request, or poisoned with ``SLVERR``
+``data_scrub_pass``         420 launched reads one to seven commits behind a scrub or rewrite of another set or of their own line, with a correctable or uncorrectable word planted in either beat: every read kept, passing exactly when the rewrite waits unstarted, the exact event count of commit order, and the row found repaired by a later read
+``data_scrub_hold``         80 rewrites under a constant read-ahead flag: one alone starts exactly seven cycles after its commit, and at most nine with launched reads passing it
 ``data_rmw_behind``         240 partial write hits, each followed 0 to 11 cycles later by an issued or a launched read of its row, which must return the merged data
 ``slice_smoke``             read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
 ``slice_req_random``        ``slc_slice_req`` alone: 4,000 reads and 4,000 line writes from random ports while the tag pipeline is ready in 10 to 100 percent of cycles, every request against a per-port queue of what was sent, buffer data, line reuse and the return of every credit

@@ -148,6 +148,8 @@ scrub pass thus covers every line of the slice once in ``16 x 2^k`` walker
 passes. The scrub is queued only if the way is valid and not fill-pending at
 the commit of the walk step. It is a read-correct-write in the data array's
 in-order queue, so it reads the line after every older data operation on it
-and writes back only the words it corrected. A word with an uncorrectable
+and writes back only the words it corrected. A younger read hit may go ahead
+of it, which changes neither the read's data and response nor the errors
+logged. A word with an uncorrectable
 error is written back poisoned and reported. Poisoned words are left as they
 are.

@@ -349,10 +349,14 @@ says so, and the case is in the known-issues list.
      - a walk step with a data scrub due commits a data op, and the launch
        of a read hit right behind it is refused, so the read takes the
        loaded path
-     - requirement at risk (16 cycles)
-     - none: the latency is measured with SCRUB_EN clear, its reset value;
-       listed in the known issues
-     - no test measures it
+     - requirement missed (16 cycles), 18 to 23 cycles when measured
+     - a launched read may pass a rewrite or scrub that waits unstarted,
+       the data unit holds the rewrite's start for up to seven cycles while
+       the tag pipeline flags a read at T0 to T2, rewrite beats in flight no
+       longer refuse the launch, and a read that meets the rewrite's row
+       leaves the error report to it (Data array notes, T4 launch)
+     - ``top_walk_scrub_hit_latency`` in both variants; ``data_scrub_pass``
+       and ``data_scrub_hold``
    * - E3
      - walk steps on schedule that wait for T1 and T2 to be empty of any op
        never issue under reads every three cycles, so most steps of a pass

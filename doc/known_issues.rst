@@ -87,8 +87,8 @@ Missed targets
     the tag pipeline would cut the path, and the commit order rule of the
     Test plan would then have to allow the tables' view one more cycle of
     lag. More room between the macro columns would remove the overflows.
-    Its netlist passes the boundary check with +59.2 ps (slc2) and +56.4
-    ps (slc8).
+    Its netlist of commit bab0605 passes the boundary check with +64.9 ps
+    (slc2) and +56.7 ps (slc8).
   - ``data`` (slc2) has not been laid out since commit cf0fa1c, when it was
     stopped after clock tree synthesis at -1,084.1 ps WC setup (-1,830.1 ps
     after placement), from the decode stage's select register through the
@@ -118,12 +118,22 @@ Weaknesses found
 - A walk step whose set has a tag error delays the ops behind it: it spends
   one cycle in T3 per bad way, and an op held in T2 meanwhile reads its set
   again, so an unloaded read hit right behind it takes 2 to 4 more cycles.
-  A walk step with a data scrub due takes the T4 launch of a read hit that
-  commits right behind it, which then takes the loaded path. The read-hit
-  latency of 16 cycles is measured with no tag error and SCRUB_EN clear
-  (Tag pipeline, Hazards and holds). The first case fails
-  ``top_walk_rewrite_hit_latency`` (Failing tests). The second was found by
-  working cycles through the rules, and no test measures it.
+  The read-hit latency of 16 cycles is measured with no tag error (Tag
+  pipeline, Hazards and holds). The case fails
+  ``top_walk_rewrite_hit_latency`` (Failing tests).
+- A scrub or rewrite that repairs a beat still refuses the T4 launch while
+  its write is in M in the cycle before the launch, because that write
+  loads the group registers in the launch cycle. A read hit that commits 8
+  or 9 cycles after such a scrub takes the loaded path. This was found by
+  working cycles through the launch rules. Only a scrub that finds an error
+  writes, and no test plants one under the latency measurement.
+- A launched read that meets the row of an older rewrite beat in G, D, S1,
+  M or W is quiet and leaves the report to the rewrite. If the rewrite read
+  the row clean and a word fails between its read and the launched read,
+  that error is neither logged nor repaired by this read, only by the next
+  read or scrub of the row. This was found by reasoning and is not tested.
+- The rewrite hold counts reads at T0 that may then miss or wait, so a
+  scrub can be held for up to seven cycles with no launch behind it.
 - The walker pass spacing test reaches its case (a walk step of set 0 that
   commits more than 64 cycles after its offer, a figure kept only as its
   reach threshold) in slc8 at seeds 1 to 8 and

@@ -541,14 +541,14 @@ port budgets, in ps, and cells are those of the block's synthesis.
 ========  =======  =======  ======  ======  ==============================================
 Block     Variant  Commit   Cells   Slack   Make target
 ========  =======  =======  ======  ======  ==============================================
-data      slc2     40abe08  26,094  +67.8   ``make pnr-check VARIANT=slc2``
-data      slc8     cf0fa1c  26,239  +67.9   ``make pnr-check VARIANT=slc8``
+data      slc2     5605e59  24,692  +64.8   ``make pnr-check VARIANT=slc2 PNR_BLOCKS=data``
+data      slc8     5605e59  26,692  +65.8   ``make pnr-check VARIANT=slc8 PNR_BLOCKS=data``
 mshr      slc2     3a7032d  17,453  +64.0   ``make pnr VARIANT=slc2 PNR_BLOCKS=mshr``
 mshr      slc8     cf0fa1c  17,223  +66.8   ``make pnr-check VARIANT=slc8``
 wb        slc2     3a7032d  4,832   +74.5   ``make pnr VARIANT=slc2 PNR_BLOCKS=wb``
 wb        slc8     cf0fa1c  4,708   +74.5   ``make pnr-check VARIANT=slc8``
-tagpipe   slc2     05abeac  29,313  +59.2   ``make pnr VARIANT=slc2 PNR_BLOCKS=tagpipe``
-tagpipe   slc8     05abeac  33,119  +56.4   ``make pnr-check VARIANT=slc8 PNR_BLOCKS=tagpipe``
+tagpipe   slc2     bab0605  28,895  +64.9   ``make pnr-check VARIANT=slc2 PNR_BLOCKS=tagpipe``
+tagpipe   slc8     bab0605  33,320  +56.7   ``make pnr-check VARIANT=slc8 PNR_BLOCKS=tagpipe``
 glue      slc2     3a7032d  12,710  +60.1   ``make pnr VARIANT=slc2 PNR_BLOCKS=glue``
 glue      slc8     3a7032d  14,732  +56.4   ``make pnr-check VARIANT=slc8 PNR_BLOCKS=glue``
 port      slc2     3a7032d  29,984  +81.6   ``make pnr VARIANT=slc2 PNR_BLOCKS=port``

@@ -472,6 +472,17 @@ at seed 35 had no dropped failed fill to cover, and ``smoke_random`` at seed
        before each pass, so that the walk steps rewrite their sets (in slc2
        the only way they write); the tag CE count must rise by the errors
        planted, the first of them logged and the rest counted lost
+   * - ``top_walk_scrub_hit_latency``
+     - both
+     - all 16 ways of sets 0 to 319 and 1000 to 1014 of slice 0 valid, then
+       two phases with WALK_CFG 0x001 and 0x401 so that walk steps scrub;
+       in each, reads of nine sets the pass scrubs, one in the scrubbed way
+       and one in another way, timed 0 to 8 cycles after the walk step of
+       their set, and one read at a time to sets 1000 to 1014 and one line
+       of slice 1, each 0 to 8 cycles behind a scrubbing walk step; every
+       offset must be reached, scrubs must fall inside the reads, the data
+       error counts must not move, and every read must give its first R
+       beat within 16 cycles
    * - ``perf_mem_bw``
      - both
      - as ``top_memory_bandwidth`` with 64 B reads, memory latency 150 and

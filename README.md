@@ -131,7 +131,7 @@ them in `build/<variant>/figures.txt`.
 | read-hit bandwidth, 64 B reads at a 32 B offset, slc8 | `read_hit_bw_64b_at32_sweep` | at least 115 B/cycle | 127.9 B/cycle | `make test VARIANT=slc8 SEED=11` (`perf_read_bw_offset`) |
 | read-hit bandwidth, 128 B reads over line pairs, slc8 | `read_hit_bw_128b_pairs` | at least 115 B/cycle | 127.8 B/cycle | `make test VARIANT=slc8 SEED=11` (`top_hit_bandwidth`) |
 | read-hit bandwidth, slc2 (64 B and 32 B reads) | `read_hit_bw_64b_sweep`, `read_hit_bw_32b_sweep` | at least 29 B/cycle | 32.0 B/cycle for both | `make test VARIANT=slc2 SEED=11` (`perf_read_bw`, `perf_read_bw_32b`) |
-| unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b`, `read_hit_latency_walk_step`, `read_hit_latency_walk_write`, `read_hit_latency_walk_rewrite` | at most 16 cycles | 16 cycles, both variants, also for reads whose line op reaches T0 0 to 8 cycles after the walk step of their set, and in slc8 with walk steps that restamp that set or a run of other sets (the data array's group read and decode stages add two, the T4 launch wins one back); with walk steps that rewrite tag errors, up to 19 cycles in their own sets and 18 in others, missed (Known issues) | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`, `top_hit_latency`, `top_walk_hit_latency`, `top_walk_write_hit_latency`, `top_walk_rewrite_hit_latency`) |
+| unloaded read-hit latency, AR to first R | `read_hit_latency_64b`, `read_hit_latency_32b`, `read_hit_latency_walk_step`, `read_hit_latency_walk_write`, `read_hit_latency_walk_scrub`, `read_hit_latency_walk_rewrite` | at most 16 cycles | 16 cycles, both variants, also for reads whose line op reaches T0 0 to 8 cycles after the walk step of their set, with walk steps that scrub (SCRUB_SHIFT 0 and 4) that set, its scrubbed way included, or a run of other sets, and in slc8 with walk steps that restamp that set or a run of other sets (the data array's group read and decode stages add two, the T4 launch wins one back); with walk steps that rewrite tag errors, up to 19 cycles in their own sets and 18 in others, missed (Known issues) | `make test VARIANT=slc8 SEED=11` (`perf_latency`, `smoke_latency`, `top_hit_latency`, `top_walk_hit_latency`, `top_walk_write_hit_latency`, `top_walk_scrub_hit_latency`, `top_walk_rewrite_hit_latency`) |
 | longest wait of a read into a slice under a CLEAN flush with slow B responses | `flush_walker_flushed_slice_read_wait` | none set | 108 cycles | `make test VARIANT=slc8 SEED=11` (`top_flush_walker`) |
 | reset release to first PREADY and first ARREADY | `reset_release_to_pready`, `reset_release_to_arready` | none set | 6 and 1,040 rising edges, both variants | `make test VARIANT=slc8 SEED=11` (`top_reset_first_cycle`) |
 | memory bandwidth under a miss stream | `memory_read_bw_64b` | one read beat per cycle per memory port (64 B/cycle in slc8, 16 in slc2) | slc8 63.0 B/cycle, slc2 15.9, missed (Known issues) | `make test VARIANT=slc8 SEED=11`, `make test VARIANT=slc2 SEED=11` (`perf_mem_bw`) |
@@ -148,7 +148,7 @@ them in `build/<variant>/figures.txt`.
 | proofs at small sizes | | full proofs | 4 of 4 proved (MSHR uniqueness, MSHR retirement, replay age order, mask compliance) | `make prove` |
 | mutants | | 30 drawn rows, each killed or proved equivalent, at most two waived | 31 rows (the 30 and m01, which came back): 26 killed, 5 proved equivalent with eqy in the same run (m04, m18, m19, m40, m42), none waived | `make mutants VARIANT=slc8 SEED=11` |
 | gate-level slices | | one top-level test passes on the netlist; from X, every control output known after reset | on commit 6c1aeb8, the registered block boundaries: the slc8 slice netlist of `make synth-slice` (99,256 cells) passed `smoke` and `random_mix` with every slice a netlist and no output different from the RTL slice, and 13 of 13 reset checks from X (the bench build took 3,327 s beside two layouts); slc2 (92,809 cells) passed the same (build 1,402 s) | `make gate VARIANT=slc8`, `make gate VARIANT=slc2` |
-| boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output, with the 200 ps flop figure; worst slack slc2 +54.1 ps (registers, commit 40abe08), slc8 +52.6 ps (registers, commit 4ae8ddc), and the tag pipeline on commit 05abeac at +59.2 ps (slc2) and +56.4 ps (slc8) (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
+| boundary check before placement | | no input reaching an output within the cycle, no negative setup slack against the port budgets | every block of both variants passes with no input reaching an output, with the 200 ps flop figure; worst slack slc2 +54.1 ps (registers, commit 40abe08), slc8 +52.6 ps (registers, commit 4ae8ddc), the tag pipeline on commit bab0605 at +64.9 ps (slc2) and +56.7 ps (slc8), and the data unit on commit 5605e59 at +64.8 ps (slc2) and +65.8 ps (slc8) (Synthesis, Layout) | `make pnr-check VARIANT=slc2`, `make pnr-check VARIANT=slc8` |
 | unit layouts at 600 MHz | | every net routed, no DRC violation, both supplies connected, no negative setup or hold slack at WC and BC, with a minimum output delay of -40 ps | pass: slc8 `part` (WC setup +10.4 ps, BC hold +16.1 ps, commit 4ae8ddc), slc2 glue (+7.3 ps, +3.2 ps), `wb` (+6.4 ps, +7.6 ps) and `mem` (+14.3 ps, +9.3 ps) on commit 3a7032d, slc2 `xbar` (+27.3 ps, +17.6 ps, commit ef6bd15), each routed with 0 DRC and both supplies connected; slc2 `mshr` -29.8 ps and `port` -1.7 ps at WC after global routing (commit 3a7032d, stopped in detailed routing); slc2 `tagpipe` -324.9 ps at WC after clock tree synthesis and 93 overflows in global routing, where it stopped (commit 05abeac); slc2 `data` not laid out since cf0fa1c (-1,084.1 ps after clock tree synthesis); every other block not laid out on this RTL (Known issues, Layout) | `make pnr VARIANT=slc2 PNR_BLOCKS=glue` (and `wb`, `mem`, `xbar`, `mshr`, `port`, `tagpipe`), `make pnr VARIANT=slc8 PNR_BLOCKS=part` |
 
 The test figures come from `make test` with seed 11 on the current RTL
