@@ -159,13 +159,13 @@ figures name the RTL they were run on in the Synthesis notes.
 
 `.ci/run` takes the phases side by side, compiles Verilator's files one by
 one instead of in a few large groups, and starts each mutant copy from the
-objects of its unchanged bench. On a clean clone of commit e62fdf4 with 8
-cores and an empty build folder, with no layout beside it, it took 1,187 s
-of wall time, against the half-hour aim: lint 107 s, elab 117 s, proofs
-72 s (4 of 4), slc8 tests 735 s (180 passed, 0 failed, with
+objects of its unchanged bench. On a clean clone of commit 513968e with 8
+cores and an empty build folder, with no layout beside it, it took 1,893 s
+of wall time, over the half-hour aim: lint 141 s, elab 176 s, proofs
+65 s (4 of 4), slc8 tests 1,225 s (183 passed, 0 failed, with
 `top_epoch_hold` and `top_walk_rewrite_hit_latency` listed), slc2 tests
-889 s (156 passed, 0 failed, with `top_stress_long_waits` and
-`top_walk_rewrite_hit_latency` listed) and mutants 1,187 s (31 rows run: 26
+1,534 s (159 passed, 0 failed, with `top_stress_long_waits` and
+`top_walk_rewrite_hit_latency` listed) and mutants 1,893 s (31 rows run: 26
 killed, 5 proved equivalent, none waived). The phases
 overlap, so their times add up to more than the wall time. Five mutants
 survive their tests, and the mutant run proves each of them equivalent with
