@@ -105,6 +105,7 @@ module slc_data_seq
   logic                 skip_now;
   logic                 use_second;
   logic                 alt_q;       // the second op is being worked on ahead of the first
+  logic                 rcw_alone;   // only a rewrite is queued, not started
   logic                 pass;        // a launched read goes ahead of the rewrite queued alone
   logic                 a_launch_q;  // the beat in A was launched and meets its commit now
   logic                 launch_keep;
@@ -176,8 +177,9 @@ module slc_data_seq
   // A launched read may pass a rewrite or scrub that waits alone in the queue, unstarted.
   // The read's commit is then the head, so that it takes the fields, entry and credit of
   // the launched beat, and is queued behind the rewrite if a second beat remains.
-  assign pass = a_launch_q && (opq_count == OpqCountW'(1)) && (queued.kind == DOP_RCW) &&
-                !step_q && !alt_q;
+  assign rcw_alone = (opq_count == OpqCountW'(1)) && (queued.kind == DOP_RCW) && !step_q &&
+                     !alt_q;
+  assign pass      = a_launch_q && rcw_alone;
 
   assign use_second = alt_q || skip_now;
   assign head       = use_second ? second : (pass ? incoming : front);
@@ -467,10 +469,8 @@ module slc_data_seq
   // registers or reaches its row after it, a credit in every port queue and no request for
   // a free slot. The write of a rewrite beat reaches the group registers a cycle after the
   // launch at the earliest, and the launched read only loses the error report of its row.
-  assign launch_rcw = rcw_hold_long &&
-                      (((opq_count == OpqCountW'(1)) && !incoming_valid &&
-                        (queued.kind == DOP_RCW) && !step_q && !alt_q) ||
-                       ((opq_count == '0) && (incoming.kind == DOP_RCW)));
+  assign launch_rcw = rcw_hold_long && ((rcw_alone && !incoming_valid) ||
+                                        ((opq_count == '0) && (incoming.kind == DOP_RCW)));
 
   assign launch_enable_d = (((opq_count == '0) && !incoming_valid) || launch_rcw) &&
                            !f_stores && !a_stores && !g_stores && !d_stores && !s1_stores &&
@@ -737,11 +737,7 @@ module slc_data_seq
                          !(d_writes && (d_target == read_target)) &&
                          !(s1_writes && (s1_target == read_target)))
   `SLC_ASSERT(read_bank_free_a, read_o |-> !(m_valid_i && (m_bank_i == read_bank_o)))
-  `SLC_ASSERT(launch_alone_a,
-              launch_take |-> !f_valid_q &&
-                              ((opq_count == '0) ||
-                               ((opq_count == OpqCountW'(1)) && (queued.kind == DOP_RCW) &&
-                                !step_q && !alt_q)))
+  `SLC_ASSERT(launch_alone_a, launch_take |-> !f_valid_q && ((opq_count == '0) || rcw_alone))
   `SLC_ASSERT(launch_no_write_a, launch_take |-> !a_stores && !g_stores && !d_stores &&
                                                  !s1_stores && !w_valid_i)
   `SLC_ASSERT(launch_queue_empty_a, launch_keep |-> (opq_count == '0) || pass)
