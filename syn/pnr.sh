@@ -3,9 +3,9 @@
 set -u
 variant=${1:?variant}
 step=${3:-finish}
-units="data mshr wb xbar mem port part tagpipe glue"
+units="data tagpipe mshr wb xbar mem port part glue"
 if [ "$variant" = slc8 ]; then
-  units="data mshr wb xbar_req xbar_rsp mem port part tagpipe glue"
+  units="data tagpipe mshr wb xbar_req xbar_rsp mem port part glue"
 fi
 if [ "$step" = check ]; then
   blocks=${2:-$units}
@@ -33,7 +33,6 @@ esac
 source "$root/syn/filelist.sh"
 
 export SLC_PNR_DIR=$root/syn/pnr
-export NUM_CORES=${NUM_CORES:-3}
 export TMPDIR=/tmp
 export TERM=${TERM:-dumb}
 
@@ -78,11 +77,20 @@ boundary() {
   fi
 }
 
-failed=0
-checked=()
-for block in $blocks; do
+# RUNS
+# A block that fails is reported and the run goes on with the others, so one
+# run judges every block, and it fails at the end if any block did. Units run
+# PNR_JOBS at a time, each on its share of the cores. The slice waits for all
+# of them, because it places their abstracts.
+block_failed() {
+  echo "pnr $name: FAIL, $1"
+}
+
+run_block() {
+  local block=$1
+  local spec
   name="$variant $block"
-  spec=$(block_top "$block") || fail "unknown block $block"
+  spec=$(block_top "$block") || { block_failed "unknown block"; return 1; }
   set -- $spec
   top=$1
   filelist=$root/$2
@@ -91,7 +99,7 @@ for block in $blocks; do
   nickname=${block}_$variant
   config=$root/syn/pnr/$nickname/config.mk
   name="$variant $block ($top)"
-  [ -f "$config" ] || fail "no configuration at $config"
+  [ -f "$config" ] || { block_failed "no configuration at $config"; return 1; }
 
   files=()
   incdirs=()
@@ -115,73 +123,115 @@ for block in $blocks; do
 
   # The slice places its units as macros from their abstracts.
   if [ "$block" = slice ]; then
+    missing=
     for unit in data mshr wb tagpipe glue; do
       unit_results=$root/build/pnr/${unit}_$variant/results/asap7/${unit}_$variant/base
       for view in $(block_top "$unit" | cut -d' ' -f1).lef 6_final.gds; do
-        [ -f "$unit_results/$view" ] || fail "no view $unit_results/$view, lay out $unit first"
+        [ -f "$unit_results/$view" ] || missing+=" $unit"
       done
     done
+    if [ -n "$missing" ]; then
+      block_failed "no abstract of$missing, lay out the units first"
+      return 1
+    fi
   fi
 
   flow() {
     make -C "$FLOW_HOME" DESIGN_CONFIG="$config" WORK_HOME="$build" "$@"
   }
 
-  # A block is checked after synthesis on every run. The check step goes on
-  # to the next block when one fails and judges them all at the end. The
-  # report step only times the routed block again.
+  # A block is checked after synthesis on every run, and the check step
+  # judges all of them at the end. The report step only times the routed
+  # block again.
   start=$SECONDS
   if [ "$step" = report ]; then
     log=$build/pnr_report.log
     echo "pnr $name: reporting the routed block again, log $log"
-    flow do-6_report >"$log" 2>&1 || { tail -20 "$log"; fail "the final report stopped, see $log"; }
-    python3 "$root/syn/pnr_report.py" --check "$root/build/pnr" "$nickname" || fail "the block does not pass"
-    continue
+    if ! flow do-6_report >"$log" 2>&1; then
+      tail -20 "$log"
+      block_failed "the final report stopped, see $log"
+      return 1
+    fi
+    python3 "$root/syn/pnr_report.py" --check "$root/build/pnr" "$nickname" && return 0
+    block_failed "the block does not pass"
+    return 1
   fi
   if [ "$block" != slice ]; then
     boundary_report=$reports/boundary.rpt
     rm -f "$boundary_report"
-    checked+=("$nickname")
     log=$build/pnr_synth.log
     echo "pnr $name: running the flow to synth, log $log"
     if ! flow synth >"$log" 2>&1; then
       tail -20 "$log"
-      [ "$step" = check ] || fail "the flow stopped before synth was done, see $log"
-      echo "pnr $name: FAIL, the flow stopped before synth was done, see $log"
-      failed=1
-      continue
+      block_failed "the flow stopped before synth was done, see $log"
+      return 1
     fi
-    boundary || failed=1
-    [ "$step" = check ] && continue
+    if [ "$step" = check ]; then
+      boundary
+      return
+    fi
+    boundary
   fi
 
   log=$build/pnr_$step.log
   echo "pnr $name: running the flow to $step, log $log"
   if ! flow "$step" >"$log" 2>&1; then
     tail -20 "$log"
-    fail "the flow stopped before $step was done, see $log"
+    block_failed "the flow stopped before $step was done, see $log"
+    return 1
   fi
   minutes=$(((SECONDS - start) / 60))
 
   if [ "$step" != finish ]; then
     echo "pnr $name: PASS, $step done in $minutes min, results in $results"
-    continue
+    return 0
   fi
 
-  if [ "$block" != slice ]; then
-    if ! flow generate_abstract >"$build/pnr_abstract.log" 2>&1; then
-      tail -20 "$build/pnr_abstract.log"
-      fail "no abstract, see $build/pnr_abstract.log"
-    fi
+  if [ "$block" != slice ] && ! flow generate_abstract >"$build/pnr_abstract.log" 2>&1; then
+    tail -20 "$build/pnr_abstract.log"
+    block_failed "no abstract, see $build/pnr_abstract.log"
+    return 1
   fi
 
-  python3 "$root/syn/pnr_report.py" --check "$root/build/pnr" "$nickname" || fail "incomplete reports in $reports"
-  echo "pnr $name: done in $minutes min, results in $results"
+  if python3 "$root/syn/pnr_report.py" --check "$root/build/pnr" "$nickname"; then
+    echo "pnr $name: PASS, done in $minutes min, results in $results"
+    return 0
+  fi
+  block_failed "the block does not pass or its reports are incomplete, see $reports"
+  return 1
+}
+
+jobs=${PNR_JOBS:-2}
+[ -n "${NUM_CORES:-}" ] || NUM_CORES=$(($(nproc) / jobs > 0 ? $(nproc) / jobs : 1))
+export NUM_CORES
+
+declare -A running=()
+failed=()
+finish_one() {
+  local pid status
+  wait -n -p pid "${!running[@]}"
+  status=$?
+  [ "$status" -eq 0 ] || failed+=("${running[$pid]}")
+  unset "running[$pid]"
+}
+
+checked=()
+for block in $blocks; do
+  [ "$block" = slice ] && continue
+  checked+=("${block}_$variant")
+  while [ ${#running[@]} -ge "$jobs" ]; do finish_one; done
+  run_block "$block" &
+  running[$!]=$block
 done
-
-if [ "$step" = check ]; then
-  name=$variant
-  echo
-  python3 "$root/syn/pnr_report.py" --boundary "$root/build/pnr" "${checked[@]}" || failed=1
-  [ "$failed" -eq 0 ] || fail "boundary check"
+while [ ${#running[@]} -gt 0 ]; do finish_one; done
+if [[ " $blocks " == *" slice "* ]]; then
+  run_block slice || failed+=(slice)
 fi
+
+name=$variant
+if [ "$step" = check ]; then
+  echo
+  python3 "$root/syn/pnr_report.py" --boundary "$root/build/pnr" "${checked[@]}" || fail "boundary check"
+fi
+[ ${#failed[@]} -eq 0 ] || fail "blocks that do not pass: ${failed[*]}"
+echo "pnr $name: PASS, blocks: $(echo $blocks)"

@@ -1,0 +1,1 @@
+include $(SLC_PNR_DIR)/slice.mk
