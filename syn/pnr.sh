@@ -54,7 +54,7 @@ block_top() {
     xbar_rsp) echo "slc_xbar_rsp rtl/$variant.f" ;;
     mem) echo "slc_mem rtl/$variant.f" ;;
     part) echo "slc_part_csr rtl/$variant.f syn/pnr/wrap/slc_part_csr.sv" ;;
-    slice) echo "slc_slice syn/slice.f" ;;
+    slice) echo "slc_slice syn/slice.f syn/asap7_macros.v" ;;
     *) return 1 ;;
   esac
 }
@@ -124,14 +124,30 @@ run_block() {
   # The slice places its units as macros from their abstracts.
   if [ "$block" = slice ]; then
     missing=
+    unit_libs=()
     for unit in data mshr wb tagpipe glue; do
       unit_results=$root/build/pnr/${unit}_$variant/results/asap7/${unit}_$variant/base
-      for view in $(block_top "$unit" | cut -d' ' -f1).lef 6_final.gds; do
-        [ -f "$unit_results/$view" ] || missing+=" $unit"
+      unit_top=$(block_top "$unit" | cut -d' ' -f1)
+      for view in $unit_top.lef ${unit_top}_WC.lib 6_final.gds; do
+        [ -f "$unit_results/$view" ] || { missing+=" $unit"; break; }
       done
+      unit_libs+=("$unit_results/${unit_top}_WC.lib")
     done
     if [ -n "$missing" ]; then
       block_failed "no abstract of$missing, lay out the units first"
+      return 1
+    fi
+
+    # The flow's synthesis cannot take the units' parameters, so the slice
+    # netlist of units and wires is written here and handed to the flow.
+    export SLC_UNIT_LIBS="${unit_libs[*]}"
+    export SLC_SLICE_PARAMS=$(sed -n "s/^SLICE_PARAMS_$variant *= *//p" "$root/syn/slice_params.mk")
+    export SLC_SLICE_NETLIST=$build/slc_slice.v
+    log=$build/pnr_netlist.log
+    echo "pnr $name: writing the slice netlist, log $log"
+    if ! yosys -c "$root/syn/pnr/slice_netlist.tcl" >"$log" 2>&1; then
+      tail -20 "$log"
+      block_failed "no slice netlist, see $log"
       return 1
     fi
   fi

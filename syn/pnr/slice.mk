@@ -58,3 +58,8 @@ export POST_PDN_TCL     = $(SLC_PNR_DIR)/pdn_check.tcl
 
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(SLC_PNR_DIR)/corners.tcl
+
+# NETLIST
+# syn/pnr.sh writes the slice netlist from the RTL, with the units as black
+# boxes, because the flow's synthesis cannot pass parameters to a Liberty cell.
+export SYNTH_NETLIST_FILES = $(SLC_SLICE_NETLIST)
