@@ -728,7 +728,12 @@ module slc_data_seq
   `SLC_ASSERT(inst_write_alone_a,
               inst_rd_data_valid_i |-> !f_valid_q && !a_valid_q && !g_valid_q && !d_valid_q &&
                                        !s1_valid_q && !m_valid_i)
-  `SLC_ASSERT(read_has_room_a, reserve |-> port_room && (launch_keep || !hold_q))
+  // Check the room of reserve_port, not port_room. A launched read that passes a queued
+  // rewrite takes the credit, and the rewrite's port field is stale, possibly a port that
+  // the variant lacks.
+  `SLC_ASSERT(read_has_room_a,
+              reserve |-> ((room_q & (NUM_PORTS'(1) << reserve_port)) != '0) &&
+                          (launch_keep || !hold_q))
   `SLC_ASSERT(merge_has_room_a, merge_take |-> merge_room_count_q != '0)
   `SLC_ASSERT(read_after_write_a,
               read_o |-> !(f_writes && (f_target == read_target)) &&

@@ -563,7 +563,7 @@ module tb_data;
   // beats: 0 any mask, 1 one beat, 2 both beats. A launched read of one beat asks for its
   // critical beat, as the port would.
   task automatic do_read(int set, int way, launch_mode_e mode = LAUNCH_NONE, int beats = 0,
-                         int crit = -1);
+                         int crit = -1, int port = -1);
     commit_t value;
     int order [$];
     read_timing timing;
@@ -572,6 +572,7 @@ module tb_data;
     if (beats == 1) value.beat_mask = 2'b01 << value.crit_beat;
     if (beats == 2) value.beat_mask = 2'b11;
     if (crit >= 0) value.crit_beat = crit[0];
+    if (port >= 0) value.port = PORT_W'(port);
     if (mode != LAUNCH_NONE && value.beat_mask != 2'b11) value.beat_mask = 2'b01 << value.crit_beat;
     if (value.beat_mask == 2'b11) begin
       order = '{int'(value.crit_beat), int'(!value.crit_beat)};
@@ -664,12 +665,13 @@ module tb_data;
     send_commit(value);
   endtask
 
-  task automatic do_rcw(int set, int way, line_addr_t line);
+  task automatic do_rcw(int set, int way, line_addr_t line, int port = -1);
     commit_t value;
     bit any_ce;
     value      = base_commit(OUT_RCW, set, way);
     value.op   = OP_RCW;
     value.line = line;
+    if (port >= 0) value.port = PORT_W'(port);
     for (int beat = 0; beat < BEATS; beat++) begin
       void'(read_beat(set, way, beat, 1, line, any_ce));
       if (any_ce) settle_beat(set, way, beat);
@@ -679,7 +681,7 @@ module tb_data;
 
   // Walker scrub: like a rewrite, but a beat with an uncorrectable word is written back as
   // poison too, and correctable errors are logged.
-  task automatic do_scrub(int set, int way);
+  task automatic do_scrub(int set, int way, int port = -1);
     commit_t value;
     bit any_ce;
     bit any_ue;
@@ -687,6 +689,7 @@ module tb_data;
     value.op    = OP_WALK;
     value.scrub = 1'b1;
     value.line  = line_of_op(set);
+    if (port >= 0) value.port = PORT_W'(port);
     for (int beat = 0; beat < BEATS; beat++) begin
       any_ue = 0;
       for (int word = 0; word < WORDS_PER_BEAT; word++) begin
@@ -1633,6 +1636,54 @@ module tb_data;
     expect_seen("launches kept ahead of a held rewrite", kept_past_rcw);
   endtask
 
+  // Launched reads that pass a scrub or rewrite waiting alone and unstarted, whose port
+  // field names another port, and where the variant lacks ports, often one of those. The
+  // tag pipeline leaves such a stale port in walk steps and rewrites. Each read must be
+  // kept on a credit of its own port and pass, and the rewrite must start after it.
+  task automatic test_scrub_stale_port();
+    int unsigned missing_port;
+    busy_percent  = 0;
+    stall_percent = 0;
+    ahead_percent = 0;
+    missing_port  = 0;
+    for (int index = 0; index < 120; index++) begin
+      int unsigned kept;
+      int unsigned passed;
+      int unsigned starts;
+      int distance;
+      int read_port;
+      int stale_port;
+      int set;
+      int way;
+      distance   = 1 + index % 3;
+      read_port  = $urandom_range(0, NumPorts - 1);
+      stale_port = (read_port + 1 + (index / 3) % (MAX_PORTS - 1)) % MAX_PORTS;
+      set        = $urandom_range(1, UsedSets - 1);
+      way        = $urandom_range(0, UsedWays - 1);
+      drain();
+      kept   = launches_kept;
+      passed = kept_past_rcw;
+      starts = rcw_starts;
+      read_coming(3 + distance);
+      idle_cycles(2);
+      if (index % 2 == 0) do_scrub(set, way, stale_port);
+      else do_rcw(set, way, line_of_op(set), stale_port);
+      idle_cycles(distance - 1);
+      do_read($urandom_range(1, UsedSets - 1), $urandom_range(0, UsedWays - 1), LAUNCH_MATCH,
+              $urandom_range(1, 2), -1, read_port);
+      drain();
+      expect_count("launches kept past a rewrite of a stale port", launches_kept - kept, 1);
+      expect_count("reads passing a rewrite of a stale port", kept_past_rcw - passed, 1);
+      expect_count("rewrites started", rcw_starts - starts, 1);
+      if (last_rcw_start <= commit_cycle) fail("rewrite started before the read that passed it");
+      if (stale_port >= NumPorts) missing_port++;
+    end
+    ahead_percent = 30;
+    $display("reads passing a rewrite that names a port the variant lacks: %0d", missing_port);
+    if (NumPorts < MAX_PORTS && missing_port == 0)
+      fail("no rewrite named a port the variant lacks");
+  endtask
+
   // STIMULUS
   initial begin
     int unsigned seed;
@@ -1766,6 +1817,7 @@ module tb_data;
       "launch_errors": test_launch_errors();
       "scrub_pass": test_scrub_pass();
       "scrub_hold": test_scrub_hold();
+      "scrub_stale_port": test_scrub_stale_port();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
 
