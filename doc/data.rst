@@ -646,6 +646,7 @@ Test                        What it checks
 ``data_launch_errors``      120 launched reads of a beat with one or two flips planted in one word, each kept, corrected and logged with a rewrite request, or poisoned with ``SLVERR``
 ``data_scrub_pass``         420 launched reads one to seven commits behind a scrub or rewrite of another set or of their own line, with a correctable or uncorrectable word planted in either beat: every read kept, passing exactly when the rewrite waits unstarted, the exact event count of commit order, and the row found repaired by a later read
 ``data_scrub_hold``         80 rewrites under a constant read-ahead flag: one alone starts exactly seven cycles after its commit, and at most nine with launched reads passing it
+``data_scrub_stale_port``   120 launched reads one to three commits behind a scrub or rewrite whose port field names another port, in slc2 two times in three a port the variant lacks: every read kept on a credit of its own port and passing, and the rewrite started after it
 ``data_rmw_behind``         240 partial write hits, each followed 0 to 11 cycles later by an issued or a launched read of its row, which must return the merged data
 ``slice_smoke``             read miss, fill, install and hits, full and partial write hits, fetch and merge, write-around and unloaded hit latency, then 20,000 random ops on 40 lines in two sets against a memory model
 ``slice_req_random``        ``slc_slice_req`` alone: 4,000 reads and 4,000 line writes from random ports while the tag pipeline is ready in 10 to 100 percent of cycles, every request against a per-port queue of what was sent, buffer data, line reuse and the return of every credit
