@@ -728,9 +728,8 @@ module slc_data_seq
   `SLC_ASSERT(inst_write_alone_a,
               inst_rd_data_valid_i |-> !f_valid_q && !a_valid_q && !g_valid_q && !d_valid_q &&
                                        !s1_valid_q && !m_valid_i)
-  // Check the room of reserve_port, not port_room. A launched read that passes a queued
-  // rewrite takes the credit, and the rewrite's port field is stale, possibly a port that
-  // the variant lacks.
+  // The room is that of the op that takes the credit. A launched read can pass a queued
+  // rewrite, whose port field is stale and can name a port that the variant lacks.
   `SLC_ASSERT(read_has_room_a,
               reserve |-> ((room_q & (NUM_PORTS'(1) << reserve_port)) != '0) &&
                           (launch_keep || !hold_q))
