@@ -566,14 +566,26 @@ Flow
 ~~~~
 
 ``syn/pnr.sh`` expands the block's file list as the synthesis script does,
-adds the wrapper files, runs the flow to the step asked for with 3 cores
-(``NUM_CORES``), writes the abstract (``<top>.lef``, ``<top>_WC.lib``,
-``<top>_BC.lib``) and prints the block's line of the report. Results go to
-``build/pnr/<block>_<variant>/``. The slice is run only when the abstract
-and GDS of all five slice units exist. It places the units as macros in
-the floorplan above with 20 um channels between them, straps their M5 pins
-from M6 (``pdn_slice.tcl``) and times the wires between them against the
-same budgets at its own ports.
+adds the wrapper files, runs the flow to the step asked for, writes the
+abstract (``<top>.lef``, ``<top>_WC.lib``, ``<top>_BC.lib``) and prints the
+block's line of the report. Results go to ``build/pnr/<block>_<variant>/``.
+The units run two at a time (``PNR_JOBS``), each on its share of the cores
+unless ``NUM_CORES`` is given. A block that fails is reported and the run
+goes on with the others, and at the end the run fails and names every block
+that did not pass, so one run judges the whole variant.
+
+The slice runs after the units and only when the abstract, the slow-corner
+Liberty view and the GDS of all five slice units exist. The flow's synthesis
+cannot give parameters to a Liberty cell, so the script writes the slice
+netlist itself with Yosys (``syn/pnr/slice_netlist.tcl``): the slice RTL is
+read with the units as black boxes, their parameters are dropped so that
+they match the abstracts by name, and the netlist must hold nothing but the
+units, tie cells and the buffers of feedthroughs. The flow takes that
+netlist (``SYNTH_NETLIST_FILES``), places the units from ``syn/pnr/slice.mk``
+with 20 um channels between them, straps their M5 pins from M6
+(``pdn_slice.tcl``) and times the wires between them against the same
+budgets at its own ports. Both variants use the same slice settings, and the
+die follows from the unit abstracts.
 
 Make targets
 ~~~~~~~~~~~~

@@ -5,15 +5,10 @@ export VERILOG_FILES    = $(SLC_VERILOG_FILES)
 export VERILOG_INCLUDE_DIRS = $(SLC_INCLUDE_DIRS)
 export SDC_FILE         = $(SLC_PNR_DIR)/unit.sdc
 
-# SYNTHESIS
-# The units are Liberty cells here, so the flow reads them as black boxes
-# and places only their abstracts.
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS       = -noabc
-export SYNTH_HIERARCHICAL = 0
-
-include $(SLC_PNR_DIR)/../slice_params.mk
-export VERILOG_TOP_PARAMS = $(SLICE_PARAMS_$(SLC_VARIANT))
+# NETLIST
+# The flow's synthesis cannot give parameters to a Liberty cell, so syn/pnr.sh
+# writes the slice netlist of units and wires and the flow starts from it.
+export SYNTH_NETLIST_FILES = $(SLC_SLICE_NETLIST)
 
 # UNIT ABSTRACTS
 SLC_UNITS      = data:slc_data mshr:slc_mshr wb:slc_wb tagpipe:slc_tagpipe glue:slc_slice_glue
@@ -59,7 +54,3 @@ export POST_PDN_TCL     = $(SLC_PNR_DIR)/pdn_check.tcl
 # REPORTS
 export POST_FINAL_REPORT_TCL = $(SLC_PNR_DIR)/corners.tcl
 
-# NETLIST
-# syn/pnr.sh writes the slice netlist from the RTL, with the units as black
-# boxes, because the flow's synthesis cannot pass parameters to a Liberty cell.
-export SYNTH_NETLIST_FILES = $(SLC_SLICE_NETLIST)
