@@ -569,8 +569,11 @@ Flow
 adds the wrapper files, runs the flow to the step asked for, writes the
 abstract (``<top>.lef``, ``<top>_WC.lib``, ``<top>_BC.lib``) and prints the
 block's line of the report. Results go to ``build/pnr/<block>_<variant>/``.
-The units run two at a time (``PNR_JOBS``), each on its share of the cores
-unless ``NUM_CORES`` is given. A block that fails is reported and the run
+The units run one at a time on every core, the smallest first, because the
+detailed router took 7.9 GB for the slc8 slice glue and was stopped by the
+kernel for want of memory at 10.4 GB for the slc8 memory port and 15.3 GB
+for the slc8 tag pipeline, each with other layouts beside it. ``PNR_JOBS=2`` runs two at once, each on its share of the
+cores unless ``NUM_CORES`` is given, and needs about 32 GB. A block that fails is reported and the run
 goes on with the others, and at the end the run fails and names every block
 that did not pass, so one run judges the whole variant.
 
@@ -593,8 +596,8 @@ Make targets
 ===================================================  =====================================================
 Target                                               What it does
 ===================================================  =====================================================
-``make pnr VARIANT=slc2``                            every block of the variant in the order data, mshr,
-                                                     wb, xbar, mem, port, part, tagpipe, glue, then the
+``make pnr VARIANT=slc2``                            every block of the variant in the order wb, glue,
+                                                     part, mem, xbar, port, mshr, tagpipe, data, then the
                                                      assembled slice
 ``make pnr VARIANT=slc2 PNR_BLOCKS="data mshr"``     the blocks named
 ``make pnr VARIANT=slc2 PNR_STEP=place``             stops after a step (``synth``, ``floorplan``,

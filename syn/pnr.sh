@@ -3,9 +3,9 @@
 set -u
 variant=${1:?variant}
 step=${3:-finish}
-units="data tagpipe mshr wb xbar mem port part glue"
+units="wb glue part mem xbar port mshr tagpipe data"
 if [ "$variant" = slc8 ]; then
-  units="data tagpipe mshr wb xbar_req xbar_rsp mem port part glue"
+  units="wb glue part mem xbar_req xbar_rsp port mshr tagpipe data"
 fi
 if [ "$step" = check ]; then
   blocks=${2:-$units}
@@ -80,8 +80,10 @@ boundary() {
 # RUNS
 # A block that fails is reported and the run goes on with the others, so one
 # run judges every block, and it fails at the end if any block did. Units run
-# PNR_JOBS at a time, each on its share of the cores. The slice waits for all
-# of them, because it places their abstracts.
+# one at a time on every core, because the detailed router of the tag
+# pipeline alone takes over 15 GB. PNR_JOBS runs more at once, each on its
+# share of the cores. The slice waits for all of them, because it places
+# their abstracts.
 block_failed() {
   echo "pnr $name: FAIL, $1"
 }
@@ -217,7 +219,7 @@ run_block() {
   return 1
 }
 
-jobs=${PNR_JOBS:-2}
+jobs=${PNR_JOBS:-1}
 [ -n "${NUM_CORES:-}" ] || NUM_CORES=$(($(nproc) / jobs > 0 ? $(nproc) / jobs : 1))
 export NUM_CORES
 
