@@ -62,6 +62,25 @@ Missed targets
   finds a supply not connected fails. With these constraints
   (``make pnr VARIANT=<variant> PNR_BLOCKS=<block>``):
 
+  - slc8, the plain ``make pnr``: ``mem`` passes (WC setup +32.3 ps, BC
+    hold +17.5 ps, commit c77549c), and ``wb`` (+5.7 ps, +7.1 ps, commit
+    64adbe5) and ``part`` (commit 4ae8ddc) passed on the current RTL of
+    those blocks. The glue misses by -6.2 ps at WC setup on ``rd_rsp_o``,
+    where the hold buffers for the -40 ps minimum output delay and the
+    200 ps flop figure leave a window of about 30 ps. The data unit misses
+    by -1,124.3 ps after clock tree synthesis (-1,771.2 ps after placement)
+    from its group select register through the 4:1 select and the SECDED
+    decode to the response code, so its decode stage needs one more split,
+    which costs a cycle of the 16-cycle read-hit latency unless another
+    stage gives one back. Because of it the data unit has no abstract and
+    the slice cannot be assembled. ``xbar_req`` was stopped in detailed
+    routing for want of memory, and ``mshr``, ``tagpipe``, ``xbar_rsp`` and
+    ``port`` were not run again on this tree (Synthesis, Layout results).
+    A trial of ``mshr`` with a changed floorplan ended at -3.7 ps, and one
+    of the tag pipeline with its partition tables registered at T3 was at
+    -51.6 ps after global routing, with no congestion. Neither is in this
+    tree.
+
   - ``part`` (slc8, commit 4ae8ddc), the slice glue, ``wb`` and ``mem``
     (slc2, commit 3a7032d) and ``xbar`` (slc2, commit ef6bd15) pass:
     routed, no DRC violation, both supplies connected, worst WC setup

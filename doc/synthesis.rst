@@ -570,9 +570,10 @@ adds the wrapper files, runs the flow to the step asked for, writes the
 abstract (``<top>.lef``, ``<top>_WC.lib``, ``<top>_BC.lib``) and prints the
 block's line of the report. Results go to ``build/pnr/<block>_<variant>/``.
 The units run one at a time on every core, the smallest first, because the
-detailed router took 7.9 GB for the slc8 slice glue and was stopped by the
-kernel for want of memory at 10.4 GB for the slc8 memory port and 15.3 GB
-for the slc8 tag pipeline, each with other layouts beside it. ``PNR_JOBS=2`` runs two at once, each on its share of the
+detailed router took 8.0 GB for the slc8 slice glue and 12.6 GB for the
+slc8 memory port, and was stopped by the kernel for want of memory at
+14.3 GB for the slc8 request switch and 15.3 GB for the slc8 tag pipeline,
+each with other layouts beside it. ``PNR_JOBS=2`` runs two at once, each on its share of the
 cores unless ``NUM_CORES`` is given, and needs about 32 GB. A block that fails is reported and the run
 goes on with the others, and at the end the run fails and names every block
 that did not pass, so one run judges the whole variant.
@@ -825,6 +826,47 @@ port   slc2     b9e104e  ``1_2_yosys.v``, and written from               passed,
 
 Layout results
 ~~~~~~~~~~~~~~
+
+The slc8 blocks below ran on commit c77549c, whose RTL of these blocks is
+the current one, with ``make pnr VARIANT=slc8 PNR_BLOCKS=<block>`` at 2 or
+3 cores each and several layouts at once. Slack is in ps.
+
+========  ======  ======  ========  ========  ========  ========  ========  =====  ==========================
+Block     Cells   Macros  Area um2  WC setup  WC hold   BC setup  BC hold   DRC    Result
+========  ======  ======  ========  ========  ========  ========  ========  =====  ==========================
+mem       38,724  0       5,538     +32.3     +33.1     +122.4    +17.5     0      passes, 2 h 29 min routing
+glue      23,100  14      5,337     -6.2      +31.9     +100.9    +3.7      0      misses at WC setup
+========  ======  ======  ========  ========  ========  ========  ========  =====  ==========================
+
+- ``glue`` misses by -6.2 ps (TNS -46.9 ps) on ``rd_rsp_o``, from a
+  response flop (111 ps clock to output at WC) through two hold buffers and
+  the output buffer, 215 ps against the 200 ps flop figure. It was already
+  at -9.5 ps after clock tree synthesis, where the repair could not close
+  setup, and at -5.5 ps after global routing. The hold buffers keep the
+  output 20 ps past the -40 ps minimum delay at BC, so the window between
+  the two budgets is about 30 ps wide at this flop.
+- ``data`` (26,763 cells after synthesis with 136 macros, 900 x 720 um) was
+  run to clock tree synthesis. Its worst WC setup slack was -1,771.2 ps
+  after placement and -1,124.3 ps after clock tree synthesis (TNS
+  -968,426.6 ps, 2,174 failing endpoints), from the group select register
+  ``u_array.select_q`` through the buffer tree of its fanout, the 4:1 group
+  select, the SECDED decode and the poison flags to the response code
+  ``s1_resp`` in ``slc_data``. Placement inserted 7,799 buffers for slew and
+  long wires. A ``make pnr`` run of commit 64adbe5, with the same RTL,
+  went on to global routing and stopped there with congestion
+  (``GRT-0116``, 1,101 overflows) after 7 h 54 min.
+- A trial of ``mshr`` with a changed floorplan and a 20 ps setup repair
+  margin, which this tree does not hold, ended at -3.7 ps WC setup.
+- ``xbar_req`` and a trial of the tag pipeline with changed RTL were
+  stopped by the kernel in detailed routing for want of memory. ``mshr``,
+  ``tagpipe``, ``xbar_rsp``, ``port`` and the assembled slice were not run
+  on this tree. The slice needs the abstract of the data unit.
+- ``wb`` passed on commit 64adbe5, whose RTL of the block is the current
+  one: 7,893 cells, 11 macros, 2,160 um2, WC setup +5.7 ps, WC hold
+  +46.4 ps, BC setup +110.7 ps, BC hold +7.1 ps, no DRC violation, both
+  supplies connected, in 36 minutes at 4 cores.
+
+The slc2 runs below are older.
 
 With the 200 ps flop figure and the minimum output delay of -40 ps we laid
 out these blocks with ``make pnr VARIANT=<variant> PNR_BLOCKS=<block>``, two
